@@ -265,6 +265,46 @@ package tdy_pkg;
     logic [LINE_W-1:0] data;
   } tdy_tx_line_t;
 
+  // INBOUND AXI MANAGER CHANNELS
+  // Between a port's tdy_inb and its pair's tdy_axi_mst. AxSIZE is 64 bytes,
+  // AxBURST INCR and AxPROT 010b on every request, so they are not carried.
+  localparam int unsigned MGR_SLOT_W = MGR_ID_W - 1;  // AxID below the port-in-pair bit
+
+  typedef struct packed {
+    logic [MGR_SLOT_W-1:0] slot;   // read slot, zero for writes
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [3:0]            cache;
+    logic [AXI_USER_W-1:0] user;   // requester ID
+  } tdy_axi_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } tdy_axi_wbeat_t;
+
+  typedef struct packed {
+    logic [MGR_SLOT_W-1:0] slot;
+    logic [1:0]            resp;
+  } tdy_axi_bresp_t;
+
+  typedef struct packed {
+    logic [MGR_SLOT_W-1:0] slot;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } tdy_axi_rbeat_t;
+
+  // One-line interrupt write from tdy_msg into the port's write path
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;          // 64-byte aligned
+    logic [5:0]            lane;          // byte lane of the first data byte
+    logic [AXI_STRB_W-1:0] strb;
+    logic [31:0]           data;
+    logic [15:0]           requester_id;
+  } tdy_msi_wr_t;
+
   // ROUTING
   typedef enum logic [3:0] {
     ROUTE_HOST_WRITE = 4'd0,
