@@ -3,7 +3,11 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
 BUILD ?= build
-JOBS ?= 8
+JOBS ?= $(shell nproc)
+# Without -j on the command line, make runs JOBS jobs at once
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
 TOP := tdy_rc
 RTL_F := rtl/tdy_rc.f
 RTL_MIN_F := rtl/tdy_rc_min.f
@@ -11,6 +15,12 @@ VENV := $(BUILD)/venv
 PYTHON := $(VENV)/bin/python
 
 .PHONY: all ci lint elab test unit trace-check formal model mutants venv clean
+
+# Verilator's C++ goes through ccache when it is installed. A rebuilt model,
+# a mutant's above all, then compiles only the files that changed.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 all: lint elab test
 
@@ -48,14 +58,26 @@ test: unit tb-test trace-check enum-expected-check
 # port header test, which is served inside the block.
 TB_NO_LINK := tb_selftest tb_dll_loopback enum_model enum_link ecam_rp
 
-trace-check: venv tb-test
+TB_TRACES := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$(filter-out $(TB_NO_LINK),$(TB_TESTS))))
+
+$(addsuffix .check,$(TB_TRACES)): %.check: %.result $(VENV)/.done
+	@rm -f $@
+	@case $(notdir $*) in link_err) flags=--bad-crc-ok ;; *) flags= ;; esac; \
+	if $(PYTHON) dv/scripts/check_trace.py $$flags $*.trace > $*.check.log 2>&1; then \
+	  mv $*.check.log $@; \
+	fi
+
+# Checks run in parallel; their reports are listed in order.
+trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
+	@failed=0; \
 	for config in $(TB_CONFIGS); do \
 	  for test in $(filter-out $(TB_NO_LINK),$(TB_TESTS)); do \
-	    case $$test in link_err) flags=--bad-crc-ok ;; *) flags= ;; esac; \
+	    out=$(TB_BUILD)/$$config/$$test; \
 	    echo "$$config $$test:"; \
-	    $(PYTHON) dv/scripts/check_trace.py $$flags $(TB_BUILD)/$$config/$$test.trace; \
+	    if [ -f $$out.check ]; then cat $$out.check; else cat $$out.check.log; failed=1; fi; \
 	  done; \
-	done
+	done; \
+	[ $$failed -eq 0 ]
 
 # FORMAL
 # Bounded proof of tag exclusivity at four entries, depth in the .sby file
@@ -69,10 +91,13 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # MUTANTS
-mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants
+# Run after the unit tests, which must pass first and which fill the compiler
+# cache with every file a mutant leaves alone.
+mutants: unit
+	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
-ci: lint elab test formal mutants
+# The top-level models are the longest builds, so they are started first.
+ci: tb-build lint elab test formal mutants
 
 clean:
 	rm -rf $(BUILD)

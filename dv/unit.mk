@@ -1,11 +1,20 @@
 # Unit testbenches, one run.sh each; a build failure exits 2
 UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out
 UNIT_BUILD = $(abspath $(BUILD))/unit
+# Compile jobs per unit testbench. Left empty, the model builds share make's
+# job server, so make -j bounds every compile at once.
+UNIT_JOBS ?=
 
 .PHONY: unit $(addprefix unit-,$(UNIT_TESTS))
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
+# The report of a unit is printed in one piece when it ends, because units
+# run side by side.
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	mkdir -p $(UNIT_BUILD)/$*
-	BUILD_DIR=$(UNIT_BUILD)/$* bash dv/unit/$*/run.sh $(UNIT_BUILD)/$*
+	+status=0; \
+	JOBS=$(UNIT_JOBS) BUILD_DIR=$(UNIT_BUILD)/$* bash dv/unit/$*/run.sh $(UNIT_BUILD)/$* \
+	  > $(UNIT_BUILD)/$*.out 2>&1 || status=$$?; \
+	cat $(UNIT_BUILD)/$*.out; \
+	exit $$status

@@ -135,11 +135,12 @@ def draw(args):
     print(f"drew {len(picked)} rows for {args.unit}")
 
 
-def run_one(row, build):
+def run_one(row, build, build_jobs):
     workdir = os.path.join(build, f"m{row['id']}")
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
-    shutil.copytree(".", workdir, ignore=shutil.ignore_patterns("build", ".git"))
+    for folder in ("rtl", "dv/unit", "include"):
+        shutil.copytree(folder, os.path.join(workdir, folder))
     path = os.path.join(workdir, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -154,9 +155,12 @@ def run_one(row, build):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     script = os.path.join(workdir, "dv", "unit", row["test"], "run.sh")
-    # one build variant and one seed of the unit test per mutant
-    env = dict(os.environ, BUILD_DIR=os.path.join(os.path.abspath(workdir), "build"), JOBS="2",
-               VARIANTS=row.get("variant") or FIRST_VARIANT.get(row["test"], ""), SEEDS="1")
+    # One build variant and one seed of the unit test per mutant, and only the
+    # models that contain the mutated file. The build folder mirrors the unit
+    # test's own, so the compiler cache sees the same relative paths.
+    env = dict(os.environ, BUILD_DIR=os.path.join(os.path.abspath(workdir), "build", "unit", row["test"]),
+               JOBS=build_jobs, VARIANTS=FIRST_VARIANT.get(row["test"], ""), SEEDS="1",
+               MUTATED=row["file"])
     if not env["VARIANTS"]:
         del env["VARIANTS"]
     try:
@@ -182,7 +186,7 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.build) for row in chosen]
+        futures = [pool.submit(run_one, row, args.build, args.build_jobs) for row in chosen]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
     results.sort(key=lambda item: int(item[0]["id"]))
@@ -218,7 +222,9 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--tests", default="")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
+    run_parser.add_argument("--build-jobs", default="",
+                            help="compile jobs per mutant, empty for make's job server")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

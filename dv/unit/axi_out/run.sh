@@ -1,24 +1,28 @@
 #!/bin/sh
 set -e
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$ROOT"
 BUILD=${BUILD_DIR:-/tmp/build_out/axi_out}
-JOBS=${JOBS:-8}
-SOURCES="$ROOT/rtl/tdy_pkg.sv $ROOT/rtl/tdy_axi_out_pkg.sv $ROOT/rtl/tdy_fifo.sv $ROOT/rtl/tdy_ram_1r1w.sv \
-  $ROOT/rtl/tdy_axi_out_rr.sv $ROOT/rtl/tdy_axi_out_dec.sv $ROOT/rtl/tdy_axi_out_rd.sv \
-  $ROOT/rtl/tdy_axi_out_rret.sv $ROOT/rtl/tdy_axi_out_wpack.sv $ROOT/rtl/tdy_axi_out_wr.sv \
-  $ROOT/rtl/tdy_axi_out_lcfg.sv \
-  $ROOT/rtl/tdy_axi_out_bord.sv $ROOT/rtl/tdy_axi_out.sv $ROOT/dv/unit/axi_out/tb_axi_out.sv"
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
+SOURCES="rtl/tdy_pkg.sv rtl/tdy_axi_out_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.sv \
+  rtl/tdy_axi_out_rr.sv rtl/tdy_axi_out_dec.sv rtl/tdy_axi_out_rd.sv \
+  rtl/tdy_axi_out_rret.sv rtl/tdy_axi_out_wpack.sv rtl/tdy_axi_out_wr.sv \
+  rtl/tdy_axi_out_lcfg.sv \
+  rtl/tdy_axi_out_bord.sv rtl/tdy_axi_out.sv dv/unit/axi_out/tb_axi_out.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do
   if [ "$variant" = macros ]; then
-    extra="-DTDY_RAM_MACROS $ROOT/rtl/macros/*.sv --x-assign unique --x-initial unique"
+    extra="-DTDY_RAM_MACROS rtl/macros/*.sv --x-assign unique --x-initial unique"
     plus="+verilator+rand+reset+2"
   else
     extra=""
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_axi_out --Mdir "$BUILD/$variant" $extra $SOURCES > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do

@@ -1,9 +1,13 @@
 #!/bin/sh
 set -e
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$ROOT"
 BUILD=${BUILD_DIR:-/tmp/build_tx/common}
-JOBS=${JOBS:-8}
-SOURCES="$ROOT/rtl/macros/*.sv $ROOT/rtl/tdy_fifo.sv $ROOT/rtl/tdy_ram_1p.sv $ROOT/rtl/tdy_ram_1r1w.sv $ROOT/dv/unit/tb_watchdog.sv $ROOT/dv/unit/common/tb_common.sv"
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
+SOURCES="rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv dv/unit/tb_watchdog.sv dv/unit/common/tb_common.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do
   if [ "$variant" = macros ]; then
@@ -12,7 +16,7 @@ for variant in ${VARIANTS:-flops macros}; do
     define=""
   fi
   mkdir -p "$BUILD"
-  verilator --binary --assert -j "$JOBS" $define --top-module tb_common \
+  verilator --binary --assert ${JOBS:+-j $JOBS} $define --top-module tb_common \
     --Mdir "$BUILD/$variant" $SOURCES > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }
   echo "common $variant:"

@@ -2,16 +2,20 @@
 
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$root"
 build=${BUILD_DIR:-/tmp/build_dll_unit}
-jobs=${JOBS:-8}
+# JOBS empty: make's job server sets the compile parallelism
+jobs=${JOBS-8}
 mkdir -p "$build"
 
-sources="$root/rtl/tdy_pkg.sv $root/rtl/tdy_fifo.sv $root/rtl/tdy_ram_1p.sv $root/rtl/tdy_ram_1r1w.sv"
-for file in "$root"/rtl/tdy_crc*.sv "$root"/rtl/tdy_dll*.sv; do
+sources="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv"
+for file in rtl/tdy_crc*.sv rtl/tdy_dll*.sv; do
   [ -f "$file" ] && sources="$sources $file"
 done
 
-if ! verilator --cc --exe --build --assert -j "$jobs" -O2 --top-module tdy_dll \
+if ! verilator --cc --exe --build --assert ${jobs:+-j $jobs} -O2 --top-module tdy_dll \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
     -CFLAGS "-std=c++17 -O1 -I$root/dv/unit/dll" --Mdir "$build" -o Vtb_dll \
     $sources "$root/dv/unit/dll/tb_dll.cpp" > "$build/build.log" 2>&1; then

@@ -5,8 +5,8 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 rtl="$here/../../../rtl"
 build="${1:-${TMPDIR:-/tmp}/tdy_dll_self}"
-jobs="$(nproc 2>/dev/null || echo 2)"
-((jobs > 8)) && jobs=8
+# JOBS empty: make's job server sets the compile parallelism
+jobs="${JOBS-$(nproc 2>/dev/null || echo 2)}"
 mkdir -p "$build"
 
 common=("$rtl/tdy_pkg.sv" "$rtl/tdy_crc32.sv" "$rtl/tdy_crc16.sv" "$here/../tb_watchdog.sv")
@@ -15,7 +15,7 @@ dll=("$rtl/tdy_fifo.sv" "$rtl/tdy_ram_1p.sv" "$rtl/tdy_ram_1r1w.sv"
 
 # build_tb model top [verilator arguments and sources]
 build_tb() {
-  verilator --binary --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --assert ${jobs:+-j $jobs} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$2" -Mdir "$build/$1" "${@:3}" >"$build/$1.log" 2>&1 ||
     { echo "build of $1 failed, see $build/$1.log"; exit 2; }
 }

@@ -1,28 +1,37 @@
 #!/bin/sh
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$ROOT"
 BUILD=${BUILD_DIR:-/tmp/build_rx/unit}
-JOBS=${JOBS:-8}
-RTL="$ROOT/rtl"
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
 mkdir -p "$BUILD"
 status=0
+built=""
 
 # build NAME TOP SOURCES...
+# A mutant run names its file in MUTATED, and a model without it is skipped.
 build() {
   name=$1
   top=$2
   shift 2
-  verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+  if [ -n "${MUTATED:-}" ] && ! echo " $* " | grep -q " $MUTATED "; then
+    return
+  fi
+  built="$built $name"
+  verilator --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" --Mdir "$BUILD/$name" "$@" > "$BUILD/$name.log" 2>&1 \
     || { tail -30 "$BUILD/$name.log"; exit 2; }
 }
 
-build tb_rx tb_rx "$RTL/tdy_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_ram_1p.sv" "$RTL/tdy_crc32.sv" \
-  "$RTL/tdy_inb_chk_dec.sv" "$RTL/tdy_inb_chk.sv" "$RTL/tdy_rxq.sv" "$RTL/tdy_ord_rx.sv" \
-  "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/rx/tb_rx.sv"
-build tb_ord_rx tb_ord_rx "$RTL/tdy_pkg.sv" "$RTL/tdy_ord_rx.sv" "$ROOT/dv/unit/tb_watchdog.sv" \
-  "$ROOT/dv/unit/rx/tb_ord_rx.sv"
+build tb_rx tb_rx "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_ram_1p.sv" "rtl/tdy_crc32.sv" \
+  "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk.sv" "rtl/tdy_rxq.sv" "rtl/tdy_ord_rx.sv" \
+  "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_rx.sv"
+build tb_ord_rx tb_ord_rx "rtl/tdy_pkg.sv" "rtl/tdy_ord_rx.sv" "dv/unit/tb_watchdog.sv" \
+  "dv/unit/rx/tb_ord_rx.sv"
 
-for tb in tb_rx tb_ord_rx; do
+for tb in $built; do
   echo "rx $tb:"
   "$BUILD/$tb/V$tb" +verilator+seed+1 || status=1
 done

@@ -1,21 +1,25 @@
 #!/bin/sh
 set -e
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$ROOT"
 BUILD=${BUILD_DIR:-/tmp/build_cpl/tag_cpl}
-JOBS=${JOBS:-8}
-SOURCES="$ROOT/rtl/tdy_pkg.sv $ROOT/rtl/tdy_ram_1r1w.sv $ROOT/rtl/tdy_tag.sv $ROOT/rtl/tdy_cpl.sv \
-  $ROOT/dv/unit/tb_watchdog.sv $ROOT/dv/unit/tag_cpl/tb_tag_cpl.sv"
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
+SOURCES="rtl/tdy_pkg.sv rtl/tdy_ram_1r1w.sv rtl/tdy_tag.sv rtl/tdy_cpl.sv \
+  dv/unit/tb_watchdog.sv dv/unit/tag_cpl/tb_tag_cpl.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do
   if [ "$variant" = macros ]; then
-    extra="-DTDY_RAM_MACROS $ROOT/rtl/macros/*.sv --x-assign unique --x-initial unique"
+    extra="-DTDY_RAM_MACROS rtl/macros/*.sv --x-assign unique --x-initial unique"
     plus="+verilator+rand+reset+2"
   else
     extra=""
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator --binary --assert --timing -j "$JOBS" --top-module tb_tag_cpl --Mdir "$BUILD/$variant" \
+  verilator --binary --assert --timing ${JOBS:+-j $JOBS} --top-module tb_tag_cpl --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "tag_cpl $variant seed $seed:"

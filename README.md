@@ -69,10 +69,27 @@ environment for cocotbext-pcie.
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
-| `bash .ci/run` | the CI run: installs what it needs, then `make ci` |
+| `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
-and `mutants`.
+and `mutants`. It is meant to run under `make -j` with the machine's core
+count, as `.ci/run` does:
+
+- Every Verilator model is built once: each unit testbench model, and one
+  top-level model per build. The top-level tests and their trace checks are
+  make targets of their own, so they run side by side, and the summary lists
+  them in order.
+- The mutant runs start when the unit tests have passed and run in parallel
+  (`--jobs`, the core count by default). A mutant rebuilds only the model of
+  its unit test that contains the mutated file, with one variant and one seed.
+- When ccache is installed (`.ci/run` installs it), Verilator compiles through
+  it, with the cache in the build folder. A mutant then recompiles only the
+  C++ files that its one-line change touches, because the unit scripts name
+  the sources from the top of the tree.
+- `JOBS` sets the number of jobs make runs at once when `-j` is not given
+  (the core count by default). The Verilator builds take their compile jobs
+  from make's job server, so `make JOBS=3 test` never runs more than three
+  compiles at once.
 
 ## Measured results
 
