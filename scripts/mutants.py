@@ -32,6 +32,9 @@ OPERATORS = [
     (r"- 1\b", "+ 1"),
 ]
 
+# every draw starts shuf from this seed, so a draw is repeatable
+DRAW_SEED = 7
+
 # a wall-clock time-out is no kill; the testbenches' cycle watchdogs are
 TIMEOUT_S = 1200
 FIRST_VARIANT = {"common": "flops", "ord_tx": "flops", "tag_cpl": "flops", "axi_out": "flops",
@@ -105,14 +108,38 @@ def shuf(items, count, seed):
     return [line for line in proc.stdout.splitlines() if line]
 
 
+def follow(row):
+    """Current line number of a row. A line moved by an edit above it is
+    followed while its text is unique in the file."""
+    if not os.path.exists(row["file"]):
+        return None
+    with open(row["file"]) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old"]:
+        return index + 1
+    matches = [number for number, text in enumerate(lines) if text == row["old"]]
+    return matches[0] + 1 if len(matches) == 1 else None
+
+
 def draw(args):
+    missing = [path for path in args.files if not os.path.isfile(path)]
+    if missing:
+        print("no such file: " + " ".join(missing))
+        return 1
     rows = read_table()
+    # moved lines are renumbered, so a drawn line is never taken twice
+    for row in rows:
+        number = follow(row)
+        if number is not None:
+            row["line"] = str(number)
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] or [0]) + 1
     control, data = [], []
     for path in args.files:
         for number, text in logic_lines(path):
-            if (path, str(number)) in taken:
+            if (path, str(number)) in taken or (path, text) in taken_text:
                 continue
             key = f"{path}:{number}"
             (control if CONTROL_WORDS.search(text) else data).append(key)
@@ -133,6 +160,7 @@ def draw(args):
         next_id += 1
     write_table(rows)
     print(f"drew {len(picked)} rows for {args.unit}")
+    return 0
 
 
 def run_one(row, build, build_jobs):
@@ -141,17 +169,14 @@ def run_one(row, build, build_jobs):
         shutil.rmtree(workdir)
     for folder in ("rtl", "dv/unit", "include"):
         shutil.copytree(folder, os.path.join(workdir, folder))
+    number = follow(row)
+    if number is None:
+        shutil.rmtree(workdir, ignore_errors=True)
+        return row, "line-gone"
     path = os.path.join(workdir, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
-        # a line moved by an edit above it is followed while its text is unique
-        matches = [number for number, text in enumerate(lines) if text == row["old"]]
-        if len(matches) != 1:
-            return row, "line-gone"
-        index = matches[0]
-    lines[index] = row["new"]
+    lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     script = os.path.join(workdir, "dv", "unit", row["test"], "run.sh")
@@ -217,7 +242,7 @@ def main():
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
-    draw_parser.add_argument("--seed", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=DRAW_SEED)
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
@@ -227,8 +252,7 @@ def main():
                             help="compile jobs per mutant, empty for make's job server")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 

@@ -91,6 +91,24 @@ count, as `.ci/run` does:
   from make's job server, so `make JOBS=3 test` never runs more than three
   compiles at once.
 
+### Mutants
+
+The mutant table only grows. When a unit's own tests first pass, its share of
+rows is drawn into the table and committed before any run:
+
+```
+python3 scripts/mutants.py draw --unit inb --test inb --count 4 rtl/tdy_inb.sv rtl/tdy_inb_wr.sv
+```
+
+The draw first renumbers the rows whose line has moved. It then takes
+`--count` lines of the named files, half of them control lines (conditions,
+valid, ready, state), by `shuf` from a fixed seed (`--seed`, 7 by default)
+among the lines that an operator of the fixed list can change and that no row
+holds yet, gives each line an operator from the list and appends the rows.
+`--test` names the unit testbench under `dv/unit` that must catch them. A row
+leaves the table only when its line is gone or it does not build, which
+`make mutants` reports as `line-gone` or `no-build`.
+
 ## Measured results
 
 Figures from the runs named in the last column, seed 1, on this release.
