@@ -289,9 +289,13 @@ ACK and NAK processing
 ----------------------
 
 A received Ack or Nak with sequence number ``A`` is valid when
-``(A - ACKD_SEQ) mod 4096 <= (NEXT_TRANSMIT_SEQ - 1 - ACKD_SEQ) mod 4096``.
-NEXT_TRANSMIT_SEQ counts TLPs accepted from ``tdy_ord_tx``, which may still be
-in the pipeline.
+``(A - ACKD_SEQ) mod 4096 <= (SENT_SEQ - ACKD_SEQ) mod 4096``. SENT_SEQ is
+the sequence number of the last new TLP whose end beat the MAC has taken from
+``o_mac_tx``. It starts at 4095 with ACKD_SEQ and is reset with it. A TLP
+that has been accepted from ``tdy_ord_tx`` but is still in the pipeline, the
+output FIFO or the output register has not been sent, so an Ack or Nak that
+names it is outside the range and cannot purge it. Replayed TLPs do not move
+SENT_SEQ, because each was counted when it was first sent.
 
 ======================================  =========================================
 Case                                    Action
@@ -300,8 +304,8 @@ Ack, ``A`` = ACKD_SEQ                   nothing
 Ack, ``A`` inside the range, beyond     ACKD_SEQ := ``A``, REPLAY_NUM := 0,
 ACKD_SEQ                                replay timer restarts
 Nak, ``A`` = ACKD_SEQ                   replay of every unacknowledged TLP
-Nak, ``A`` beyond ACKD_SEQ              as the Ack, then replay of the TLPs left,
-                                        if any
+Nak, ``A`` beyond ACKD_SEQ              as the Ack, then replay of the TLPs left
+                                        (up to NEXT_TRANSMIT_SEQ - 1), if any
 Ack or Nak outside the range            ``UNC_DL_PROTOCOL``, the DLLP is otherwise
                                         ignored
 ======================================  =========================================
@@ -510,6 +514,11 @@ stated, with these points of detail:
   TLPs are unacknowledged, not 511 as in the size table of the models. The
   window stays far below half of the sequence space either way, which is the
   condition the models rely on.
+* The valid range of an Ack or Nak ends at SENT_SEQ, the last new TLP the
+  MAC has taken, rather than at NEXT_TRANSMIT_SEQ - 1. In the models a TLP
+  leaves in the step that numbers it, so the two agree there. The
+  ``ack_unsent`` test sends an Ack for a TLP held in the pipeline by the MAC
+  and expects ``UNC_DL_PROTOCOL`` with nothing purged.
 * ACK and NAK take NEXT_RCV_SEQ - 1 when they are staged, at most one DLLP
   and one TLP beat before they leave. A TLP accepted in between owes a new
   ACK, so nothing is lost.
@@ -534,6 +543,7 @@ The RTL checks:
 
 * the replay buffer is never written while a replay runs,
 * ACKD_SEQ only moves within the valid range,
+* SENT_SEQ never passes the last accepted TLP (NEXT_TRANSMIT_SEQ - 1),
 * ``o_mac_tx_valid`` never drops inside a packet while the link is up,
 * a beat on ``o_rx`` always belongs to a TLP whose sequence number was
   NEXT_RCV_SEQ when its first beat was checked,

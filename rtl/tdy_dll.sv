@@ -393,6 +393,7 @@ module tdy_dll
       .o_beat_valid         (tx_beat_valid),
       .o_beat               (tx_beat),
       .i_beat_pop           (tx_beat_pop),
+      .i_mac_taken          (o_mac_tx_valid && i_mac_tx_ready),
       .o_retrain_req        (o_retrain_req),
       .o_replay_timeout     (replay_timeout),
       .o_replay_rollover    (replay_rollover),

@@ -23,6 +23,7 @@ module tdy_dll_tx
     output logic          o_beat_valid,
     output tdy_mac_beat_t o_beat,
     input  logic          i_beat_pop,
+    input  logic          i_mac_taken,   // the MAC takes the beat of the output register
 
     // Events
     output logic o_retrain_req,
@@ -66,9 +67,13 @@ module tdy_dll_tx
   assign clear = !i_rst_n || !i_active;
 
   // SEQUENCE AND ACK STATE
+  // An Ack or Nak is judged against the TLPs sent, not those accepted, so a
+  // TLP still in the pipeline or the output FIFO can never be purged.
   logic [SEQ_W-1:0] next_seq_r;  // NEXT_TRANSMIT_SEQ
   logic [SEQ_W-1:0] ackd_seq_r;  // ACKD_SEQ
+  logic [SEQ_W-1:0] sent_seq_r;  // last TLP whose end beat left the FIFO
   logic [SEQ_W-1:0] held;
+  logic [SEQ_W-1:0] sent;
   logic [SEQ_W-1:0] ack_distance;
   logic             ack_in_window;
   logic             ack_progress;
@@ -76,8 +81,9 @@ module tdy_dll_tx
   logic [SEQ_W-1:0] ackd_seq_nxt;
 
   assign held = next_seq_r - ackd_seq_r - SEQ_ONE;
+  assign sent = sent_seq_r - ackd_seq_r;
   assign ack_distance = i_acknak_seq - ackd_seq_r;
-  assign ack_in_window = ack_distance <= held;
+  assign ack_in_window = ack_distance <= sent;
   assign ack_progress = i_acknak_valid && ack_in_window && (ack_distance != '0);
   assign nak_replay = i_acknak_valid && ack_in_window && i_acknak_nak && (ack_distance != held);
   assign ackd_seq_nxt = (i_acknak_valid && ack_in_window) ? i_acknak_seq : ackd_seq_r;
@@ -420,28 +426,61 @@ module tdy_dll_tx
   );
 
   // OUTPUT FIFO
-  logic          out_push;
-  logic          out_push_ready;
-  tdy_mac_beat_t out_push_beat;
+  typedef struct packed {
+    logic          fresh;  // first transmission, not a replay
+    tdy_mac_beat_t beat;
+  } out_entry_t;
+
+  logic       out_push;
+  logic       out_push_ready;
+  out_entry_t out_push_entry;
+  out_entry_t out_pop_entry;
+  logic       sent_end;
 
   assign out_push = s3_r.valid || read_valid_r;
-  assign out_push_beat = s3_r.valid ? new_beat : replay_beat;
+  assign out_push_entry.fresh = s3_r.valid;
+  assign out_push_entry.beat = s3_r.valid ? new_beat : replay_beat;
 
   tdy_fifo #(
-      .WIDTH($bits(tdy_mac_beat_t)),
+      .WIDTH($bits(out_entry_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (!i_active),
       .i_push_valid(out_push),
-      .i_push_data (out_push_beat),
+      .i_push_data (out_push_entry),
       .o_push_ready(out_push_ready),
       .o_pop_valid (o_beat_valid),
-      .o_pop_data  (o_beat),
+      .o_pop_data  (out_pop_entry),
       .i_pop_ready (i_beat_pop),
       .o_count     (out_count)
   );
+
+  assign o_beat = out_pop_entry.beat;
+
+  // New TLPs leave in sequence order, so counting their end beats as the MAC
+  // takes them gives the sequence number of the last one sent. The MAC output
+  // register holds one beat, and its flag follows it.
+  logic mac_fresh_end_r;
+
+  assign sent_end = i_mac_taken && mac_fresh_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      sent_seq_r <= '1;
+      mac_fresh_end_r <= 1'b0;
+    end else begin
+      if (sent_end) begin
+        sent_seq_r <= sent_seq_r + SEQ_ONE;
+      end
+      if (i_beat_pop) begin
+        mac_fresh_end_r <= out_pop_entry.fresh && out_pop_entry.beat.eop;
+      end else if (i_mac_taken) begin
+        mac_fresh_end_r <= 1'b0;
+      end
+    end
+  end
 
   // READY
   // Beats that will reach the FIFO are counted before the next one is taken,
@@ -540,6 +579,9 @@ module tdy_dll_tx
   a_ackd_in_window :
   assert property (@(posedge i_clk) disable iff (clear)
       ackd_seq_nxt != ackd_seq_r |-> SEQ_W'(ackd_seq_nxt - ackd_seq_r) <= held);
+
+  a_sent_inside_held :
+  assert property (@(posedge i_clk) disable iff (clear) sent <= held);
 
   a_held_bound :
   assert property (@(posedge i_clk) disable iff (clear) held < SEQ_W'(SLOTS));

@@ -952,6 +952,45 @@ static void test_nak_outside(Bench& bench) {
   bench.expect_events({}, {{UNC_DL_PROTOCOL, Range(2, 2)}});
 }
 
+// An Ack for a TLP accepted but not yet sent is outside the window: a data
+// link protocol error, and the DLLP is otherwise ignored.
+static void test_ack_unsent(Bench& bench) {
+  bench.replay_timer = 4000;
+  bench.start();
+  send_held(bench, 2, 8);
+  bench.run(40);
+
+  // TLP 2 is accepted and held in the pipeline by the MAC.
+  bench.mac_ready_percent = 0;
+  bench.tx_queue.push_back(make_tlp(bench.rng, 8));
+  bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 200);
+  bench.run(4);
+  bench.check(bench.tx_accepted == 3, "TLP 2 not accepted while the MAC holds the link");
+  bench.check(bench.tx_expected.size() == 1, "TLP 2 reached the peer while the MAC was not ready");
+
+  uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(false, 2));
+  bench.run(40);
+  bench.check(bench.unc_count[UNC_DL_PROTOCOL] == 1, "Ack for an unsent TLP not logged as a protocol error");
+
+  // TLP 2 leaves, then a Nak at 4095 must replay all three.
+  bench.mac_ready_percent = 100;
+  bench.run_until([&] { return bench.tx_expected.empty(); }, 400);
+  bench.check(bench.tx_expected.empty(), "TLP 2 never reached the peer");
+  bench.check(bench.count_replays_since(mark) == 0, "Ack for an unsent TLP started a replay");
+  mark = bench.cycle;
+  bench.send_dllp(ack_content(true, SEQ_MASK));
+  bench.run(200);
+  bench.check(bench.count_replays_since(mark) == 3, "Ack for an unsent TLP purged TLPs");
+
+  // Once sent, the same Ack is valid.
+  bench.send_dllp(ack_content(false, 2));
+  bench.run(50);
+  bench.peer_auto_ack = true;
+  bench.drain();
+  bench.expect_events({}, {{UNC_DL_PROTOCOL, Range(1, 1)}});
+}
+
 static void test_nullified(Bench& bench) {
   bench.start();
   std::mt19937& rng = bench.rng;
@@ -1455,6 +1494,7 @@ static const TestCase TESTS[] = {
     {"r1_at_ackd", test_r1_at_ackd},
     {"r1_outside", test_r1_outside},
     {"nak_outside", test_nak_outside},
+    {"ack_unsent", test_ack_unsent},
     {"nullified", test_nullified},
     {"ack_coalescing", test_ack_coalescing},
     {"nak_scheduled", test_nak_scheduled},
