@@ -399,6 +399,33 @@ Ports between the two units
      - 3
      - answer for the request
 
+Structure
+---------
+
+``tdy_tag`` is split into these modules, connected by name:
+
+.. list-table:: Parts of ``tdy_tag``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tdy_tag``
+     - entry table, free-entry pick, generations, completion-buffer lines,
+       flush walk, allocation, entry update and answers
+   * - ``tdy_tag_req``
+     - head and skid registers on ``i_np``, Byte Count and Lower Address of
+       the head request
+   * - ``tdy_tag_scan``
+     - microsecond time base and the timer scan, one entry per cycle
+   * - ``tdy_tag_upd``
+     - update port: picks a completion event, the flush walk or a scan event
+       and decides what it does to its entry
+   * - ``tdy_tag_fwd``
+     - transmit register towards ``tdy_ord_tx`` and the CRS retry sender with
+       its header RAM
+   * - ``tdy_tag_pkg``
+     - entry states and event kinds
+
 Verification
 ------------
 

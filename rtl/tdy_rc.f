@@ -2,6 +2,7 @@ tdy_pkg.sv
 tdy_axi_out_pkg.sv
 tdy_ord_tx_pkg.sv
 tdy_regs_pkg.sv
+tdy_tag_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
@@ -33,3 +34,7 @@ tdy_rc.sv
 tdy_regs.sv
 tdy_rxq.sv
 tdy_tag.sv
+tdy_tag_fwd.sv
+tdy_tag_req.sv
+tdy_tag_scan.sv
+tdy_tag_upd.sv

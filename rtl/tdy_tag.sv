@@ -1,6 +1,7 @@
 // Outstanding non-posted requests of one port: tags, completion-buffer lines, timeouts and CRS retry.
 module tdy_tag
   import tdy_pkg::*;
+  import tdy_tag_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = TAG_ENTRIES,
     parameter int unsigned STAMP_W = TIMER_US_W  // timer width, limits must stay below 2**STAMP_W
@@ -60,188 +61,63 @@ module tdy_tag
   localparam int unsigned LINES = 64;  // completion buffer
   localparam int unsigned LINE_IDX_W = 6;
   localparam int unsigned LINE_CNT_W = 7;
-  localparam int unsigned CTO_DEFAULT_US = 50_000;
   localparam int unsigned TAIL_STEP_MAX = 4;  // freed lines reclaimed per cycle
   localparam int unsigned SHORT_TAG_ENTRIES = 32;
-  localparam int unsigned RETRY_W = 128;  // header DW0 to DW2 and one data DW
 
-  typedef enum logic [1:0] {
-    ST_FREE = 2'd0,
-    ST_PEND = 2'd1,
-    ST_CRS_WAIT = 2'd2,
-    ST_QUAR = 2'd3
-  } entry_state_e;
+  // REQUEST INPUT
+  logic                   head_valid_r;
+  tdy_np_req_t            head_r;
+  logic                   head_held_nxt;
+  logic                   req_read;
+  logic                   req_mem;
+  logic        [BCNT_W:0] req_bytes;
+  logic        [     6:0] req_lower_addr;
+  logic                   alloc;
+  logic                   refuse;  // head answered during a flush without a tag
 
-  typedef enum logic [2:0] {
-    EV_END = 3'd0,
-    EV_CRS = 3'd1,
-    EV_FLUSH = 3'd2,
-    EV_TIMEOUT = 3'd3,
-    EV_QUAR_EXPIRE = 3'd4,
-    EV_RESEND = 3'd5,
-    EV_CRS_LIMIT = 3'd6
-  } event_e;
-
-  // INPUT REGISTERS
-  logic        ready_r;
-  logic        head_valid_r;
-  tdy_np_req_t head_r;
-  logic        skid_valid_r;
-  tdy_np_req_t skid_r;
-  logic        head_valid_nxt;
-  tdy_np_req_t head_nxt;
-  logic        skid_valid_nxt;
-  tdy_np_req_t skid_nxt;
-  logic        np_take;
-  logic        alloc;
-  logic        refuse;  // head answered during a flush without a tag
-
-  assign np_take = i_np_valid && ready_r;
-
-  always_comb begin
-    head_valid_nxt = head_valid_r;
-    head_nxt = head_r;
-    skid_valid_nxt = skid_valid_r;
-    skid_nxt = skid_r;
-    if (!head_valid_r || alloc || refuse) begin
-      if (skid_valid_r) begin
-        head_valid_nxt = 1'b1;
-        head_nxt = skid_r;
-        skid_valid_nxt = np_take;
-        skid_nxt = i_np;
-      end else begin
-        head_valid_nxt = np_take;
-        head_nxt = i_np;
-      end
-    end else if (np_take) begin
-      skid_valid_nxt = 1'b1;
-      skid_nxt = i_np;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= 1'b0;
-      head_valid_r <= 1'b0;
-      skid_valid_r <= 1'b0;
-    end else begin
-      ready_r <= !skid_valid_nxt;
-      head_valid_r <= head_valid_nxt;
-      skid_valid_r <= skid_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    head_r <= head_nxt;
-    skid_r <= skid_nxt;
-  end
-
-  assign o_np_ready = ready_r;
-
-  // REQUEST DECODE
-  tdy_tlp_hdr_t            req_hdr;
-  logic         [     3:0] first_be;
-  logic         [     3:1] last_be;  // bit 0 is implied when Length is above 1
-  logic                    req_read;
-  logic                    req_mem;
-  logic         [ LEN_W:0] req_dwords;
-  logic         [     1:0] first_skip;
-  logic         [     1:0] last_skip;
-  logic         [     1:0] first_last;
-  logic         [     6:2] req_addr_low;
-  logic         [BCNT_W:0] req_bytes;
-  logic         [     6:0] req_lower_addr;
-
-  assign req_hdr = head_r.tlp.hdr;
-  assign first_be = req_hdr.dw1[3:0];
-  assign last_be = req_hdr.dw1[7:5];
-  assign req_read = head_r.lines != '0;
-  assign req_mem = req_hdr.dw0.typ == TYPE_MEM;
-  assign req_dwords = (req_hdr.dw0.length == '0) ? (LEN_W + 1)'(1 << LEN_W) :
-      {1'b0, req_hdr.dw0.length};
-  assign req_addr_low = tdy_fmt_is_4dw(req_hdr.dw0.fmt) ? req_hdr.dw3[6:2] : req_hdr.dw2[6:2];
-
-  always_comb begin
-    first_skip = 2'd0;
-    if (!first_be[0]) begin
-      first_skip = first_be[1] ? 2'd1 : first_be[2] ? 2'd2 : first_be[3] ? 2'd3 : 2'd0;
-    end
-    last_skip  = last_be[3] ? 2'd0 : last_be[2] ? 2'd1 : last_be[1] ? 2'd2 : 2'd3;
-    first_last = first_be[3] ? 2'd3 : first_be[2] ? 2'd2 : first_be[1] ? 2'd1 : 2'd0;
-  end
-
-  // Byte Count and Lower Address the first completion must carry
-  always_comb begin
-    if (!(req_mem && req_read)) begin
-      req_bytes = (BCNT_W + 1)'(4);
-      req_lower_addr = '0;
-    end else begin
-      req_lower_addr = {req_addr_low[6:2], first_skip};
-      if (req_dwords == (LEN_W + 1)'(1)) begin
-        if (first_be == 4'b0000) begin
-          req_bytes = (BCNT_W + 1)'(1);
-        end else begin
-          req_bytes = (BCNT_W + 1)'(first_last - first_skip) + (BCNT_W + 1)'(1);
-        end
-      end else begin
-        req_bytes = (BCNT_W + 1)'({req_dwords, 2'b00}) - (BCNT_W + 1)'(first_skip) -
-            (BCNT_W + 1)'(last_skip);
-      end
-    end
-  end
+  tdy_tag_req u_req (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_np_valid      (i_np_valid),
+      .i_np            (i_np),
+      .o_np_ready      (o_np_ready),
+      .i_take          (alloc || refuse),
+      .o_head_valid    (head_valid_r),
+      .o_head          (head_r),
+      .o_held_nxt      (head_held_nxt),
+      .o_req_read      (req_read),
+      .o_req_mem       (req_mem),
+      .o_req_bytes     (req_bytes),
+      .o_req_lower_addr(req_lower_addr)
+  );
 
   // ENTRY TABLE
-  entry_state_e                   state_r                                 [NUM_ENTRIES];
-  logic         [      GEN_W-1:0] gen_r                                   [NUM_ENTRIES];
-  logic         [    TRACK_W-1:0] track_r                                 [NUM_ENTRIES];
-  logic         [ LINE_IDX_W-1:0] base_r                                  [NUM_ENTRIES];
-  logic         [ LINE_CNT_W-1:0] lines_r                                 [NUM_ENTRIES];
-  logic         [    STAMP_W-1:0] stamp_r                                 [NUM_ENTRIES];
-  logic         [    STAMP_W-1:0] crs_stamp_r                             [NUM_ENTRIES];
-  logic         [NUM_ENTRIES-1:0] vid_read_r;
-  logic         [NUM_ENTRIES-1:0] single_r;  // answered by one completion
-  logic         [NUM_ENTRIES-1:0] crs_seen_r;
-  logic         [NUM_ENTRIES-1:0] resend_r;
-  entry_state_e                   state_nxt                               [NUM_ENTRIES];
-  logic         [      GEN_W-1:0] gen_nxt                                 [NUM_ENTRIES];
-  logic         [    STAMP_W-1:0] stamp_nxt                               [NUM_ENTRIES];
-  logic         [    STAMP_W-1:0] crs_stamp_nxt                           [NUM_ENTRIES];
-  logic         [NUM_ENTRIES-1:0] crs_seen_nxt;
-  logic         [NUM_ENTRIES-1:0] resend_nxt;
-
-  // TIMER BASE
-  logic         [    STAMP_W-1:0] now_r;
-  logic         [    STAMP_W-1:0] cto_limit_r;
-  logic                           cto_en_r;
-  logic         [    STAMP_W-1:0] crs_interval_r;
-  logic         [    STAMP_W-1:0] crs_limit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-      cto_limit_r <= STAMP_W'(CTO_DEFAULT_US);
-      cto_en_r <= 1'b0;
-      crs_interval_r <= '0;
-      crs_limit_r <= '0;
-    end else begin
-      if (i_tick_1us) begin
-        now_r <= now_r + STAMP_W'(1);
-      end
-      cto_limit_r <= (i_cto_us == '0) ? STAMP_W'(CTO_DEFAULT_US) : STAMP_W'(i_cto_us);
-      cto_en_r <= !i_cto_disable;
-      crs_interval_r <= STAMP_W'(i_crs_interval_us);
-      crs_limit_r <= STAMP_W'(i_crs_limit_us);
-    end
-  end
+  tdy_tag_state_e                   state_r                                 [NUM_ENTRIES];
+  logic           [      GEN_W-1:0] gen_r                                   [NUM_ENTRIES];
+  logic           [    TRACK_W-1:0] track_r                                 [NUM_ENTRIES];
+  logic           [ LINE_IDX_W-1:0] base_r                                  [NUM_ENTRIES];
+  logic           [ LINE_CNT_W-1:0] lines_r                                 [NUM_ENTRIES];
+  logic           [    STAMP_W-1:0] stamp_r                                 [NUM_ENTRIES];
+  logic           [    STAMP_W-1:0] crs_stamp_r                             [NUM_ENTRIES];
+  logic           [NUM_ENTRIES-1:0] vid_read_r;
+  logic           [NUM_ENTRIES-1:0] single_r;  // answered by one completion
+  logic           [NUM_ENTRIES-1:0] crs_seen_r;
+  logic           [NUM_ENTRIES-1:0] resend_r;
+  tdy_tag_state_e                   state_nxt                               [NUM_ENTRIES];
+  logic           [      GEN_W-1:0] gen_nxt                                 [NUM_ENTRIES];
+  logic           [    STAMP_W-1:0] stamp_nxt                               [NUM_ENTRIES];
+  logic           [    STAMP_W-1:0] crs_stamp_nxt                           [NUM_ENTRIES];
+  logic           [NUM_ENTRIES-1:0] crs_seen_nxt;
+  logic           [NUM_ENTRIES-1:0] resend_nxt;
 
   // FREE ENTRY PICK
-  logic [NUM_ENTRIES-1:0] free_vec;
-  logic [NUM_ENTRIES-1:0] free_cand;
-  logic [    ENTRY_W-1:0] free_idx_r;
-  logic                   free_any_r;
-  logic [    ENTRY_W-1:0] free_idx_nxt;
-  logic                   free_any_nxt;
-  logic                   short_tags;
+  logic           [NUM_ENTRIES-1:0] free_vec;
+  logic           [NUM_ENTRIES-1:0] free_cand;
+  logic           [    ENTRY_W-1:0] free_idx_r;
+  logic                             free_any_r;
+  logic           [    ENTRY_W-1:0] free_idx_nxt;
+  logic                             free_any_nxt;
+  logic                             short_tags;
 
   assign short_tags = !i_bridge.ext_tag_en && !i_bridge.tag10_req_en;
 
@@ -281,7 +157,7 @@ module tdy_tag
     if (!i_rst_n) begin
       tag_free_r <= 1'b0;
     end else begin
-      tag_free_r <= free_any_nxt && !head_valid_nxt && !skid_valid_nxt;
+      tag_free_r <= free_any_nxt && !head_held_nxt;
     end
   end
 
@@ -307,7 +183,7 @@ module tdy_tag
   tdy_tlp_hdr_t tagged_hdr;
 
   always_comb begin
-    tagged_hdr = req_hdr;
+    tagged_hdr = head_r.tlp.hdr;
     tagged_hdr.dw0.tag9 = alloc_gen[3];
     tagged_hdr.dw0.tag8 = alloc_gen[2];
     tagged_hdr.dw1[15:8] = {alloc_gen[1:0], free_idx_r};
@@ -395,223 +271,109 @@ module tdy_tag
   end
 
   // TIMER SCAN
-  // One entry per cycle over three stages: read, subtract, compare. The
-  // event names the state and generation it saw, so a stale one is dropped.
-  logic         [ENTRY_W-1:0] scan_ptr_r;
-  logic                       s1_valid_r;
-  logic         [ENTRY_W-1:0] s1_idx_r;
-  entry_state_e               s1_state_r;
-  logic         [  GEN_W-1:0] s1_gen_r;
-  logic         [STAMP_W-1:0] s1_stamp_r;
-  logic         [STAMP_W-1:0] s1_crs_stamp_r;
-  logic                       s2_valid_r;
-  logic         [ENTRY_W-1:0] s2_idx_r;
-  entry_state_e               s2_state_r;
-  logic         [  GEN_W-1:0] s2_gen_r;
-  logic         [STAMP_W-1:0] s2_elapsed_r;
-  logic         [STAMP_W-1:0] s2_crs_elapsed_r;
-  logic                       scan_ev_valid_r;
-  logic         [ENTRY_W-1:0] scan_ev_idx_r;
-  logic         [  GEN_W-1:0] scan_ev_gen_r;
-  event_e                     scan_ev_kind_r;
-  logic                       scan_ev_valid_nxt;
-  event_e                     scan_ev_kind_nxt;
+  logic           [STAMP_W-1:0] now;
+  logic           [ENTRY_W-1:0] scan_idx;
+  logic                         scan_ev_valid;
+  logic           [ENTRY_W-1:0] scan_ev_idx;
+  logic           [  GEN_W-1:0] scan_ev_gen;
+  tdy_tag_event_e               scan_ev_kind;
 
-  always_comb begin
-    scan_ev_valid_nxt = 1'b0;
-    scan_ev_kind_nxt  = EV_TIMEOUT;
-    if (s2_valid_r) begin
-      unique case (s2_state_r)
-        ST_PEND: begin
-          scan_ev_valid_nxt = cto_en_r && (s2_elapsed_r >= cto_limit_r);
-          scan_ev_kind_nxt  = EV_TIMEOUT;
-        end
-        ST_QUAR: begin
-          scan_ev_valid_nxt = s2_elapsed_r >= cto_limit_r;
-          scan_ev_kind_nxt  = EV_QUAR_EXPIRE;
-        end
-        ST_CRS_WAIT: begin
-          if (s2_crs_elapsed_r >= crs_limit_r) begin
-            scan_ev_valid_nxt = 1'b1;
-            scan_ev_kind_nxt  = EV_CRS_LIMIT;
-          end else begin
-            scan_ev_valid_nxt = s2_elapsed_r >= crs_interval_r;
-            scan_ev_kind_nxt  = EV_RESEND;
-          end
-        end
-        default: scan_ev_valid_nxt = 1'b0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_ptr_r <= '0;
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      scan_ev_valid_r <= 1'b0;
-    end else begin
-      scan_ptr_r <= (scan_ptr_r == ENTRY_W'(NUM_ENTRIES - 1)) ? '0 : scan_ptr_r + ENTRY_W'(1);
-      s1_valid_r <= 1'b1;
-      s2_valid_r <= s1_valid_r;
-      scan_ev_valid_r <= scan_ev_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_idx_r <= scan_ptr_r;
-    s1_state_r <= state_r[scan_ptr_r];
-    s1_gen_r <= gen_r[scan_ptr_r];
-    s1_stamp_r <= stamp_r[scan_ptr_r];
-    s1_crs_stamp_r <= crs_stamp_r[scan_ptr_r];
-    s2_idx_r <= s1_idx_r;
-    s2_state_r <= s1_state_r;
-    s2_gen_r <= s1_gen_r;
-    s2_elapsed_r <= now_r - s1_stamp_r;
-    s2_crs_elapsed_r <= now_r - s1_crs_stamp_r;
-    scan_ev_idx_r <= s2_idx_r;
-    scan_ev_gen_r <= s2_gen_r;
-    scan_ev_kind_r <= scan_ev_kind_nxt;
-  end
+  tdy_tag_scan #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .STAMP_W    (STAMP_W)
+  ) u_scan (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tick_1us       (i_tick_1us),
+      .i_cto_disable    (i_cto_disable),
+      .i_cto_us         (i_cto_us),
+      .i_crs_interval_us(i_crs_interval_us),
+      .i_crs_limit_us   (i_crs_limit_us),
+      .o_now            (now),
+      .o_scan_idx       (scan_idx),
+      .i_scan_state     (state_r[scan_idx]),
+      .i_scan_gen       (gen_r[scan_idx]),
+      .i_scan_stamp     (stamp_r[scan_idx]),
+      .i_scan_crs_stamp (crs_stamp_r[scan_idx]),
+      .o_ev_valid       (scan_ev_valid),
+      .o_ev_idx         (scan_ev_idx),
+      .o_ev_gen         (scan_ev_gen),
+      .o_ev_kind        (scan_ev_kind)
+  );
 
   // UPDATE PORT
-  // Completion events win, then the flush walk, then the timer scan. A scan
-  // event that loses is dropped and comes back on the next round.
   logic                          upd_valid;
   logic            [ENTRY_W-1:0] upd_idx;
-  logic            [  GEN_W-1:0] upd_gen;
-  event_e                        upd_kind;
-  tdy_rsp_status_e               upd_status;
-  entry_state_e                  upd_state;
-  logic                          upd_match;
+  tdy_tag_event_e                upd_kind;
   logic                          upd_apply;
   logic                          answer;
   tdy_rsp_status_e               answer_status;
   logic                          to_quarantine;
   logic                          timeout_hit;
 
-  always_comb begin
-    upd_valid = 1'b1;
-    upd_idx = scan_ev_idx_r;
-    upd_gen = scan_ev_gen_r;
-    upd_kind = scan_ev_kind_r;
-    upd_status = RSP_OK;
-    if (i_upd_valid) begin
-      upd_idx = i_upd_entry;
-      upd_gen = i_upd_gen;
-      upd_kind = i_upd_crs ? EV_CRS : EV_END;
-      upd_status = i_upd_status;
-    end else if (flush_active_r) begin
-      upd_idx = flush_ptr_r;
-      upd_gen = gen_r[flush_ptr_r];
-      upd_kind = EV_FLUSH;
-      upd_status = flush_status_r;
-    end else begin
-      upd_valid = scan_ev_valid_r;
-    end
-  end
+  tdy_tag_upd #(
+      .NUM_ENTRIES(NUM_ENTRIES)
+  ) u_upd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_upd_valid    (i_upd_valid),
+      .i_upd_entry    (i_upd_entry),
+      .i_upd_gen      (i_upd_gen),
+      .i_upd_crs      (i_upd_crs),
+      .i_upd_status   (i_upd_status),
+      .i_flush_active (flush_active_r),
+      .i_flush_ptr    (flush_ptr_r),
+      .i_flush_status (flush_status_r),
+      .i_scan_valid   (scan_ev_valid),
+      .i_scan_idx     (scan_ev_idx),
+      .i_scan_gen     (scan_ev_gen),
+      .i_scan_kind    (scan_ev_kind),
+      .i_state        (state_r),
+      .i_gen          (gen_r),
+      .i_resend       (resend_r),
+      .i_single       (single_r),
+      .i_vid_read     (vid_read_r),
+      .i_crs_sv_en    (i_bridge.crs_sv_en),
+      .o_valid        (upd_valid),
+      .o_idx          (upd_idx),
+      .o_kind         (upd_kind),
+      .o_apply        (upd_apply),
+      .o_answer       (answer),
+      .o_answer_status(answer_status),
+      .o_to_quarantine(to_quarantine),
+      .o_timeout      (timeout_hit)
+  );
 
-  assign upd_state = state_r[upd_idx];
-  assign upd_match = (32'(upd_idx) < NUM_ENTRIES) && (gen_r[upd_idx] == upd_gen);
-
-  always_comb begin
-    upd_apply = 1'b0;
-    answer = 1'b0;
-    answer_status = upd_status;
-    to_quarantine = 1'b0;
-    timeout_hit = 1'b0;
-    if (upd_valid && upd_match) begin
-      unique case (upd_kind)
-        EV_END: begin
-          upd_apply = (upd_state == ST_PEND) && !resend_r[upd_idx];
-          answer = upd_apply;
-          to_quarantine = !((upd_status == RSP_OK) || (upd_status == RSP_CRS_VISIBLE) ||
-              (single_r[upd_idx] && ((upd_status == RSP_UR) || (upd_status == RSP_CA))));
-        end
-        EV_CRS: begin
-          upd_apply = (upd_state == ST_PEND) && !resend_r[upd_idx];
-          answer = upd_apply && i_bridge.crs_sv_en && vid_read_r[upd_idx];
-          answer_status = RSP_CRS_VISIBLE;
-        end
-        EV_FLUSH: begin
-          upd_apply = 1'b1;
-          answer = (upd_state == ST_PEND) || (upd_state == ST_CRS_WAIT);
-        end
-        EV_TIMEOUT: begin
-          upd_apply = upd_state == ST_PEND;
-          answer = upd_apply;
-          answer_status = RSP_TIMEOUT;
-          to_quarantine = 1'b1;
-          timeout_hit = upd_apply;
-        end
-        EV_QUAR_EXPIRE: begin
-          upd_apply = upd_state == ST_QUAR;
-        end
-        EV_RESEND: begin
-          upd_apply = upd_state == ST_CRS_WAIT;
-        end
-        EV_CRS_LIMIT: begin
-          upd_apply = upd_state == ST_CRS_WAIT;
-          answer = upd_apply;
-          answer_status = RSP_UR;
-        end
-        default: upd_apply = 1'b0;
-      endcase
-    end
-  end
-
-  // RETRY SENDER
-  logic                       rs2_valid_r;
-  logic         [ENTRY_W-1:0] rs2_idx_r;
-  logic                       rs_start;
-  logic         [ENTRY_W-1:0] rs_pick;
+  // FORWARDING
   logic                       rs_send;
+  logic         [ENTRY_W-1:0] rs2_idx;
   logic                       out_free;
-  logic         [RETRY_W-1:0] retry_rdata;
-  logic         [RETRY_W-1:0] retry_wdata;
-  logic                       txn_valid_r;
-  tdy_tx_line_t               txn_r;
-
-  assign out_free = !txn_valid_r || i_txn_ready;
+  tdy_tx_line_t               alloc_tlp;
 
   always_comb begin
-    rs_pick = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (resend_r[e]) begin
-        rs_pick = ENTRY_W'(e);
-      end
-    end
+    alloc_tlp = head_r.tlp;
+    alloc_tlp.hdr = tagged_hdr;
   end
 
-  assign rs_start = !rs2_valid_r && (|resend_r) && !flush_busy;
-  assign rs_send = rs2_valid_r && resend_r[rs2_idx_r] && out_free && !flush_busy &&
-      !(upd_valid && upd_idx == rs2_idx_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rs2_valid_r <= 1'b0;
-      rs2_idx_r   <= '0;
-    end else if (rs_start) begin
-      rs2_valid_r <= 1'b1;
-      rs2_idx_r   <= rs_pick;
-    end else if (rs_send || (rs2_valid_r && !resend_r[rs2_idx_r])) begin
-      rs2_valid_r <= 1'b0;
-    end
-  end
-
-  assign retry_wdata = {tagged_hdr.dw0, tagged_hdr.dw1, tagged_hdr.dw2, head_r.tlp.data[31:0]};
-
-  tdy_ram_1r1w #(
-      .WIDTH(RETRY_W),
-      .DEPTH(TAG_ENTRIES)
-  ) u_retry_ram (
-      .i_clk  (i_clk),
-      .i_we   (alloc && head_r.is_cfg),
-      .i_waddr(free_idx_r),
-      .i_wdata(retry_wdata),
-      .i_re   (rs_start),
-      .i_raddr(rs_pick),
-      .o_rdata(retry_rdata)
+  tdy_tag_fwd #(
+      .NUM_ENTRIES(NUM_ENTRIES)
+  ) u_fwd (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (alloc),
+      .i_alloc_idx  (free_idx_r),
+      .i_alloc_cfg  (head_r.is_cfg),
+      .i_alloc_tlp  (alloc_tlp),
+      .i_resend     (resend_r),
+      .i_flush_busy (flush_busy),
+      .i_upd_valid  (upd_valid),
+      .i_upd_idx    (upd_idx),
+      .o_resend_send(rs_send),
+      .o_resend_idx (rs2_idx),
+      .o_out_free   (out_free),
+      .o_txn_valid  (o_txn_valid),
+      .o_txn        (o_txn),
+      .i_txn_ready  (i_txn_ready)
   );
 
   // ALLOCATION
@@ -637,13 +399,13 @@ module tdy_tag
     end
 
     if (rs_send) begin
-      resend_nxt[rs2_idx_r] = 1'b0;
+      resend_nxt[rs2_idx] = 1'b0;
     end
 
     if (alloc) begin
       state_nxt[free_idx_r] = ST_PEND;
       gen_nxt[free_idx_r] = alloc_gen;
-      stamp_nxt[free_idx_r] = now_r;
+      stamp_nxt[free_idx_r] = now;
       crs_seen_nxt[free_idx_r] = 1'b0;
       resend_nxt[free_idx_r] = 1'b0;
     end
@@ -652,23 +414,23 @@ module tdy_tag
       unique case (upd_kind)
         EV_END, EV_TIMEOUT: begin
           state_nxt[upd_idx] = to_quarantine ? ST_QUAR : ST_FREE;
-          stamp_nxt[upd_idx] = now_r;
+          stamp_nxt[upd_idx] = now;
         end
         EV_CRS: begin
           if (answer) begin
             state_nxt[upd_idx] = ST_FREE;
           end else begin
             state_nxt[upd_idx] = ST_CRS_WAIT;
-            stamp_nxt[upd_idx] = now_r;
+            stamp_nxt[upd_idx] = now;
             if (!crs_seen_r[upd_idx]) begin
-              crs_stamp_nxt[upd_idx] = now_r;
+              crs_stamp_nxt[upd_idx] = now;
               crs_seen_nxt[upd_idx]  = 1'b1;
             end
           end
         end
         EV_RESEND: begin
           state_nxt[upd_idx]  = ST_PEND;
-          stamp_nxt[upd_idx]  = now_r;
+          stamp_nxt[upd_idx]  = now;
           resend_nxt[upd_idx] = 1'b1;
         end
         default: begin
@@ -711,43 +473,6 @@ module tdy_tag
       single_r[free_idx_r] <= !(req_mem && req_read);
     end
   end
-
-  // TRANSMIT REGISTER
-  tdy_tx_line_t txn_nxt;
-
-  always_comb begin
-    txn_nxt = txn_r;
-    if (rs_send) begin
-      txn_nxt.sop = 1'b1;
-      txn_nxt.eop = 1'b1;
-      txn_nxt.peer = 1'b0;
-      txn_nxt.hdr.dw0 = tdy_hdr_dw0_t'(retry_rdata[127:96]);
-      txn_nxt.hdr.dw1 = retry_rdata[95:64];
-      txn_nxt.hdr.dw2 = retry_rdata[63:32];
-      txn_nxt.hdr.dw3 = '0;
-      txn_nxt.data = LINE_W'(retry_rdata[31:0]);
-    end else begin
-      txn_nxt = head_r.tlp;
-      txn_nxt.hdr = tagged_hdr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txn_valid_r <= 1'b0;
-    end else if (out_free) begin
-      txn_valid_r <= rs_send || alloc;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_free && (rs_send || alloc)) begin
-      txn_r <= txn_nxt;
-    end
-  end
-
-  assign o_txn_valid = txn_valid_r;
-  assign o_txn = txn_r;
 
   // ANSWERS AND NOTICES
   logic                           rsp_valid_r;
@@ -829,22 +554,6 @@ module tdy_tag
     end
   end
 
-  a_np_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_np_valid && !o_np_ready |=> i_np_valid && $stable(
-      i_np
-  ));
-
-  a_np_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_np_valid |-> i_np.lines <= LINE_CNT_W'(LINES));
-
-  a_txn_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_txn_valid && !i_txn_ready |=> o_txn_valid && $stable(
-      o_txn
-  ));
-
   // No tag is handed out while its entry may still see completions
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -884,9 +593,6 @@ module tdy_tag
   a_flush_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(flush_active_r) |-> &free_all);
 
-  a_mem_read_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r && req_mem && req_read |-> head_r.lane == req_lower_addr[5:0]);
   a_tag_free_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_free |-> o_np_ready);
 
