@@ -282,10 +282,18 @@ Write-response order
 ~~~~~~~~~~~~~~~~~~~~
 
 Every AW takes one of 32 response slots when it is accepted, and the slot is
-appended to the list of its ID. A slot is sent on B when it is done and is the
-head of its list, with round-robin between such heads. Early, late and
-immediate responses therefore keep AW order within each ID, and different IDs
-are independent. AW is accepted while a slot is free.
+appended to the list of its ID in ``tdy_id_list``. A slot is sent on B when it
+is done and is the head of its list, with round-robin between such heads.
+Early, late and immediate responses therefore keep AW order within each ID,
+and different IDs are independent. AW is accepted while a slot is free.
+
+``tdy_id_list`` keeps, per ID, the tail entry and a busy bit, and per entry a
+head flag and a link to the next entry. An append goes to the tail of its ID,
+or starts a new list when the ID is idle. Only a head is released, and its
+successor is the head from the next cycle. When the release empties a list
+and an append of the same ID comes in the same cycle, the appended entry is
+the new head. The flags and links are flops, so a release takes one cycle
+whatever the list length.
 
 Reads
 -----
@@ -321,7 +329,8 @@ the data of a local read in a third, and its state (done, status, line base,
 lines, list links) in flops. All three RAMs are 256 deep and go through
 ``tdy_ram_1r1w``.
 
-Entries of one ID form a linked list in AR order. A split that sends a TLP is
+Entries of one ID form a linked list in AR order, kept by ``tdy_id_list``
+(the same module keeps the write-response order). A split that sends a TLP is
 also linked into its port's pending list and waits there until the port's
 ``o_np`` register is free. A port whose ``tdy_tag`` has no tag or line holds
 only its own pending list, so reads to other ports go on. AR is accepted while

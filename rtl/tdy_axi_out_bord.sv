@@ -25,20 +25,13 @@ module tdy_axi_out_bord
     input  logic            i_bready
 );
 
-  localparam int unsigned IDS = 1 << ID_W;
 
   // SLOT STATE
   logic [ B_SLOTS-1:0] used_r;
   logic [ B_SLOTS-1:0] done_r;
-  logic [ B_SLOTS-1:0] head_r;
-  logic [ B_SLOTS-1:0] has_next_r;
-  logic [B_SLOT_W-1:0] next_r       [B_SLOTS];
+  logic [ B_SLOTS-1:0] head;
   logic [    ID_W-1:0] slot_id_r    [B_SLOTS];
   logic [         1:0] slot_resp_r  [B_SLOTS];
-
-  // ID LISTS
-  logic [     IDS-1:0] id_busy_r;
-  logic [B_SLOT_W-1:0] id_tail_r    [    IDS];
 
   // FREE SLOT
   logic                free_valid_r;
@@ -57,13 +50,11 @@ module tdy_axi_out_bord
   logic                load;
   logic                release_now;
   logic [    ID_W-1:0] release_id;
-  logic                release_last;  // the released slot is the tail of its ID
 
-  assign sendable     = used_r & done_r & head_r;
-  assign load         = !o_bvalid || i_bready;
-  assign release_now  = load && pick_valid;
-  assign release_id   = slot_id_r[pick];
-  assign release_last = !has_next_r[pick];
+  assign sendable    = used_r & done_r & head;
+  assign load        = !o_bvalid || i_bready;
+  assign release_now = load && pick_valid;
+  assign release_id  = slot_id_r[pick];
 
   tdy_axi_out_rr #(
       .N(B_SLOTS)
@@ -76,9 +67,21 @@ module tdy_axi_out_bord
       .o_index(pick)
   );
 
-  logic append_to_tail;
-  assign append_to_tail = id_busy_r[i_alloc_id] &&
-    !(release_now && release_last && (release_id == i_alloc_id));
+  // AW order per ID
+  tdy_id_list #(
+      .ENTRIES(B_SLOTS),
+      .ID_W   (ID_W)
+  ) u_list (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_append       (alloc),
+      .i_append_entry (free_slot_r),
+      .i_append_id    (i_alloc_id),
+      .i_release      (release_now),
+      .i_release_entry(pick),
+      .i_release_id   (release_id),
+      .o_head         (head)
+  );
 
   // Next free slot, found after this cycle's allocation and release
   logic [ B_SLOTS-1:0] free_nxt;
@@ -100,9 +103,6 @@ module tdy_axi_out_bord
     if (!i_rst_n) begin
       used_r       <= '0;
       done_r       <= '0;
-      head_r       <= '0;
-      has_next_r   <= '0;
-      id_busy_r    <= '0;
       free_valid_r <= 1'b0;
       free_slot_r  <= '0;
     end else begin
@@ -120,25 +120,12 @@ module tdy_axi_out_bord
       if (release_now) begin
         used_r[pick] <= 1'b0;
         done_r[pick] <= 1'b0;
-        head_r[pick] <= 1'b0;
-        has_next_r[pick] <= 1'b0;
-        if (!release_last) begin
-          head_r[next_r[pick]] <= 1'b1;
-        end else if (!(alloc && (i_alloc_id == release_id))) begin
-          id_busy_r[release_id] <= 1'b0;
-        end
       end
 
       // Append at AW
       if (alloc) begin
         used_r[free_slot_r] <= 1'b1;
         done_r[free_slot_r] <= 1'b0;
-        has_next_r[free_slot_r] <= 1'b0;
-        head_r[free_slot_r] <= !append_to_tail;
-        if (append_to_tail) begin
-          has_next_r[id_tail_r[i_alloc_id]] <= 1'b1;
-        end
-        id_busy_r[i_alloc_id] <= 1'b1;
       end
     end
   end
@@ -151,10 +138,6 @@ module tdy_axi_out_bord
     end
     if (alloc) begin
       slot_id_r[free_slot_r] <= i_alloc_id;
-      id_tail_r[i_alloc_id]  <= free_slot_r;
-      if (append_to_tail) begin
-        next_r[id_tail_r[i_alloc_id]] <= free_slot_r;
-      end
     end
   end
 
@@ -203,7 +186,7 @@ module tdy_axi_out_bord
 
   a_one_head_per_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_now |-> used_r[pick] && head_r[pick]);
+    release_now |-> used_r[pick] && head[pick]);
 `endif
 
 endmodule

@@ -55,7 +55,6 @@ module tdy_axi_out_rd
     input  logic            [     TRACK_W-1:0] i_release_entry
 );
 
-  localparam int unsigned IDS = 1 << ID_W;
   localparam int unsigned CMD_DEPTH = 8;
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned LRD_DEPTH = 2;
@@ -362,35 +361,38 @@ module tdy_axi_out_rd
   // ENTRY STATE
   logic            [READ_ENTRIES-1:0] used_r;
   logic            [READ_ENTRIES-1:0] done_r;
-  logic            [READ_ENTRIES-1:0] head_r;
-  logic            [READ_ENTRIES-1:0] has_next_r;
-  logic            [     TRACK_W-1:0] next_r         [READ_ENTRIES];
-  logic            [        ID_W-1:0] entry_id_r     [READ_ENTRIES];
-  tdy_rsp_status_e                    status_r       [READ_ENTRIES];
-  logic            [             5:0] line_base_r    [READ_ENTRIES];
-  logic            [             3:0] lines_r        [READ_ENTRIES];
-
-  logic            [         IDS-1:0] id_busy_r;
-  logic            [     TRACK_W-1:0] id_tail_r      [         IDS];
+  logic            [READ_ENTRIES-1:0] head;
+  logic            [        ID_W-1:0] entry_id_r   [READ_ENTRIES];
+  tdy_rsp_status_e                    status_r     [READ_ENTRIES];
+  logic            [             5:0] line_base_r  [READ_ENTRIES];
+  logic            [             3:0] lines_r      [READ_ENTRIES];
 
   logic                               append;
   logic            [     TRACK_W-1:0] append_entry;
   logic            [        ID_W-1:0] append_id;
-  logic                               append_to_tail;
   logic            [        ID_W-1:0] release_id;
-  logic                               release_last;
 
   assign append = p1_valid_r;
   assign append_entry = p1_entry_r;
   assign append_id = p1_id_r;
   assign release_id = entry_id_r[i_release_entry];
-  // Indexed through a full-width copy because the track index can exceed the read entries
-  logic [TRACK_ENTRIES-1:0] has_next_wide;
 
-  assign has_next_wide = TRACK_ENTRIES'(has_next_r);
-  assign release_last = !has_next_wide[i_release_entry];
-  assign append_to_tail = id_busy_r[append_id] &&
-    !(i_release && release_last && (release_id == append_id));
+  // Return order per ID
+  tdy_id_list #(
+      .ENTRIES(READ_ENTRIES),
+      .ENTRY_W(TRACK_W),
+      .ID_W   (ID_W)
+  ) u_list (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_append       (append),
+      .i_append_entry (append_entry),
+      .i_append_id    (append_id),
+      .i_release      (i_release),
+      .i_release_entry(i_release_entry),
+      .i_release_id   (release_id),
+      .o_head         (head)
+  );
 
   logic [NUM_PORTS-1:0] rsp_read;
 
@@ -402,11 +404,8 @@ module tdy_axi_out_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r     <= '0;
-      done_r     <= '0;
-      head_r     <= '0;
-      has_next_r <= '0;
-      id_busy_r  <= '0;
+      used_r <= '0;
+      done_r <= '0;
     end else begin
       // Answers
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -420,27 +419,14 @@ module tdy_axi_out_rd
 
       // Release after the last R beat
       if (i_release) begin
-        used_r[i_release_entry]     <= 1'b0;
-        done_r[i_release_entry]     <= 1'b0;
-        head_r[i_release_entry]     <= 1'b0;
-        has_next_r[i_release_entry] <= 1'b0;
-        if (!release_last) begin
-          head_r[next_r[i_release_entry]] <= 1'b1;
-        end else if (!(append && (append_id == release_id))) begin
-          id_busy_r[release_id] <= 1'b0;
-        end
+        used_r[i_release_entry] <= 1'b0;
+        done_r[i_release_entry] <= 1'b0;
       end
 
       // New split
       if (append) begin
-        used_r[append_entry]     <= 1'b1;
-        done_r[append_entry]     <= (p1_cmd_r.kind == KIND_ANSWER);
-        has_next_r[append_entry] <= 1'b0;
-        head_r[append_entry]     <= !append_to_tail;
-        if (append_to_tail) begin
-          has_next_r[id_tail_r[append_id]] <= 1'b1;
-        end
-        id_busy_r[append_id] <= 1'b1;
+        used_r[append_entry] <= 1'b1;
+        done_r[append_entry] <= (p1_cmd_r.kind == KIND_ANSWER);
       end
     end
   end
@@ -459,17 +445,13 @@ module tdy_axi_out_rd
     end
     if (append) begin
       entry_id_r[append_entry] <= append_id;
-      id_tail_r[append_id] <= append_entry;
-      if (append_to_tail) begin
-        next_r[id_tail_r[append_id]] <= append_entry;
-      end
       if (p1_cmd_r.kind == KIND_ANSWER) begin
         lines_r[append_entry] <= '0;
       end
     end
   end
 
-  assign o_sendable       = used_r & done_r & head_r;
+  assign o_sendable       = used_r & done_r & head;
   assign o_pick_id        = entry_id_r[i_pick];
   assign o_pick_status    = status_r[i_pick];
   assign o_pick_line_base = line_base_r[i_pick];
@@ -623,7 +605,7 @@ module tdy_axi_out_rd
 
   a_release_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release |-> used_r[i_release_entry] && done_r[i_release_entry] && head_r[i_release_entry]);
+    i_release |-> used_r[i_release_entry] && done_r[i_release_entry] && head[i_release_entry]);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     a_rsp_once :

@@ -21,6 +21,7 @@ tdy_dll_rx.sv
 tdy_dll_tx.sv
 tdy_err.sv
 tdy_fifo.sv
+tdy_id_list.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
 tdy_ord_rx.sv
