@@ -2,6 +2,7 @@ tdy_pkg.sv
 tdy_axi_out_pkg.sv
 tdy_ord_tx_pkg.sv
 tdy_regs_pkg.sv
+tdy_inb_rd_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
@@ -22,6 +23,8 @@ tdy_err.sv
 tdy_fifo.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_inb_cplgen.sv
+tdy_inb_rd.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv
