@@ -1,17 +1,16 @@
 Inbound writes and reads
 ========================
 
-.. note:: ``tdy_inb`` and ``tdy_axi_mst`` are specified here and are not built
-   in this release.
-
 Behind the receive check stage, host writes and host reads of a port become
 AXI transactions on the manager of its port pair. ``tdy_inb`` has one
 instance per port. It takes ``o_host_wr``, ``o_host_rd`` and ``o_ur`` from
 ``tdy_ord_rx``, stages write bursts, issues reads into its read-return buffer
 and builds the completions. ``tdy_axi_mst`` has one instance per manager
 (manager 0 serves ports 0 and 1, manager 1 ports 2 and 3) and arbitrates the
-two ports onto the AXI channels. We plan ``tdy_inb`` as three files: the write
-path, the read path with the completion builder, and a thin top.
+two ports onto the AXI channels. ``tdy_inb`` is a thin top over the write path
+(``tdy_inb_wr``, with ``tdy_inb_wr_ret`` for B responses, retirement and the
+error log) and the read path (``tdy_inb_rd``, with the completion builder
+``tdy_inb_cplgen``).
 
 The receive ordering rules decide when a TLP reaches ``tdy_inb``
 (Inbound receive path, Ordering and dispatch). ``tdy_inb`` never reorders the
@@ -82,12 +81,22 @@ Staging buffer
 ~~~~~~~~~~~~~~
 
 Each burst is assembled whole in the staging buffer (``STAGE_BYTES``, 1 KB,
-16 lines of one ``tdy_ram_1r1w``) before it is offered for AW. The buffer has
-two burst slots of 8 lines each, whatever ``B`` is. One slot fills from
-``o_host_wr`` while the other drains onto W. A burst is offered to
-``tdy_axi_mst`` only once its last line is written, and it keeps its slot
-until its last W beat has left. ``tdy_inb`` stops taking ``o_host_wr`` while
-both slots are in use. This is the fix of design review R10.
+16 lines of one ``tdy_ram_1r1w``, data and strobes) before it is offered for
+AW. The buffer has two burst slots of 8 lines each, whatever ``B`` is, used
+in turn. One slot fills from ``o_host_wr`` while the other drains onto W. A
+burst is offered to ``tdy_axi_mst`` only once its last line is written, and
+it keeps its slot until its last line has been read towards W. ``tdy_inb``
+stops taking ``o_host_wr`` while the slot that the next line needs is in use.
+This is the fix of design review R10.
+
+The rotation to the address lane takes each output line from two
+consecutive input lines, so a TLP whose payload ends in the last input line
+past the point where that line's bytes fill an output line needs one more
+cycle after its last line, and ``o_host_wr_ready`` is low for that cycle.
+
+A port offers at most one AW every two cycles, and holds one W beat
+prefetch of three lines, so a staged burst leaves on W without a gap once
+``tdy_axi_mst`` starts it.
 
 With ``B`` of 64 or 128 bytes each slot holds a short burst, and posted-write
 throughput falls below the target. The posted-write throughput target
@@ -105,13 +114,14 @@ the scoreboard slot of each TLP and a flag on its last burst. AW is not
 offered while the FIFO is full.
 
 When the B of the last burst of a TLP arrives, ``tdy_inb`` pulses
-``i_p_retire_valid`` with ``i_p_retire_slot`` = sequence mod 64, one cycle
-after the B handshake. B responses of one port come at most one per cycle.
+``i_p_retire_valid`` with ``i_p_retire_slot`` = sequence mod 64, two cycles
+after the B handshake on AXI (one register in ``tdy_axi_mst`` and one in
+``tdy_inb``). B responses of one port come at most one per cycle.
 The retirement port carries one slot per cycle, and slots that retire
 without a B (a write of no bytes, writes discarded on link down) take the
 cycles in which no B retires one. ``tdy_port`` builds ``tdy_ord_rx`` with
-``HOST_RETIRE_EXT`` and ``MSI_ISSUE_EXT`` set once ``tdy_inb`` and
-``tdy_msg`` exist.
+``HOST_RETIRE_EXT`` set, and ``MSI_ISSUE_EXT`` is set once ``tdy_msg``
+exists.
 
 Strict write-ordering mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -127,14 +137,22 @@ MSI writes
 ~~~~~~~~~~
 
 ``tdy_msg`` hands each MSI and each root-port MSI to the write path of its
-port as a one-line write on ``i_msi_wr`` (address, data lane, strobes and
-requester ID). It is taken between two host bursts, ahead of the next staged
-host burst, because host writes without RO may already wait on it. It uses the
-same AWID and the same strict-mode rule. It takes an entry of the burst FIFO,
-marked as an MSI, and no scoreboard slot.
-``tdy_inb`` tells ``tdy_msg`` on ``o_msi_aw_done`` when its AW handshake
-completes and on ``o_msi_b_done``, with BRESP, when its B arrives (see
-Messages and power management).
+port as a one-line write on ``i_msi_wr`` (64-byte aligned address, data lane,
+strobes and requester ID). Byte 0 of the data goes to byte lane ``lane`` and
+WSTRB is ``strb`` as given. AWLEN is 0, AWCACHE 0011b and AWUSER the
+requester ID. The write path holds one MSI at a time. It is taken between two
+host bursts, ahead of the next staged host burst, because host writes without
+RO may already wait on it. It uses the same AWID and the same strict-mode
+rule. It takes an entry of the burst FIFO, marked as an MSI, and no
+scoreboard slot. MSIs are taken and issued whatever the link state and
+containment, because root-port MSIs report exactly those events.
+
+``tdy_inb`` pulses ``o_msi_aw_done`` in the cycle after the AW handshake with
+``tdy_axi_mst``, whose AW register then holds it ahead of every later AW of
+the port. It pulses ``o_msi_b_done`` with ``o_msi_bresp`` when its B arrives,
+with the same timing as a retirement (see Messages and power management). A
+B error on an MSI is not logged by ``tdy_inb``, because ``tdy_msg`` receives
+the response.
 
 Host reads
 ----------
@@ -232,10 +250,20 @@ No inbound window hits         ``UNC_UR``    write dropped, read answered with
 
 One error event is logged per TLP, with the TLP header. The events take a new
 slot 6 of ``tdy_err``, because the check stage can log in slot 1 in the same
-cycle. Completions sent before a failed burst carry good data and stand. ``tdy_inb`` keeps the header
-of every outstanding write TLP (64 x 128 bits, by scoreboard slot) for the
-log. Poisoned, malformed and window-less TLPs never reach ``tdy_inb`` because
-the check stage has dealt with them.
+cycle. Completions sent before a failed burst carry good data and stand.
+``tdy_inb`` keeps the header of every outstanding write TLP (64 x 128 bits, by
+scoreboard slot, in a ``tdy_ram_1r1w``) for the log. A write whose window
+misses is dropped whole before its first AW, so it is never partly written.
+Poisoned, malformed and window-less TLPs never reach ``tdy_inb`` because the
+check stage has dealt with them.
+
+The write and read paths each give at most one event per cycle, and
+``tdy_inb`` passes one per cycle to ``tdy_err``. When both log in the same
+cycle the read event waits one cycle in a register. If that register is still
+taken when both log again, the status bits of the read event leave with the
+held event and its header is not logged. Only the first error of a port logs
+its header, so this can lose a header only when two errors of one port come
+within two cycles.
 
 Link down and containment
 -------------------------
@@ -245,16 +273,21 @@ When ``i_dl_up`` falls or the port is contained, ``tdy_inb``:
 * issues no new AW or AR,
 * lets every burst whose AW or AR was issued finish, so W data follows each
   issued AW and every R beat is taken,
-* discards every burst without an AW. A TLP with bursts already issued is
-  cut after them and retires with the B of its last issued burst, and a TLP
-  with nothing issued retires at once,
+* discards every burst without an AW, including a staged burst offered to
+  ``tdy_axi_mst`` and not yet granted. A TLP with bursts already issued is
+  cut after them and retires once every burst issued before the cut has its
+  B, and a TLP with nothing issued retires at once,
 * discards R data and every completion, UR completions included, not yet
   handed to ``i_txc``, and frees the lines and slots as their R beats
   arrive.
 
-Memory therefore sees a prefix of the posted stream, cut at a burst boundary.
-``o_idle`` is high while no AXI burst of the port is outstanding and nothing
-is staged. Containment waits for it before its busy bit clears.
+The write path stays in this discarding state until it is empty again, even
+when the link comes back earlier, so a later TLP never reaches memory ahead
+of an earlier one that was discarded. Memory therefore sees a prefix of the
+posted stream, cut at a burst boundary. Interrupt writes on ``i_msi_wr`` are
+not affected. ``o_idle`` is high while no AXI burst of the port is
+outstanding and nothing is staged. Containment waits for it before its busy
+bit clears.
 
 Arbitration in tdy_axi_mst
 --------------------------
@@ -272,7 +305,9 @@ Channels
 * B and R: routed to the port named by bit 7 of BID or RID. ``bready`` and
   ``rready`` are high except in reset.
 
-Every output of ``tdy_axi_mst`` is registered. The order of the two ports'
+A burst enters the W order FIFO at its AW handshake on AXI, so W data never
+leads its AW. Every AXI output of ``tdy_axi_mst`` is registered, and B and R
+reach the ports through one register. The order of the two ports'
 transactions on one manager is free, as is the order between the managers.
 
 Ports
@@ -286,18 +321,28 @@ Signal (``tdy_inb``)                  Dir    Meaning
 ``o_p_retire_valid``,                 out    to ``i_p_retire_valid`` and
 ``o_p_retire_slot``                          ``i_p_retire_slot``
 ``i_msi_wr``                          in     MSI and root-port MSI writes from ``tdy_msg``
-``o_msi_aw_done``, ``o_msi_b_done``   out    AW handshake and B of an MSI write
+``o_msi_aw_done``, ``o_msi_b_done``,  out    AW handshake and B of an MSI write
+``o_msi_bresp``
 ``o_txc``                             out    completions to ``i_txc`` of ``tdy_ord_tx``
-``i_peer_cpl``                        in     peer completions from ``tdy_p2p``
-``o_wr_*``, ``o_rd_*``                out    burst offers towards ``tdy_axi_mst``
+``o_aw``, ``o_w``, ``i_b``            out,   write bursts towards ``tdy_axi_mst``
+                                      in     (``tdy_axi_req_t``, ``tdy_axi_wbeat_t``,
+                                             ``tdy_axi_bresp_t``)
+``o_ar``, ``i_r``                     out,   read bursts (``tdy_axi_req_t``,
+                                      in     ``tdy_axi_rbeat_t``)
 ``i_glb_ctl``, ``i_bridge``           in     windows, MAX_BURST, STRICT_ORDER, MPS
 ``i_dl_up``, ``i_contained``          in     link state and containment
 ``o_idle``                            out    no burst outstanding or staged
 ``o_err_evt``                         out    ``tdy_err_evt_t`` in slot 6 of ``tdy_err``
 ====================================  =====  ============================================
 
+B and R carry no ready towards the port. Peer completions from ``tdy_p2p``
+join ``i_txc`` when that unit is built.
+
 Budgets
 -------
+
+The link TLP capacity of a port is 16 GT/s x 4 lanes x 128/130 / 8 =
+7.877 GB/s, which is 24.6 bytes per 320 MHz cycle.
 
 =============================================  ==========================================
 Figure                                         Value

@@ -3,7 +3,7 @@ module tdy_err
   import tdy_pkg::*;
   import tdy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 6
+    parameter int unsigned NUM_SOURCES = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -249,7 +249,9 @@ module tdy_ord_rx
   // A head with IDO waits for earlier scoreboard entries with its ID. The
   // match is registered, and it is used only when the same head was waiting in
   // the cycle before and every earlier posted TLP had been issued then, so no
-  // earlier entry can appear after the snapshot.
+  // earlier entry can appear after the snapshot. Once the retirement pointer
+  // has passed the stamp the span wraps, and the head goes without a match,
+  // so later writes of the same requester never hold it.
   logic [SLOT_W-1:0] offset[SB_ENTRIES];
   logic [STAMP_W-1:0] np_span;
   logic [STAMP_W-1:0] cpl_span;
@@ -259,9 +261,22 @@ module tdy_ord_rx
   logic cpl_ido_ok_r;
   logic np_seen_r;
   logic cpl_seen_r;
+  logic np_retired;
+  logic np_issued;
+  logic cpl_retired;
+  logic cpl_issued;
+  logic np_ido_now;
+  logic cpl_ido_now;
 
-  assign np_span  = i_np_stamp - retire_seq_r;
+  assign np_span = i_np_stamp - retire_seq_r;
   assign cpl_span = i_cpl_stamp - retire_seq_r;
+
+  assign np_retired = reached(retire_seq_r, i_np_stamp);
+  assign np_issued = reached(issue_seq_r, i_np_stamp);
+  assign cpl_retired = reached(retire_seq_r, i_cpl_stamp);
+  assign cpl_issued = reached(issue_seq_r, i_cpl_stamp);
+  assign np_ido_now = np_retired || (np_issued && !(|np_match));
+  assign cpl_ido_now = cpl_retired || (cpl_issued && !(|cpl_match));
 
   for (genvar s = 0; s < SB_ENTRIES; s++) begin : g_match
     assign offset[s] = SLOT_W'(s) - retire_slot;
@@ -340,7 +355,7 @@ module tdy_ord_rx
         np_out_valid_r <= 1'b0;
       end
       np_seen_r   <= i_np_valid && np_start && !np_take;
-      np_ido_ok_r <= reached(issue_seq_r, i_np_stamp) && !(|np_match);
+      np_ido_ok_r <= np_ido_now;
     end
   end
 
@@ -406,7 +421,7 @@ module tdy_ord_rx
         cpl_out_valid_r <= 1'b0;
       end
       cpl_seen_r   <= i_cpl_valid && cpl_start && !cpl_take;
-      cpl_ido_ok_r <= reached(issue_seq_r, i_cpl_stamp) && !(|cpl_match);
+      cpl_ido_ok_r <= cpl_ido_now;
     end
   end
 

@@ -9,7 +9,9 @@ module tdy_port
     parameter bit HOTPLUG_EN = 1'b1,
     parameter int unsigned REPLAY_BYTES = 16384,
     parameter int unsigned RXQ_BYTES = 16384,
-    parameter int unsigned PFIFO_BYTES = 2048
+    parameter int unsigned PFIFO_BYTES = 2048,
+    parameter int unsigned RDBUF_BYTES = 8192,
+    parameter int unsigned STAGE_BYTES = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,7 +65,22 @@ module tdy_port
     input  tdy_lcfg_req_t              i_lcfg,
     output logic                       o_lcfg_ready,
     output logic                       o_lcfg_rsp_valid,
-    output logic          [      31:0] o_lcfg_rdata
+    output logic          [      31:0] o_lcfg_rdata,
+
+    // INBOUND DMA TO THE PAIR'S tdy_axi_mst
+    output logic           o_aw_valid,
+    output tdy_axi_req_t   o_aw,
+    input  logic           i_aw_ready,
+    output logic           o_w_valid,
+    output tdy_axi_wbeat_t o_w,
+    input  logic           i_w_ready,
+    input  logic           i_b_valid,
+    input  tdy_axi_bresp_t i_b,
+    output logic           o_ar_valid,
+    output tdy_axi_req_t   o_ar,
+    input  logic           i_ar_ready,
+    input  logic           i_r_valid,
+    input  tdy_axi_rbeat_t i_r
 );
 
   localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (MAC_W / 8);
@@ -86,7 +103,8 @@ module tdy_port
   localparam int unsigned SRC_CPL = 3;
   localparam int unsigned SRC_TAG = 4;
   localparam int unsigned SRC_ORD = 5;
-  localparam int unsigned NUM_SOURCES = 6;
+  localparam int unsigned SRC_INB = 6;
+  localparam int unsigned NUM_SOURCES = 7;
 
   logic [15:0] requester_id;
   assign requester_id = {i_glb_ctl.root_bus, 5'(PORT), 3'd0};
@@ -246,17 +264,29 @@ module tdy_port
   );
 
   // RECEIVE ORDERING
-  // The inbound targets (host writes and reads, messages, peer routing) are
-  // not built, so their outputs are taken and dropped here.
-  logic         cpl_valid;
-  tdy_rx_line_t cpl_line;
-  logic         cpl_ready;
+  // Messages and peer traffic have no target unit in this build, so their
+  // outputs are taken and dropped here.
+  logic                       cpl_valid;
+  tdy_rx_line_t               cpl_line;
+  logic                       cpl_ready;
+  logic                       host_wr_valid;
+  tdy_rx_line_t               host_wr;
+  logic         [STAMP_W-1:0] host_wr_seq;
+  logic                       host_wr_ready;
+  logic                       host_rd_valid;
+  tdy_rx_line_t               host_rd;
+  logic                       host_rd_ready;
+  logic                       ur_valid;
+  tdy_rx_line_t               ur_line;
+  logic                       ur_ready;
+  logic                       p_retire_valid;
+  logic         [        5:0] p_retire_slot;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Outputs towards the inbound targets stay open until those units exist
+  // Outputs towards the message and peer units stay open until those units exist
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
-      .HOST_RETIRE_EXT(1'b0),
+      .HOST_RETIRE_EXT(1'b1),
       .MSI_ISSUE_EXT  (1'b0)
   ) u_ord_rx (
       .i_clk           (i_clk),
@@ -273,10 +303,10 @@ module tdy_port
       .i_cpl           (rxq_cpl),
       .i_cpl_stamp     (rxq_cpl_stamp),
       .o_cpl_ready     (rxq_cpl_ready),
-      .o_host_wr_valid (),
-      .o_host_wr       (),
-      .o_host_wr_seq   (),
-      .i_host_wr_ready (1'b1),
+      .o_host_wr_valid (host_wr_valid),
+      .o_host_wr       (host_wr),
+      .o_host_wr_seq   (host_wr_seq),
+      .i_host_wr_ready (host_wr_ready),
       .o_msg_valid     (),
       .o_msg           (),
       .o_msg_seq       (),
@@ -285,22 +315,80 @@ module tdy_port
       .o_peer_p        (),
       .o_peer_p_seq    (),
       .i_peer_p_ready  (1'b1),
-      .o_host_rd_valid (),
-      .o_host_rd       (),
-      .i_host_rd_ready (1'b1),
+      .o_host_rd_valid (host_rd_valid),
+      .o_host_rd       (host_rd),
+      .i_host_rd_ready (host_rd_ready),
       .o_peer_np_valid (),
       .o_peer_np       (),
       .i_peer_np_ready (1'b1),
-      .o_ur_valid      (),
-      .o_ur            (),
-      .i_ur_ready      (1'b1),
+      .o_ur_valid      (ur_valid),
+      .o_ur            (ur_line),
+      .i_ur_ready      (ur_ready),
       .o_cpl_valid     (cpl_valid),
       .o_cpl           (cpl_line),
       .i_cpl_ready     (cpl_ready),
-      .i_p_retire_valid(1'b0),
-      .i_p_retire_slot (6'd0),
+      .i_p_retire_valid(p_retire_valid),
+      .i_p_retire_slot (p_retire_slot),
       .i_msi_issued    (1'b0),
       .o_retire_seq    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // INBOUND DMA
+  logic         txc_valid;
+  tdy_tx_line_t txc_line;
+  logic         txc_ready;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The interrupt write port and the idle flag serve tdy_msg and tdy_dpc
+  tdy_inb #(
+      .PORT       (PORT),
+      .STAMP_W    (STAMP_W),
+      .STAGE_BYTES(STAGE_BYTES),
+      .RDBUF_BYTES(RDBUF_BYTES)
+  ) u_inb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dl_up         (dl_up),
+      .i_contained     (1'b0),             // driven by tdy_dpc once it is built
+      .i_glb_ctl       (i_glb_ctl),
+      .i_bridge        (o_bridge),
+      .i_host_wr_valid (host_wr_valid),
+      .i_host_wr       (host_wr),
+      .i_host_wr_seq   (host_wr_seq),
+      .o_host_wr_ready (host_wr_ready),
+      .i_host_rd_valid (host_rd_valid),
+      .i_host_rd       (host_rd),
+      .o_host_rd_ready (host_rd_ready),
+      .i_ur_valid      (ur_valid),
+      .i_ur            (ur_line),
+      .o_ur_ready      (ur_ready),
+      .o_p_retire_valid(p_retire_valid),
+      .o_p_retire_slot (p_retire_slot),
+      .i_msi_wr_valid  (1'b0),             // driven by tdy_msg once it is built
+      .i_msi_wr        ('0),
+      .o_msi_wr_ready  (),
+      .o_msi_aw_done   (),
+      .o_msi_b_done    (),
+      .o_msi_bresp     (),
+      .o_aw_valid      (o_aw_valid),
+      .o_aw            (o_aw),
+      .i_aw_ready      (i_aw_ready),
+      .o_w_valid       (o_w_valid),
+      .o_w             (o_w),
+      .i_w_ready       (i_w_ready),
+      .i_b_valid       (i_b_valid),
+      .i_b             (i_b),
+      .o_ar_valid      (o_ar_valid),
+      .o_ar            (o_ar),
+      .i_ar_ready      (i_ar_ready),
+      .i_r_valid       (i_r_valid),
+      .i_r             (i_r),
+      .o_txc_valid     (txc_valid),
+      .o_txc           (txc_line),
+      .i_txc_ready     (txc_ready),
+      .o_idle          (),
+      .o_err_evt       (err_evt[SRC_INB])
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -310,8 +398,6 @@ module tdy_port
   logic         txn_ready;
   logic         tx_stall;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // No completion source is built, so the completion queue input is idle
   tdy_ord_tx #(
       .PFIFO_LINES(PFIFO_LINES)
   ) u_ord_tx (
@@ -326,9 +412,9 @@ module tdy_port
       .i_txn_valid  (txn_valid),
       .i_txn        (txn_line),
       .o_txn_ready  (txn_ready),
-      .i_txc_valid  (1'b0),
-      .i_txc        ('0),
-      .o_txc_ready  (),
+      .i_txc_valid  (txc_valid),
+      .i_txc        (txc_line),
+      .o_txc_ready  (txc_ready),
       .o_tx_valid   (tx_valid),
       .o_tx         (tx_beat),
       .i_tx_ready   (tx_ready),
@@ -337,7 +423,6 @@ module tdy_port
       .o_stall      (tx_stall),
       .o_err_evt    (err_evt[SRC_ORD])
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // OUTSTANDING REQUESTS
   logic            [TAG_ENTRIES-1:0]                live;

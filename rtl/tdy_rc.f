@@ -12,6 +12,7 @@ tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr.sv
+tdy_axi_mst.sv
 tdy_cfg.sv
 tdy_cpl.sv
 tdy_crc16.sv
@@ -23,6 +24,9 @@ tdy_err.sv
 tdy_fifo.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_inb.sv
+tdy_inb_wr.sv
+tdy_inb_wr_ret.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
 tdy_ord_rx.sv

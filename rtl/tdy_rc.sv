@@ -9,17 +9,13 @@ module tdy_rc
     parameter bit HOTPLUG_EN = 1'b1,
     parameter int unsigned REPLAY_BYTES = 16384,
     parameter int unsigned RXQ_BYTES = 16384,
-    // verilator lint_off UNUSEDPARAM
-    // The read-return and staging buffers belong to the inbound path, which is
-    // not built, and the completion buffer is fixed at 64 lines.
     parameter int unsigned RDBUF_BYTES = 8192,
+    // verilator lint_off UNUSEDPARAM
+    // The completion buffer is fixed at 64 lines.
     parameter int unsigned CBUF_BYTES = 4096,
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned PFIFO_BYTES = 2048,
-    // verilator lint_off UNUSEDPARAM
-    // Staging buffer of the inbound path, not built
     parameter int unsigned STAGE_BYTES = 1024
-    // verilator lint_on UNUSEDPARAM
 ) (
     // CLOCK, RESET, TICK
     input logic i_clk,
@@ -286,6 +282,20 @@ module tdy_rc
   );
 
   // ROOT PORTS
+  logic           [NUM_MGRS*2-1:0] mgr_aw_valid;
+  tdy_axi_req_t   [NUM_MGRS*2-1:0] mgr_aw;
+  logic           [NUM_MGRS*2-1:0] mgr_aw_ready;
+  logic           [NUM_MGRS*2-1:0] mgr_w_valid;
+  tdy_axi_wbeat_t [NUM_MGRS*2-1:0] mgr_w;
+  logic           [NUM_MGRS*2-1:0] mgr_w_ready;
+  logic           [NUM_MGRS*2-1:0] mgr_b_valid;
+  tdy_axi_bresp_t [  NUM_MGRS-1:0] mgr_b;
+  logic           [NUM_MGRS*2-1:0] mgr_ar_valid;
+  tdy_axi_req_t   [NUM_MGRS*2-1:0] mgr_ar;
+  logic           [NUM_MGRS*2-1:0] mgr_ar_ready;
+  logic           [NUM_MGRS*2-1:0] mgr_r_valid;
+  tdy_axi_rbeat_t [  NUM_MGRS-1:0] mgr_r;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tdy_mac_beat_t mac_rx;
     tdy_mac_beat_t mac_tx;
@@ -312,7 +322,9 @@ module tdy_rc
         .HOTPLUG_EN  (HOTPLUG_EN),
         .REPLAY_BYTES(REPLAY_BYTES),
         .RXQ_BYTES   (RXQ_BYTES),
-        .PFIFO_BYTES (PFIFO_BYTES)
+        .PFIFO_BYTES (PFIFO_BYTES),
+        .RDBUF_BYTES (RDBUF_BYTES),
+        .STAGE_BYTES (STAGE_BYTES)
     ) u_port (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -360,56 +372,90 @@ module tdy_rc
         .i_lcfg           (lcfg[p]),
         .o_lcfg_ready     (lcfg_ready[p]),
         .o_lcfg_rsp_valid (lcfg_rsp_valid[p]),
-        .o_lcfg_rdata     (lcfg_rdata[p])
+        .o_lcfg_rdata     (lcfg_rdata[p]),
+        .o_aw_valid       (mgr_aw_valid[p]),
+        .o_aw             (mgr_aw[p]),
+        .i_aw_ready       (mgr_aw_ready[p]),
+        .o_w_valid        (mgr_w_valid[p]),
+        .o_w              (mgr_w[p]),
+        .i_w_ready        (mgr_w_ready[p]),
+        .i_b_valid        (mgr_b_valid[p]),
+        .i_b              (mgr_b[p/2]),
+        .o_ar_valid       (mgr_ar_valid[p]),
+        .o_ar             (mgr_ar[p]),
+        .i_ar_ready       (mgr_ar_ready[p]),
+        .i_r_valid        (mgr_r_valid[p]),
+        .i_r              (mgr_r[p/2])
     );
   end
 
-  // AXI MANAGERS
-  // The inbound path behind the managers is not built, so they are held idle
-  // from registers: no requests, and every response is taken.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_m_awvalid <= '0;
-      o_m_wvalid  <= '0;
-      o_m_arvalid <= '0;
-      o_m_bready  <= '0;
-      o_m_rready  <= '0;
-    end else begin
-      o_m_awvalid <= '0;
-      o_m_wvalid  <= '0;
-      o_m_arvalid <= '0;
-      o_m_bready  <= '1;
-      o_m_rready  <= '1;
-    end
+  // A build with fewer ports leaves the unused manager inputs idle
+  for (genvar p = NUM_PORTS; p < NUM_MGRS * 2; p++) begin : g_no_port
+    assign mgr_aw_valid[p] = 1'b0;
+    assign mgr_aw[p]       = '0;
+    assign mgr_w_valid[p]  = 1'b0;
+    assign mgr_w[p]        = '0;
+    assign mgr_ar_valid[p] = 1'b0;
+    assign mgr_ar[p]       = '0;
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Manager responses have no consumer until the inbound path is built
-  logic unused_mgr;
-  assign unused_mgr = ^{i_m_awready, i_m_wready, i_m_bid, i_m_bresp, i_m_bvalid, i_m_arready,
-                        i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid};
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign o_m_awid = '0;
-  assign o_m_awaddr = '0;
-  assign o_m_awlen = '0;
-  assign o_m_awsize = '0;
-  assign o_m_awburst = '0;
-  assign o_m_awlock = '0;
-  assign o_m_awcache = '0;
-  assign o_m_awprot = '0;
-  assign o_m_awuser = '0;
-  assign o_m_wdata = '0;
-  assign o_m_wstrb = '0;
-  assign o_m_wlast = '0;
-  assign o_m_arid = '0;
-  assign o_m_araddr = '0;
-  assign o_m_arlen = '0;
-  assign o_m_arsize = '0;
-  assign o_m_arburst = '0;
-  assign o_m_arlock = '0;
-  assign o_m_arcache = '0;
-  assign o_m_arprot = '0;
-  assign o_m_aruser = '0;
+  // AXI MANAGERS
+  // Manager 0 serves ports 0 and 1, manager 1 ports 2 and 3
+  for (genvar m = 0; m < NUM_MGRS; m++) begin : g_mgr
+    tdy_axi_mst u_mst (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_aw_valid (mgr_aw_valid[2*m+:2]),
+        .i_aw       (mgr_aw[2*m+:2]),
+        .o_aw_ready (mgr_aw_ready[2*m+:2]),
+        .i_w_valid  (mgr_w_valid[2*m+:2]),
+        .i_w        (mgr_w[2*m+:2]),
+        .o_w_ready  (mgr_w_ready[2*m+:2]),
+        .o_b_valid  (mgr_b_valid[2*m+:2]),
+        .o_b        (mgr_b[m]),
+        .i_ar_valid (mgr_ar_valid[2*m+:2]),
+        .i_ar       (mgr_ar[2*m+:2]),
+        .o_ar_ready (mgr_ar_ready[2*m+:2]),
+        .o_r_valid  (mgr_r_valid[2*m+:2]),
+        .o_r        (mgr_r[m]),
+        .o_m_awid   (o_m_awid[m]),
+        .o_m_awaddr (o_m_awaddr[m]),
+        .o_m_awlen  (o_m_awlen[m]),
+        .o_m_awsize (o_m_awsize[m]),
+        .o_m_awburst(o_m_awburst[m]),
+        .o_m_awlock (o_m_awlock[m]),
+        .o_m_awcache(o_m_awcache[m]),
+        .o_m_awprot (o_m_awprot[m]),
+        .o_m_awuser (o_m_awuser[m]),
+        .o_m_awvalid(o_m_awvalid[m]),
+        .i_m_awready(i_m_awready[m]),
+        .o_m_wdata  (o_m_wdata[m]),
+        .o_m_wstrb  (o_m_wstrb[m]),
+        .o_m_wlast  (o_m_wlast[m]),
+        .o_m_wvalid (o_m_wvalid[m]),
+        .i_m_wready (i_m_wready[m]),
+        .i_m_bid    (i_m_bid[m]),
+        .i_m_bresp  (i_m_bresp[m]),
+        .i_m_bvalid (i_m_bvalid[m]),
+        .o_m_bready (o_m_bready[m]),
+        .o_m_arid   (o_m_arid[m]),
+        .o_m_araddr (o_m_araddr[m]),
+        .o_m_arlen  (o_m_arlen[m]),
+        .o_m_arsize (o_m_arsize[m]),
+        .o_m_arburst(o_m_arburst[m]),
+        .o_m_arlock (o_m_arlock[m]),
+        .o_m_arcache(o_m_arcache[m]),
+        .o_m_arprot (o_m_arprot[m]),
+        .o_m_aruser (o_m_aruser[m]),
+        .o_m_arvalid(o_m_arvalid[m]),
+        .i_m_arready(i_m_arready[m]),
+        .i_m_rid    (i_m_rid[m]),
+        .i_m_rdata  (i_m_rdata[m]),
+        .i_m_rresp  (i_m_rresp[m]),
+        .i_m_rlast  (i_m_rlast[m]),
+        .i_m_rvalid (i_m_rvalid[m]),
+        .o_m_rready (o_m_rready[m])
+    );
+  end
 
 endmodule

@@ -7,9 +7,10 @@ registers. The block runs on one clock (320 MHz in the ASAP7 reference flow)
 and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
-port and its data link layer, completion back on AXI) and the receive path up
-to the completion unit. The inbound DMA path, peer-to-peer, containment
-release and messages are specified but not built; see the known issues.
+port and its data link layer, completion back on AXI), the receive path up to
+the completion unit, and the inbound DMA path from the receive ordering stage
+to the two AXI managers. Peer-to-peer, containment release and messages are
+specified but not built; see the known issues.
 
 ## Block diagram
 
@@ -23,9 +24,11 @@ release and messages are specified but not built; see the known issues.
   |  TX  tdy_axi_out -> tdy_tag (NP) -> tdy_ord_tx -> tdy_dll -> MAC    |
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
+  |         -> tdy_inb (host writes, reads) -> completions to tdy_ord_tx|
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
-  +--------------------------------------------------------------------+
-        AXI4 managers 0 and 1 (held idle in this release)
+  +--------------------------------+-----------------------------------+
+                                   | AW, W, AR per port; B, R back
+        tdy_axi_mst x2: manager 0 = ports 0, 1   manager 1 = ports 2, 3
 ```
 
 ## Features that work today
@@ -51,6 +54,17 @@ release and messages are specified but not built; see the known issues.
   containment fence with its local trigger.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Per port: inbound host writes with window translation, WSTRB from the byte
+  enables, bursts cut at 4 KB and at MAX_BURST, each burst staged whole in a
+  1 KB staging buffer before its AW, one AWID per port, a 64-entry FIFO of
+  issued bursts that retires each posted write into the receive ordering
+  scoreboard at its last B, strict write-ordering mode, completer-abort and
+  window-miss logging with the TLP header, and discarding at link down.
+- Per port: inbound host reads into an 8 KB read-return buffer with 128 read
+  slots, completions at MPS and RCB, UR completions.
+- Two AXI managers (`tdy_axi_mst`), each shared by a port pair with
+  work-conserving round robin on AW and AR, W in AW order, and B and R routed
+  by ID bit 7.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
@@ -87,14 +101,16 @@ Targets are the customer's acceptance figures.
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
+| Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
 Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports, the containment acceptance test, and timing at
-320 MHz. Each needs a unit that is not built or a target that does not exist
-yet; see the known issues.
+throughput (85 %) at the ports of the whole block, the containment acceptance
+test, and timing at 320 MHz. The posted-write figure above comes from the
+write path's unit testbench, not from traffic over the links; see the known
+issues.
 
 ## Known issues
 
@@ -102,8 +118,7 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- Inbound DMA path (`tdy_inb` host writes and reads, `tdy_axi_mst`): both AXI managers are held idle from registers, and inbound memory requests from devices are consumed and dropped at the receive ordering stage.
-- Inbound non-posted requests that need a UR completion (or any completion) get none, because the completion source is part of the inbound path.
+- The interrupt write input of `tdy_inb` is held idle and its containment input is tied low in `tdy_port`, until the message and containment units drive them.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
 - Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
 - Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
@@ -111,7 +126,7 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports, and the containment acceptance test: not measured (inbound path and containment not built).
+- Posted-write and read throughput at the ports of the whole block: not measured over the links yet. The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
@@ -125,7 +140,10 @@ Weaknesses:
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only), because no inbound traffic exists yet.
+- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only).
+- With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
+- When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
+- The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
@@ -139,6 +157,7 @@ Weaknesses:
 | `doc/inbound.rst`, `doc/transmit.rst` | receive path and transmit queues |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
-| `doc/inbound_dma.rst`, `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
+| `doc/inbound_dma.rst` | inbound DMA writes and reads, AXI managers |
+| `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
