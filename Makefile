@@ -46,12 +46,12 @@ test: unit tb-test trace-check enum-expected-check
 # Tests that put no packet on the block's MAC interfaces are left out: the
 # harness self-tests, the enumeration runs without the block, and the root
 # port header test, which is served inside the block.
-TB_NO_LINK := tb_selftest tb_dll_loopback enum_model enum_link ecam_rp
+TB_NO_LINK := tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback enum_model enum_link ecam_rp
 
 trace-check: venv tb-test
 	for config in $(TB_CONFIGS); do \
 	  for test in $(filter-out $(TB_NO_LINK),$(TB_TESTS)); do \
-	    case $$test in link_err) flags=--bad-crc-ok ;; *) flags= ;; esac; \
+	    case $$test in link_err|dma_link_err) flags=--bad-crc-ok ;; dma_malformed) flags=--malformed-ok ;; *) flags= ;; esac; \
 	    echo "$$config $$test:"; \
 	    $(PYTHON) dv/scripts/check_trace.py $$flags $(TB_BUILD)/$$config/$$test.trace; \
 	  done; \

@@ -6,7 +6,7 @@ TB_FULL_F ?= $(RTL_F)
 TB_MIN_F ?= $(RTL_MIN_F)
 TB_REGS_INC ?= include
 TB_SEED ?= 1
-TB_TESTS ?= tb_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall \
+TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall \
   enum_model enum_link enum
 # Known failing tests: run and reported, listed in the README, not failing the run
 TB_KNOWN_FAIL ?=

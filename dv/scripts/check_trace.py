@@ -63,7 +63,7 @@ def check_header(tlp):
     return problems
 
 
-def check_tlp(frame, bad_lcrc_ok):
+def check_tlp(frame, bad_lcrc_ok, malformed_ok):
     if len(frame) < 20 or len(frame) % 4:
         return [f"TLP of {len(frame)} bytes"], None
     problems = []
@@ -84,7 +84,11 @@ def check_tlp(frame, bad_lcrc_ok):
         if not bad_lcrc_ok:
             problems.append(f"LCRC {sent:08x}h, expected {expected:08x}h")
     if verdict == "good":
-        problems += check_header(tlp)
+        header_problems = check_header(tlp)
+        if header_problems and malformed_ok:
+            verdict = "malformed"
+        else:
+            problems += header_problems
     return problems, verdict
 
 
@@ -106,11 +110,14 @@ def main():
     parser.add_argument("--bad-crc-ok", action="store_true",
                         help="count TLPs with a bad LCRC and DLLPs with a bad CRC instead of failing, "
                         "for traces with injected errors")
+    parser.add_argument("--malformed-ok", action="store_true",
+                        help="count TLPs whose header does not match their size instead of failing, "
+                        "for traces with malformed TLPs sent on purpose")
     args = parser.parse_args()
 
     assert lcrc32(b"123456789") == 0xCBF43926
     passed = failed = 0
-    verdicts = {"good": 0, "nullified": 0, "bad": 0}
+    verdicts = {"good": 0, "nullified": 0, "bad": 0, "malformed": 0}
     bad_dllps = 0
     with open(args.trace) as trace:
         for number, line in enumerate(trace, 1):
@@ -130,7 +137,7 @@ def main():
                 problems = [f"cannot parse: {error}"]
             else:
                 if fields[3] == "tlp":
-                    problems, verdict = check_tlp(packet, args.bad_crc_ok)
+                    problems, verdict = check_tlp(packet, args.bad_crc_ok, args.malformed_ok)
                     if verdict:
                         verdicts[verdict] += 1
                 else:
@@ -143,9 +150,9 @@ def main():
             else:
                 passed += 1
 
-    if verdicts["nullified"] or verdicts["bad"] or bad_dllps:
+    if verdicts["nullified"] or verdicts["bad"] or bad_dllps or verdicts["malformed"]:
         print(f"{verdicts['nullified']} nullified TLPs, {verdicts['bad']} TLPs with a bad LCRC, "
-              f"{bad_dllps} DLLPs with a bad CRC")
+              f"{bad_dllps} DLLPs with a bad CRC, {verdicts['malformed']} malformed TLPs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
 

@@ -50,7 +50,9 @@ struct Tlp {
   uint16_t tag = 0;  // 10 bits
   bool td = false;
   bool ep = false;
-  uint8_t attr = 0;
+  uint8_t attr = 0;  // bit 0 No Snoop, bit 1 Relaxed Ordering, bit 2 ID-Based Ordering
+  uint8_t tc = 0;
+  uint8_t at = 0;
   uint16_t length = 0;  // DWs, 0 means 1024
   uint16_t requester_id = 0;
   uint8_t first_be = 0;
@@ -69,7 +71,7 @@ struct Tlp {
   FcType fc_type() const;
   int data_dws() const { return (fmt & 2) ? (length ? length : 1024) : 0; }
   Bytes pack() const;
-  static Tlp unpack(const Bytes &bytes);
+  static Tlp unpack(const Bytes &bytes, bool strict = true);
   std::string str() const;
 };
 
@@ -156,6 +158,14 @@ class MacPort {
 };
 
 // ENDPOINT DATA LINK LAYER AND FUNCTION
+struct DmaAttr {
+  bool ro = false, ido = false, no_snoop = false, poisoned = false;
+  uint8_t tc = 0, at = 0;
+  int requester_id = -1;  // -1 for the endpoint's own ID (captured bus, device 0)
+  uint8_t first_be = 0, last_be = 0;  // 0: from the byte range
+  uint8_t attr() const { return uint8_t(no_snoop | (ro << 1) | (ido << 2)); }
+};
+
 enum class Behaviour { NORMAL, UR, CA, POISON, DROP, LATE, MALFORMED, SPLIT64, DELAY, POISON_FIRST_LATE_REST };
 
 struct Region {
@@ -210,6 +220,23 @@ struct Endpoint {
   int crs_remaining = 0;
   int mps_bytes = 128;
   std::function<void(int, const Tlp &)> on_request;  // scoreboard hook
+  uint8_t captured_bus = 0;  // from the last CfgWr0
+
+  // inbound DMA: requests towards the host and the completions that return
+  uint64_t dma_write(uint64_t addr, const Bytes &data, const DmaAttr &attr = DmaAttr());
+  int dma_read(uint64_t addr, int bytes, const DmaAttr &attr = DmaAttr());  // tag, -1 when none is free
+  void dma_raw(const Tlp &tlp);  // sent as built, malformed ones included
+  uint16_t dma_requester_id(const DmaAttr &attr) const;
+  int dma_reads_open() const { return dma_open; }
+  int dma_tag_limit = 256;
+  std::function<void(int, const Bytes &)> on_sent;          // every new TLP, at its first transmission
+  std::function<void(int, const Tlp &)> on_completion;      // completions received
+  std::function<bool(const Tlp &)> on_memory_read;          // before a memory read is completed; false holds it back
+  int completion_attr = -1;                                 // attributes of completions, -1 copies RO and IDO
+  int completion_id = -1;                                   // Completer ID, -1 for the captured bus
+  std::vector<bool> dma_tag_busy = std::vector<bool>(256, false);
+  int dma_open = 0;
+  uint64_t dma_sent = 0, dma_completions = 0;
 
   // transmit side
   uint16_t next_seq = 0, ackd_seq = SEQ_MOD - 1;
@@ -297,32 +324,101 @@ class AxiCpu {
   size_t reads_out_ = 0, writes_out_ = 0;
 };
 
-// AXI MEMORY FOR THE MANAGERS
+// HOST MEMORY BEHIND THE MANAGERS
+// Each manager serves two ports, told apart by bit 7 of the AXI ID.
+enum class Visibility { AT_W, AT_B, OUT_OF_ORDER };
+
+uint8_t host_initial_byte(uint64_t addr);
+inline int manager_port(int manager, uint8_t id) { return 2 * manager + (id >> 7); }
+
+struct MemBurst {
+  int manager = 0, port = 0;
+  bool write = false;
+  uint8_t id = 0;
+  uint64_t addr = 0;
+  int beats = 0, size = 0, burst = 0, cache = 0, prot = 0, lock = 0;
+  uint16_t user = 0;
+  std::vector<Bytes> data;        // writes, 64 bytes per beat
+  std::vector<uint64_t> strobe;
+  uint64_t serial = 0;
+  uint64_t addr_cycle = 0;        // AW or AR handshake
+  uint64_t data_cycle = 0;        // last W beat
+  uint64_t due = 0;               // B, or first R beat
+  uint64_t visible = 0;           // write lands in memory
+  uint64_t resp_cycle = 0;        // B or last R handshake
+  bool applied = false;
+  int resp = 0;
+  int done = 0;                   // W or R beats taken
+};
+
+struct MemError {
+  uint64_t lo, hi;  // host addresses, hi exclusive
+  bool write;
+  int resp;
+  int count;  // bursts left to fail, -1 for every one
+};
+
 class AxiMemory {
  public:
   explicit AxiMemory(Sim &sim);
   void drive();
   void sample();
   void reset_model();
-  uint64_t aw_count = 0, ar_count = 0, w_count = 0;
+  void set_latency(int write_cycles, int read_cycles);
+  void set_backpressure(double ready_rate, double response_gap_rate);
+  uint8_t peek(uint64_t addr) const;
+  void poke(uint64_t addr, uint8_t value) { memory[addr] = value; }
+  bool idle() const;
+  size_t writes_outstanding(int port) const;
+
+  // timing, backpressure and ordering freedom
+  int write_latency_min = 20, write_latency_max = 200;
+  int read_latency_min = 20, read_latency_max = 200;
+  double aw_ready_rate = 0.7, w_ready_rate = 0.7, ar_ready_rate = 0.7;
+  double b_gap_rate = 0.1, r_gap_rate = 0.1;  // cycles with B or R held back
+  bool reorder = true;      // responses of different IDs overtake each other
+  bool interleave = true;   // R beats of different IDs interleave
+  uint64_t hold_aw_until = 0, hold_w_until = 0, hold_ar_until = 0;
+  Visibility visibility = Visibility::AT_W;
+  int max_burst_bytes = 512;  // AXI_CTL.MAX_BURST as programmed
+  std::vector<MemError> errors;
+
+  // every burst, in handshake order
+  std::function<void(const MemBurst &)> on_aw, on_w_last, on_visible, on_b, on_ar, on_r_last;
+
+  // statistics
+  uint64_t aw_count = 0, ar_count = 0, w_count = 0, b_count = 0, r_count = 0;
   uint64_t activity_cycles = 0;
-  double ready_rate = 0.7;
-  int min_latency = 20, max_latency = 200;
-  std::map<uint64_t, uint8_t> memory;
+  uint64_t write_bytes[NUM_PORTS] = {};  // strobed bytes taken on W
+  uint64_t read_bytes[NUM_PORTS] = {};   // R beats times 64
+  uint64_t aw_held_cycles = 0;           // AW valid and not ready
+  std::map<uint64_t, uint8_t> memory;    // visible contents, unwritten bytes follow host_initial_byte
 
  private:
-  struct Burst {
-    uint8_t id;
-    uint64_t addr;
-    int beats;
-    int size;
-    uint64_t due;
-    int done = 0;
+  using BurstPtr = std::shared_ptr<MemBurst>;
+  struct Request {
+    bool valid = false;
+    MemBurst burst;
   };
+  MemBurst capture(int m, bool write) const;
+  void check_request(const MemBurst &burst, const char *channel);
+  void check_stable(int m, const char *channel, Request &held, bool valid, bool ready, const MemBurst &now);
+  int inject(const MemBurst &burst);
+  void apply(MemBurst &burst);
+  void pick_b(int m);
+  void pick_r(int m);
+
   Sim &sim_;
-  std::deque<Burst> aw_[2], ar_[2];
-  std::deque<Burst> b_[2], r_[2];
+  uint64_t serial_ = 0;
+  uint64_t reset_cycles_ = 0;
+  std::deque<BurstPtr> w_order_[2];                      // AW taken, W beats still to come
+  std::map<uint8_t, std::deque<BurstPtr>> b_queue_[2];  // per BID, issue order
+  std::map<uint8_t, std::deque<BurstPtr>> r_queue_[2];  // per RID, issue order
+  std::vector<BurstPtr> landing_;                        // written, not yet visible
   bool ready_aw_[2] = {}, ready_w_[2] = {}, ready_ar_[2] = {};
+  int b_id_[2] = {-1, -1}, r_id_[2] = {-1, -1};        // response on the bus
+  Request aw_held_[2], ar_held_[2];
+  bool w_held_[2] = {};
 };
 
 // APB DRIVER
@@ -424,6 +520,108 @@ class RefModel {
   std::deque<CfgExpect> cfg_expect_[NUM_PORTS];
 };
 
+// INBOUND DMA REFERENCE MODEL
+// Predicts, for every TLP an endpoint sends upstream, the AXI bursts on the
+// managers, the host memory image, the completions and the errors, and
+// checks the ordering rules at the manager handshakes.
+struct InWindow {
+  bool enable = false;
+  uint64_t base = 0;
+  int size_log2 = 12;
+  uint64_t translation = 0;
+};
+
+enum class Route { HOST_WRITE, HOST_READ, UR, MALFORMED, DROP, PEER, MSI };
+
+struct ExpCompletion {
+  int status = CPL_SC;
+  uint64_t start = 0, end = 0;  // DW-aligned bytes carried
+  int byte_count = 0;
+  uint8_t lower_addr = 0;
+};
+
+class DmaModel {
+ public:
+  explicit DmaModel(Sim &sim);
+  void attach();  // hooks on the endpoints and the memory model
+  void reset_model();
+  void forget_port(int port);  // link down or block reset: the port's traffic may be lost
+  Route route_of(int port, const Tlp &tlp, uint32_t *error) const;
+  void on_sent(int port, const Bytes &tlp);
+  void on_completion(int port, const Tlp &tlp);
+  void on_aw(const MemBurst &burst);
+  void on_w_last(const MemBurst &burst);
+  void on_b(const MemBurst &burst);
+  void on_ar(const MemBurst &burst);
+  void on_r_last(const MemBurst &burst);
+  bool idle() const;           // every predicted burst and completion seen
+  bool idle(int port) const;
+  void check_end();
+  void check_memory();         // host memory against the expected image
+  void check_errors(int port); // UNC_STATUS and the first header logged
+  uint64_t expect_host(uint64_t pcie_addr, int port = 0) const;  // translated address, or ~0
+  bool writes_retired(int port, uint64_t before_seq, int requester_id = -1) const;
+  uint64_t posted_sent(int port) const { return stream_[port].posted; }
+
+  InWindow windows[4];
+  int max_burst = 3;           // AXI_CTL.MAX_BURST
+  bool strict = false;         // AXI_CTL.STRICT_ORDER
+  bool lenient[NUM_PORTS] = {};
+  uint32_t unc_expected[NUM_PORTS] = {};
+  Bytes first_header[NUM_PORTS];
+  uint64_t bursts_checked = 0, completions_checked = 0, tlps_seen = 0;
+  std::map<uint64_t, uint8_t> image;  // expected host memory, by AXI address
+  std::set<uint64_t> unknown;         // bytes of writes that failed on B
+
+ private:
+  struct ExpBurst {
+    uint64_t tlp = 0;  // serial of the TLP
+    uint64_t addr = 0;
+    int beats = 0;
+    uint16_t user = 0;
+    int cache = 0;
+    bool first = false, last = false, ro = false, ido = false;
+    uint64_t seq = 0;       // posted sequence of a write, stamp of a read
+    uint32_t request = 0;   // read: requester ID and tag
+    std::vector<uint64_t> strobe;
+    std::vector<Bytes> data;
+    uint64_t b_cycle = 0;
+  };
+  struct Posted {
+    bool host = false;
+    uint16_t requester_id = 0;
+    int bursts_left = 0;
+    uint64_t retired = 0;  // cycle of the last B, 0 while outstanding
+  };
+  struct ReadReq {
+    uint16_t requester_id = 0;
+    uint16_t tag = 0;
+    uint8_t attr = 0;
+    std::deque<ExpCompletion> completions;
+    std::map<uint64_t, uint8_t> data;     // PCIe address to byte
+    std::vector<std::pair<uint64_t, uint64_t>> failed;  // PCIe ranges of failed bursts
+    uint64_t pcie_to_axi = 0;
+    bool ur = false;
+  };
+  struct Stream {
+    uint64_t posted = 0;      // posted TLPs sent
+    uint64_t ar_count = 0;    // AR bursts seen, for the slot ring
+    std::map<uint64_t, Posted> posted_state;
+    std::deque<ExpBurst> aw, w, b, ar;
+    std::map<uint64_t, uint64_t> last_b;  // not used for ordering, kept for reports
+  };
+  void log_error(int port, uint32_t bit, const Bytes &header);
+  void add_write(int port, const Tlp &tlp, uint64_t serial, uint64_t seq);
+  void add_read(int port, const Tlp &tlp, uint64_t serial, uint64_t stamp);
+  void add_ur(int port, const Tlp &tlp);
+  void retire(int port, uint64_t seq, uint64_t cycle);
+
+  Sim &sim_;
+  uint64_t serial_ = 0;
+  Stream stream_[NUM_PORTS];
+  std::map<std::pair<int, uint32_t>, ReadReq> reads_;  // port, requester ID << 10 | tag
+};
+
 // SIMULATION
 struct Options {
   uint64_t seed = 1;
@@ -466,6 +664,7 @@ class Sim {
   std::unique_ptr<AxiMemory> mem;
   std::unique_ptr<Apb> apb;
   std::unique_ptr<RefModel> ref;
+  std::unique_ptr<DmaModel> dma;
   std::vector<std::function<void()>> monitors;  // run after every sample
 
  private:
@@ -515,6 +714,19 @@ uint32_t regs_cor_status(Sim &sim, int port);
 void regs_clear_status(Sim &sim, int port);
 uint32_t regs_id(Sim &sim);
 uint32_t regs_link_status(Sim &sim, int port);
+void regs_set_inbound_window(Sim &sim, int index, const InWindow &window);
+void regs_set_axi_ctl(Sim &sim, int max_burst, bool strict);
+void regs_set_mps(Sim &sim, int port, int mps_bytes);
+
+// inbound DMA setup: window 0 maps PCIe HOST_PCIE_BASE to AXI HOST_AXI_BASE
+constexpr uint64_t HOST_PCIE_BASE = 0x4000000000ull;
+constexpr uint64_t HOST_AXI_BASE = 0x0200000000ull;
+constexpr int HOST_WINDOW_LOG2 = 30;
+void setup_dma(Sim &sim);
+void program_dma(Sim &sim);  // inbound window 0 and AXI_CTL, after setup_fabric or program_fabric
+uint64_t host_pcie(int port, uint64_t offset);  // a private 16 MB area per port
+Bytes random_bytes(Sim &sim, size_t count);
+void wait_dma_idle(Sim &sim, uint64_t timeout);  // every predicted burst, B and completion seen
 
 // standard setup shared by the tests
 constexpr uint64_t ECAM_BASE = 0x100000000ull;  // 256 buses
@@ -523,6 +735,7 @@ constexpr uint64_t PORT_MEM_STRIDE = 0x01000000ull;
 constexpr int ROOT_PCIE_CAP = 0x40;  // PCI Express capability of a root port header
 uint64_t port_mem_base(int port);
 void setup_fabric(Sim &sim, bool program_bars = true);
+void program_fabric(Sim &sim, bool program_bars = true);  // registers and bridges, links already up
 
 // TEST REGISTRY
 struct TestEntry {

@@ -205,14 +205,35 @@ bool Endpoint::pull(Packet &out) {
   }
 
   // NEW TLP
-  if (tl_out.empty() || tl_out.begin()->first > sim.cycle || replay.size() >= REPLAY_LIMIT) return false;
-  const Bytes &bytes = tl_out.begin()->second.first;
-  Tlp head = Tlp::unpack(bytes);
+  // A posted TLP may pass requests and completions that wait for credits,
+  // nothing passes a waiting posted TLP, and each type keeps its own order.
+  if (replay.size() >= REPLAY_LIMIT) return false;
+  bool waiting[3] = {};
+  auto chosen = tl_out.end();
+  int scanned = 0;
+  for (auto it = tl_out.begin(); it != tl_out.end() && it->first <= sim.cycle && scanned < 64; ++it, scanned++) {
+    const Bytes &bytes = it->second.first;
+    bool data = (bytes[0] >> 5) & 2;
+    int type = Tlp::unpack(bytes, false).fc_type();
+    int length = ((bytes[2] & 3) << 8) | bytes[3];
+    uint32_t data_need = data ? ((length ? length : 1024) + 3) / 4 : 0;
+    bool blocked = waiting[FC_P] || waiting[type];
+    if (!blocked && !peer_hdr_inf[type] && uint8_t(peer_hdr_limit[type] - (hdr_consumed[type] + 1)) > 128) blocked = true;
+    if (!blocked && !peer_data_inf[type] && data_need &&
+        ((peer_data_limit[type] - (data_consumed[type] + data_need)) & 0xFFF) > 2048)
+      blocked = true;
+    if (!blocked) {
+      chosen = it;
+      break;
+    }
+    waiting[type] = true;
+    if (waiting[FC_P]) break;
+  }
+  if (chosen == tl_out.end()) return false;
+  const Bytes bytes = chosen->second.first;
+  Tlp head = Tlp::unpack(bytes, false);
   int type = head.fc_type();
   uint32_t data_need = (head.data_dws() + 3) / 4;
-  if (!peer_hdr_inf[type] && uint8_t(peer_hdr_limit[type] - (hdr_consumed[type] + 1)) > 128) return false;
-  if (!peer_data_inf[type] && data_need && ((peer_data_limit[type] - (data_consumed[type] + data_need)) & 0xFFF) > 2048)
-    return false;
   if (sim.chance(nullify_rate)) {
     out = frame_tlp(next_seq, bytes);
     for (size_t i = out.bytes.size() - 4; i < out.bytes.size(); i++) out.bytes[i] ^= 0xFF;
@@ -226,12 +247,13 @@ bool Endpoint::pull(Packet &out) {
   if (replay.empty()) replay_timer = 0;
   replay.push_back({next_seq, bytes});
   next_seq = (next_seq + 1) % SEQ_MOD;
-  if (tl_out.begin()->second.second) {
+  if (chosen->second.second) {
     auto open = tags_open.find(head.tag);
     if (open != tags_open.end() && --open->second == 0) tags_open.erase(open);
   }
-  tl_out.erase(tl_out.begin());
+  tl_out.erase(chosen);
   tlps_out++;
+  if (on_sent) on_sent(port, bytes);
   return true;
 }
 
@@ -378,18 +400,96 @@ static Tlp completion_for(const Tlp &req, uint16_t completer, int status) {
   return c;
 }
 
+// INBOUND DMA
+
+uint16_t Endpoint::dma_requester_id(const DmaAttr &attr) const {
+  return attr.requester_id >= 0 ? uint16_t(attr.requester_id) : uint16_t(captured_bus) << 8;
+}
+
+static Tlp dma_request(const Endpoint &ep, bool write, uint64_t addr, int bytes, const DmaAttr &attr) {
+  Tlp t;
+  uint64_t first_dw = addr & ~3ull, end_dw = (addr + bytes + 3) & ~3ull;
+  t.fmt = (write ? 2 : 0) | (addr >= (1ull << 32) ? 1 : 0);
+  t.type = 0x00;
+  t.length = uint16_t(((end_dw - first_dw) / 4) & 0x3FF);
+  t.addr = first_dw;
+  t.requester_id = ep.dma_requester_id(attr);
+  t.attr = attr.attr();
+  t.tc = attr.tc;
+  t.at = attr.at;
+  t.ep = attr.poisoned;
+  int lead = int(addr & 3), trail = int(end_dw - (addr + bytes));
+  uint8_t first = uint8_t((0xF << lead) & 0xF), last = uint8_t(0xF >> trail);
+  if (end_dw - first_dw == 4) {
+    t.first_be = first & last;
+    t.last_be = 0;
+  } else {
+    t.first_be = first;
+    t.last_be = last;
+  }
+  if (attr.first_be) t.first_be = attr.first_be;
+  if (attr.last_be) t.last_be = attr.last_be;
+  return t;
+}
+
+uint64_t Endpoint::dma_write(uint64_t addr, const Bytes &data, const DmaAttr &attr) {
+  Tlp t = dma_request(*this, true, addr, int(data.size()), attr);
+  t.payload.assign(size_t(t.length ? t.length : 1024) * 4, 0);
+  for (size_t i = 0; i < data.size(); i++) t.payload[(addr & 3) + i] = data[i];
+  queue_tlp(t);
+  return ++dma_sent;
+}
+
+int Endpoint::dma_read(uint64_t addr, int bytes, const DmaAttr &attr) {
+  if (dma_open >= dma_tag_limit) return -1;
+  int tag = -1;
+  for (int i = 0; i < 256; i++) {
+    int candidate = int((dma_sent + i) % 256);
+    if (!dma_tag_busy[candidate]) {
+      tag = candidate;
+      break;
+    }
+  }
+  if (tag < 0) return -1;
+  Tlp t = dma_request(*this, false, addr, bytes, attr);
+  t.tag = uint16_t(tag);
+  dma_tag_busy[tag] = true;
+  dma_open++;
+  queue_tlp(t);
+  dma_sent++;
+  return tag;
+}
+
+void Endpoint::dma_raw(const Tlp &tlp) {
+  if (tlp.fc_type() == FC_NP && tlp.tag < 256 && !dma_tag_busy[tlp.tag]) {
+    dma_tag_busy[tlp.tag] = true;
+    dma_open++;
+  }
+  queue_tlp(tlp);
+  dma_sent++;
+}
+
 void Endpoint::handle_request(const Tlp &tlp) {
   TlpKind kind = tlp.kind();
+  if (kind == K_CPL || kind == K_CPLD) {
+    dma_completions++;
+    if (on_completion)
+      on_completion(port, tlp);
+    else
+      sim.check(false, strf("port %d: completion without a request: %s", port, tlp.str().c_str()));
+    return;
+  }
   tags_seen.push_back(tlp.tag);
   if (on_request) on_request(port, tlp);
   bool non_posted = tlp.fc_type() == FC_NP;
-  uint16_t completer = uint16_t(config[0x19]) << 8;
+  uint16_t completer = completion_id >= 0 ? uint16_t(completion_id) : uint16_t(config[0x19]) << 8;
   if (non_posted && tags_open.count(tlp.tag))
     sim.check(false, strf("port %d: tag %03x reused while its request is open: %s", port, tlp.tag, tlp.str().c_str()));
 
   // CONFIGURATION
   if (kind == K_CFG0_RD || kind == K_CFG0_WR) {
     if (kind == K_CFG0_WR && tlp.cfg_reg == 0x18) config[0x19] = tlp.cfg_bus;
+    if (kind == K_CFG0_WR) captured_bus = tlp.cfg_bus;
     completer = (uint16_t(tlp.cfg_bus) << 8) | (tlp.cfg_dev << 3) | tlp.cfg_fn;
     Tlp c = completion_for(tlp, completer, CPL_SC);
     c.byte_count = 4;
@@ -430,6 +530,7 @@ void Endpoint::handle_request(const Tlp &tlp) {
     if (non_posted) queue_tlp(completion_for(tlp, completer, CPL_UR), 0, true);
     return;
   }
+  if (on_memory_read && !on_memory_read(tlp)) return;
 
   // byte count and lower address of the whole read
   int lead = tlp.first_be ? __builtin_ctz(tlp.first_be) : 0;
@@ -475,6 +576,7 @@ void Endpoint::handle_request(const Tlp &tlp) {
       while (end < stop && end + RCB - start <= uint64_t(mps_bytes) && sim.chance(0.6)) end = std::min(stop, end + RCB);
     }
     Tlp c = completion_for(tlp, completer, CPL_SC);
+    if (completion_attr >= 0) c.attr = uint8_t(completion_attr);
     c.fmt = 2;
     c.length = ((end - start) / 4) & 0x3FF;
     c.byte_count = remaining & 0xFFF;

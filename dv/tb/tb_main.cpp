@@ -34,6 +34,7 @@ static bool run_one(VerilatedContext &ctx, const TestEntry &test, const Options 
   try {
     test.body(sim);
     sim.ref->check_end();
+    sim.dma->check_end();
     if (ctx.gotError()) reason = "RTL assertion failed";
   } catch (const TestFail &e) {
     reason = e.what();

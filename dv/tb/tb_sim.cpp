@@ -18,6 +18,8 @@ Sim::Sim(VerilatedContext *context, const Options &opts, bool full)
   mem.reset(new AxiMemory(*this));
   apb.reset(new Apb(*this));
   ref.reset(new RefModel(*this));
+  dma.reset(new DmaModel(*this));
+  dma->attach();
   cpu->on_issue = [this](const std::shared_ptr<AxiTxn> &txn) { ref->expect(txn, ref->predict(*txn)); };
   if (!options.trace_file.empty()) {
     trace_ = fopen(options.trace_file.c_str(), "a");
@@ -201,6 +203,10 @@ void setup_fabric(Sim &sim, bool program_bars) {
   sim.reset();
   sim.start_links();
   for (int p = 0; p < NUM_PORTS; p++) wait_link_active(sim, p);
+  program_fabric(sim, program_bars);
+}
+
+void program_fabric(Sim &sim, bool program_bars) {
   regs_setup_basic(sim);
   for (int p = 0; p < NUM_PORTS; p++) {
     Bridge &b = sim.ref->bridge[p];

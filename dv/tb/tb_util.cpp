@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 
 #include "tb.h"
@@ -113,8 +114,8 @@ Bytes Tlp::pack() const {
   bool four_dw = fmt & 1;
   if (four_dw) out.resize(16, 0);
   out[0] = (fmt << 5) | (type & 0x1F);
-  out[1] = (((tag >> 9) & 1) << 7) | (((tag >> 8) & 1) << 3) | (((attr >> 2) & 1) << 2);
-  out[2] = (td << 7) | (ep << 6) | ((attr & 3) << 4) | ((length >> 8) & 3);
+  out[1] = (((tag >> 9) & 1) << 7) | ((tc & 7) << 4) | (((tag >> 8) & 1) << 3) | (((attr >> 2) & 1) << 2);
+  out[2] = (td << 7) | (ep << 6) | ((attr & 3) << 4) | ((at & 3) << 2) | ((length >> 8) & 3);
   out[3] = length & 0xFF;
   TlpKind k = kind();
   if (k == K_CPL || k == K_CPLD) {
@@ -148,13 +149,15 @@ Bytes Tlp::pack() const {
   return out;
 }
 
-Tlp Tlp::unpack(const Bytes &b) {
+Tlp Tlp::unpack(const Bytes &b, bool strict) {
   Tlp t;
   if (b.size() < 12) fail(strf("TLP of %zu bytes is shorter than a header", b.size()));
   t.fmt = b[0] >> 5;
   t.type = b[0] & 0x1F;
   t.tag = (((b[1] >> 7) & 1) << 9) | (((b[1] >> 3) & 1) << 8);
   t.attr = (((b[1] >> 2) & 1) << 2) | ((b[2] >> 4) & 3);
+  t.tc = (b[1] >> 4) & 7;
+  t.at = (b[2] >> 2) & 3;
   t.td = b[2] >> 7;
   t.ep = (b[2] >> 6) & 1;
   t.length = ((b[2] & 3) << 8) | b[3];
@@ -189,6 +192,11 @@ Tlp Tlp::unpack(const Bytes &b) {
   }
   size_t digest = t.td ? 4 : 0;
   size_t payload = t.data_dws() * 4;
+  if (!strict) {
+    size_t have = b.size() > header ? b.size() - header : 0;
+    t.payload.assign(b.begin() + header, b.begin() + header + std::min(have, payload));
+    return t;
+  }
   if (b.size() != header + payload + digest)
     fail(strf("TLP size %zu does not match header %zu, payload %zu and digest %zu (%s)", b.size(), header, payload,
               digest, hex(b).c_str()));
