@@ -225,7 +225,7 @@ struct Endpoint {
   // inbound DMA: requests towards the host and the completions that return
   uint64_t dma_write(uint64_t addr, const Bytes &data, const DmaAttr &attr = DmaAttr());
   int dma_read(uint64_t addr, int bytes, const DmaAttr &attr = DmaAttr());  // tag, -1 when none is free
-  void dma_raw(const Tlp &tlp);  // sent as built, malformed ones included
+  int dma_raw(Tlp tlp);  // sent as built, malformed ones included; a request gets a free tag, returned
   uint16_t dma_requester_id(const DmaAttr &attr) const;
   int dma_reads_open() const { return dma_open; }
   int dma_tag_limit = 256;
@@ -570,6 +570,7 @@ class DmaModel {
   uint32_t unc_expected[NUM_PORTS] = {};
   Bytes first_header[NUM_PORTS];
   uint64_t bursts_checked = 0, completions_checked = 0, tlps_seen = 0;
+  uint64_t completion_wire_bytes[NUM_PORTS] = {};  // token, header, data and LCRC of every completion received
   std::map<uint64_t, uint8_t> image;  // expected host memory, by AXI address
   std::set<uint64_t> unknown;         // bytes of writes that failed on B
 
@@ -592,6 +593,8 @@ class DmaModel {
     uint16_t requester_id = 0;
     int bursts_left = 0;
     uint64_t retired = 0;  // cycle of the last B, 0 while outstanding
+    bool failed = false;
+    Bytes header;
   };
   struct ReadReq {
     uint16_t requester_id = 0;
@@ -602,6 +605,7 @@ class DmaModel {
     std::vector<std::pair<uint64_t, uint64_t>> failed;  // PCIe ranges of failed bursts
     uint64_t pcie_to_axi = 0;
     bool ur = false;
+    Bytes header;
   };
   struct Stream {
     uint64_t posted = 0;      // posted TLPs sent

@@ -140,7 +140,7 @@ void DmaModel::on_sent(int port, const Bytes &bytes) {
     error = TDY_RC_UNC_MALFORMED;
   }
   if (error) log_error(port, error, header_of(bytes));
-  if (posted) s.posted_state[seq] = Posted{false, t.requester_id, 0, sim_.cycle};
+  if (posted) s.posted_state[seq] = Posted{false, t.requester_id, 0, sim_.cycle, false, header_of(bytes)};
 
   switch (route) {
     case Route::HOST_WRITE:
@@ -148,6 +148,7 @@ void DmaModel::on_sent(int port, const Bytes &bytes) {
       break;
     case Route::HOST_READ:
       add_read(port, t, serial, s.posted);
+      reads_[{port, (uint32_t(t.requester_id) << 10) | t.tag}].header = header_of(bytes);
       break;
     case Route::UR:
       add_ur(port, t);
@@ -298,6 +299,7 @@ void DmaModel::on_completion(int port, const Tlp &c) {
   }
   ReadReq &r = found->second;
   completions_checked++;
+  completion_wire_bytes[port] += 4 + 12 + 4 * uint64_t(c.kind() == K_CPLD ? (c.length ? c.length : 1024) : 0) + 4;
   uint16_t completer = uint16_t(sim_.ref->root_bus) << 8 | uint16_t(port << 3);
   sim_.check(c.completer_id == completer, strf("%s: Completer ID, expected %04x", what.c_str(), completer));
   sim_.check(c.tc == 0 && c.ep == 0, strf("%s: TC or EP set", what.c_str()));
@@ -406,12 +408,12 @@ void DmaModel::on_b(const MemBurst &m) {
   auto it = s.posted_state.find(e.seq);
   if (it == s.posted_state.end()) return;
   Posted &p = it->second;
-  if (m.resp != OKAY && !(p.bursts_left & 0x10000)) {
+  if (m.resp != OKAY && !p.failed) {
     // one error event per TLP
-    p.bursts_left |= 0x10000;
-    unc_expected[m.port] |= TDY_RC_UNC_CA;
+    p.failed = true;
+    log_error(m.port, TDY_RC_UNC_CA, p.header);
   }
-  if ((--p.bursts_left & 0xFFFF) == 0) p.retired = sim_.cycle;
+  if (--p.bursts_left == 0) p.retired = sim_.cycle;
 }
 
 void DmaModel::on_ar(const MemBurst &m) {
@@ -453,8 +455,8 @@ void DmaModel::on_ar(const MemBurst &m) {
     auto found = reads_.find({m.port, e.request});
     if (found != reads_.end()) {
       uint64_t lo = m.addr - found->second.pcie_to_axi;
+      if (found->second.failed.empty()) log_error(m.port, TDY_RC_UNC_CA, found->second.header);
       found->second.failed.push_back({lo, lo + uint64_t(m.beats) * LINE});
-      unc_expected[m.port] |= TDY_RC_UNC_CA;
     }
   }
 }

@@ -460,13 +460,20 @@ int Endpoint::dma_read(uint64_t addr, int bytes, const DmaAttr &attr) {
   return tag;
 }
 
-void Endpoint::dma_raw(const Tlp &tlp) {
-  if (tlp.fc_type() == FC_NP && tlp.tag < 256 && !dma_tag_busy[tlp.tag]) {
-    dma_tag_busy[tlp.tag] = true;
+int Endpoint::dma_raw(Tlp tlp) {
+  int tag = tlp.tag;
+  if (tlp.fc_type() == FC_NP) {
+    tag = -1;
+    for (int i = 0; i < 256 && tag < 0; i++)
+      if (!dma_tag_busy[(dma_sent + i) % 256]) tag = int((dma_sent + i) % 256);
+    if (tag < 0) return -1;
+    tlp.tag = uint16_t(tag);
+    dma_tag_busy[tag] = true;
     dma_open++;
   }
   queue_tlp(tlp);
   dma_sent++;
+  return tag;
 }
 
 void Endpoint::handle_request(const Tlp &tlp) {
