@@ -603,7 +603,12 @@ Bytes random_bytes(Sim &sim, size_t count) {
 }
 
 void wait_dma_idle(Sim &sim, uint64_t timeout) {
-  sim.run_until([&] { return sim.dma->idle() && sim.mem->idle(); }, timeout, "inbound DMA to finish");
+  auto queued = [&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return true;
+    return false;
+  };
+  sim.run_until([&] { return !queued() && sim.dma->idle() && sim.mem->idle(); }, timeout, "inbound DMA to finish");
 }
 
 }  // namespace tdy

@@ -214,7 +214,8 @@ bool Endpoint::pull(Packet &out) {
   for (auto it = tl_out.begin(); it != tl_out.end() && it->first <= sim.cycle && scanned < 64; ++it, scanned++) {
     const Bytes &bytes = it->second.first;
     bool data = (bytes[0] >> 5) & 2;
-    int type = Tlp::unpack(bytes, false).fc_type();
+    int code = bytes[0] & 0x1F;
+    int type = code == 0x0A || code == 0x0B ? FC_CPL : ((code == 0x00 && data) || (code & 0x18) == 0x10) ? FC_P : FC_NP;
     int length = ((bytes[2] & 3) << 8) | bytes[3];
     uint32_t data_need = data ? ((length ? length : 1024) + 3) / 4 : 0;
     bool blocked = waiting[FC_P] || waiting[type];

@@ -9,7 +9,7 @@ constexpr double LINK_CAPACITY = 24.6;      // TLP bytes per cycle of a x4 Gen4 
 constexpr uint64_t READ_AREA = 0x800000;    // offset of the read-only half of a port's host area
 constexpr uint64_t STATUS_OFFSET = 0x100;   // endpoint BAR0 status word read by the CPU
 
-static void finish(Sim &sim, uint64_t timeout = 200000) {
+static void finish(Sim &sim, uint64_t timeout = 50000) {
   wait_dma_idle(sim, timeout);
   wait_idle(sim, timeout);
   sim.dma->check_memory();
@@ -615,7 +615,7 @@ static void dma_random(Sim &sim) {
     if (i % 50 == 49) sim.step(sim.rand_range(100, 1500));
     (void)ep;
   }
-  finish(sim, 400000);
+  finish(sim, 100000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted CPU writes to reach the endpoints");
   sim.note(strf("%llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
                 (unsigned long long)sim.dma->completions_checked));
