@@ -25,8 +25,10 @@ File                     Contents
 ``dv/tb/tb_mac.cpp``     MAC and link model of one port
 ``dv/tb/tb_ep.cpp``      endpoint: data link layer and Type 0 function
 ``dv/tb/tb_switch.cpp``  switch model with three downstream ports
-``dv/tb/tb_axi.cpp``     CPU driver, manager memory model, APB driver
-``dv/tb/tb_ref.cpp``     reference model and scoreboard
+``dv/tb/tb_axi.cpp``     CPU driver, APB driver
+``dv/tb/tb_mem.cpp``     host memory model on the two AXI managers
+``dv/tb/tb_ref.cpp``     reference model and scoreboard of the outbound path
+``dv/tb/tb_dma.cpp``     reference model of the inbound path, DMA setup helpers
 ``dv/tb/tb_regs.cpp``    register programming through ``include/tdy_rc_regs.h``
 ``dv/tb/tb_util.cpp``    LCRC, DLLP CRC, TLP packing and framing
 ``dv/tests/*.cpp``       the tests, each registered by name
@@ -130,9 +132,58 @@ and sends the W beats of a burst after its AW. It checks RLAST, that every R
 and B names an ID with a transaction outstanding, and that no B comes before
 the last W beat.
 
-The manager memory model takes bursts on both managers with random ready and
-a latency of 20 to 200 cycles. The current build drives the managers idle, and
-the tests check that they stay idle, because no endpoint sends a request.
+Host memory
+~~~~~~~~~~~
+
+The host memory model sits on both managers and keeps one memory image for
+the two. It accepts AW, W and AR with a random ready (per test), holds any
+channel off until a set cycle, and answers after a latency drawn per burst
+between a minimum and a maximum (fixed at 200 cycles for writes and 300 for
+reads in the throughput tests). Responses of different IDs may overtake each
+other and R beats of different IDs may interleave, as AXI4 allows, while
+each ID keeps its order. B and R valid are held back at random, and a
+response stays on the bus until its handshake.
+
+Write data reaches the memory image at one of three points, chosen per
+test:
+
+==================  ==============================================================
+Visibility          Writes land
+==================  ==============================================================
+``AT_W``            with their last W beat (default)
+``AT_B``            when their B is presented
+``OUT_OF_ORDER``    at a random time before their B, so writes of one AWID to
+                    different lines become visible out of order; writes to one
+                    line keep their order
+==================  ==============================================================
+
+Error injection gives SLVERR or DECERR to the B or R of bursts that touch a
+chosen address range, once or always. A failed write leaves memory unchanged
+and a failed read returns EEh bytes.
+
+The model checks every burst against the rules that hold whatever TLP it
+carries: size 6, INCR, AxPROT 010b, AxCACHE 0011b or 0001b, no lock, an
+address on a 64-byte line, no 4 KB crossing, no more bytes than MAX_BURST
+allows, one AWID per port (low seven bits zero), WLAST on the last beat, no W
+beat without an AW, and valid and payload held until the handshake. While
+``i_rst_n`` is low no valid or ready output of the managers may be high.
+Every handshake is reported to the inbound reference model.
+
+Inbound DMA at the endpoint
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The endpoint sends MemWr and MemRd upstream with any address, length, byte
+enables, Relaxed Ordering, ID-Based Ordering, No Snoop, TC, AT, poison and
+requester ID, and can send a TLP exactly as built, malformed ones included.
+Its own requests use its captured bus number as requester ID and 8-bit tags.
+The transmitter honours the block's credits per type: a posted TLP passes
+requests and completions that wait for credits, nothing passes a waiting
+posted TLP, and each type keeps its order. Every TLP is reported to the
+inbound reference model at its first transmission, so replays are not
+counted twice. A hook lets a test act when a CPU read reaches the endpoint
+(the producer and consumer tests send their data writes there, ahead of the
+completion), and the Completer ID and attributes of its completions can be
+set.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -162,6 +213,35 @@ The rules come from the outbound, completions, link layer, registers and
 interface specifications. Tests avoid reading bytes while a write to them is
 outstanding, because the interface specification leaves that order free on
 AXI.
+
+The inbound reference model takes every TLP an endpoint sends and decides
+its route as the receive check stage does: malformed (TC, MPS, MRRS of the
+root port for reads, 4 KB, byte enables, size against Length), then UR (AT, Bus Master Enable, the port's
+own window, no inbound window), then poisoned, then host write or host read
+through the lowest numbered inbound window that hits. From that it predicts:
+
+* for a host write, the AXI bursts in order (cut at every multiple of
+  ``64 << MAX_BURST``, lines touched, AxUSER the requester ID, AxCACHE from
+  No Snoop, WSTRB exactly the enabled bytes with their data), and the memory
+  image;
+* for a host read, the AR bursts with their read slot (a ring of 128 per
+  port), and the completions cut at every multiple of MPS with their Byte
+  Count, Lower Address, length, attributes, Completer ID and data taken from
+  the memory image when the read was sent;
+* for a UR request, one completion without data, and for every error the
+  UNC_STATUS bit and the header that the first one logs;
+* for a failed B, a logged CA and a lost write; for a failed R, a CA
+  completion in place of the first completion that holds a byte of the burst,
+  and nothing after it.
+
+Bursts must reach AXI exactly once and in order per port, and completions in
+address order within a request, while any interleaving between requests is
+accepted. At every AR it checks that each earlier host write of the port (of
+the same requester with IDO) has had its B, and in strict mode that the
+first AW of a write without RO finds no earlier burst of its port waiting
+for B. At the end every predicted burst and completion must have been seen,
+host memory must equal the image byte by byte, and no other byte may have
+changed.
 
 Tests
 -----
@@ -267,6 +347,106 @@ tick every 4 cycles instead of every 320, and the table says where.
        bound, every write to a healthy port delivered, writes to a stalled
        port delivered in order or discarded
      - review finding R9, transmit progress timer
+   * - ``tb_mem_selftest``
+     - a scripted AXI manager drives the manager outputs without the RTL:
+       writes on two IDs, read back, out-of-order visibility, SLVERR and
+       DECERR injection, a burst across 4 KB, one above MAX_BURST, a wrong
+       AWID
+     - data, per-ID order, injected responses, the protocol checks fire
+     - the memory model
+   * - ``tb_dma_selftest``
+     - the inbound reference model fed with the examples of the inbound
+       specification: a 256-byte write at 1_0050h with MAX_BURST 3 and 2, a
+       512-byte read at 1010h with MPS 256
+     - bursts of 5 lines, then 3 and 2 lines; completions of 240, 256 and
+       16 bytes with Byte Count 512, 272 and 16; a wrong cut and a wrong
+       Byte Count are caught
+     - the inbound reference model
+   * - ``dma_split``
+     - every MAX_BURST setting; per port 40 writes with unaligned starts and
+       ends up to MPS (128 or 256, MRRS 4 KB), a write ending on 4 KB, one-DW and QW
+       writes with holes in the byte enables, a write of no bytes, reads up
+       to 4 KB and the read of no bytes
+     - every burst, strobe and data byte, completions, memory image, no
+       error logged
+     - burst and 4 KB splitting, WSTRB, completion cutting at MPS
+   * - ``dma_malformed``
+     - per port, each followed by a good write: MemWr above MPS, Length
+       against payload size, MemWr and MemRd across 4 KB, MemRd above MRRS,
+       byte enables with a hole, Last BE on one DW, TC 1; the first one
+       differs per port
+     - nothing malformed reaches AXI, the good writes do, UNC_STATUS is
+       MALFORMED only, header log of the first one
+     - malformed checks of the receive check stage
+   * - ``dma_ur_ca``
+     - port 0: write and read in no inbound window; port 1: poisoned write
+       and read, read with AT 2, I/O read; port 2: SLVERR and DECERR on read
+       bursts; port 3: SLVERR on a write B
+     - UR completions (Byte Count and Lower Address), CA completion at the
+       first split of the failed burst and nothing after it, lost write,
+       UNC_STATUS bits and header logs, later traffic served
+     - inbound error table
+   * - ``dma_wr_tput``
+     - 256-byte MemWr on all four ports, MPS 256, 200-cycle write latency, no
+       backpressure; 1,500 cycles of warm-up, 4,000 measured
+     - AXI write bytes of each port as TLP bytes (280 per 256) at least 90 %
+       of 24.6 bytes per cycle
+     - throughput requirement, review finding R10
+   * - ``dma_rd_tput``
+     - 512-byte MemRd on all four ports, up to 64 open per endpoint, MPS 256,
+       300-cycle read latency; 2,000 cycles of warm-up, 4,000 measured
+     - completion TLP bytes at each endpoint at least 85 % of link capacity
+     - throughput requirement
+   * - ``dma_wr_pass_rd``
+     - AR held for 8,000 cycles; per port 32 reads of 512 bytes, then 64
+       writes of 128 bytes
+     - every write has its B while AR is still held and no AR was taken,
+       then every read completes
+     - posted writes pass blocked reads
+   * - ``dma_prodcons``, ``dma_prodcons_ro``, ``dma_prodcons_ido``
+     - writes land at their B (200 cycles); 12 rounds on every port of a CPU
+       read of the endpoint status word, answered only after the endpoint
+       has sent 1 KB of data writes; data with RO in the second test; in the
+       third the completion carries IDO and the endpoint's own Completer ID,
+       and a write of another function sits between
+     - the whole buffer is in host memory when the R data reaches the CPU
+     - review findings R6 and R7, completion ordering
+   * - ``dma_strict``
+     - writes land out of order; 24 rounds per port of four data writes
+       (RO every other round) and a flag write, first without, then with
+       STRICT_ORDER
+     - without strict mode a flag write lands ahead of an earlier write at
+       least once (the model is able to show the fault), with strict mode
+       never; the strict-mode AW rule
+     - review finding R6
+   * - ``dma_link_err``
+     - 256-byte writes and 512-byte reads on all four ports, error-free, then
+       six passes with one TLP in 500 corrupted each way, 2 % of DLLPs
+       dropped and one TLP in 500 nullified
+     - every burst and completion exactly once and in order, no error
+       logged, goodput at least 85 % of the error-free run
+     - link-error requirement with inbound traffic
+   * - ``dma_rx_full``
+     - AXI held for 6,000 cycles while every endpoint sends 96 writes and 32
+       reads, 20 % of DLLPs dropped so Acks are lost and the endpoints replay
+       into full regions; then 8 long writes followed by 200 one-DW writes
+       with AXI held again
+     - every byte on AXI and in memory, no error logged, replays happened
+     - review findings R3, R4 and R11
+   * - ``dma_reset``
+     - writes and reads on all ports, block reset once bursts are under way,
+       an AR in the first cycle after reset, then DMA again after the links
+       return
+     - nothing valid or ready on the managers in reset, DECERR for the
+       first AR, no manager request while the links are down, normal DMA
+       afterwards
+     - block reset in mid-DMA
+   * - ``dma_random``
+     - 600 random operations over all ports: DMA writes and reads with random
+       RO, IDO and No Snoop, CPU writes and reads of the endpoints; random
+       MAX_BURST, latency 20 to 300, ready 60 %, reordering and interleaving
+     - both reference models, memory images of host and endpoints
+     - mixed inbound and outbound traffic
 
 Results
 -------
@@ -330,12 +510,10 @@ regenerates them and fails on any difference.
 Not covered yet
 ---------------
 
-* The inbound path: no endpoint sends memory requests or messages, so the
-  managers are only checked to stay idle, and the link-error test cannot
-  fill the receive regions of review findings R3 and R4.
-* Containment (DPC), peer-to-peer, hot-plug, ECRC and messages.
-* Throughput targets; ``link_err`` measures goodput only against its own
-  error-free run.
+* Messages from endpoints (MSI, INTx) and MSIs on the managers.
+* Containment (DPC), peer-to-peer, hot-plug and ECRC.
+* A change of MAX_BURST or of an inbound window under traffic, which the
+  specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and
   the I/O window.
 * Seeds other than 1 in the regular run.

@@ -99,6 +99,7 @@ struct LinkCfg {
   double dllp_drop_rate = 0;    // both directions
   double rx_gap_rate = 0.05;    // idle cycle inside a received packet
   double tx_stall_rate = 0.02;  // extra ready low cycles
+  uint64_t tx_dllps_lost_until = 0;  // every DLLP from the block is lost before this cycle
 };
 
 struct Endpoint;
@@ -720,7 +721,7 @@ uint32_t regs_id(Sim &sim);
 uint32_t regs_link_status(Sim &sim, int port);
 void regs_set_inbound_window(Sim &sim, int index, const InWindow &window);
 void regs_set_axi_ctl(Sim &sim, int max_burst, bool strict);
-void regs_set_mps(Sim &sim, int port, int mps_bytes);
+void regs_set_mps(Sim &sim, int port, int mps_bytes, int mrrs_bytes = 512);
 
 // inbound DMA setup: window 0 maps PCIe HOST_PCIE_BASE to AXI HOST_AXI_BASE
 constexpr uint64_t HOST_PCIE_BASE = 0x4000000000ull;

@@ -74,6 +74,7 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
   uint64_t bytes = uint64_t(t.length ? t.length : 1024) * 4;
   bool malformed = t.tc != 0;
   if (kind == K_MWR && bytes > uint64_t(bridge.mps)) malformed = true;
+  if (kind == K_MRD && bytes > uint64_t(bridge.mrrs)) malformed = true;
   if ((kind == K_MWR || kind == K_MRD) && t.addr / PAGE != (t.addr + bytes - 1) / PAGE) malformed = true;
   if (t.length == 1) {
     if (t.last_be) malformed = true;
@@ -568,11 +569,14 @@ void regs_set_axi_ctl(Sim &sim, int max_burst, bool strict) {
   sim.mem->max_burst_bytes = LINE << max_burst;
 }
 
-// Device Control of the root port: MPS, MRRS 512, Extended Tag Field Enable
-void regs_set_mps(Sim &sim, int port, int mps_bytes) {
+// Device Control of the root port: MPS, MRRS, Extended Tag Field Enable. The
+// endpoint gets the same MPS.
+void regs_set_mps(Sim &sim, int port, int mps_bytes, int mrrs_bytes) {
   int code = __builtin_ctz(mps_bytes) - 7;
-  cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x08, 0x2100 | (code << 5), 0x3);
+  int read_code = __builtin_ctz(mrrs_bytes) - 7;
+  cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x08, 0x0100 | (read_code << 12) | (code << 5), 0x3);
   sim.ref->bridge[port].mps = mps_bytes;
+  sim.ref->bridge[port].mrrs = mrrs_bytes;
   Endpoint &ep = *sim.eps[port];
   cfg_write(sim, sim.ref->bridge[port].sec, 0, 0, 0x48, 0x2000 | (code << 5), 0x3);
   sim.check(ep.mps_bytes == mps_bytes, strf("port %d: endpoint MPS not set", port));

@@ -155,7 +155,7 @@ void MacPort::sample() {
         sim_.trace(p, false, tx_packet_, tx_start_cycle_);
         if (tx_packet_.dllp) {
           tx_dllps++;
-          if (sim_.chance(cfg.dllp_drop_rate)) {
+          if (sim_.cycle < cfg.tx_dllps_lost_until || sim_.chance(cfg.dllp_drop_rate)) {
             dllps_dropped++;
             return;
           }

@@ -9,7 +9,7 @@ constexpr double LINK_CAPACITY = 24.6;      // TLP bytes per cycle of a x4 Gen4 
 constexpr uint64_t READ_AREA = 0x800000;    // offset of the read-only half of a port's host area
 constexpr uint64_t STATUS_OFFSET = 0x100;   // endpoint BAR0 status word read by the CPU
 
-static void finish(Sim &sim, uint64_t timeout = 50000) {
+static void finish(Sim &sim, uint64_t timeout = 30000) {
   wait_dma_idle(sim, timeout);
   wait_idle(sim, timeout);
   sim.dma->check_memory();
@@ -39,8 +39,10 @@ static void set_mps_all(Sim &sim, int bytes) {
 
 static void dma_split(Sim &sim) {
   setup_dma(sim);
-  regs_set_mps(sim, 0, 256);
-  regs_set_mps(sim, 1, 256);
+  regs_set_mps(sim, 0, 256, 4096);
+  regs_set_mps(sim, 1, 256, 4096);
+  regs_set_mps(sim, 2, 128, 4096);
+  regs_set_mps(sim, 3, 128, 4096);
   sim.mem->set_latency(20, 40);
   for (int max_burst = 0; max_burst < 4; max_burst++) {
     regs_set_axi_ctl(sim, max_burst, false);
@@ -127,6 +129,11 @@ static void dma_malformed(Sim &sim) {
     read_cross.requester_id = ep.dma_requester_id(DmaAttr());
     read_cross.tag = 0x80;
     bad.push_back(read_cross);
+
+    Tlp over_mrrs = read_cross;
+    over_mrrs.length = 256;  // 1 KB against MRRS 512
+    over_mrrs.addr = host_pcie(p, READ_AREA);
+    bad.push_back(over_mrrs);
 
     Tlp holes = over_mps;
     holes.length = 3;
@@ -300,7 +307,7 @@ static void dma_wr_pass_rd(Sim &sim) {
       hold - 500, "posted writes to finish while AR is held");
   sim.note(strf("every write had its B %llu cycles before AR was released", (unsigned long long)(released - sim.cycle)));
   sim.check(sim.mem->ar_count == 0, "an AR was taken while AR was held");
-  finish(sim, 100000);
+  finish(sim, 30000);
 }
 
 static RegisterTest reg_dma_wr_pass_rd("dma_wr_pass_rd", dma_wr_pass_rd);
@@ -364,7 +371,7 @@ static void producer_consumer(Sim &sim, Flavour flavour) {
       };
       reads.push_back(txn);
     }
-    wait_idle(sim, 100000);
+    wait_idle(sim, 30000);
   }
   sim.check(checked == rounds * NUM_PORTS, "status reads missing");
   finish(sim);
@@ -422,7 +429,7 @@ static void dma_strict(Sim &sim) {
         for (int i = 0; i < 4; i++) sim.eps[p]->dma_write(host_pcie(p, 0x1000 * (r % 16) + 0x80 * i), random_bytes(sim, 128), data);
         sim.eps[p]->dma_write(host_pcie(p, 0x40000 + 4 * (r % 16)), random_bytes(sim, 4));
       }
-    wait_dma_idle(sim, 200000);
+    wait_dma_idle(sim, 40000);
   };
 
   traffic(24);
@@ -456,7 +463,7 @@ static void link_workload(Sim &sim, uint64_t area, int rounds) {
 static uint64_t timed_link_workload(Sim &sim, uint64_t area, int rounds) {
   uint64_t start = sim.cycle;
   link_workload(sim, area, rounds);
-  wait_dma_idle(sim, 400000);
+  wait_dma_idle(sim, 40000);
   return sim.cycle - start;
 }
 
@@ -504,7 +511,11 @@ static void dma_rx_full(Sim &sim) {
   auto hold_all = [&](uint64_t cycles) {
     sim.mem->hold_aw_until = sim.mem->hold_w_until = sim.mem->hold_ar_until = sim.cycle + cycles;
   };
-  for (int p = 0; p < NUM_PORTS; p++) sim.macs[p]->cfg.dllp_drop_rate = 0.2;
+  // Acks are lost for the first 3,000 cycles, so every endpoint replays into its full regions.
+  for (int p = 0; p < NUM_PORTS; p++) {
+    sim.macs[p]->cfg.dllp_drop_rate = 0.2;
+    sim.macs[p]->cfg.tx_dllps_lost_until = sim.cycle + 3000;
+  }
   hold_all(6000);
   for (int p = 0; p < NUM_PORTS; p++) {
     for (int i = 0; i < 96; i++) sim.eps[p]->dma_write(host_pcie(p, 0x80 * i), random_bytes(sim, 128));
@@ -515,7 +526,7 @@ static void dma_rx_full(Sim &sim) {
   for (auto &ep : sim.eps) replays += ep->replays;
   sim.note(strf("%llu endpoint replays while the regions were full", (unsigned long long)replays));
   sim.check(replays > 0, "no replay reached the full regions");
-  wait_dma_idle(sim, 100000);
+  wait_dma_idle(sim, 40000);
 
   // one-beat TLPs right behind long ones, with AXI held again
   hold_all(3000);
@@ -523,7 +534,7 @@ static void dma_rx_full(Sim &sim) {
     for (int i = 0; i < 8; i++) sim.eps[p]->dma_write(host_pcie(p, 0x10000 + 0x80 * i), random_bytes(sim, 128));
     for (int i = 0; i < 200; i++) sim.eps[p]->dma_write(host_pcie(p, 0x20000 + 4 * i), random_bytes(sim, 4));
   }
-  wait_dma_idle(sim, 100000);
+  wait_dma_idle(sim, 30000);
   for (int p = 0; p < NUM_PORTS; p++) sim.macs[p]->cfg.dllp_drop_rate = 0;
   finish(sim);
 }
@@ -588,8 +599,7 @@ static RegisterTest reg_dma_reset("dma_reset", dma_reset);
 
 static void dma_random(Sim &sim) {
   setup_dma(sim);
-  regs_set_mps(sim, 1, 256);
-  regs_set_mps(sim, 3, 256);
+  for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, p % 2 ? 256 : 128, 4096);
   regs_set_axi_ctl(sim, int(sim.rand_range(1, 3)), false);
   sim.mem->write_latency_min = sim.mem->read_latency_min = 20;
   sim.mem->write_latency_max = sim.mem->read_latency_max = 300;
@@ -615,7 +625,7 @@ static void dma_random(Sim &sim) {
     if (i % 50 == 49) sim.step(sim.rand_range(100, 1500));
     (void)ep;
   }
-  finish(sim, 100000);
+  finish(sim, 60000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted CPU writes to reach the endpoints");
   sim.note(strf("%llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
                 (unsigned long long)sim.dma->completions_checked));
