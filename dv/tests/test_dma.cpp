@@ -160,6 +160,15 @@ static void dma_malformed(Sim &sim) {
       good(int(i));
     }
   }
+
+  // the check stage logs before any AXI traffic is needed
+  sim.run_until([&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return false;
+    return true;
+  }, 20000, "endpoints to send");
+  sim.step(500);
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)
     sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, "reference model: only malformed TLPs expected");
