@@ -74,6 +74,7 @@ static void tb_dll_loopback(Sim &sim) {
   Endpoint &completer = *sim.eps[1];
   requester.on_request = nullptr;
   completer.on_request = nullptr;
+  requester.on_sent = completer.on_sent = nullptr;
   completer.finite_credits = true;
   completer.config[0x04] = 0x02;
   completer.config[0x13] = 0x80;  // BAR0 at 8000_0000h
@@ -99,7 +100,7 @@ static void tb_dll_loopback(Sim &sim) {
     sim.check(tlp.kind() == K_MRD && (tlp.tag & 0xFF) == (seen_requests & 0xFF), "request out of order: " + tlp.str());
     seen_requests++;
   };
-  requester.on_request = [&](int, const Tlp &tlp) {
+  requester.on_completion = [&](int, const Tlp &tlp) {
     if (tlp.kind() == K_CPLD) completion_bytes += tlp.payload.size();
   };
 
