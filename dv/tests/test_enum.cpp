@@ -829,6 +829,7 @@ static void enum_link(Sim &sim) {
   fabric.sw.connect(link);
   std::vector<Tlp> replies;
   root_side.on_request = [&replies](int, const Tlp &tlp) { replies.push_back(tlp); };
+  root_side.on_completion = root_side.on_request;
   struct Timed {
     uint64_t due;
     Packet packet;
