@@ -546,7 +546,7 @@ class DmaModel {
   explicit DmaModel(Sim &sim);
   void attach();  // hooks on the endpoints and the memory model
   void reset_model();
-  void forget_port(int port);  // link down or block reset: the port's traffic may be lost
+  void forget_port(int port, bool block_reset = false);  // the port's traffic may be lost
   Route route_of(int port, const Tlp &tlp, uint32_t *error) const;
   void on_sent(int port, const Bytes &tlp);
   void on_completion(int port, const Tlp &tlp);

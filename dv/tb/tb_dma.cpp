@@ -42,11 +42,15 @@ void DmaModel::reset_model() {
   for (auto &w : windows) w = InWindow();
   max_burst = 3;
   strict = false;
-  for (int p = 0; p < NUM_PORTS; p++) forget_port(p);
+  for (int p = 0; p < NUM_PORTS; p++) forget_port(p, true);
 }
 
-void DmaModel::forget_port(int port) {
+// The read slot ring keeps turning across a link-down flush, so only a
+// block reset starts it again.
+void DmaModel::forget_port(int port, bool block_reset) {
+  uint64_t ar_count = stream_[port].ar_count;
   stream_[port] = Stream();
+  if (!block_reset) stream_[port].ar_count = ar_count;
   for (auto it = reads_.begin(); it != reads_.end();)
     it = it->first.first == port ? reads_.erase(it) : std::next(it);
   Endpoint &ep = *sim_.eps[port];
@@ -419,6 +423,7 @@ void DmaModel::on_b(const MemBurst &m) {
 
 void DmaModel::on_ar(const MemBurst &m) {
   Stream &s = stream_[m.port];
+  uint64_t slot = s.ar_count++ % 128;
   if (lenient[m.port] && s.ar.empty()) return;
   std::string what = strf("port %d AR id %02x addr %llx len %d user %04x", m.port, m.id, (unsigned long long)m.addr,
                           m.beats - 1, m.user);
@@ -431,7 +436,6 @@ void DmaModel::on_ar(const MemBurst &m) {
   sim_.check(m.addr == e.addr && m.beats == e.beats && m.user == e.user && m.cache == e.cache,
              strf("%s: expected addr %llx len %d user %04x cache %x", what.c_str(), (unsigned long long)e.addr,
                   e.beats - 1, e.user, e.cache));
-  uint64_t slot = s.ar_count++ % 128;
   sim_.check((m.id & 0x7F) == slot, strf("%s: read slot %d, expected %llu", what.c_str(), m.id & 0x7F,
                                          (unsigned long long)slot));
   bursts_checked++;
