@@ -85,8 +85,7 @@ test or run that covers the finding, or says that none does yet.
        without RO wait for earlier B responses.
      - ``inb`` unit test ``strict`` (no first burst of a write without RO
        leaves before every earlier B) and the one-AWID check of every
-       ``inb`` test; top-level producer and consumer tests with RO
-       (``dma_*`` in dv/tests, not yet in this branch)
+       ``inb`` test; top-level ``dma_prodcons_ro`` and ``dma_strict``
    * - R7
      - A NIC with IDO writes a packet, then returns an IDO completion. The
        completion was compared on the root port's ID, matched no write and
@@ -94,8 +93,8 @@ test or run that covers the finding, or says that none does yet.
      - high
      - An IDO completion waits for earlier scoreboard writes whose requester
        ID equals its Completer ID.
-     - ``rx`` unit test ``ido_completion``; top-level producer and consumer
-       test with IDO (``dma_*`` in dv/tests, not yet in this branch)
+     - ``rx`` unit test ``ido_completion``; ``inb`` unit test
+       ``tb_ord_ido``; top-level ``dma_prodcons_ido``
    * - R8
      - Peer reads from port 0 were queued in port 1's transmit NP queue when
        port 1 was contained. The flush discarded them without a completion.
@@ -122,9 +121,8 @@ test or run that covers the finding, or says that none does yet.
      - Each write burst is staged whole and AW is granted only for a staged
        burst, so W beats run back to back.
      - ``inb`` unit tests ``throughput_burst256`` and ``throughput_burst512``
-       (two ports on one manager, 200-cycle latency); top-level posted-write
-       throughput test on all four ports (``dma_*`` in dv/tests, not yet in
-       this branch)
+       (two ports on one manager, 200-cycle latency); top-level
+       ``dma_wr_tput`` (all four ports)
    * - R11
      - A stream of one-beat TLPs needs nearly one buffer write per cycle,
        which a rule of one write every other cycle did not allow.

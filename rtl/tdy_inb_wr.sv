@@ -711,11 +711,12 @@ module tdy_inb_wr
   a_no_aw_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take && !aw_msi_r |-> !down);
 
+  // A host burst offered but not granted is withdrawn when the port goes down
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aw_valid && !i_aw_ready && !down |=> o_aw_valid && $stable(
+    o_aw_valid && !i_aw_ready |=> down || (o_aw_valid && $stable(
       o_aw
-  ));
+  )));
 
   a_stage_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
