@@ -89,14 +89,13 @@ it keeps its slot until its last line has been read towards W. ``tdy_inb``
 stops taking ``o_host_wr`` while the slot that the next line needs is in use.
 This is the fix of design review R10.
 
-The rotation to the address lane takes each output line from two
-consecutive input lines, so a TLP whose payload ends in the last input line
-past the point where that line's bytes fill an output line needs one more
-cycle after its last line, and ``o_host_wr_ready`` is low for that cycle.
+Each output line is cut from two consecutive input lines. When the last
+output line of a TLP starts inside its last input line, it is written one
+cycle after that line, and ``o_host_wr_ready`` is low for that cycle.
 
-A port offers at most one AW every two cycles, and holds one W beat
-prefetch of three lines, so a staged burst leaves on W without a gap once
-``tdy_axi_mst`` starts it.
+A port offers at most one AW every two cycles and prefetches up to three W
+beats, so a staged burst leaves on W without a gap once ``tdy_axi_mst``
+starts it.
 
 With ``B`` of 64 or 128 bytes each slot holds a short burst, and posted-write
 throughput falls below the target. The posted-write throughput target

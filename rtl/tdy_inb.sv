@@ -176,4 +176,11 @@ module tdy_inb
 
   assign o_idle = wr_idle && rd_idle && !held_valid_r;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_held_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_valid_r |-> (held_r.unc != '0) || (held_r.cor != '0));
+`endif
+
 endmodule

@@ -718,6 +718,11 @@ module tdy_inb_wr
       o_aw
   )));
 
+  // A staged burst leaves for W without a gap once started
+  a_w_gapless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_valid && i_w_ready && !o_w.last |=> o_w_valid);
+
   a_stage_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_we |-> !staged_r[wr_slot_r] && !issued_r[wr_slot_r]);

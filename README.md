@@ -101,16 +101,15 @@ Targets are the customer's acceptance figures.
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
+| Posted-write throughput over the links, 256-byte MemWr on all four ports, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 79.1 to 81.7 % (missed, see known issues) | `make tb-test` (`dma_wr_tput`) |
+| Read throughput over the links, 512-byte MemRd on all four ports, 300-cycle read latency | at least 85 % | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports of the whole block, the containment acceptance
-test, and timing at 320 MHz. The posted-write figure above comes from the
-write path's unit testbench, not from traffic over the links; see the known
-issues.
+Not measured in this release: the containment acceptance test and timing at
+320 MHz; see the known issues.
 
 ## Known issues
 
@@ -126,19 +125,21 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports of the whole block: not measured over the links yet. The containment acceptance test: not measured (containment not built).
+- Posted-write throughput over the links misses its target: `dma_wr_tput` reaches 79 to 82 % of link TLP capacity against 90 %. The inbound write path never holds back its input in that test, and the receive ordering stage never holds its posted head, so the endpoints send at that rate; the posted credit loop (4 KB of advertised posted data credits against an UpdateFC every 128 cycles) is the likely limit.
+- The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
+- `dma_wr_tput`: 79 to 82 % of link TLP capacity against 90 % (see the missed targets above).
+- `dma_malformed`: the test expects a MemRd above the root port's MRRS to be malformed, which the receive check stage does not check. The other `dma_*` tests pass on both builds and are still listed in `TB_KNOWN_FAIL`.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - The receive completion region (128 lines) can be exceeded in a worst case of one 4 KB read completed in 64-byte pieces plus 63 outstanding configuration writes (191 lines), which would log a receiver overflow.
-- Advertised posted credits (32 headers, 256 data) may limit inbound write throughput near 90 % of the link; not measured.
+- Advertised posted credits (32 headers, 256 data) are the likely limit of inbound write throughput over the links (see `dma_wr_tput` above).
 - After a link loss the receive buffer drains committed TLPs without returning credits. A retrain shorter than the drain (up to about 256 cycles) would return credits for old TLPs to the new link.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
