@@ -56,13 +56,13 @@ test: unit tb-test trace-check enum-expected-check
 # Tests that put no packet on the block's MAC interfaces are left out: the
 # harness self-tests, the enumeration runs without the block, and the root
 # port header test, which is served inside the block.
-TB_NO_LINK := tb_selftest tb_dll_loopback enum_model enum_link ecam_rp
+TB_NO_LINK := tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback enum_model enum_link ecam_rp
 
 TB_TRACES := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$(filter-out $(TB_NO_LINK),$(TB_TESTS))))
 
 $(addsuffix .check,$(TB_TRACES)): %.check: %.result $(VENV)/.done
 	@rm -f $@
-	@case $(notdir $*) in link_err) flags=--bad-crc-ok ;; *) flags= ;; esac; \
+	@case $(notdir $*) in link_err|dma_link_err) flags=--bad-crc-ok ;; dma_malformed) flags=--malformed-ok ;; *) flags= ;; esac; \
 	if $(PYTHON) dv/scripts/check_trace.py $$flags $*.trace > $*.check.log 2>&1; then \
 	  mv $*.check.log $@; \
 	fi

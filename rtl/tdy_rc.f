@@ -3,6 +3,7 @@ tdy_axi_out_pkg.sv
 tdy_ord_tx_pkg.sv
 tdy_regs_pkg.sv
 tdy_tag_pkg.sv
+tdy_inb_rd_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
@@ -12,6 +13,7 @@ tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr.sv
+tdy_axi_mst.sv
 tdy_cfg.sv
 tdy_cpl.sv
 tdy_crc16.sv
@@ -24,6 +26,11 @@ tdy_fifo.sv
 tdy_id_list.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_inb.sv
+tdy_inb_wr.sv
+tdy_inb_wr_ret.sv
+tdy_inb_cplgen.sv
+tdy_inb_rd.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv
