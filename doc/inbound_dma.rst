@@ -1,8 +1,9 @@
 Inbound writes and reads
 ========================
 
-.. note:: ``tdy_inb`` and ``tdy_axi_mst`` are specified here and are not built
-   in this release.
+.. note:: The read path (``tdy_inb_rd``) is built. The write path, the top of
+   ``tdy_inb`` and ``tdy_axi_mst`` are specified here and are not built in
+   this release.
 
 Behind the receive check stage, host writes and host reads of a port become
 AXI transactions on the manager of its port pair. ``tdy_inb`` has one
@@ -139,34 +140,67 @@ Messages and power management).
 Host reads
 ----------
 
+The read path is ``tdy_inb_rd``, one per port, instantiated by ``tdy_inb``.
+``tdy_inb_rd`` takes the requests, issues the AXI reads and writes the R data
+into the read-return buffer. Its submodule ``tdy_inb_cplgen`` builds every
+completion of the port, read completions and UR completions alike. Reads run
+pipelined: while one completion is built, later requests are split and their
+AXI reads are outstanding.
+
+Request intake
+~~~~~~~~~~~~~~
+
+A request from ``o_host_rd`` is one line. Three register stages follow it:
+the header is captured, then the four window compares run together with the
+byte range, then the translation is added. The request then waits in a queue
+of 8. ``o_host_rd_ready`` is low while the queue and the three stages together
+hold 8 requests.
+
+The byte range ``[S, E)`` of a read is computed from its address, Length and
+byte enables. ``S`` is the first enabled byte and ``E - S`` is the Byte Count
+of the first completion, as the base specification computes it (a Length 1
+read with First BE 1001b has Byte Count 4). A read with Length 1 and First BE
+0000b has ``S`` at its DW address and ``E = S + 1``.
+
 Read slots and the read-return buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read is split into bursts by the rule above. Every burst needs one of 128
-read slots and as many lines of the read-return buffer (``RDBUF_BYTES``, 8 KB,
-128 lines of one ``tdy_ram_1r1w``) as it has beats. Both are allocated as
-rings in AR order, so the slot of the n-th burst of a port is n mod 128. A
-burst whose slot or lines are still in use waits, and so do the bursts
-behind it. AR goes out one per cycle at most, with ARID = {port within the
-pair, slot}.
+The head request is split into bursts by the rule above, applied to
+``[S, E)``, one burst per cycle. Every burst needs one of ``READ_SLOTS``
+(128) read slots and as many lines of the read-return buffer
+(``RDBUF_BYTES``, 8 KB, 128 lines of one ``tdy_ram_1r1w``) as it has beats.
+Both are allocated as rings in AR order, so the slot of the n-th burst of a
+port is n mod 128, and the lines of one request are consecutive in the ring.
+A burst whose slot or lines are still in use waits, and so do the bursts
+behind it. AR goes out from a register, one per cycle at most, with the slot
+in ``o_ar.slot``; ``tdy_axi_mst`` adds the port-within-pair bit.
 
-R beats are written into the reserved lines, beat k of a burst into its
-first line plus k, so ``rready`` never needs to fall. Lines are freed when
-the completion that uses their last byte has been handed to the transmit
-queue. Freed lines and slots return to the rings in allocation order, one
-burst per cycle, which is the same prefix rule as the posted scoreboard.
+R beats are registered and written into the reserved lines, beat k of a
+burst into its first line plus k, so R is never back-pressured. A burst is
+done with its last beat, and it failed when any of its beats carried SLVERR
+or DECERR. A scan passes the done bursts in slot order, one per cycle, and
+moves a done-line pointer to the end of the last burst it passed. The slot is
+free again once the scan has passed it. The first failed burst the scan
+passes is held for the completion builder with its first line, and the scan
+stops at a second failed burst until the first has been consumed.
+
+Lines are freed in ring order by the completion builder, when the completion
+that uses their last byte has been built, or when a discarded request no
+longer waits for R data.
 
 A read with Length 1 and First BE 0000b issues no AXI read. It is answered
-with one CplD of one DW of zero data and Byte Count 1.
+with one CplD of one DW of zero data, Byte Count 1 and Lower Address
+``{A[6:2], 00b}``.
 
 Completions
 ~~~~~~~~~~~
 
-A read covering ``[A, A + L)`` on the link is answered with completions cut
-at every address that is a multiple of the port's MPS. Every completion but
-the last therefore ends on an MPS boundary, which is also an RCB boundary
-(RCB is 64 bytes), and none is larger than MPS. A completion is sent once
-every byte it carries is in the buffer.
+A read covering ``[S, E)`` is answered with completions cut at every address
+that is a multiple of the port's MPS. Every completion but the last therefore
+ends on an MPS boundary, which is also an RCB boundary (RCB is 64 bytes), and
+none is larger than MPS. A completion is built once the done-line pointer has
+passed every line it carries. MPS is sampled when a request's first
+completion is planned, and values above 512 bytes count as 512.
 
 For a 512-byte read at 0x1010 with MPS 256 the completions carry 240, 256 and
 16 bytes, with Byte Count 512, 272 and 16 and Lower Address 10h, 00h and 00h.
@@ -179,31 +213,44 @@ Completer ID           {ROOT_BUS, device = port number, function 0}
 Requester ID, Tag      from the request, including Tag bits 9:8
 TC                     0
 Attr                   RO and NS copied from the request, IDO 0
-Byte Count             bytes left in the request, this completion included,
-                       as the base specification computes them from the
-                       byte enables
+Length                 DWs from the DW of the first byte to the DW of the
+                       last byte of the completion
+Byte Count             bytes left in the request, this completion included
 Lower Address          address bits 6:0 of the first byte returned
+Payload                from the DW that holds the first byte
 =====================  ===================================================
 
+The builder plans each completion in two register stages (MPS cut and Byte
+Count, then DW count and buffer lines) and then reads one buffer line per
+cycle. The first completion of a request that does not start on a 64-byte
+boundary is rotated by the DW offset, which costs one extra read cycle.
+Completions leave through an output queue of 4 lines towards ``i_txc``, whose
+lines are held stable until taken.
+
 The completions of one request go out in address order. The builder in this
-release serves requests in the order they arrived, but the order between the
-completions of different requests is free, and a reference model must accept
-any interleaving. Completions enter ``i_txc`` of the port's ``tdy_ord_tx`` as
-``tdy_tx_line_t`` lines, payload from byte 0. ``tdy_inb`` shares ``i_txc``
-with the peer completions of ``tdy_p2p`` and merges the two at TLP
-boundaries, round robin.
+release serves read requests in the order they arrived, but the order between
+the completions of different requests is free, and a reference model must
+accept any interleaving. Completions enter ``i_txc`` of the port's
+``tdy_ord_tx`` as ``tdy_tx_line_t`` lines, payload from byte 0. ``tdy_inb``
+shares ``i_txc`` with the peer completions of ``tdy_p2p`` and merges the two at
+TLP boundaries, round robin.
+
+A request queue of 32 entries lies between the splitter and the builder, so
+at most 32 read requests are split and not yet fully answered, and 8 more
+wait in front of the splitter.
 
 UR completions
 ~~~~~~~~~~~~~~
 
-Each request on ``o_ur`` gets one completion without data:
+Each request on ``o_ur`` gets exactly one completion without data, built from
+its header as it arrives and kept in a queue of 4 in arrival order:
 
 =====================  ===================================================
 Field                  Value
 =====================  ===================================================
 Type                   Cpl, or CplLk for MRdLk
 Status                 UR
-Completer ID           as above
+Completer ID, Attr     as above
 Byte Count             memory read: the whole request, as for its first
                        completion. Any other request: 4
 Lower Address          memory read: as for its first completion. Any other
@@ -211,7 +258,13 @@ Lower Address          memory read: as for its first completion. Any other
 =====================  ===================================================
 
 UR requests do not wait for the retirement pointer (Inbound receive path,
-Rules), and ``tdy_inb`` keeps them in arrival order among themselves.
+Rules). Between two completions of the read path the builder takes a waiting
+UR completion, alternating with the read completions when both wait, so a
+read waiting for its data never holds a UR completion. The check stage has
+already logged the error of every request on ``o_ur``, so nothing is logged
+again. A read whose inbound window disappeared (see Address and attributes)
+is answered in its turn among the reads with the same UR completion, and logs
+``UNC_UR``.
 
 Errors
 ------
@@ -223,14 +276,17 @@ B with SLVERR or DECERR        ``UNC_CA``    the write is lost, its slot retires
                                              with its last B, header logged
 R with SLVERR or DECERR        ``UNC_CA``    the first completion that holds a
                                              byte of the failed burst becomes a
-                                             Cpl with status CA and the Byte
-                                             Count left; nothing after it is
-                                             sent, later R data is discarded
+                                             Cpl with status CA, the Byte
+                                             Count left and its Lower Address;
+                                             nothing after it is sent, later R
+                                             data of the request is discarded
 No inbound window hits         ``UNC_UR``    write dropped, read answered with
                                              a UR completion
 =============================  ============  ====================================
 
-One error event is logged per TLP, with the TLP header. The events take a new
+One error event is logged per TLP, with the TLP header, as a one-cycle pulse
+on ``o_err_evt``. The read path raises it in the cycle after the CA or UR
+completion is built. The events take a new
 slot 6 of ``tdy_err``, because the check stage can log in slot 1 in the same
 cycle. Completions sent before a failed burst carry good data and stand. ``tdy_inb`` keeps the header
 of every outstanding write TLP (64 x 128 bits, by scoreboard slot) for the
@@ -249,10 +305,23 @@ When ``i_dl_up`` falls or the port is contained, ``tdy_inb``:
   cut after them and retires with the B of its last issued burst, and a TLP
   with nothing issued retires at once,
 * discards R data and every completion, UR completions included, not yet
-  handed to ``i_txc``, and frees the lines and slots as their R beats
-  arrive.
+  built, and frees the lines and slots as their R beats arrive.
 
 Memory therefore sees a prefix of the posted stream, cut at a burst boundary.
+
+In the read path the rules take this form:
+
+* An AR already offered stays offered until it is accepted, as AXI requires.
+  No AR is offered while the port is down or contained.
+* A completion whose first line has been built is finished, so no truncated
+  TLP reaches ``i_txc``. The lines already in the output queue (at most 4)
+  are still handed over. ``tdy_ord_tx`` flushes them while the link is down.
+* Requests are marked with a link epoch that advances each time the port goes
+  down or is contained. A request of an older epoch is discarded even when
+  the link is back before its data arrives, so no completion of the old link
+  reaches the new one.
+* A request cut in the middle of its bursts keeps the lines of the bursts
+  already issued, and they are freed when their R data has arrived.
 ``o_idle`` is high while no AXI burst of the port is outstanding and nothing
 is staged. Containment waits for it before its busy bit clears.
 
@@ -296,6 +365,22 @@ Signal (``tdy_inb``)                  Dir    Meaning
 ``o_err_evt``                         out    ``tdy_err_evt_t`` in slot 6 of ``tdy_err``
 ====================================  =====  ============================================
 
+``tdy_inb_rd`` has the parameters ``PORT``, ``RDBUF_BYTES`` (a power of two
+of lines) and ``READ_SLOTS`` (a power of two, at most 128), and these ports:
+
+====================================  =====  ============================================
+Signal (``tdy_inb_rd``)               Dir    Meaning
+====================================  =====  ============================================
+``i_host_rd``, ``i_ur``               in     ``tdy_rx_line_t`` with valid and ready
+``o_ar``                              out    ``tdy_axi_req_t`` with valid and ready
+``i_r``                               in     ``tdy_axi_rbeat_t`` with valid, always taken
+``o_txc``                             out    ``tdy_tx_line_t`` with valid and ready
+``i_glb_ctl``, ``i_bridge``           in     windows, MAX_BURST, ROOT_BUS, MPS
+``i_dl_up``, ``i_contained``          in     link state and containment
+``o_idle``                            out    no AR outstanding, nothing queued or buffered
+``o_err_evt``                         out    ``UNC_CA`` and ``UNC_UR`` with the header
+====================================  =====  ============================================
+
 Budgets
 -------
 
@@ -307,6 +392,9 @@ Writes in flight, 256 B at 200-cycle latency   about 16 TLPs per port, inside th
 W channel use, two ports at 90 %               8 of every 12.6 cycles
 Reads in flight, MRRS 512 at 300 cycles        about 6.6 KB of the 8 KB buffer, 80 cycles
                                                of margin
+Read completion payload, one port, MRRS 512,   target 19.4 B/cycle (85 % of the link);
+MPS 256, 300-cycle R latency, ``i_txc``        25.5 B/cycle measured by
+always ready                                   ``make unit-inb_rd``
 ARs outstanding with 64-byte bursts            about 100 of 128 slots
 =============================================  ==========================================
 
@@ -320,3 +408,9 @@ Assertions
 * R beats never write a line that is not reserved for their slot, and a slot
   is never allocated twice.
 * No AW or AR is issued while the port is down or contained.
+* In the read path: an R beat names an outstanding slot and stays inside its
+  burst, the last beat ends it, no burst crosses 4 KB, the line and slot
+  counts stay within the rings, the done-line pointer lies between the freed
+  and the reserved lines, ``o_ar`` and ``o_txc`` hold until taken, no
+  completion carries more than 512 bytes, and the builder starts at most one
+  action per cycle.

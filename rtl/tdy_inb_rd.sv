@@ -351,7 +351,7 @@ module tdy_inb_rd
 
   assign scan_slot = scan_ptr_r[SLOT_W-1:0];
   assign scan_go = (scan_ptr_r != slot_head_r) && slot_done_r[scan_slot]
-      && !(slot_err_r[scan_slot] && err_pending_r && !err_clear);
+      && !(slot_err_r[scan_slot] && err_pending_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

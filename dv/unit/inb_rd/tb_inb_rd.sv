@@ -779,13 +779,12 @@ module tb_inb_rd;
     glb.root_bus = ROOT_BUS;
     win_base[0] = 64'h0000_0000_8000_0000;
     win_size[0] = 20;
-    win_base[1] = 64'h0000_0000_8000_8000;  // inside window 0, never used
     win_size[1] = 16;
     win_base[2] = 64'h0000_0080_0000_0000;
     win_size[2] = 36;
     win_base[3] = 64'h0000_0000_0010_0000;
     win_size[3] = 20;
-    win_base[1] = 64'h0000_0000_9000_0000;
+    win_base[1] = 64'h0000_0000_8008_0000;  // inside window 0, which wins
     for (int w = 0; w < 4; w++) begin
       win_xlat[w] = {32'($urandom), 20'($urandom), 12'd0};
       glb.in_win[w].enable = 1'b1;
