@@ -61,9 +61,10 @@ test or run that covers the finding, or says that none does yet.
      - The receive buffer writes only into free lines. A TLP without room is
        not written, and is a receiver overflow only if the link layer accepts
        it.
-     - ``rx`` unit tests ``overflow`` and ``overflow_fence``; receive-buffer
-       assertion that committed lines are never written. Not run at the top
-       level (no inbound writes)
+     - ``rx`` unit tests ``overflow`` and ``overflow_fence``, and
+       ``retrain_1`` and ``retrain_40``, which refill the regions right after
+       the erase at link loss; receive-buffer assertion that committed lines
+       are never written. Not run at the top level (no inbound writes)
    * - R5
      - An error at containment severity in the check stage reached the fence
        through two register stages, so a one-beat MemWr right behind the bad

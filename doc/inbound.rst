@@ -66,6 +66,9 @@ A TLP is malformed when any of these holds:
   prefix is malformed as well);
 * TC is not 0;
 * a TLP with data has a payload above the port's MPS (``128 << mps`` bytes);
+* a memory read (MRd or MRdLk) has a Length above the port's own
+  Max_Read_Request_Size (``128 << mrrs`` bytes, from Device Control of the
+  root port's header, values above 5 counting as 4 KB);
 * a memory request crosses a 4 KB boundary;
 * the byte enables break the rules for its Length: Last BE must be 0 for
   Length 1, both must be non-zero above Length 1, and both must be contiguous
@@ -77,6 +80,13 @@ A TLP is malformed when any of these holds:
   message code uses a routing other than its own (local for INTx, PM_AS_Nak
   and Set_Slot_Power_Limit, to root for PM_PME and ERR, gather for PME_TO_Ack,
   broadcast for Unlock and PME_Turn_Off).
+
+A read above MPS but within MRRS is legal and is completed in pieces of MPS.
+A read's Length cannot exceed 4 KB (Length 0 is 1024 DWs), and a read that
+crosses a 4 KB boundary is malformed like a write. The count check covers
+both directions of a Length and payload mismatch, so a TLP with more or fewer
+payload DWs than its Length is malformed. Every rule is decided before the
+TLP is committed, so a malformed TLP never reaches a target or AXI.
 
 A TLP with TD set carries a digest. With ``ECRC_EN`` the stage computes the
 ECRC over the TLP with Type bit 0 and EP taken as 1, and compares it with the
@@ -193,19 +203,61 @@ the regions fit.
 ==========  ============  ============  =====  ====================================
 Region      Headers       Data          Lines  Bound
 ==========  ============  ============  =====  ====================================
-P           32            256 (4 KB)    104    ``2 x 32 + (256 - 96) / 4``
-NP          24            24            24     one line per request (AtomicOp at
+P           22            336 (5.25 KB) 111    ``2 x 22 + (336 - 66) / 4``
+NP          12            12            12     one line per request (AtomicOp at
                                                most 8 DWs of data)
-CPL         infinite      infinite      128    ``2 x CPL_BUF_LINES``
+CPL         infinite      infinite      133    ``2 x CPL_BUF_LINES + NP_WRITE_SLOTS``
+                                               = 132, and the spare line
 ==========  ============  ============  =====  ====================================
 
 The completion region holds what the port can have outstanding. Reads reserve
 completion-buffer lines (``CPL_BUF_LINES`` = 64, 4 KB) before they are sent,
 every completion of a read covers at least one reserved 64-byte block, and a
 completion of ``b`` blocks takes at most ``b + 1`` lines, so read completions
-never need more than twice the completion buffer. Completions without data
-for configuration and I/O writes are not counted in this bound, see the open
-points.
+never need more than twice the completion buffer. A configuration or I/O
+write holds one of at most ``NP_WRITE_SLOTS`` (4) non-posted write slots of its
+port until it is answered (Outbound path, Non-posted writes), and its
+completion takes one line. One 4 KB of reads completed in 64-byte pieces
+(128 lines) plus four outstanding configuration writes therefore fit.
+Completions that the port did not ask for (a device that sends them
+unprompted) are not bounded, and overflowing the region with them is a
+receiver overflow.
+
+Posted credits
+~~~~~~~~~~~~~~
+
+The posted credits are sized for 256-byte MemWr at 90 % of the link. Such a
+TLP is 280 bytes on the wire, and 90 % of 24.6 bytes per cycle is 22.2, so
+one TLP arrives every 12.6 cycles and the partner spends 1.27 data credits
+and 0.079 header credits per cycle. A credit comes back to the partner after
+this loop:
+
+==========================================================  ======
+Step                                                        Cycles
+==========================================================  ======
+partner MAC to the root port (testbench MAC model)          40
+``tdy_dll`` receive and LCRC                                5
+check stage and commit                                      5
+buffer residence: five lines read in 8 of every 12.6        20
+cycles, head queue and ``tdy_ord_rx``
+credit return to ``tdy_dll``                                2
+UpdateFC behind the TLP being sent (512-byte CplD)          17
+root port MAC to the partner, and the partner's update      44
+**loop**                                                    **133**
+UpdateFC period (UPDATEFC_TIMER reset value)                128
+==========================================================  ======
+
+A credit returned just after an UpdateFC waits a whole period, so the
+advertised credit must cover 133 + 128 = 261 cycles of traffic: 1.27 x 261 =
+332 data credits and 0.079 x 261 = 21 header credits. We advertise 336 and
+22. The immediate UpdateFC of a starved type only helps. The residence assumes
+that the write path drains the P region at the arrival rate. The figure is
+worked out here and not measured, because the posted-write throughput test
+needs the inbound write path.
+
+Non-posted credits cover MRRS 512 reads at 85 % of the link, 19.4 payload
+bytes per cycle or one read every 26 cycles, about 10 reads over the same
+loop. We advertise 12.
 
 The same credits must be advertised by ``tdy_dll``. A region whose credits do
 not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
@@ -254,6 +306,24 @@ Both events can happen in one cycle, so returns collect in per-type counters
 and ``o_fc_return`` hands out one header credit per cycle together with all
 collected data credits of its type. Nothing is returned while ``i_dl_up`` is
 low, and the counters are cleared then.
+
+Link loss
+~~~~~~~~~
+
+While ``i_dl_up`` is low, ``tdy_rxq`` erases every committed TLP that has not
+started to be read. Its descriptor queues are flushed, the free count of each
+region goes back to the region size less the lines of the TLP being read, the
+commit pointer goes back to the end of that TLP, and the posted count used
+for the stamps goes back to the number of posted TLPs handed to the heads, so
+the stamps stay equal to the counts of ``tdy_ord_rx``. No new TLP starts to be
+read while the link is down. A TLP being read when the link went down is read
+out to its end and returns no credit, even if the link is back by then.
+
+The new link therefore starts with empty regions (apart from at most one TLP
+per region still being read out), and none of the old TLPs returns a credit to
+it. A retrain can be as short as the link layer allows. Only a TLP still being
+read can meet the new link's traffic, and it frees its lines within a few
+cycles unless its target is stalled.
 
 Ordering and dispatch
 ---------------------
@@ -327,9 +397,9 @@ Link down
 While ``i_dl_up`` is low, ``tdy_ord_rx`` discards every head that has not
 started on an output, without waiting for ordering, and a posted TLP still
 takes and retires its scoreboard slot. ``tdy_inb_chk`` and ``tdy_rxq`` drop a
-partial TLP. Committed TLPs are therefore drained, not erased, which keeps the
-posted counts of ``tdy_rxq`` and ``tdy_ord_rx`` equal. The drain takes one
-line per cycle, far less than a retrain.
+partial TLP. Committed TLPs that have not reached a head are erased by
+``tdy_rxq`` (Receive buffer, Link loss), and the lines already in the head
+queues are discarded here.
 
 Latency
 -------
@@ -376,13 +446,12 @@ Signal                                       Dir    Meaning
 Open points
 -----------
 
-* Completions without data for configuration and I/O writes are outside the
-  CPL bound. One 4 KB read completed in 64 completions of 64 bytes (128 lines)
-  plus 63 outstanding configuration writes would need 191 lines. The
-  outbound side should reserve completion-region lines per tag as it does
-  completion-buffer lines.
-* The P region covers 4 KB of posted data. With UpdateFC every 128 cycles the
-  credit loop is close to the 166 cycles of line time that 4 KB lasts.
+* The CPL bound relies on the outbound side holding at most four non-posted
+  writes per port and reserving completion-buffer lines for reads. Peer
+  requests forwarded to a port, once ``tdy_p2p`` exists, bring completions
+  that this bound does not count.
+* The posted credit arithmetic leaves no margin at the worst UpdateFC phase
+  if the buffer residence is longer than 24 cycles.
 * Completions for peer requests are routed to ``tdy_cpl`` like every
   completion.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with

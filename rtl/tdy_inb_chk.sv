@@ -224,6 +224,7 @@ module tdy_inb_chk
       .i_hdr            (h1_hdr_r),
       .i_stp_len        (h1_stp_len_r),
       .i_mps            (i_bridge[PORT].mps),
+      .i_mrrs           (i_bridge[PORT].mrrs),
       .i_bus_master_en  (i_bridge[PORT].bus_master_en),
       .i_sec_bus        (i_bridge[PORT].sec_bus),
       .i_sub_bus        (i_bridge[PORT].sub_bus),

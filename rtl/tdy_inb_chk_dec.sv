@@ -9,6 +9,7 @@ module tdy_inb_chk_dec
     input tdy_tlp_hdr_t                 i_hdr,
     input logic         [STP_LEN_W-1:0] i_stp_len,
     input logic         [          2:0] i_mps,
+    input logic         [          2:0] i_mrrs,
     input logic                         i_bus_master_en,
     input logic         [          7:0] i_sec_bus,
     input logic         [          7:0] i_sub_bus,
@@ -49,6 +50,8 @@ module tdy_inb_chk_dec
   logic [LEN_W:0] len_dws;  // Length with 0 read as 1024
   logic [LEN_W:0] mps_dws;
   logic mps_bad;
+  logic [LEN_W:0] mrrs_dws;
+  logic mrrs_bad;
   logic cross_4k;
   logic first_contig;
   logic last_contig;
@@ -111,7 +114,19 @@ module tdy_inb_chk_dec
     endcase
   end
 
+  always_comb begin
+    case (i_mrrs)
+      3'd0: mrrs_dws = (LEN_W + 1)'(32);
+      3'd1: mrrs_dws = (LEN_W + 1)'(64);
+      3'd2: mrrs_dws = (LEN_W + 1)'(128);
+      3'd3: mrrs_dws = (LEN_W + 1)'(256);
+      3'd4: mrrs_dws = (LEN_W + 1)'(512);
+      default: mrrs_dws = (LEN_W + 1)'(1024);
+    endcase
+  end
+
   assign mps_bad = has_data && (len_dws > mps_dws);
+  assign mrrs_bad = (is_mem_rd || is_mem_rdlk) && (len_dws > mrrs_dws);
   assign cross_4k = is_mem_req && (({2'b00, o_addr[11:2]} + {1'b0, len_dws}) > 12'd1024);
 
   // Byte enables
@@ -182,7 +197,7 @@ module tdy_inb_chk_dec
     endcase
   end
 
-  assign o_malformed = !fmt_type_ok || (dw0.tc != 3'd0) || mps_bad || cross_4k || be_bad
+  assign o_malformed = !fmt_type_ok || (dw0.tc != 3'd0) || mps_bad || mrrs_bad || cross_4k || be_bad
       || single_dw_bad || (o_is_msg && (msg_route_bad || (msg_known && msg_data_bad)));
 
   // Requests the port does not serve

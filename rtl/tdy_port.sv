@@ -71,11 +71,13 @@ module tdy_port
   localparam int unsigned PFIFO_LINES = PFIFO_BYTES / LINE_BYTES;
   localparam int unsigned STAMP_W = 8;
 
-  // Advertised receive credits, sized to the receive buffer regions
-  localparam int unsigned ADV_P_HDR = 32;
-  localparam int unsigned ADV_P_DATA = 256;
-  localparam int unsigned ADV_NP_HDR = 24;
-  localparam int unsigned ADV_NP_DATA = 24;
+  // Advertised receive credits, sized to the receive buffer regions. The
+  // posted credits cover one UpdateFC period plus the credit round trip at
+  // 90 % of the link, which leaves the completion region its 132 lines.
+  localparam int unsigned ADV_P_HDR = 22;
+  localparam int unsigned ADV_P_DATA = 336;
+  localparam int unsigned ADV_NP_HDR = 12;
+  localparam int unsigned ADV_NP_DATA = 12;
   localparam int unsigned ADV_CPL_HDR = 0;
   localparam int unsigned ADV_CPL_DATA = 0;
 

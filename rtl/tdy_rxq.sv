@@ -3,13 +3,14 @@ module tdy_rxq
   import tdy_pkg::*;
 #(
     parameter int unsigned LINES = 256,  // 512-bit lines, 16 KB
-    parameter int unsigned ADV_P_HDR = 32,
-    parameter int unsigned ADV_P_DATA = 256,
-    parameter int unsigned ADV_NP_HDR = 24,
-    parameter int unsigned ADV_NP_DATA = 24,
+    parameter int unsigned ADV_P_HDR = 22,
+    parameter int unsigned ADV_P_DATA = 336,
+    parameter int unsigned ADV_NP_HDR = 12,
+    parameter int unsigned ADV_NP_DATA = 12,
     parameter int unsigned ADV_CPL_HDR = 0,  // 0 is infinite, sized by outstanding reads
     parameter int unsigned ADV_CPL_DATA = 0,
     parameter int unsigned CPL_BUF_LINES = 64,  // completion buffer lines that reads reserve
+    parameter int unsigned NP_WRITE_SLOTS = 4,  // outbound non-posted writes a port may hold
     parameter int unsigned MAX_PAYLOAD_CREDITS = 256,  // largest posted or completion payload
     parameter int unsigned STAMP_W = 8
 ) (
@@ -82,7 +83,7 @@ module tdy_rxq
   localparam int unsigned P_NEED = worst_lines(ADV_P_HDR, ADV_P_DATA, MAX_PAYLOAD_CREDITS);
   localparam int unsigned NP_NEED = worst_lines(ADV_NP_HDR, ADV_NP_DATA, NP_MAX_CREDITS);
   localparam bit CPL_INF = (ADV_CPL_HDR == 0) || (ADV_CPL_DATA == 0);
-  localparam int unsigned CPL_NEED = CPL_INF ? 2 * CPL_BUF_LINES : worst_lines(
+  localparam int unsigned CPL_NEED = CPL_INF ? 2 * CPL_BUF_LINES + NP_WRITE_SLOTS : worst_lines(
       ADV_CPL_HDR, ADV_CPL_DATA, MAX_PAYLOAD_CREDITS
   );
   localparam int unsigned P_LINES = P_NEED;
@@ -299,11 +300,22 @@ module tdy_rxq
     dq_push_entry.stamp = p_count_r;
   end
 
+  // While the link is down, every committed TLP that has not started to be
+  // read is erased: the write pointer goes back to the end of the TLP being
+  // read, and the posted count to the posted TLPs handed to the heads.
+  logic [ADDR_W-1:0] read_end[NUM_REGIONS];
+  logic [STAMP_W-1:0] p_popped_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_count_r <= '0;
       for (int r = 0; r < NUM_REGIONS; r++) begin
         commit_addr_r[r] <= REGION_BASE[r];
+      end
+    end else if (!i_dl_up) begin
+      p_count_r <= p_popped_r;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        commit_addr_r[r] <= read_end[r];
       end
     end else if (store) begin
       commit_addr_r[cur_region] <= addr_after;
@@ -328,6 +340,7 @@ module tdy_rxq
   logic [LINES_W-1:0] pick_left;
   logic pick_last;
   logic rd_valid_r;
+  logic [NUM_REGIONS-1:0] leave;
   logic [1:0] rd_region_r;
   logic rd_sop_r;
   logic rd_eop_r;
@@ -339,7 +352,7 @@ module tdy_rxq
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_eligible
     logic inflight;
     assign inflight = rd_valid_r && (rd_region_r == 2'(r));
-    assign eligible[r] = ((rd_left_r[r] != '0) || dq_pop_valid[r])
+    assign eligible[r] = ((rd_left_r[r] != '0) || (dq_pop_valid[r] && i_dl_up))
         && (32'(head_count[r]) + 32'(inflight) < HEAD_DEPTH);
   end
 
@@ -367,6 +380,37 @@ module tdy_rxq
 
   logic rd_go;
   assign rd_go = pick_valid && !line_write;
+
+  // End of the TLP being read, the same whether or not a line is read now
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_read_end
+    logic [ADDR_W:0] sum;
+    assign sum = {1'b0, rd_addr_r[r]} + (ADDR_W + 1)'(rd_left_r[r]);
+    assign read_end[r] = (sum > {1'b0, REGION_LAST[r]}) ? ADDR_W'(sum - (ADDR_W + 1)'(REGION_SIZE[r]))
+                                                       : ADDR_W'(sum);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_popped_r <= '0;
+    end else if (dq_pop[FC_P]) begin
+      p_popped_r <= p_popped_r + STAMP_W'(1);
+    end
+  end
+
+  // A TLP that was being read when the link went down returns no credit
+  logic [NUM_REGIONS-1:0] rd_old_r;
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_old
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_old_r[r] <= 1'b0;
+      end else if (!i_dl_up) begin
+        rd_old_r[r] <= (rd_left_r[r] != '0) && !leave[r];
+      end else if (leave[r]) begin
+        rd_old_r[r] <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     dq_pop = '0;
@@ -412,7 +456,6 @@ module tdy_rxq
   end
 
   // FREE LINES
-  logic [NUM_REGIONS-1:0] leave;
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_free
     assign leave[r] = rd_go && pick_last && (pick == 2'(r));
@@ -420,6 +463,9 @@ module tdy_rxq
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         free_r[r] <= REGION_SIZE[r];
+      end else if (!i_dl_up) begin
+        free_r[r] <= REGION_SIZE[r]
+            - ((rd_left_r[r] != '0 && !leave[r]) ? FREE_W'(rd_meta_r[r].lines) : '0);
       end else begin
         free_r[r] <= free_r[r]
             - ((store && cur_region == 2'(r)) ? FREE_W'(count_after) : '0)
@@ -441,7 +487,7 @@ module tdy_rxq
     ) u_dq (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_flush     (1'b0),
+        .i_flush     (!i_dl_up),
         .i_push_valid(dq_push[r]),
         .i_push_data (dq_push_entry),
         .o_push_ready(dq_push_ready[r]),
@@ -554,7 +600,7 @@ module tdy_rxq
     logic [DATA_FC_W-1:0] data_add;
 
     assign add_drop = drop_return && (cur_region == 2'(r));
-    assign add_leave = leave[r];
+    assign add_leave = leave[r] && !rd_old_r[r];
     assign data_add = (add_drop && DATA_FINITE[r] ? DATA_FC_W'(tlp_credits) : '0)
         + (add_leave && DATA_FINITE[r] ? DATA_FC_W'(pick_meta.credits) : '0);
 
@@ -611,13 +657,33 @@ module tdy_rxq
     end
   end
 
+  // Lines of the TLP being read, the only ones kept at link loss
+  logic [LINES-1:0] reading;
+
+  always_comb begin
+    reading = '0;
+    for (int l = 0; l < LINES; l++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        int unsigned offset;
+        offset = 0;
+        if (l >= int'(REGION_BASE[r]) && l <= int'(REGION_LAST[r])) begin
+          offset = (l >= int'(rd_addr_r[r])) ? l - int'(rd_addr_r[r])
+                                             : l + int'(REGION_SIZE[r]) - int'(rd_addr_r[r]);
+          reading[l] = offset < int'(rd_left_r[r]);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
       spec_r <= '0;
     end else begin
       spec_r <= (!i_dl_up || at_end) ? '0 : spec_now;
-      if (store) begin
+      if (!i_dl_up) begin
+        held_r <= held_r & reading;
+      end else if (store) begin
         held_r <= held_r | spec_now;
       end
       if (rd_go) begin

@@ -3,13 +3,14 @@ module tb_rx;
   import tdy_pkg::*;
 
   // FIGURES OF THE SPECIFICATION
-  localparam int P_REGION_LINES = 104;
-  localparam int P_HDR_CREDITS = 32;
-  localparam int P_DATA_CREDITS = 256;
-  localparam int NP_HDR_CREDITS = 24;
-  localparam int NP_DATA_CREDITS = 24;
+  localparam int P_REGION_LINES = 111;
+  localparam int P_HDR_CREDITS = 22;
+  localparam int P_DATA_CREDITS = 336;
+  localparam int NP_HDR_CREDITS = 12;
+  localparam int NP_DATA_CREDITS = 12;
   localparam logic [31:0] SEVERITY = 32'h0046_2030;
   localparam int MPS_BYTES = 256;
+  localparam int MRRS_BYTES = 1024;
   localparam int DRAIN_LIMIT = 20000;
 
   // ADDRESS MAP
@@ -66,6 +67,7 @@ module tb_rx;
     bit ecrc_bad;
     bit ok;
     bit exp_ovf;
+    bit optional;  // committed before a link loss, may be erased
     byte unsigned bytes[$];  // token to LCRC
     byte unsigned padded[$];  // beats as driven
     int total_dws;
@@ -429,6 +431,7 @@ module tb_rx;
       endcase
     end
     malformed = !valid_type || t.tc != 0 || (has_data && ldw * 4 > MPS_BYTES)
+        || ((mrd || mrdlk) && ldw * 4 > MRRS_BYTES)
         || (mem && (int'(t.addr[11:0]) + ldw * 4 > 4096)) || be_bad
         || ((io || cfg) && (ldw != 1 || t.lbe != 0)) || msg_bad
         || t.len_adjust != 0 || t.stp_bad;
@@ -611,7 +614,15 @@ module tb_rx;
     ))
       0, 1: t = mem_req(1'b1, HOST64_BASE, 64, 1'b1);
       2: t = mem_req(1'b1, HOST32_BASE, 64, 1'b0);
-      3: t = mem_req(1'b0, HOST64_BASE, 256, 1'b1);
+      3: begin
+        // reads above MPS are legal, up to MRRS
+        t = mem_req(1'b0, HOST64_BASE, 256, 1'b1);
+        if ($urandom_range(0, 7) == 0) begin
+          t.len = 10'(MRRS_BYTES / 4);
+          t.addr[11:0] = 12'h000;
+          pick_be(t);
+        end
+      end
       4: t = mem_req(1'b0, HOST32_BASE, 128, 1'b0);
       5: begin
         t = mem_req(1'b1, MSI_BASE, 1, 1'b0);
@@ -705,6 +716,25 @@ module tb_rx;
         t = mem_req(1'b1, HOST64_BASE, 16, 1'b1);
         t.stp_bad = 1'b1;
       end
+      20: begin
+        t = mem_req(1'b1, HOST64_BASE, 4, 1'b1);
+        t.len = 10'd16;
+        t.addr = HOST64_BASE + 64'h0FF8;
+        pick_be(t);
+      end
+      21: t = cpl_tlp(65);
+      23: begin
+        t = mem_req(1'b0, HOST64_BASE, 4, 1'b1);
+        t.len = 10'(MRRS_BYTES / 4 + 1);
+        t.addr[11:0] = 12'h000;
+        pick_be(t);
+      end
+      22: begin
+        t = mem_req(1'b0, HOST64_BASE, 4, 1'b1);
+        t.len = 10'd0;
+        t.addr = HOST64_BASE + 64'h4;
+        pick_be(t);
+      end
       default: begin
         t = mem_req(1'b1, HOST64_BASE, 16, 1'b1);
         t.len_adjust = -1;
@@ -791,10 +821,20 @@ module tb_rx;
   bit out_pending[NUM_TARGETS];
   tdy_rx_line_t got_lines[NUM_TARGETS][$];
 
+  // TLPs of a lost link that were erased never come
+  function automatic void drop_erased(input int target, input tdy_tlp_hdr_t hdr);
+    while (expect_q[target].size() != 0 && expect_q[target][0].optional
+           && hdr != {expect_q[target][0].hdr_dw[0], expect_q[target][0].hdr_dw[1],
+                      expect_q[target][0].hdr_dw[2], expect_q[target][0].hdr_dw[3]}) begin
+      void'(expect_q[target].pop_front());
+    end
+  endfunction
+
   function automatic void check_tlp(input int target);
     Tlp t;
     int beats;
     logic [LINE_W-1:0] line;
+    drop_erased(target, got_lines[target][0].desc.hdr);
     if (expect_q[target].size() == 0) begin
       check(1'b0, $sformatf("target %0d: unexpected TLP", target));
       got_lines[target].delete();
@@ -828,6 +868,8 @@ module tb_rx;
   always @(posedge clk) begin
     if (rst_n && monitor_on) begin
       for (int t = 0; t < NUM_TARGETS; t++) begin
+        if (out_valid[t] && !out_pending[t] && out_line[t].sop)
+          drop_erased(t, out_line[t].desc.hdr);
         if (out_valid[t] && !out_pending[t] && expect_q[t].size() != 0) begin
           if (out_line[t].sop) expect_q[t][0].sop_cycle = cycle;
           if (out_line[t].eop) expect_q[t][0].eop_cycle = cycle;
@@ -925,6 +967,7 @@ module tb_rx;
     end
     idle(60);
     for (int t = 0; t < NUM_TARGETS; t++) begin
+      while (expect_q[t].size() != 0 && expect_q[t][0].optional) void'(expect_q[t].pop_front());
       check(expect_q[t].size() == 0, $sformatf(
             "%s: %0d TLPs missing at target %0d", name, expect_q[t].size(), t));
     end
@@ -962,6 +1005,11 @@ module tb_rx;
   // posted TLPs appear in arrival order.
   function automatic void check_order(input string name);
     longint last_p = -1;
+    Tlp shown[$];
+    // erased TLPs of a lost link take no part
+    foreach (committed[i])
+    if (!committed[i].optional || committed[i].sop_cycle >= 0) shown.push_back(committed[i]);
+    committed = shown;
     for (int n = 0; n < committed.size(); n++) begin
       Tlp t = committed[n];
       if (t.fc == 0) begin
@@ -995,7 +1043,7 @@ module tb_rx;
   task automatic test_errors_all();
     reset_dut(2'd0);
     set_ready(80);
-    for (int kind = 0; kind < 20; kind++) begin
+    for (int kind = 0; kind < 24; kind++) begin
       send(bad_tlp(kind), $urandom_range(0, 2));
       send(good_tlp(), $urandom_range(0, 2));
     end
@@ -1007,7 +1055,7 @@ module tb_rx;
     reset_dut(2'd0);
     set_ready(60);
     for (int n = 0; n < count; n++) begin
-      Tlp t = ($urandom_range(0, 3) == 0) ? bad_tlp($urandom_range(0, 19)) : good_tlp();
+      Tlp t = ($urandom_range(0, 3) == 0) ? bad_tlp($urandom_range(0, 23)) : good_tlp();
       t.ok = ($urandom_range(0, 2) != 0);
       while (t.ok && !has_credit(t)) idle(1);
       if (t.ok) consume(t);
@@ -1034,6 +1082,64 @@ module tb_rx;
     dl_up = 1'b1;
     for (int n = 0; n < 10; n++) send(good_tlp(), 1);
     finish_test("link_drop", 1'b0);
+  endtask
+
+  // Stalled targets hold committed TLPs when the link drops for a few cycles.
+  // The new link's partner may send its whole initial credit at once, so the
+  // old TLPs must be gone, and none of their credits may be returned.
+  task automatic test_retrain(input int down_cycles);
+    Tlp t;
+    reset_dut(2'd0);
+    set_ready(0);
+    for (int n = 0; n < 60; n++) begin
+      t = good_tlp();
+      if (!has_credit(t)) continue;
+      consume(t);
+      build_wire(t);
+      model_accept(t, port_ctl.dpc_trigger_en);
+      drive_beats(t, 1'b0);
+    end
+    idle(30);
+    @(negedge clk);
+    dl_up = 1'b0;
+    for (int tg = 0; tg < NUM_TARGETS; tg++) begin
+      foreach (expect_q[tg][i]) expect_q[tg][i].optional = 1'b1;
+    end
+    idle(2);
+    for (int k = 0; k < 3; k++) begin
+      exp_hdr_ret[k]   = 0;
+      exp_data_ret[k]  = 0;
+      got_hdr_ret[k]   = 0;
+      got_data_ret[k]  = 0;
+      consumed_hdr[k]  = 0;
+      consumed_data[k] = 0;
+    end
+    idle(down_cycles);
+    @(negedge clk);
+    dl_up = 1'b1;
+    // the whole posted and non-posted credit of the new link, targets stalled
+    for (int n = 0; n < P_HDR_CREDITS; n++) begin
+      t = mem_req(1'b1, HOST64_BASE, 64, 1'b1);
+      t.len = 10'd64;
+      t.addr[11:0] = 12'h100;
+      pick_be(t);
+      if (!has_credit(t)) break;
+      consume(t);
+      build_wire(t);
+      model_accept(t, port_ctl.dpc_trigger_en);
+      drive_beats(t, 1'b0);
+    end
+    for (int n = 0; n < NP_HDR_CREDITS; n++) begin
+      t = mem_req(1'b0, HOST64_BASE, 128, 1'b1);
+      if (!has_credit(t)) break;
+      consume(t);
+      build_wire(t);
+      model_accept(t, port_ctl.dpc_trigger_en);
+      drive_beats(t, 1'b0);
+    end
+    idle(40);
+    set_ready(100);
+    finish_test($sformatf("retrain_%0d", down_cycles), 1'b0);
   endtask
 
   task automatic test_small_stream(input int count);
@@ -1185,7 +1291,7 @@ module tb_rx;
         t.at = 2'($urandom_range(1, 3));
       end
       ACS_PEER_WRITE: t = mem_req(1'b1, 64'(PEER2_MEM_BASE), 16, 1'b0);
-      ACS_PEER_READ: t = mem_req(1'b0, 64'(PEER2_MEM_BASE), 16, 1'b0);
+      ACS_PEER_READ:  t = mem_req(1'b0, 64'(PEER2_MEM_BASE), 16, 1'b0);
       ACS_POISONED_BUS_OUTSIDE: begin
         t = mem_req(1'b1, HOST64_BASE, 16, 1'b1);
         t.rid[15:8] = 8'h40;
@@ -1206,7 +1312,7 @@ module tb_rx;
         t.td = 1'b1;
         t.ecrc_bad = 1'b1;
       end
-      ACS_OPEN_PEER: t = mem_req($urandom_range(0, 1), 64'(PEER_MEM_BASE), 16, 1'b0);
+      ACS_OPEN_PEER:  t = mem_req($urandom_range(0, 1), 64'(PEER_MEM_BASE), 16, 1'b0);
       default: begin
         // Requester ID of a completion is bus 0, outside the port's range
         t = cpl_tlp(4);
@@ -1240,13 +1346,14 @@ module tb_rx;
         while (!has_credit(t)) idle(1);
         consume(t);
         send(t, $urandom_range(0, 2));
-        check(t.err_bit != UNC_ACS, $sformatf("%s: good tlp %0d predicted as ACS violation",
-                                              name, t.id));
+        check(t.err_bit != UNC_ACS, $sformatf(
+              "%s: good tlp %0d predicted as ACS violation", name, t.id));
       end
     end
-    check(violations == 2 * exp_violations, $sformatf(
-          "%s: model predicts %0d ACS violations, expected %0d", name, violations,
-          2 * exp_violations));
+    check(
+        violations == 2 * exp_violations, $sformatf(
+        "%s: model predicts %0d ACS violations, expected %0d", name, violations, 2 * exp_violations
+        ));
     finish_test(name, 1'b0);
     port_ctl.acs_ctl = '0;
     port_ctl.acs_egress = '0;
@@ -1259,8 +1366,8 @@ module tb_rx;
     acs_phase("acs_source", 7'(1 << ACS_SOURCE), 4'b0100, 5);
     acs_phase("acs_blocking", 7'(1 << ACS_BLOCKING), 4'b0100, 2);
     acs_phase("acs_egress", 7'(1 << ACS_EGRESS), 4'b0100, 2);
-    acs_phase("acs_all", 7'((1 << ACS_SOURCE) | (1 << ACS_BLOCKING) | (1 << ACS_EGRESS)),
-              4'b0100, 9);
+    acs_phase("acs_all", 7'((1 << ACS_SOURCE) | (1 << ACS_BLOCKING) | (1 << ACS_EGRESS)), 4'b0100,
+              9);
   endtask
 
   // CONFIGURATION
@@ -1284,6 +1391,7 @@ module tb_rx;
       bridge[p].pref_base = 64'hFFFF_FFFF_FFF0_0000;
       bridge[p].pref_limit = 64'h0;
       bridge[p].mps = 3'd1;
+      bridge[p].mrrs = 3'd3;
       bridge[p].mem_en = 1'b1;
       bridge[p].bus_master_en = 1'b1;
     end
@@ -1306,6 +1414,8 @@ module tb_rx;
     test_errors_all();
     test_lcrc_bad(200);
     test_link_drop();
+    test_retrain(1);
+    test_retrain(40);
     test_small_stream(300);
     test_overflow(2'd0);
     test_overflow(2'd1);
