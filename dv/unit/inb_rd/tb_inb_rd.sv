@@ -129,6 +129,9 @@ module tb_inb_rd;
     tdy_tlp_hdr_t hdr;
     exp_cpl_t cpls[$];
     bit cut;  // link lost while outstanding
+    bit reads_axi;
+    logic [63:0] axi_lo;  // AXI lines the request may read
+    logic [63:0] axi_hi;
   } exp_req_t;
 
   exp_req_t outstanding[int];  // by {requester ID, tag}
@@ -177,8 +180,14 @@ module tb_inb_rd;
     int w;
     q.hdr = h;
     q.cut = 0;
+    q.reads_axi = 0;
     byte_range(h, a, s, e, zero);
     w = window_of(a);
+    if (w >= 0 && !zero) begin
+      q.reads_axi = 1;
+      q.axi_lo = xlat(w, 64'(s)) & ~64'h3F;
+      q.axi_hi = xlat(w, 64'(e - 1)) | 64'h3F;
+    end
     mps = 128 << mps_sel;
     bsz = 64 << burst_sel;
     c = '{default: 0};
@@ -246,6 +255,7 @@ module tb_inb_rd;
     bit is_read;
     q.hdr = h;
     q.cut = 0;
+    q.reads_axi = 0;
     c = '{default: 0};
     c.status = CPL_UR;
     c.locked = (h.dw0.typ == TYPE_MEM_LOCKED);
@@ -409,6 +419,21 @@ module tb_inb_rd;
         if (b.beats > (1 << burst_sel))
           fail($sformatf("AR of %0d beats above the burst size", b.beats));
         if (slot_busy[b.slot]) fail($sformatf("slot %0d issued twice", b.slot));
+        // a request of this requester covers the burst, with its No Snoop
+        begin
+          bit found;
+          found = 0;
+          foreach (outstanding[k]) begin
+            if (outstanding[k].reads_axi && outstanding[k].hdr.dw1[31:16] == ar.user
+                && ar.cache == (outstanding[k].hdr.dw0.ns ? 4'b0001 : 4'b0011)
+                && ar.addr >= outstanding[k].axi_lo
+                && ar.addr + 64'(64 * b.beats - 1) <= outstanding[k].axi_hi)
+              found = 1;
+          end
+          if (!found)
+            fail($sformatf(
+                 "AR at %h user %h cache %h matches no request", ar.addr, ar.user, ar.cache));
+        end
         slot_busy[b.slot] = 1;
         bursts.push_back(b);
         if (trace) $display("%0d AR slot %0d addr %h beats %0d", cycle, b.slot, b.addr, b.beats);
