@@ -122,6 +122,7 @@ class MacPort {
   uint64_t retrains = 0, downs = 0;
   uint64_t tx_tlps = 0, tx_dllps = 0, rx_tlps = 0, rx_dllps = 0;
   uint64_t tx_corrupted = 0, rx_corrupted = 0, dllps_dropped = 0;
+  uint64_t rx_tlp_bytes = 0, tx_tlp_bytes = 0;  // TLP bytes on the wire, token to LCRC
   bool slot_present = true;
 
  private:

@@ -41,10 +41,12 @@ void MacPort::start_rx_packet() {
   rx_pos_ = 0;
   rx_start_cycle_ = sim_.cycle;
   sim_.trace(port_, true, rx_packet_, sim_.cycle);
-  if (rx_packet_.dllp)
+  if (rx_packet_.dllp) {
     rx_dllps++;
-  else
+  } else {
     rx_tlps++;
+    rx_tlp_bytes += rx_packet_.bytes.size();
+  }
 }
 
 void MacPort::drive() {
@@ -161,6 +163,7 @@ void MacPort::sample() {
           }
         } else {
           tx_tlps++;
+          tx_tlp_bytes += tx_packet_.bytes.size();
           if (sim_.chance(cfg.tx_corrupt_rate) && tx_packet_.bytes.size() > 8) {
             size_t at = 4 + sim_.rand_range(0, tx_packet_.bytes.size() - 5);
             tx_packet_.bytes[at] ^= uint8_t(1u << sim_.rand_range(0, 7));

@@ -244,13 +244,18 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
     for (int p = 0; p < NUM_PORTS; p++) feed(p);
   });
   sim.step(warmup);
-  uint64_t start[NUM_PORTS];
-  for (int p = 0; p < NUM_PORTS; p++) start[p] = wire_bytes(p);
+  uint64_t start[NUM_PORTS], link_start[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) {
+    start[p] = wire_bytes(p);
+    link_start[p] = sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes;
+  }
   sim.step(window);
   for (int p = 0; p < NUM_PORTS; p++) {
     double rate = double(wire_bytes(p) - start[p]) / double(window);
     double share = rate / LINK_CAPACITY;
-    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity", what, p, rate, 100.0 * share));
+    double link = double(sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes - link_start[p]) / double(window);
+    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity (%.2f TLP bytes per cycle on the link, both ways)",
+                  what, p, rate, 100.0 * share, link));
     sim.check(share >= target, strf("%s port %d: %.1f %% is below %.0f %%", what, p, 100.0 * share, 100.0 * target));
   }
   sim.monitors.clear();
@@ -616,7 +621,6 @@ static void dma_random(Sim &sim) {
   for (auto &ep : sim.eps) ep->dma_tag_limit = 48;
   for (int i = 0; i < 600; i++) {
     int p = int(sim.rand_range(0, NUM_PORTS - 1));
-    Endpoint &ep = *sim.eps[p];
     DmaAttr attr;
     attr.ro = sim.chance(0.3);
     attr.no_snoop = sim.chance(0.2);
@@ -632,7 +636,6 @@ static void dma_random(Sim &sim) {
       axi_read(sim, uint8_t(0x30 + p), port_mem_base(p) + 0x40000 + 0x1000 * sim.rand_range(0, 63), int(sim.rand_range(1, 4)), 6);
     }
     if (i % 50 == 49) sim.step(sim.rand_range(100, 1500));
-    (void)ep;
   }
   finish(sim, 60000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted CPU writes to reach the endpoints");
