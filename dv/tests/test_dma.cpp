@@ -226,6 +226,12 @@ static void dma_ur_ca(Sim &sim) {
   ep3.dma_write(host_pcie(3, 0x400), random_bytes(sim, 64));
   ep3.dma_write(host_pcie(3, 0x800), random_bytes(sim, 64));
   ep3.dma_read(host_pcie(3, READ_AREA), 128);
+
+  // the UR and poisoned errors are the check stage's own
+  sim.run_until([&] { return sim.eps[0]->tl_out.empty() && sim.eps[1]->tl_out.empty(); }, 20000, "endpoints to send");
+  sim.step(500);
+  sim.dma->check_errors(0);
+  sim.dma->check_errors(1);
   finish(sim);
   sim.check(sim.dma->unc_expected[0] == TDY_RC_UNC_UR && sim.dma->unc_expected[2] == TDY_RC_UNC_CA &&
                 sim.dma->unc_expected[3] == TDY_RC_UNC_CA,
