@@ -172,6 +172,8 @@ static void dma_malformed(Sim &sim) {
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)
     sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, "reference model: only malformed TLPs expected");
+  sim.note(strf("%llu TLPs sent, %llu bursts checked", (unsigned long long)sim.dma->tlps_seen,
+                (unsigned long long)sim.dma->bursts_checked));
 }
 
 static RegisterTest reg_dma_malformed("dma_malformed", dma_malformed);
@@ -233,6 +235,8 @@ static void dma_ur_ca(Sim &sim) {
   sim.dma->check_errors(0);
   sim.dma->check_errors(1);
   finish(sim);
+  sim.note(strf("%llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
+                (unsigned long long)sim.dma->completions_checked));
   sim.check(sim.dma->unc_expected[0] == TDY_RC_UNC_UR && sim.dma->unc_expected[2] == TDY_RC_UNC_CA &&
                 sim.dma->unc_expected[3] == TDY_RC_UNC_CA,
             "reference model: expected error bits");
@@ -395,6 +399,7 @@ static void producer_consumer(Sim &sim, Flavour flavour) {
   }
   sim.check(checked == rounds * NUM_PORTS, "status reads missing");
   finish(sim);
+  sim.note(strf("%d status reads found their buffer in memory", checked));
 }
 
 static void dma_prodcons(Sim &sim) { producer_consumer(sim, Flavour::PLAIN); }
@@ -603,6 +608,7 @@ static void dma_reset(Sim &sim) {
   }
   sim.dma->reset_model();
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->lenient[p] = false;
+  uint64_t bursts_before = sim.dma->bursts_checked, completions_before = sim.dma->completions_checked;
   program_fabric(sim);
   program_dma(sim);
   for (int p = 0; p < NUM_PORTS; p++) regs_clear_status(sim, p);
@@ -611,6 +617,10 @@ static void dma_reset(Sim &sim) {
     for (int i = 0; i < 8; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x10000 + 0x200 * i), 256);
   }
   finish(sim);
+  sim.note(strf("after the reset %llu bursts and %llu completions checked",
+                (unsigned long long)(sim.dma->bursts_checked - bursts_before),
+                (unsigned long long)(sim.dma->completions_checked - completions_before)));
+  sim.check(sim.dma->bursts_checked > bursts_before, "no DMA after the reset");
 }
 
 static RegisterTest reg_dma_reset("dma_reset", dma_reset);
