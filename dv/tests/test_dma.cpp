@@ -547,6 +547,8 @@ static void dma_rx_full(Sim &sim) {
     for (int i = 0; i < 32; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x40 * i), 64);
   }
   sim.step(5000);
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(!sim.eps[p]->tl_out.empty(), strf("port %d: the endpoint never ran out of credits, so the regions never filled", p));
   uint64_t replays = 0;
   for (auto &ep : sim.eps) replays += ep->replays;
   sim.note(strf("%llu endpoint replays while the regions were full", (unsigned long long)replays));
