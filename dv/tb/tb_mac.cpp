@@ -41,10 +41,12 @@ void MacPort::start_rx_packet() {
   rx_pos_ = 0;
   rx_start_cycle_ = sim_.cycle;
   sim_.trace(port_, true, rx_packet_, sim_.cycle);
-  if (rx_packet_.dllp)
+  if (rx_packet_.dllp) {
     rx_dllps++;
-  else
+  } else {
     rx_tlps++;
+    rx_tlp_bytes += rx_packet_.bytes.size();
+  }
 }
 
 void MacPort::drive() {
@@ -155,12 +157,13 @@ void MacPort::sample() {
         sim_.trace(p, false, tx_packet_, tx_start_cycle_);
         if (tx_packet_.dllp) {
           tx_dllps++;
-          if (sim_.chance(cfg.dllp_drop_rate)) {
+          if (sim_.cycle < cfg.tx_dllps_lost_until || sim_.chance(cfg.dllp_drop_rate)) {
             dllps_dropped++;
             return;
           }
         } else {
           tx_tlps++;
+          tx_tlp_bytes += tx_packet_.bytes.size();
           if (sim_.chance(cfg.tx_corrupt_rate) && tx_packet_.bytes.size() > 8) {
             size_t at = 4 + sim_.rand_range(0, tx_packet_.bytes.size() - 5);
             tx_packet_.bytes[at] ^= uint8_t(1u << sim_.rand_range(0, 7));
