@@ -51,6 +51,8 @@ Plusarg                Meaning
 ``+seed=N``            seed of every random choice in the models (default 1)
 ``+trace=FILE``        packet trace, one packet per line
 ``+maxcycles=N``       watchdog per test (default 3,000,000 cycles)
+``+updatefc=N``        UPDATEFC_TIMER of every port in ``dma_wr_tput``, to show
+                       how far the posted credit loop limits the figure
 =====================  ============================================================
 
 Every test ends with ``PASS`` or ``FAIL`` and the reason, and the run ends with

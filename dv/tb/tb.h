@@ -635,6 +635,7 @@ struct Options {
   uint64_t max_cycles = 4000000;
   bool assert_continue = false;  // count RTL assertion failures instead of stopping
   bool verbose = false;          // print every AXI request and response
+  uint32_t updatefc_cycles = 0;  // UPDATEFC_TIMER for the throughput tests, 0 keeps the reset value
 };
 
 class Sim {

@@ -65,6 +65,7 @@ int main(int argc, char **argv) {
   options.max_cycles = std::stoull(plusarg(*ctx, "maxcycles", "3000000"));
   options.assert_continue = plusarg(*ctx, "assert_continue", "0") != "0";
   options.verbose = plusarg(*ctx, "verbose", "0") != "0";
+  options.updatefc_cycles = uint32_t(std::stoul(plusarg(*ctx, "updatefc", "0")));
   std::string names = plusarg(*ctx, "test", "");
   if (names.empty() || names == "list") {
     for (const TestEntry &t : tests()) printf("%s\n", t.name);

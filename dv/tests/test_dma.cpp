@@ -274,6 +274,11 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
 static void dma_wr_tput(Sim &sim) {
   setup_dma(sim);
   set_mps_all(sim, 256);
+  if (sim.options.updatefc_cycles) {
+    sim.note(strf("UPDATEFC_TIMER set to %u cycles", sim.options.updatefc_cycles));
+    for (int p = 0; p < NUM_PORTS; p++)
+      sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_UPDATEFC_TIMER)), sim.options.updatefc_cycles);
+  }
   sim.mem->set_latency(200, 300);
   sim.mem->set_backpressure(1.0, 0);
   uint64_t next[NUM_PORTS] = {};

@@ -102,15 +102,16 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 79.1 to 81.7 % (missed) | `make tb-test` (`dma_wr_tput`) |
+| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 95.2 % | `make tb-test` (`dma_link_err`) |
+| Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports of the whole block, the containment acceptance
-test, and timing at 320 MHz. The posted-write figure above comes from the
-write path's unit testbench, not from traffic over the links; see the known
-issues.
+Not measured in this release: the containment acceptance test and timing at
+320 MHz; see the known issues.
 
 ## Known issues
 
@@ -126,27 +127,27 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports of the whole block: not measured over the links yet. The containment acceptance test: not measured (containment not built).
+- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %. The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
-- Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
+- Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
+- `dma_wr_tput`: posted-write throughput 79.1 to 81.7 % against 90 %, held by the posted credit loop (see above).
+- `dma_malformed`: a MemRd longer than the root port's MRRS is not treated as malformed; it reaches AXI and is completed.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - The receive completion region (128 lines) can be exceeded in a worst case of one 4 KB read completed in 64-byte pieces plus 63 outstanding configuration writes (191 lines), which would log a receiver overflow.
-- Advertised posted credits (32 headers, 256 data) may limit inbound write throughput near 90 % of the link; not measured.
 - After a link loss the receive buffer drains committed TLPs without returning credits. A retrain shorter than the drain (up to about 256 cycles) would return credits for old TLPs to the new link.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only).
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
+- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
