@@ -147,7 +147,7 @@ Weaknesses:
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
-- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read.
+- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only, not at every CPU read.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
