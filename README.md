@@ -139,8 +139,8 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- The receive completion region (128 lines) can be exceeded in a worst case of one 4 KB read completed in 64-byte pieces plus 63 outstanding configuration writes (191 lines), which would log a receiver overflow.
-- After a link loss the receive buffer drains committed TLPs without returning credits. A retrain shorter than the drain (up to about 256 cycles) would return credits for old TLPs to the new link.
+- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase; not measured.
+- The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
