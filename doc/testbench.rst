@@ -218,9 +218,10 @@ AXI.
 
 The inbound reference model takes every TLP an endpoint sends and decides
 its route as the receive check stage does: malformed (TC, MPS, MRRS of the
-root port for reads, 4 KB, byte enables, size against Length), then UR (AT, Bus Master Enable, the port's
-own window, no inbound window), then poisoned, then host write or host read
-through the lowest numbered inbound window that hits. From that it predicts:
+root port for reads, 4 KB, byte enables, size against Length), then UR (AT,
+Bus Master Enable, the port's own window, no inbound window), then
+poisoned, then host write or host read through the lowest numbered inbound
+window that hits. From that it predicts:
 
 * for a host write, the AXI bursts in order (cut at every multiple of
   ``64 << MAX_BURST``, lines touched, AxUSER the requester ID, AxCACHE from
