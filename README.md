@@ -83,45 +83,10 @@ environment for cocotbext-pcie.
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
-| `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
+| `bash .ci/run` | the CI run: installs what it needs, then `make ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
-and `mutants`. It is meant to run under `make -j` with the machine's core
-count, as `.ci/run` does:
-
-- Every Verilator model is built once: each unit testbench model, and one
-  top-level model per build. The top-level tests and their trace checks are
-  make targets of their own, so they run side by side, and the summary lists
-  them in order.
-- The mutant runs start when the unit tests have passed and run in parallel
-  (`--jobs`, the core count by default). A mutant rebuilds only the model of
-  its unit test that contains the mutated file, with one variant and one seed.
-- When ccache is installed (`.ci/run` installs it), Verilator compiles through
-  it, with the cache in the build folder. A mutant then recompiles only the
-  C++ files that its one-line change touches, because the unit scripts name
-  the sources from the top of the tree.
-- `JOBS` sets the number of jobs make runs at once when `-j` is not given
-  (the core count by default). The Verilator builds take their compile jobs
-  from make's job server, so `make JOBS=3 test` never runs more than three
-  compiles at once.
-
-### Mutants
-
-The mutant table only grows. When a unit's own tests first pass, its share of
-rows is drawn into the table and committed before any run:
-
-```
-python3 scripts/mutants.py draw --unit inb --test inb --count 4 rtl/tdy_inb.sv rtl/tdy_inb_wr.sv
-```
-
-The draw first renumbers the rows whose line has moved. It then takes
-`--count` lines of the named files, half of them control lines (conditions,
-valid, ready, state), by `shuf` from a fixed seed (`--seed`, 7 by default)
-among the lines that an operator of the fixed list can change and that no row
-holds yet, gives each line an operator from the list and appends the rows.
-`--test` names the unit testbench under `dv/unit` that must catch them. A row
-leaves the table only when its line is gone or it does not build, which
-`make mutants` reports as `line-gone` or `no-build`.
+and `mutants`.
 
 ## Measured results
 
@@ -136,9 +101,11 @@ Targets are the customer's acceptance figures.
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
-| Posted-write throughput over the links, 256-byte MemWr on all four ports, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 79.1 to 81.7 % (missed, see known issues) | `make tb-test` (`dma_wr_tput`) |
-| Read throughput over the links, 512-byte MemRd on all four ports, 300-cycle read latency | at least 85 % | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 79.1 to 81.7 % (missed) | `make tb-test` (`dma_wr_tput`) |
+| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 95.2 % | `make tb-test` (`dma_link_err`) |
+| Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
@@ -160,28 +127,27 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write throughput over the links misses its target: `dma_wr_tput` reaches 79 to 82 % of link TLP capacity against 90 %. The inbound write path never holds back its input in that test, and the receive ordering stage never holds its posted head, so the endpoints send at that rate; the posted credit loop (4 KB of advertised posted data credits against an UpdateFC every 128 cycles) is the likely limit.
-- The containment acceptance test: not measured (containment not built).
+- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %. The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
-- Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
+- Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_wr_tput`: 79 to 82 % of link TLP capacity against 90 % (see the missed targets above).
-- `dma_malformed`: the test expects a MemRd above the root port's MRRS to be malformed, which the receive check stage does not check. The other `dma_*` tests pass on both builds and are still listed in `TB_KNOWN_FAIL`.
+- `dma_wr_tput`: posted-write throughput 79.1 to 81.7 % against 90 %, held by the posted credit loop (see above).
+- `dma_malformed`: a MemRd longer than the root port's MRRS is not treated as malformed; it reaches AXI and is completed.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase; not measured.
 - The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
-- At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
+- The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only).
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
+- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only, not at every CPU read.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
