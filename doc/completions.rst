@@ -233,8 +233,10 @@ Flush
 update port is not taken by ``tdy_cpl``. Every Pending and CRS-wait entry is
 answered with the ``i_flush_status`` sampled when the walk starts, and every
 entry, quarantined ones included, becomes free. If ``i_flush`` is still high
-when a walk ends, another walk starts. The walk takes 64 cycles plus one per
-completion event that arrives during it.
+when a walk ends, another walk starts one cycle later. The walk takes 64
+cycles plus one per completion event that arrives during it. ``o_flush_active``
+is high while a walk runs, and the containment unit waits for it to fall
+before it clears its busy bit.
 
 No request is allocated while ``i_flush`` is high or a walk runs. A request
 that reaches the head of the input register in that time is answered at once,

@@ -1,8 +1,6 @@
 Downstream port containment
 ===========================
 
-.. note:: ``tdy_dpc`` is specified here and is not built in this release.
-
 Each root port has one ``tdy_dpc``. When the port's device fails, it stops
 everything that comes from the device, takes the link down and answers
 everything that was waiting on the device, without touching the other three
@@ -44,8 +42,27 @@ triggers, REASON takes the first of ERR_FATAL, ERR_NONFATAL, surprise down,
 transmit stall, other error, software.
 
 The check stage pulses a few cycles before ``tdy_err`` pulses for the same
-TLP, because the event still passes the two stages of ``tdy_err``. ``tdy_dpc`` acts on the first pulse it sees, and every trigger is
-ignored while TRIGGER_STATUS is set.
+TLP, because the event still passes the two stages of ``tdy_err``.
+``tdy_dpc`` acts on the first pulse it sees, and every trigger is ignored
+while TRIGGER_STATUS is set.
+
+An error that ``tdy_cpl`` finds at the trigger severity closes the fence at
+detection (``o_fence_close``), and that pulse is a trigger of its own with
+REASON 0. The pulses of the check stage and of ``tdy_cpl`` are taken whatever
+TRIGGER_EN reads in that cycle, because those units have already closed the
+fence from their own copies of the enable. A closed fence therefore always
+comes with TRIGGER_STATUS, and only a release opens it. Only the software
+trigger is gated by TRIGGER_EN inside ``tdy_dpc``.
+
+A write of SW_TRIGGER reaches ``tdy_dpc`` in the cycle in which its APB
+transfer completes (PREADY high), so that cycle is T. In the same cycle
+``tdy_dpc`` already sees the DPC_CTL value of that write, so one write that
+sets TRIGGER_EN to a non-zero value and SW_TRIGGER triggers, and one that
+clears TRIGGER_EN and sets SW_TRIGGER does not. For a software trigger the
+fence closes at T + 1 for every TLP that reaches cycle 3 of the check stage
+from then on, and the link layer drops whatever it still holds when the link
+goes down at T + 2. Every TLP whose end beat arrives from the MAC in cycle T
+or later is therefore discarded.
 
 Sequence
 --------
@@ -58,10 +75,11 @@ Cycle   Effect
 T       the check stage fence is already closed if it made the trigger
 T + 1   TRIGGER_STATUS, BUSY and REASON set; ``o_contained`` high;
         ``o_link_disable`` high; ``i_fence_close`` of the check stage
-        pulsed; flush status becomes ``RSP_CONTAINED``
-T + 2   the link layer treats the link as down, so DL_Active falls and
+        pulsed; ``o_flush`` high with the flush status ``RSP_CONTAINED``;
+        the transmit queues are emptied and discard what arrives
+T + 2   the walk of ``tdy_tag`` starts with ``RSP_CONTAINED``; the link
+        layer treats the link as down, so DL_Active falls and the rest of
         the link-down flush of the port starts
-T + 3   the walk of ``tdy_tag`` starts with ``RSP_CONTAINED``
 ======  ================================================================
 
 Fence
@@ -107,22 +125,42 @@ the CPU always end with SLVERR.
 
 When the trigger follows a surprise down, the link-down flush started at the
 link loss with UR, before T. We settled that a walk already running keeps the
-status it sampled, so requests outstanding at the link loss are answered
-"as UR", and everything answered after T + 1 gets SLVERR.
+status it sampled, so requests outstanding at the link loss, and requests that
+``tdy_tag`` refuses while that walk still runs, are answered "as UR". The
+walks after it, and every new request that ``tdy_axi_out`` answers itself,
+give SLVERR.
+
+Transmit stall
+~~~~~~~~~~~~~~
+
+A transmit stall empties the queues of ``tdy_ord_tx`` at once and asks for a
+walk of ``tdy_tag`` through ``o_flush``, whether or not it triggers
+containment. ``tdy_dpc`` delays that request by the two stages of
+``tdy_err``, so ``o_flush`` pulses three cycles after ``o_stall``. If the
+stall is a trigger, TRIGGER_STATUS is set in that same cycle and the walk
+answers with ``RSP_CONTAINED``. If it is not (TRIGGER_EN 0, the error masked,
+or non-fatal at TRIGGER_EN 1), the walk answers with ``RSP_UR`` and the link
+stays up.
 
 Busy and release
 ~~~~~~~~~~~~~~~~
 
 BUSY is set at T + 1 and clears in the cycle after all of these hold:
 
-* the walk of ``tdy_tag`` has finished,
+* a walk of ``tdy_tag`` that was running at T + 1 or started later has
+  finished (``tdy_tag`` allocates nothing while a walk runs, so every request
+  outstanding at T has then been answered),
 * ``tdy_inb`` reports ``o_idle`` (no AXI burst of the port outstanding),
 * ``tdy_p2p`` holds no synthesized completion from this port's queues,
 * the MAC reports ``i_link_up`` low.
 
 The last condition makes the endpoint see the link go down, for the same
 reason as the hold after a block reset (Tody-RC interface, Resets and
-link-down). BUSY does not wait for the CPU to take its AXI responses.
+link-down). BUSY does not wait for the CPU to take its AXI responses. While
+the link is held disabled, ``tdy_tag`` sees its flush request the whole time
+and walks again and again, answering every request that reaches it.
+
+In this release ``tdy_p2p`` is not built, so ``i_p2p_busy`` is tied low.
 
 Software releases the port by writing 1 to TRIGGER_STATUS while BUSY reads
 0. In the cycle after the APB transfer completes, TRIGGER_STATUS, REASON and
@@ -142,7 +180,7 @@ error response within 4,000 cycles.
 ====================================================  =========================
 Step                                                  Cycles
 ====================================================  =========================
-trigger to walk start                                 3
+trigger to walk start                                 2
 walk over 64 entries, plus one per completion event   64 + E, E at most 3
 that ``tdy_cpl`` delivers during it
 answer to ``tdy_axi_out`` and into its tracker        8 at most
@@ -171,7 +209,9 @@ on ``o_reg_wr``. The fields are those of the register map.
 
 We settled that INT_EN routes the containment interrupt to the RAS summary.
 While TRIGGER_STATUS and INT_EN are both set, the port's RAS_PENDING bit is
-set as well, and it falls when TRIGGER_STATUS is cleared.
+set as well, and it falls when TRIGGER_STATUS is cleared. ``o_irq`` is ORed
+with the interrupt of ``tdy_err`` in the port, and it follows TRIGGER_STATUS
+and INT_EN with one cycle of delay.
 
 LINK_STATUS FENCE shows the fence of the check stage, which can be closed
 while TRIGGER_STATUS is still 0 (in the two cycles before T + 1, or when
@@ -189,8 +229,14 @@ Special cases
   contained port.
 * Secondary Bus Reset or Link Disable while contained changes nothing
   visible, because the link is already disabled.
-* A block reset clears TRIGGER_STATUS, and the reset hold of
-  ``o_link_disable`` takes over.
+* A block reset clears TRIGGER_STATUS, REASON and BUSY, and the reset hold
+  of ``o_link_disable`` in ``tdy_cfg`` takes over, so the link goes down and
+  trains again as after any block reset. The fence of the check stage is
+  reset open.
+* A write of 1 to TRIGGER_STATUS while it is 0 does nothing.
+* The MAC may drop the link on its own while the port is contained (as it
+  should, under the disable). That link loss is expected and logs no surprise
+  down.
 
 Ports
 -----
@@ -198,18 +244,21 @@ Ports
 =================================  =====  =================================================
 Signal                             Dir    Meaning
 =================================  =====  =================================================
-``i_chk_trigger``,                 in     pulse of the check stage and its REASON
-``i_chk_reason``
+``i_chk_trigger``,                 in     pulse of the check stage, or ``o_fence_close`` of
+``i_chk_reason``                          ``tdy_cpl`` with REASON 0, and its REASON
 ``i_err_trigger``,                 in     pulse of ``tdy_err`` and its REASON
 ``i_err_reason``
+``i_stall``                        in     ``o_stall`` of ``tdy_ord_tx``
 ``i_port_ctl``                     in     TRIGGER_EN, CPL_CA, INT_EN
 ``i_reg_wr``                       in     SW_TRIGGER, TRIGGER_STATUS write
 ``i_link_up``                      in     from the MAC
-``i_walk_busy``                    in     ``tdy_tag`` flush walk running
+``i_walk_busy``                    in     ``o_flush_active`` of ``tdy_tag``, a walk running
 ``i_inb_idle``                     in     ``o_idle`` of ``tdy_inb``
 ``i_p2p_busy``                     in     ``tdy_p2p`` holds answers for this port
-``o_contained``                    out    TRIGGER_STATUS, to ``tdy_axi_out``, ``tdy_inb``,
-                                          ``tdy_msg``, ``tdy_p2p``
+``o_contained``                    out    TRIGGER_STATUS, to ``tdy_axi_out``, ``tdy_ord_tx``,
+                                          ``tdy_inb``, ``tdy_msg``, ``tdy_p2p``
+``o_flush``                        out    flush request of ``tdy_tag``: high while contained,
+                                          and a pulse three cycles after a transmit stall
 ``o_flush_status``                 out    ``RSP_CONTAINED`` from T + 1 while contained,
                                           otherwise ``RSP_UR``
 ``o_link_disable``                 out    merged into the port's disable request
@@ -226,3 +275,25 @@ Assertions
 * ``o_fence_release`` never pulses while BUSY is set.
 * REASON is stable while TRIGGER_STATUS is set.
 * No trigger changes the state while TRIGGER_STATUS is set.
+* BUSY is set only with TRIGGER_STATUS, and ``o_fence_close`` pulses only
+  with a new trigger.
+* ``o_flush`` is high with ``RSP_CONTAINED`` whenever TRIGGER_STATUS is set.
+
+The check stage carries the fence invariant: in the cycle after the fence was
+closed, or after a triggering TLP, no TLP is committed into the receive
+buffer. It is written both as an implication and as a single expression over
+registers (``a_fence_invariant``), so that a formal proof can reuse it.
+
+Verification
+------------
+
+``make unit-dpc`` runs the unit testbench (``dv/unit/dpc``) on three seeds.
+It compares every output in every cycle with a model of this specification,
+with a MAC model that drops the link under the disable and trains after the
+release, and a model of the ``tdy_tag`` walk. Directed cases check the cycle
+table above, a trigger while contained, a release while BUSY, the reason
+order, the transmit stall flush with and without containment, a trigger in
+the cycle of the release write, BUSY held by ``tdy_inb`` and ``tdy_p2p``, and
+a block reset while contained. A random phase of 200,000 cycles follows, with
+random triggers, register writes, stalls, link losses and resets, and it must
+reach every one of these cases.

@@ -73,8 +73,10 @@ test or run that covers the finding, or says that none does yet.
        triggering TLP, from local copies of the enables, mask and severity.
        Errors found in the completion unit fence at detection.
      - ``rx`` unit tests ``fence_0`` to ``fence_2`` (ERR_FATAL, malformed and
-       poisoned TLP, each followed at once by a one-beat MemWr). The formal
-       fence proof is not written
+       poisoned TLP, each followed at once by a one-beat MemWr); the fence
+       invariant assertions of the check stage, on in every test; ``dpc``
+       unit test (fence close at T + 1, release only when the flush is
+       over). The formal fence proof is not written
    * - R6
      - A drive writes data with RO on one AWID, then a queue entry without RO
        on another. The entry became visible first. AXI4 orders same-ID writes
@@ -107,9 +109,14 @@ test or run that covers the finding, or says that none does yet.
      - high
      - A per-port transmit progress timer with a programmable limit logs a
        fatal transmit-stall error and flushes the port. Reads waiting for a
-       tag wait in the tracker, not on AR.
+       tag wait in the tracker, not on AR. When containment is enabled the
+       stall triggers it, and the contained port empties its queues and
+       answers every request at once, so it holds no W beat, tracker entry
+       or B slot. With containment off the tracker can still fill with reads
+       to a stalled port (README known issues).
      - ``ord_tx`` unit test (stall timer and flush); top-level ``stall``
-       (other ports resume within the limit)
+       (other ports resume within the limit); ``dpc`` unit test (stall
+       flush with and without containment)
    * - R10
      - At 90 % a port read its 256-byte write from the single-port receive
        buffer at half rate, so two ports on one manager needed 14 of every

@@ -136,7 +136,10 @@ Containment trigger
 - TRIGGER_EN is 2 or 3 and an unmasked, non-advisory uncorrectable error of
   either severity, an ERR_FATAL or an ERR_NONFATAL arrives.
 
-The trigger does not depend on the reporting enables. Note that the receive
+The trigger does not depend on the reporting enables. ``o_dpc_reason`` gives
+the containment REASON with each pulse: ERR_FATAL, then ERR_NONFATAL, then
+surprise down, then transmit stall, and otherwise 0 (another uncorrectable
+error). Note that the receive
 check stage closes the inbound fence itself, on the cycle it accepts a
 triggering TLP, using its own copies of the masks, severities and trigger
 enable. This pulse arrives two cycles after the event and starts the rest of

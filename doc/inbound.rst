@@ -165,10 +165,14 @@ fatal errors only, 2 and 3 take non-fatal and fatal ones.
 The fence closes in the cycle that the triggering TLP leaves cycle 3, so that
 TLP is not committed, and the next TLP, which reaches cycle 3 one cycle later
 at the earliest, sees the fence closed. ``o_dpc_trigger`` pulses once for
-each trigger of the stage and for each overflow at the trigger severity. The
-fence also closes on ``i_fence_close`` (errors found later by ``tdy_cpl``, or a
-surprise down) in the same cycle, and on a receiver overflow at the trigger
-severity reported by ``tdy_rxq``. Only ``i_fence_release`` opens it.
+each trigger of the stage and for each overflow at the trigger severity, with
+``o_dpc_reason`` (ERR_FATAL or ERR_NONFATAL for a message, otherwise 0). The
+fence also closes on ``i_fence_close`` (errors found later by ``tdy_cpl``, or
+``tdy_dpc`` at its trigger) in the same cycle, and on a receiver overflow at
+the trigger severity reported by ``tdy_rxq``. Only ``i_fence_release`` from
+``tdy_dpc`` opens it. Assertions at the end of the stage check that no TLP is
+committed in the cycle after the fence closed or a TLP triggered, the second
+form written as one expression over registers for a formal proof.
 
 A receiver overflow is detected by ``tdy_rxq`` at the end beat. The buffer
 refuses the commit of the TLP right behind it by itself, and the stage folds

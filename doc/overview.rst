@@ -97,8 +97,7 @@ close the fence when they are detected. The port then holds its link
 disabled, runs the link-down flush with SLVERR instead of UR for the answers
 it gives after the trigger, and answers new
 requests with SLVERR until software releases it by clearing the trigger
-status. The release waits for the flush to finish. The link then retrains,
-flow control initialises and configuration requests work again.
-
-The fence and its local trigger are built. The link disable, the SLVERR flush
-and the release belong to ``tdy_dpc``, which is not built yet.
+status. The release waits for the flush to finish and for the link to go
+down. The link then retrains, flow control initialises and configuration
+requests work again. ``tdy_dpc`` holds the trigger status, the link disable,
+the flush status and the release (containment.rst).

@@ -152,9 +152,9 @@ pointer, header log, root error status and source IDs are held in the port's
 ``tdy_err``. Every write into a port bank is also passed to the units of that
 port on ``o_reg_wr`` (offset and data, with the bytes whose strobe is low
 zeroed), and the W1C and W1S fields act on it. A W1C write has taken effect
-when its APB transfer completes, so the next read sees the result. DPC status
-is held by the containment unit, which is not built in this release, so
-DPC_STATUS reads as zero for now and SW_TRIGGER has no effect yet.
+when its APB transfer completes, so the next read sees the result. DPC_STATUS
+is held by the port's containment unit, and SW_TRIGGER and the release write
+reach it on ``o_reg_wr``.
 
 ====== ================ ====================================================
 Offset Name             Contents
@@ -282,7 +282,8 @@ DPC_CTL    1:0  TRIGGER_EN     RW     0     0 off, 1 on fatal errors, 2 on
 DPC_CTL    2    CPL_CA         RW     0     status of synthesized
                                               completions: 0 UR, 1 CA
 DPC_CTL    3    INT_EN         RW     0     interrupt on trigger
-DPC_CTL    8    SW_TRIGGER     W1S    0     software trigger
+DPC_CTL    8    SW_TRIGGER     W1S    0     software trigger, reads 0,
+                                              ignored at TRIGGER_EN 0
 DPC_STATUS 0    TRIGGER_STATUS W1C    0     port contained, write 1 to
                                               release once BUSY is clear
 DPC_STATUS 3:1  REASON         RO     0     0 unmasked uncorrectable error,

@@ -19,10 +19,11 @@ module tdy_err
     // Only the four Device Control reporting enables are used here.
     input  tdy_bridge_cfg_t i_bridge,
     // verilator lint_on UNUSEDSIGNAL
-    input  tdy_reg_wr_t     i_reg_wr,      // W1C writes of software
+    input  tdy_reg_wr_t     i_reg_wr,       // W1C writes of software
     output tdy_err_sts_t    o_sts,
-    output logic            o_irq,         // level, enabled root error pending
-    output logic            o_dpc_trigger  // pulse, uncorrectable error at the DPC severity
+    output logic            o_irq,          // level, enabled root error pending
+    output logic            o_dpc_trigger,  // pulse, uncorrectable error at the DPC severity
+    output tdy_dpc_reason_e o_dpc_reason
 );
 
   localparam int unsigned PTR_W = 5;
@@ -261,8 +262,30 @@ module tdy_err
   assign dpc_nxt = (i_port_ctl.dpc_trigger_en != 2'd0 && (err_fatal || msg_fatal))
                 || (i_port_ctl.dpc_trigger_en[1] && (err_nonfatal || msg_nonfatal));
 
-  logic irq_r;
-  logic dpc_trigger_r;
+  // Reason of the trigger, messages first, then the errors named in DPC_STATUS
+  logic [31:0] dpc_errors;
+  tdy_dpc_reason_e dpc_reason_nxt;
+
+  assign dpc_errors = (i_port_ctl.dpc_trigger_en == 2'd0) ? 32'd0
+      : normal & (i_port_ctl.unc_severity | {32{i_port_ctl.dpc_trigger_en[1]}});
+
+  always_comb begin
+    if (i_port_ctl.dpc_trigger_en != 2'd0 && msg_fatal) begin
+      dpc_reason_nxt = DPC_ERR_FATAL;
+    end else if (i_port_ctl.dpc_trigger_en[1] && msg_nonfatal) begin
+      dpc_reason_nxt = DPC_ERR_NONFATAL;
+    end else if (dpc_errors[UNC_SURPRISE_DOWN]) begin
+      dpc_reason_nxt = DPC_SURPRISE_DOWN;
+    end else if (dpc_errors[UNC_TX_STALL]) begin
+      dpc_reason_nxt = DPC_TX_STALL;
+    end else begin
+      dpc_reason_nxt = DPC_UNC_ERROR;
+    end
+  end
+
+  logic            irq_r;
+  logic            dpc_trigger_r;
+  tdy_dpc_reason_e dpc_reason_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,6 +298,7 @@ module tdy_err
       unc_source_r  <= '0;
       irq_r         <= 1'b0;
       dpc_trigger_r <= 1'b0;
+      dpc_reason_r  <= DPC_UNC_ERROR;
     end else begin
       unc_status_r  <= unc_status_nxt;
       cor_status_r  <= cor_status_nxt;
@@ -285,6 +309,7 @@ module tdy_err
       unc_source_r  <= unc_source_nxt;
       irq_r         <= irq_nxt;
       dpc_trigger_r <= dpc_nxt;
+      dpc_reason_r  <= dpc_reason_nxt;
     end
   end
 
@@ -302,6 +327,7 @@ module tdy_err
 
   assign o_irq         = irq_r;
   assign o_dpc_trigger = dpc_trigger_r;
+  assign o_dpc_reason  = dpc_reason_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -31,10 +31,11 @@ module tdy_inb_chk
     input logic            [NUM_PORTS-1:0] i_port_up,
 
     // CONTAINMENT
-    input  logic i_fence_close,    // error found after the check stage
-    input  logic i_fence_release,
+    input logic i_fence_close,  // error found after the check stage
+    input logic i_fence_release,
     output logic o_fence,
-    output logic o_dpc_trigger,    // pulse, trigger seen by the stage
+    output logic o_dpc_trigger,  // pulse, trigger seen by the stage
+    output tdy_dpc_reason_e o_dpc_reason,
 
     output tdy_err_evt_t o_err_evt,
     output logic         o_err_msg_valid,
@@ -550,10 +551,21 @@ module tdy_inb_chk
   end
 
   // FENCE
+  tdy_dpc_reason_e trigger_reason;
+
+  always_comb begin
+    if (trigger && msg_trigger) begin
+      trigger_reason = (h3_err_msg_sev_r == SEV_FATAL) ? DPC_ERR_FATAL : DPC_ERR_NONFATAL;
+    end else begin
+      trigger_reason = DPC_UNC_ERROR;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fence_r <= 1'b0;
       o_dpc_trigger <= 1'b0;
+      o_dpc_reason <= DPC_UNC_ERROR;
     end else begin
       if (trigger || i_fence_close || i_ovf_fence) begin
         fence_r <= 1'b1;
@@ -561,6 +573,7 @@ module tdy_inb_chk
         fence_r <= 1'b0;
       end
       o_dpc_trigger <= trigger || i_ovf_fence;
+      o_dpc_reason  <= trigger_reason;
     end
   end
 
@@ -626,6 +639,29 @@ module tdy_inb_chk
 
   a_trigger_closes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |=> fence_r && o_dpc_trigger);
+
+  // Fence invariant: no TLP is committed into the receive buffer in the cycle
+  // after the fence was closed, the triggering TLP included. The second form
+  // is one expression over registers, for reuse in a formal proof.
+  logic fence_past_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_past_r <= 1'b0;
+    end else begin
+      fence_past_r <= fence_r || trigger;
+    end
+  end
+
+  a_fence_blocks_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_r || trigger |=> !o_commit);
+
+  a_fence_invariant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && fence_past_r));
+
+  a_release_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fence_release && !(trigger || i_fence_close || i_ovf_fence) |=> !fence_r);
 
   a_one_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_err_evt.unc));

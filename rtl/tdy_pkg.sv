@@ -537,4 +537,21 @@ package tdy_pkg;
     logic [15:0] unc_source_id;
   } tdy_err_sts_t;
 
+  // CONTAINMENT
+  typedef enum logic [2:0] {
+    DPC_UNC_ERROR = 3'd0,
+    DPC_ERR_NONFATAL = 3'd1,
+    DPC_ERR_FATAL = 3'd2,
+    DPC_SURPRISE_DOWN = 3'd3,
+    DPC_TX_STALL = 3'd4,
+    DPC_SOFTWARE = 3'd5
+  } tdy_dpc_reason_e;
+
+  // DPC_STATUS held by tdy_dpc, read through tdy_regs
+  typedef struct packed {
+    logic            busy;
+    tdy_dpc_reason_e reason;
+    logic            trigger_status;
+  } tdy_dpc_sts_t;
+
 endpackage

@@ -36,12 +36,14 @@ module tdy_port
     input  tdy_reg_wr_t                     i_reg_wr,
     output tdy_err_sts_t                    o_err_sts,
     output logic                            o_irq,
-    input  tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,    // every port's bridge, for peer routing
+    input  tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,     // every port's bridge, for peer routing
     input  logic            [NUM_PORTS-1:0] i_port_up,
     output tdy_bridge_cfg_t                 o_bridge,
     output logic                            o_dl_up,
     output tdy_dl_state_e                   o_dl_state,
     output logic                            o_fence,
+    output logic                            o_contained,
+    output tdy_dpc_sts_t                    o_dpc_status,
 
     // OUTBOUND REQUESTS FROM tdy_axi_out
     input  logic                       i_txp_valid,
@@ -99,14 +101,19 @@ module tdy_port
   logic cfg_retrain;
   logic dll_retrain;
   logic dll_link_up;
+  logic dpc_link_disable;
+  logic link_disable;
 
-  assign o_link_disable = cfg_link_disable;
-  assign o_link_hot_reset = cfg_hot_reset & ~cfg_link_disable;
-  assign o_link_retrain = (cfg_retrain | dll_retrain) & ~cfg_link_disable;
+  // Disable wins over hot reset and retrain
+  assign link_disable = cfg_link_disable | dpc_link_disable;
+  assign o_link_disable = link_disable;
+  assign o_link_hot_reset = cfg_hot_reset & ~link_disable;
+  assign o_link_retrain = (cfg_retrain | dll_retrain) & ~link_disable;
 
   // The link layer sees a disabled link as down, so no flow-control
-  // initialisation starts on a link that stayed up through a block reset.
-  assign dll_link_up = i_link_up & ~cfg_link_disable;
+  // initialisation starts on a link that stayed up through a block reset or
+  // a containment trigger.
+  assign dll_link_up = i_link_up & ~link_disable;
 
   // DATA LINK LAYER
   logic                              rx_valid;
@@ -136,7 +143,7 @@ module tdy_port
       .o_mac_tx               (o_mac_tx),
       .i_mac_tx_ready         (i_mac_tx_ready),
       .i_link_up              (dll_link_up),
-      .i_link_down_expected   (cfg_link_disable | cfg_hot_reset),
+      .i_link_down_expected   (link_disable | cfg_hot_reset),
       .o_retrain_req          (dll_retrain),
       .o_rx_valid             (rx_valid),
       .o_rx                   (rx_beat),
@@ -157,16 +164,19 @@ module tdy_port
   assign o_dl_up = dl_up;
 
   // RECEIVE CHECK STAGE
-  logic         chk_valid;
-  tdy_rx_beat_t chk_beat;
-  tdy_rx_desc_t chk_desc;
-  logic         chk_commit;
-  logic         ovf_trigger_en;
-  logic         ovf_fence;
-  logic         cpl_fence_close;
-  logic         chk_dpc_trigger;
-  logic         err_msg_valid;
-  tdy_err_msg_t err_msg;
+  logic            chk_valid;
+  tdy_rx_beat_t    chk_beat;
+  tdy_rx_desc_t    chk_desc;
+  logic            chk_commit;
+  logic            ovf_trigger_en;
+  logic            ovf_fence;
+  logic            cpl_fence_close;
+  logic            chk_dpc_trigger;
+  tdy_dpc_reason_e chk_dpc_reason;
+  logic            dpc_fence_close;
+  logic            dpc_fence_release;
+  logic            err_msg_valid;
+  tdy_err_msg_t    err_msg;
 
   tdy_inb_chk #(
       .NUM_PORTS(NUM_PORTS),
@@ -189,10 +199,11 @@ module tdy_port
       .i_port_ctl      (i_port_ctl),
       .i_bridge        (i_bridge),
       .i_port_up       (i_port_up),
-      .i_fence_close   (cpl_fence_close),
-      .i_fence_release (1'b0),
+      .i_fence_close   (cpl_fence_close | dpc_fence_close),
+      .i_fence_release (dpc_fence_release),
       .o_fence         (o_fence),
       .o_dpc_trigger   (chk_dpc_trigger),
+      .o_dpc_reason    (chk_dpc_reason),
       .o_err_evt       (err_evt[SRC_CHK]),
       .o_err_msg_valid (err_msg_valid),
       .o_err_msg       (err_msg)
@@ -319,7 +330,7 @@ module tdy_port
       .i_rst_n      (i_rst_n),
       .i_tick_1us   (i_tick_1us),
       .i_dl_up      (dl_up),
-      .i_flush      (~dl_up),
+      .i_flush      (~dl_up | o_contained),
       .i_txp_valid  (i_txp_valid),
       .i_txp        (i_txp),
       .o_txp_ready  (o_txp_ready),
@@ -355,24 +366,19 @@ module tdy_port
   logic            [  TAG_GEN_W-1:0]                upd_gen;
   logic                                             upd_crs;
   tdy_rsp_status_e                                  upd_status;
-  logic                                             stall_flush_r;
+  logic                                             dpc_flush;
+  tdy_rsp_status_e                                  dpc_flush_status;
+  logic                                             walk_busy;
 
-  // A transmit stall flushes the queues, so the requests they held are
-  // answered now rather than at their completion timeout.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stall_flush_r <= 1'b0;
-    end else begin
-      stall_flush_r <= tx_stall;
-    end
-  end
-
+  // A transmit stall also flushes the tag table through tdy_dpc, so the
+  // requests the queues held are answered now, not at their timeout.
   tdy_tag u_tag (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_tick_1us        (i_tick_1us),
-      .i_flush           (~dl_up | stall_flush_r),
-      .i_flush_status    (dl_up ? RSP_CONTAINED : RSP_UR),
+      .i_flush           (~dl_up | dpc_flush),
+      .i_flush_status    (dpc_flush_status),
+      .o_flush_active    (walk_busy),
       .i_np_valid        (i_np_valid),
       .i_np              (i_np),
       .o_np_ready        (o_np_ready),
@@ -470,8 +476,10 @@ module tdy_port
   // verilator lint_on PINCONNECTEMPTY
 
   // ERRORS
-  // verilator lint_off PINCONNECTEMPTY
-  // The containment trigger goes to tdy_dpc, which is not built
+  logic            err_irq;
+  logic            err_dpc_trigger;
+  tdy_dpc_reason_e err_dpc_reason;
+
   tdy_err #(
       .NUM_SOURCES(NUM_SOURCES)
   ) u_err (
@@ -485,15 +493,55 @@ module tdy_port
       .i_bridge       (o_bridge),
       .i_reg_wr       (i_reg_wr),
       .o_sts          (o_err_sts),
-      .o_irq          (o_irq),
-      .o_dpc_trigger  ()
+      .o_irq          (err_irq),
+      .o_dpc_trigger  (err_dpc_trigger),
+      .o_dpc_reason   (err_dpc_reason)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  // CONTAINMENT
+  // An error that tdy_cpl finds closes the fence at detection and is a
+  // trigger of its own, so a closed fence always comes with containment.
+  logic            dpc_trigger;
+  tdy_dpc_reason_e dpc_reason;
+  logic            dpc_irq;
+  logic            inb_idle;
+
+  assign dpc_trigger = chk_dpc_trigger | cpl_fence_close;
+  assign dpc_reason  = chk_dpc_trigger ? chk_dpc_reason : DPC_UNC_ERROR;
+
+  // No inbound AXI traffic exists yet, so the port is always idle there
+  assign inb_idle    = 1'b1;
+
+  tdy_dpc u_dpc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chk_trigger  (dpc_trigger),
+      .i_chk_reason   (dpc_reason),
+      .i_err_trigger  (err_dpc_trigger),
+      .i_err_reason   (err_dpc_reason),
+      .i_stall        (tx_stall),
+      .i_port_ctl     (i_port_ctl),
+      .i_reg_wr       (i_reg_wr),
+      .i_link_up      (i_link_up),
+      .i_walk_busy    (walk_busy),
+      .i_inb_idle     (inb_idle),
+      .i_p2p_busy     (1'b0),               // no peer router, so no synthesized completions
+      .o_contained    (o_contained),
+      .o_flush        (dpc_flush),
+      .o_flush_status (dpc_flush_status),
+      .o_link_disable (dpc_link_disable),
+      .o_fence_close  (dpc_fence_close),
+      .o_fence_release(dpc_fence_release),
+      .o_status       (o_dpc_status),
+      .o_irq          (dpc_irq)
+  );
+
+  assign o_irq = err_irq | dpc_irq;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Consumers of these are the message and containment units, not built
+  // The consumer of this is the message unit, not built
   logic unused_events;
-  assign unused_events = pm_l1_req ^ chk_dpc_trigger;
+  assign unused_events = pm_l1_req;
   // verilator lint_on UNUSEDSIGNAL
 
   // INTX

@@ -18,6 +18,7 @@ tdy_crc32.sv
 tdy_dll.sv
 tdy_dll_rx.sv
 tdy_dll_tx.sv
+tdy_dpc.sv
 tdy_err.sv
 tdy_fifo.sv
 tdy_inb_chk.sv

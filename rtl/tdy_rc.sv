@@ -154,6 +154,8 @@ module tdy_rc
   tdy_err_sts_t  [NUM_PORTS-1:0] err_sts;
   tdy_dl_state_e [NUM_PORTS-1:0] dl_state;
   logic          [NUM_PORTS-1:0] fence;
+  logic          [NUM_PORTS-1:0] contained;
+  tdy_dpc_sts_t  [NUM_PORTS-1:0] dpc_sts;
   logic          [NUM_PORTS-1:0] port_irq;
 
   tdy_regs #(
@@ -183,6 +185,7 @@ module tdy_rc
       .i_link_width (i_link_width),
       .i_link_speed (i_link_speed),
       .i_fence      (fence),
+      .i_dpc_sts    (dpc_sts),
       .i_port_irq   (port_irq),
       .o_ras_irq    (o_ras_irq)
   );
@@ -261,7 +264,7 @@ module tdy_rc
       .i_glb_ctl        (glb_ctl),
       .i_bridge         (bridge),
       .i_port_up        (port_up),
-      .i_port_contained (fence),
+      .i_port_contained (contained),
       .i_tx_stall_us    (tx_stall_us),
       .o_txp_valid      (txp_valid),
       .o_txp            (txp),
@@ -341,6 +344,8 @@ module tdy_rc
         .o_dl_up          (port_up[p]),
         .o_dl_state       (dl_state[p]),
         .o_fence          (fence[p]),
+        .o_contained      (contained[p]),
+        .o_dpc_status     (dpc_sts[p]),
         .i_txp_valid      (txp_valid[p]),
         .i_txp            (txp[p]),
         .o_txp_ready      (txp_ready[p]),

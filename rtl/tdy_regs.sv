@@ -34,6 +34,7 @@ module tdy_regs
     input  logic          [NUM_PORTS-1:0][5:0] i_link_width,
     input  logic          [NUM_PORTS-1:0][3:0] i_link_speed,
     input  logic          [NUM_PORTS-1:0]      i_fence,
+    input  tdy_dpc_sts_t  [NUM_PORTS-1:0]      i_dpc_sts,
     input  logic          [NUM_PORTS-1:0]      i_port_irq,
     output logic                               o_ras_irq
 );
@@ -167,8 +168,7 @@ module tdy_regs
               28'd0, port_r[p].dpc_int_en, port_r[p].dpc_cpl_ca, port_r[p].dpc_trigger_en
             };
           end
-          // Containment status is held by the containment unit, not built yet
-          PORT_DPC_STATUS:      port_rdata = '0;
+          PORT_DPC_STATUS:      port_rdata = 32'(i_dpc_sts[p]);
           PORT_ACS_CTL:         port_rdata = {25'd0, port_r[p].acs_ctl};
           PORT_ACS_EGRESS:      port_rdata = {28'd0, port_r[p].acs_egress};
           PORT_CTO:             port_rdata = {port_r[p].cto_disable, 7'd0, port_r[p].cto_us};

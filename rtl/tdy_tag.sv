@@ -5,11 +5,12 @@ module tdy_tag
     parameter int unsigned NUM_ENTRIES = TAG_ENTRIES,
     parameter int unsigned STAMP_W = TIMER_US_W  // timer width, limits must stay below 2**STAMP_W
 ) (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic            i_tick_1us,
-    input logic            i_flush,        // answer every outstanding request
-    input tdy_rsp_status_e i_flush_status, // RSP_UR on link down, RSP_CONTAINED under DPC
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_tick_1us,
+    input  logic            i_flush,         // answer every outstanding request
+    input  tdy_rsp_status_e i_flush_status,  // RSP_UR on link down, RSP_CONTAINED under DPC
+    output logic            o_flush_active,  // a flush walk is running
 
     input  logic         i_np_valid,   // from tdy_axi_out
     input  tdy_np_req_t  i_np,
@@ -373,6 +374,7 @@ module tdy_tag
   logic                          flush_step;
 
   assign flush_busy = flush_active_r || i_flush;
+  assign o_flush_active = flush_active_r;
   assign flush_step = flush_active_r && !i_upd_valid;
 
   always_ff @(posedge i_clk) begin

@@ -56,6 +56,7 @@ module tdy_tag_fv
       .i_tick_1us        (i_tick_1us),
       .i_flush           (i_flush),
       .i_flush_status    (i_flush_status),
+      .o_flush_active    (),
       .i_np_valid        (i_np_valid),
       .i_np              (np),
       .o_np_ready        (np_ready),

@@ -126,6 +126,7 @@ module tb_tag_cpl;
       .i_tick_1us        (tick),
       .i_flush           (flush),
       .i_flush_status    (flush_status),
+      .o_flush_active    (),
       .i_np_valid        (np_valid),
       .i_np              (np),
       .o_np_ready        (np_ready),

@@ -8,8 +8,9 @@ and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
 port and its data link layer, completion back on AXI) and the receive path up
-to the completion unit. The inbound DMA path, peer-to-peer, containment
-release and messages are specified but not built; see the known issues.
+to the completion unit, with containment of a failed port. The inbound DMA
+path, peer-to-peer and messages are specified but not built; see the known
+issues.
 
 ## Block diagram
 
@@ -51,6 +52,13 @@ release and messages are specified but not built; see the known issues.
   containment fence with its local trigger.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Per port: containment (`tdy_dpc`) triggered by an uncorrectable error at the
+  enabled severity, ERR_FATAL or ERR_NONFATAL, surprise down, transmit stall
+  or software. The fence closes at the first bad TLP, the link is held
+  disabled, the transmit queues are emptied, every outstanding request is
+  answered SLVERR, new requests get SLVERR at once, and software releases the
+  port once the link is down. Status, reason, busy and an interrupt into the
+  RAS summary.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
@@ -66,6 +74,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
+| `make unit-NAME` | one unit testbench (`common`, `ord_tx`, `ctl`, `dll`, `dll_self`, `rx`, `tag_cpl`, `axi_out`, `dpc`) |
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
@@ -105,13 +114,13 @@ Not built:
 - Inbound DMA path (`tdy_inb` host writes and reads, `tdy_axi_mst`): both AXI managers are held idle from registers, and inbound memory requests from devices are consumed and dropped at the receive ordering stage.
 - Inbound non-posted requests that need a UR completion (or any completion) get none, because the completion source is part of the inbound path.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
-- Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
+- Containment waits for no inbound AXI burst (the idle input of `tdy_dpc` is tied high until `tdy_inb` exists), and queued peer reads of a contained port get no completion (review finding R8, needs `tdy_p2p`).
 - Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports, and the containment acceptance test: not measured (inbound path and containment not built).
+- Posted-write and read throughput at the ports, and the containment acceptance test with inbound writes in flight: not measured (inbound path not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
@@ -126,6 +135,9 @@ Weaknesses:
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only), because no inbound traffic exists yet.
+- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries (each batch waits up to the stall limit or the completion timeout). When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default severity), the first stall contains the port and its reads drain at once.
+- With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall, not once in all.
+- A transmit stall without containment now answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
