@@ -7,9 +7,12 @@ TB_MIN_F ?= $(RTL_MIN_F)
 TB_REGS_INC ?= include
 TB_SEED ?= 1
 TB_TESTS ?= tb_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall \
-  enum_model enum_link enum
+  enum_model enum_link enum \
+  dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch \
+  dpc_isolation
 # Known failing tests: run and reported, listed in the README, not failing the run
-TB_KNOWN_FAIL ?=
+TB_KNOWN_FAIL ?= dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover \
+  dpc_crs_switch dpc_isolation
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -356,7 +356,7 @@ struct Bridge {
   bool crs_sv = false;
 };
 
-enum class Outcome { OK_DATA, UR, SLVERR, DECERR, OK_OR_UR, CRS_VISIBLE, LOCAL };
+enum class Outcome { OK_DATA, UR, SLVERR, DECERR, OK_OR_UR, CRS_VISIBLE, LOCAL, OK_OR_SLVERR };
 
 struct Prediction {
   Outcome outcome = Outcome::OK_DATA;
@@ -379,6 +379,7 @@ class RefModel {
   int route_memory(uint64_t pcie_addr) const;
   int ur_resp(bool config) const { return config ? (ur_cfg_slverr ? SLVERR : OKAY) : (ur_mem_slverr ? SLVERR : OKAY); }
   void forget_port(int port);
+  void contain_port(int port, Outcome reads);  // containment answers what is outstanding
 
   Window windows[8];
   uint8_t root_bus = 0, ecam_last = 255;
@@ -391,6 +392,7 @@ class RefModel {
   bool lenient[NUM_PORTS] = {};  // writes of a flushed port may still arrive
   bool lossy[NUM_PORTS] = {};    // a flush may discard writes, order still holds
   bool quiet[NUM_PORTS] = {};    // TLPs from before a block reset may still arrive
+  bool contained[NUM_PORTS] = {};  // new requests get SLVERR without a TLP
   std::map<uint64_t, uint8_t> shadow[NUM_PORTS];  // BAR offset to byte
   uint64_t checked_r = 0, checked_b = 0, checked_tlps = 0;
   uint64_t cfg_retries_seen = 0;

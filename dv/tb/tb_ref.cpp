@@ -16,7 +16,7 @@ void RefModel::reset_model() {
     bridge[p] = Bridge();
     pending_write_[p].clear();
     memwr_expect_[p].clear();
-    lenient[p] = lossy[p] = false;
+    lenient[p] = lossy[p] = contained[p] = false;
     pending_read_[p].clear();
     optional_read_[p].clear();
     cfg_expect_[p].clear();
@@ -89,6 +89,10 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
     }
     p.port = port;
     Endpoint &ep = *sim_.eps[port];
+    if (contained[port]) {
+      p.outcome = Outcome::SLVERR;
+      return p;
+    }
     if (!sim_.macs[port]->up() || ep.dl_state != 3) {
       p.outcome = Outcome::UR;
       return p;
@@ -148,6 +152,10 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
   }
   p.port = port;
   Endpoint &ep = *sim_.eps[port];
+  if (contained[port]) {
+    p.outcome = Outcome::SLVERR;
+    return p;
+  }
   if (!sim_.macs[port]->up() || ep.dl_state != 3) {
     p.outcome = Outcome::UR;
     return p;
@@ -251,6 +259,23 @@ void RefModel::forget_port(int port) {
         if (e.prediction.port == port && e.prediction.outcome == Outcome::OK_DATA) e.prediction.outcome = Outcome::OK_OR_UR;
 }
 
+// Reads outstanding at a trigger take the given outcome. A write may have had
+// its early B before the trigger, and queued posted writes may be discarded.
+void RefModel::contain_port(int port, Outcome reads) {
+  for (auto &entry : pending_read_[port]) optional_read_[port][entry.first] += entry.second;
+  pending_read_[port].clear();
+  cfg_expect_[port].clear();
+  lossy[port] = true;
+  for (auto *queues : {&reads_, &writes_})
+    for (auto &id : *queues)
+      for (Expected &e : id.second) {
+        if (e.prediction.port != port) continue;
+        Outcome &o = e.prediction.outcome;
+        if (e.txn->write && (o == Outcome::OK_DATA || o == Outcome::OK_OR_UR)) o = Outcome::OK_OR_SLVERR;
+        if (!e.txn->write && (o == Outcome::OK_DATA || o == Outcome::OK_OR_UR)) o = reads;
+      }
+}
+
 // RESPONSES
 
 void RefModel::check_beat(Expected &e, const Bytes &data, int resp) {
@@ -294,6 +319,14 @@ void RefModel::check_beat(Expected &e, const Bytes &data, int resp) {
       sim_.check(resp == OKAY && (txn.write || data_ok(e.prediction.data[e.beat])),
                  strf("%s: resp %d, expected good data or the UR mapping", where.c_str(), resp));
       return;
+    case Outcome::OK_OR_SLVERR:
+      if (resp == SLVERR) {
+        counters["answered_slverr"]++;
+        return;
+      }
+      sim_.check(resp == OKAY && (txn.write || data_ok(e.prediction.data[e.beat])),
+                 strf("%s: resp %d, expected good data or SLVERR", where.c_str(), resp));
+      return;
     case Outcome::SLVERR:
       sim_.check(resp == SLVERR, strf("%s: resp %d, expected SLVERR", where.c_str(), resp));
       return;
@@ -319,7 +352,7 @@ void RefModel::close_cfg(const Expected &e) {
   for (auto it = queue.begin(); it != queue.end(); ++it)
     if (it->serial == e.txn->serial) {
       bool needed = e.prediction.outcome != Outcome::UR && e.prediction.outcome != Outcome::OK_OR_UR &&
-                    e.prediction.outcome != Outcome::SLVERR;
+                    e.prediction.outcome != Outcome::SLVERR && e.prediction.outcome != Outcome::OK_OR_SLVERR;
       if (needed && it->matched == 0)
         sim_.check(false, strf("configuration access to %02x:%02x.%d reg %03x answered without a TLP", it->tlp.cfg_bus,
                                it->tlp.cfg_dev, it->tlp.cfg_fn, it->tlp.cfg_reg));

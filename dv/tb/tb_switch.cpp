@@ -148,6 +148,11 @@ void PcieSwitch::route_config(const Tlp &tlp) {
       if (!port.header.below(tlp.cfg_bus)) continue;
       Endpoint *function = port.function;
       if (!function || tlp.cfg_bus != port.header.secondary() || tlp.cfg_dev != 0 || tlp.cfg_fn != 0) break;
+      if (function->crs_remaining > 0) {
+        function->crs_remaining--;
+        answer(tlp, target, CPL_CRS, 0);
+        return;
+      }
       if (write)
         function->cfg_write_dw(tlp.cfg_reg, data, tlp.first_be);
       else
