@@ -163,6 +163,30 @@ interface specifications. Tests avoid reading bytes while a write to them is
 outstanding, because the interface specification leaves that order free on
 AXI.
 
+Containment model
+~~~~~~~~~~~~~~~~~
+
+The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
+
+* A containment model that mirrors DPC_CTL and the error masks and
+  severities the test programs. It decides whether an event triggers and
+  with which REASON, and predicts DPC_STATUS, RAS_PENDING and the release.
+  When a trigger is predicted, the reference model answers every read
+  outstanding on the port with SLVERR, lets posted writes end with OKAY or
+  SLVERR, and predicts SLVERR without a TLP for every new request until the
+  release.
+* An inbound write stream. Each MemWr from an endpoint has its own 256-byte
+  slot in one inbound window and its own data, and a monitor on the MAC
+  receive interface records the cycle and link-layer order in which the
+  block took it.
+* A monitor on the W channels of both managers that records every byte
+  written into the inbound window. The fence check takes the writes of the
+  failing port in stream order: those taken at or after the trigger (the
+  triggering TLP, the link loss or the cycle the APB write completes) must
+  never reach AXI, those before must reach memory as a prefix with at most
+  one write cut at a burst boundary, and those taken more than 1,000 cycles
+  before the trigger must have arrived.
+
 Tests
 -----
 
@@ -267,6 +291,87 @@ tick every 4 cycles instead of every 320, and the table says where.
        bound, every write to a healthy port delivered, writes to a stalled
        port delivered in order or discarded
      - review finding R9, transmit progress timer
+   * - ``dpc_fatal``
+     - port 1 contained by ERR_FATAL from its endpoint while 64 one-line
+       reads hold every tag of the port (completions held at the endpoint)
+       and a stream of 128-byte MemWr runs through the trigger; ports 0, 2
+       and 3 carry 256-byte writes, 512-byte reads and 128 inbound MemWr
+       each; the same run without the failure first, as the baseline
+     - no MemWr accepted after the ERR_FATAL reaches AXI, memory sees a
+       prefix of the stream; each of the 64 reads answered once with SLVERR
+       within 4,000 cycles of the trigger; the other ports keep 95 % of
+       their baseline throughput; DPC_STATUS, RAS_PENDING and
+       ``o_ras_irq``, no surprise down for the own disable, SLVERR for new
+       requests, configuration reads after release and retrain
+     - containment acceptance test
+   * - ``dpc_linkdown``
+     - as ``dpc_fatal`` with the link of port 1 dropped instead, held down
+       by the MAC for 400 cycles
+     - as ``dpc_fatal``, with REASON surprise down and the fence at the
+       link loss; the link stays down past the MAC's hold until release
+     - containment acceptance test
+   * - ``dpc_fence``
+     - ports 0 to 2: four MemWr, then ERR_FATAL (trigger enable 1), a
+       MemWr with TC 1 (1) or a poisoned MemWr (2) followed in the next
+       cycle by a one-beat MemWr
+     - the one-beat MemWr and the triggering MemWr never reach AXI, the
+       earlier ones do; REASON per trigger; release and retrain
+     - review finding R5
+   * - ``dpc_sw``
+     - port 2: 32 held reads, 16 writes and a MemWr stream, traffic on the
+       other ports, then SW_TRIGGER; later SW_TRIGGER with TRIGGER_EN 0
+     - reads answered SLVERR within 4,000 cycles, REASON software, BUSY
+       clears, interrupt, fence at the APB write, SLVERR for new requests,
+       release and retrain; no effect with TRIGGER_EN 0
+     - software trigger and release
+   * - ``dpc_reset_edge``
+     - block reset with inbound writes in flight; DPC_CTL written from the
+       first cycle after it and SW_TRIGGER right behind, while the reset
+       hold keeps the link down
+     - the trigger counts on a link that is already down, the port stays
+       down past the reset hold, the other ports come back, release
+     - access in the first cycle after reset
+   * - ``dpc_misuse``
+     - port 3: ERR_FATAL, a release while BUSY, SW_TRIGGER and a new
+       TRIGGER_EN while contained, Link Disable and Secondary Bus Reset
+       while contained; then a block reset while contained
+     - release ignored while BUSY, REASON unchanged by later triggers, link
+       stays down; status cleared by the block reset and the port returns
+     - special cases of the containment specification
+   * - ``dpc_midtlp``
+     - port 2: 48 held reads and a MemWr stream, the link lost after a
+       middle beat of a MemWr
+     - the cut MemWr never reaches AXI, prefix fence, reads answered within
+       4,000 cycles, REASON surprise down, link held down, release
+     - link loss mid-TLP with containment on
+   * - ``dpc_late_cpl``
+     - fast tick, timeout 250 µs; a completion 1,600 cycles after its
+       request with trigger enable 1, then 2 with the timeout masked, then
+       2 with 16 held reads behind the timed-out one
+     - no trigger from the timeout at enable 1 nor from the advisory late
+       completion; at enable 2 the timeout contains the port (REASON 0) and
+       the held reads get SLVERR within 4,000 cycles
+     - completion after its timeout with containment on
+   * - ``dpc_rollover``
+     - port 3: the endpoint stops acknowledging while 16 reads are held;
+       SW_TRIGGER at the rollover's retrain pulse, then ERR_FATAL timed to
+       arrive at the rollover
+     - link disabled and no retrain while contained, every read answered
+       once within 4,000 cycles, release and retrain
+     - replay rollover during a trigger
+   * - ``dpc_crs_switch``
+     - switch with two endpoints on port 0; a configuration read of the
+       first answered CRS every 50 µs while the second sends ERR_FATAL
+     - the read in CRS retry ends with SLVERR, UNC_SOURCE names the second
+       endpoint, both answer after release
+     - CRS retries while ERR_FATAL arrives from below a switch
+   * - ``dpc_isolation``
+     - fast tick, stall limit 200 µs; port 0 contained by software and the
+       endpoint behind port 3 without posted credits, while the CPU writes
+       and reads on all four ports
+     - responses for ports 1 and 2 never pause longer than the stall limit
+       plus 108 cycles, port 3 contained for transmit stall
+     - review finding R9 with containment
 
 Results
 -------

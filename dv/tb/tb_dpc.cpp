@@ -40,6 +40,11 @@ void DpcBench::setup_inbound() {
   apb.write(TDY_RC_GLB_IWIN_CTL(0), ctl);
   uint32_t readback = apb.read(TDY_RC_GLB_IWIN_CTL(0));
   sim_.check(readback == ctl, strf("inbound window control reads %08x after writing %08x", readback, ctl));
+  InWindow &mirror = sim_.dma->windows[0];
+  mirror.enable = true;
+  mirror.base = INB_PCIE_BASE;
+  mirror.size_log2 = INB_SIZE_LOG2;
+  mirror.translation = INB_AXI_BASE;
 }
 
 uint16_t DpcBench::requester(int port, int device) const { return uint16_t(sim_.ref->bridge[port].sec) << 8 | (device << 3); }

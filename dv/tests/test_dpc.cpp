@@ -19,6 +19,14 @@ static uint32_t root_err_status(Sim &sim, int port) {
   return sim.apb->read(port_reg_addr(port, TDY_RC_PORT_ROOT_ERR_STATUS));
 }
 
+// From the trigger on, reads outstanding on the port take the given outcome,
+// new requests get SLVERR, and its inbound writes may be cut.
+static void contain(Sim &sim, int port, Outcome reads) {
+  sim.ref->contain_port(port, reads);
+  sim.ref->contained[port] = true;
+  sim.dma->lenient[port] = true;
+}
+
 // A request outstanding at the trigger, and when its response came
 struct Tracked {
   std::shared_ptr<AxiTxn> txn;
@@ -164,8 +172,7 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
     size_t early = 0;
     for (const Tracked &t : held) early += t.answered != 0;
     sim.check(early == 0, strf("%s: %zu of the 64 reads were answered before the trigger", name.c_str(), early));
-    sim.ref->contain_port(f, Outcome::SLVERR);
-    sim.ref->contained[f] = true;
+    contain(sim, f, Outcome::SLVERR);
 
     // every outstanding request answered once, with an error
     sim.run_until([&] { return all_answered(held) || sim.cycle - trigger > ANSWER_LIMIT + 2000; }, ANSWER_LIMIT + 4000, "");
@@ -315,6 +322,7 @@ namespace tdy {
 // The register part of the standard setup, for use after a block reset
 static void program_fabric(Sim &sim, DpcBench &bench) {
   sim.ref->reset_model();
+  sim.dma->reset_model();
   regs_setup_basic(sim);
   for (int p = 0; p < NUM_PORTS; p++) {
     Bridge &b = sim.ref->bridge[p];
@@ -369,6 +377,7 @@ static void dpc_fence(Sim &sim) {
   // the triggering TLP and a one-beat MemWr queued together
   size_t rx_mark[3];
   for (int p = 0; p < 3; p++) {
+    sim.dma->lenient[p] = true;
     rx_mark[p] = bench.rx[p].size();
     uint64_t bad_pcie = INB_PCIE_BASE + uint64_t(p) * INB_PORT_STRIDE + 0x800000;
     bad_axi[p] = bad_pcie - INB_PCIE_BASE + INB_AXI_BASE;
@@ -450,8 +459,7 @@ static void dpc_sw(Sim &sim) {
 
   dpc.sw_trigger(f);
   uint64_t trigger = apb_trigger_point(sim);
-  sim.ref->contain_port(f, Outcome::SLVERR);
-  sim.ref->contained[f] = true;
+  contain(sim, f, Outcome::SLVERR);
   sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, "reads held at the software trigger");
   sim.check(last_answer(held) - trigger <= ANSWER_LIMIT,
             strf("last held read answered %llu cycles after the trigger", (unsigned long long)(last_answer(held) - trigger)));
@@ -501,7 +509,7 @@ static void dpc_misuse(Sim &sim) {
   sim.eps[f]->queue_tlp(bench.error_message(f, MSG_ERR_FATAL), 0);
   sim.run_until([&] { return !sim.macs[f]->up(); }, 4000, "link disable after ERR_FATAL");
   dpc.event(f, DpcEvent::ERR_FATAL);
-  sim.ref->contained[f] = true;
+  contain(sim, f, Outcome::SLVERR);
 
   // release while BUSY is still set is ignored
   uint32_t status = dpc.read_status(f);
@@ -534,6 +542,7 @@ static void dpc_misuse(Sim &sim) {
   dpc.wait_not_busy(f, 20000);
   dpc.check_status(f, "before the block reset");
   for (int i = 0; i < 64; i++) bench.write(f ^ 1, 4 * i);
+  sim.dma->lenient[f ^ 1] = true;
   sim.reset();
   dpc.block_reset();
   dpc.check_status(f, "after the block reset");
@@ -563,6 +572,7 @@ static void dpc_reset_edge(Sim &sim) {
   // cycle after it and a software trigger right behind, while the reset
   // hold still keeps the link down
   sim.step(100);
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->lenient[p] = true;
   sim.reset();
   dpc.block_reset();
   uint64_t released = sim.cycle;
@@ -619,8 +629,7 @@ static void dpc_midtlp(Sim &sim) {
   sim.run_until([&] { return !mac.up(); }, 4000, "link loss inside a received TLP");
   uint64_t trigger = sim.cycle;
   dpc.event(f, DpcEvent::SURPRISE_DOWN);
-  sim.ref->contain_port(f, Outcome::SLVERR);
-  sim.ref->contained[f] = true;
+  contain(sim, f, Outcome::SLVERR);
   sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, "reads held at the link loss");
   sim.check(last_answer(held) - trigger <= ANSWER_LIMIT,
             strf("last held read answered %llu cycles after the link loss", (unsigned long long)(last_answer(held) - trigger)));
@@ -692,8 +701,7 @@ static void dpc_late_cpl(Sim &sim) {
   timed->done = [&](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &) {
     trigger = sim.cycle;
     dpc.event(f, DpcEvent::UNC_ERROR, TDY_RC_UNC_CPL_TIMEOUT_SHIFT);
-    sim.ref->contain_port(f, Outcome::SLVERR);
-    sim.ref->contained[f] = true;
+    contain(sim, f, Outcome::SLVERR);
   };
   sim.run_until([&] { return trigger != 0; }, 4000, "completion timeout");
   sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, "reads held at the timeout");
@@ -752,8 +760,7 @@ static void dpc_rollover(Sim &sim) {
       sim.note(strf("ERR_FATAL contained the port %llu cycles after the reads, %llu retrain pulses in this pass",
                     (unsigned long long)(trigger - start), (unsigned long long)(bench.retrain_pulses[f] - pulses)));
     }
-    sim.ref->contain_port(f, Outcome::SLVERR);
-    sim.ref->contained[f] = true;
+    contain(sim, f, Outcome::SLVERR);
     sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, what + ": held reads");
     sim.check(last_answer(held) - trigger <= ANSWER_LIMIT, what + ": held reads answered late");
     uint64_t pulses_contained = bench.retrain_pulses[f];
