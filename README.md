@@ -110,6 +110,11 @@ Not built:
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
+Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
+- `dpc_fatal`, `dpc_linkdown`: containment acceptance; the containment unit is not built (no link disable, no SLVERR flush, no status or release), and inbound writes never reach the managers.
+- `dpc_fence`: the fence itself holds, but the writes sent before the trigger never reach memory (inbound write path not built) and the status, link disable and release are missing.
+- `dpc_sw`, `dpc_reset_edge`, `dpc_misuse`, `dpc_midtlp`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: the containment unit is not built.
+
 Missed or unmeasured targets:
 - Posted-write and read throughput at the ports, and the containment acceptance test: not measured (inbound path and containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
