@@ -175,6 +175,8 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
     sim.run_until([&] { return all_answered(held) || sim.cycle - trigger > ANSWER_LIMIT + 2000; }, ANSWER_LIMIT + 4000, "");
     for (const Tracked &t : held) result.failed_responses += t.answered && t.txn->resp.back() != OKAY;
     result.answer_cycles = all_answered(held) ? last_answer(held) - trigger : UINT64_MAX;
+    sim.note(strf("FIGURE answers: %zu of 64 outstanding reads answered with an error, the last %lld cycles after the trigger",
+                  result.failed_responses, all_answered(held) ? (long long)result.answer_cycles : -1ll));
     sim.check(all_answered(held), strf("%s: %zu of 64 outstanding reads never answered", name.c_str(),
                                        64 - std::count_if(held.begin(), held.end(), [](const Tracked &t) { return t.answered; })));
     sim.check(result.answer_cycles <= ANSWER_LIMIT, strf("%s: last outstanding read answered %llu cycles after the trigger",
@@ -228,6 +230,9 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
     before = [trigger](const InboundWrite &w) { return w.delivered_cycle >= 0 && uint64_t(w.delivered_cycle) < trigger; };
   sim.step(2000);
   result.fence = bench.check_fence(f, stream_first, before, trigger - FENCE_SETTLE, name);
+  sim.note(strf("FIGURE fence: %zu inbound writes accepted after the trigger, %zu of them reached AXI; %zu of %zu before it"
+                " reached memory (%zu cut at a burst boundary)",
+                result.fence.after, result.fence.after_landed, result.fence.landed, result.fence.before, result.fence.partial));
   return result;
 }
 
@@ -247,6 +252,21 @@ static void acceptance(Sim &sim, Failure failure) {
   dpc.check_status(f, "after the baseline");
   PhaseResult hit = run_phase(sim, bench, dpc, failure, 1);
 
+  // throughput of the other ports
+  double worst = 1e9;
+  int worst_port = -1;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (p == f) continue;
+    double ratio = base.rate[p] > 0 ? hit.rate[p] / base.rate[p] : 0;
+    sim.note(strf("port %d: %.2f bytes per cycle without the failure, %.2f with it (%.1f %%)", p, base.rate[p], hit.rate[p],
+                  100 * ratio));
+    if (ratio < worst) {
+      worst = ratio;
+      worst_port = p;
+    }
+  }
+  sim.note(strf("FIGURE other ports: worst %.1f %% of baseline throughput (port %d)", 100 * worst, worst_port));
+
   // containment state
   dpc.wait_not_busy(f, 20000);
   dpc.check_status(f, "contained");
@@ -264,11 +284,10 @@ static void acceptance(Sim &sim, Failure failure) {
   }
 
   // new requests for the contained port
-  auto late_read = axi_read(sim, 0x40, port_mem_base(f) + 0xE0000, 1, 6);
+  axi_read(sim, 0x40, port_mem_base(f) + 0xE0000, 1, 6);
   CfgResult contained_cfg = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0);
   wait_idle(sim, 2000);
   sim.check(contained_cfg.resp == SLVERR, strf("configuration read of a contained port: resp %d", contained_cfg.resp));
-  (void)late_read;
 
   // release and retrain
   sim.check(dpc.release(f), "BUSY still set at the release");
@@ -277,25 +296,6 @@ static void acceptance(Sim &sim, Failure failure) {
   dpc.check_irq(f, "released");
   int good = retrain_and_probe(sim, bench, f, 4, name);
 
-  // figures
-  double worst = 1e9;
-  int worst_port = -1;
-  for (int p = 0; p < NUM_PORTS; p++) {
-    if (p == f) continue;
-    double ratio = base.rate[p] > 0 ? hit.rate[p] / base.rate[p] : 0;
-    sim.note(strf("port %d: %.2f bytes per cycle without the failure, %.2f with it (%.1f %%)", p, base.rate[p], hit.rate[p],
-                  100 * ratio));
-    if (ratio < worst) {
-      worst = ratio;
-      worst_port = p;
-    }
-  }
-  sim.note(strf("FIGURE fence: %zu inbound writes accepted after the trigger, %zu of them reached AXI; %zu of %zu before it"
-                " reached memory (%zu cut at a burst boundary)",
-                hit.fence.after, hit.fence.after_landed, hit.fence.landed, hit.fence.before, hit.fence.partial));
-  sim.note(strf("FIGURE answers: %zu of 64 outstanding reads answered with an error, the last %llu cycles after the trigger",
-                hit.failed_responses, (unsigned long long)hit.answer_cycles));
-  sim.note(strf("FIGURE other ports: worst %.1f %% of baseline throughput (port %d)", 100 * worst, worst_port));
   sim.note(strf("FIGURE release: %d of 4 configuration reads succeeded after release and retrain", good));
   sim.check(hit.failed_responses == 64, strf("%zu of 64 outstanding reads got an error response", hit.failed_responses));
   sim.check(hit.fence.before > 0, "no inbound write was accepted before the trigger, the fence check proves nothing");
