@@ -354,6 +354,14 @@ void DpcModel::sw_trigger(int p) {
   event(p, DpcEvent::SOFTWARE);
 }
 
+void DpcModel::write_ctl(int p, int trigger_en, bool sw) {
+  uint32_t ctl = (uint32_t(trigger_en) << TDY_RC_PORT_DPC_CTL_TRIGGER_EN_SHIFT) |
+                 (port[p].cpl_ca ? TDY_RC_PORT_DPC_CTL_CPL_CA_MASK : 0) | (port[p].int_en ? TDY_RC_PORT_DPC_CTL_INT_EN_MASK : 0);
+  sim_.apb->write(port_reg_addr(p, TDY_RC_PORT_DPC_CTL), ctl | (sw ? TDY_RC_PORT_DPC_CTL_SW_TRIGGER_MASK : 0));
+  port[p].trigger_en = trigger_en;
+  if (sw) event(p, DpcEvent::SOFTWARE);
+}
+
 uint32_t DpcModel::read_status(int p) {
   last_status[p] = sim_.apb->read(port_reg_addr(p, TDY_RC_PORT_DPC_STATUS));
   return last_status[p];

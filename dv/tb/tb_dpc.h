@@ -111,6 +111,7 @@ class DpcModel {
   bool predicts_trigger(int port, DpcEvent event, int unc_bit = -1) const;
   bool event(int port, DpcEvent event, int unc_bit = -1);  // true when it triggers
   void sw_trigger(int port);
+  void write_ctl(int port, int trigger_en, bool sw_trigger);  // the trigger sees the enable of its own write
   uint32_t read_status(int port);
   void check_status(int port, const std::string &when);
   uint64_t wait_not_busy(int port, uint64_t timeout);

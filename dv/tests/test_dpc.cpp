@@ -492,14 +492,28 @@ static void dpc_sw(Sim &sim) {
   dpc.check_irq(f, "released");
   retrain_and_probe(sim, bench, f, 2, "software trigger");
 
-  // with TRIGGER_EN 0 the software trigger does nothing
-  dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_OFF);
+  // a write that clears TRIGGER_EN and sets SW_TRIGGER does not trigger, nor
+  // does SW_TRIGGER with TRIGGER_EN 0
+  dpc.write_ctl(f, TDY_RC_DPC_TRIGGER_OFF, true);
+  sim.step(200);
+  dpc.check_status(f, "SW_TRIGGER in the write that clears TRIGGER_EN");
   dpc.sw_trigger(f);
   sim.step(200);
-  dpc.check_status(f, "software trigger with TRIGGER_EN 0");
+  dpc.check_status(f, "SW_TRIGGER with TRIGGER_EN 0");
   sim.check(sim.macs[f]->up(), "link went down on a software trigger with TRIGGER_EN 0");
   axi_read(sim, 0x12, port_mem_base(f) + 0x72000, 1, 6);
   wait_idle(sim, 20000);
+
+  // a write that sets TRIGGER_EN and SW_TRIGGER together triggers
+  dpc.write_ctl(f, TDY_RC_DPC_TRIGGER_FATAL, true);
+  contain(sim, f, Outcome::SLVERR);
+  dpc.wait_not_busy(f, 20000);
+  dpc.check_status(f, "SW_TRIGGER in the write that sets TRIGGER_EN");
+  sim.check(!sim.macs[f]->up(), "link up after the software trigger");
+  sim.check(dpc.release(f), "BUSY at the release");
+  sim.ref->contained[f] = false;
+  dpc.check_status(f, "released");
+  retrain_and_probe(sim, bench, f, 1, "second software trigger");
 }
 
 static RegisterTest reg_dpc_sw("dpc_sw", dpc_sw);
@@ -577,22 +591,19 @@ static void dpc_reset_edge(Sim &sim) {
   }
   wait_idle(sim, 20000);
 
-  // reset with inbound writes in flight, then DPC_CTL written from the first
-  // cycle after it and a software trigger right behind, while the reset
-  // hold still keeps the link down
+  // reset with inbound writes in flight, then one DPC_CTL write from the
+  // first cycle after it that enables and triggers, while the reset hold
+  // still keeps the link down
   sim.step(100);
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->lenient[p] = true;
   uint64_t reset_start = sim.cycle;
   sim.reset();
   dpc.block_reset();
   uint64_t released = sim.cycle;
-  uint32_t ctl = TDY_RC_DPC_TRIGGER_FATAL << TDY_RC_PORT_DPC_CTL_TRIGGER_EN_SHIFT;
-  sim.apb->write(port_reg_addr(f, TDY_RC_PORT_DPC_CTL), ctl);
-  sim.check(sim.cycle <= released + 3, "the first APB write did not start in the first cycle after reset");
-  dpc.port[f].trigger_en = TDY_RC_DPC_TRIGGER_FATAL;
-  dpc.sw_trigger(f);
-  sim.note(strf("reset released at %llu, DPC_CTL written from it, software trigger completed at %llu", (unsigned long long)released,
-                (unsigned long long)sim.cycle));
+  dpc.write_ctl(f, TDY_RC_DPC_TRIGGER_FATAL, true);
+  sim.check(sim.cycle <= released + 3, "the APB write did not start in the first cycle after reset");
+  sim.note(strf("reset released at %llu, DPC_CTL with TRIGGER_EN and SW_TRIGGER written from it, completed at %llu",
+                (unsigned long long)released, (unsigned long long)sim.cycle));
   dpc.check_status(f, "software trigger right after reset");
   for (int p = 1; p < NUM_PORTS; p++) dpc.check_status(p, "after the reset");
 
