@@ -319,15 +319,17 @@ tick every 4 cycles instead of every 320, and the table says where.
      - review finding R5
    * - ``dpc_sw``
      - port 2: 32 held reads, 16 writes and a MemWr stream, traffic on the
-       other ports, then SW_TRIGGER; later SW_TRIGGER with TRIGGER_EN 0
+       other ports, then SW_TRIGGER; later SW_TRIGGER in the write that
+       clears TRIGGER_EN, with TRIGGER_EN 0, and in the write that sets it
      - reads answered SLVERR within 4,000 cycles, REASON software, BUSY
        clears, interrupt, fence at the APB write, SLVERR for new requests,
-       release and retrain; no effect with TRIGGER_EN 0
+       release and retrain; no effect unless the write's own TRIGGER_EN is
+       set
      - software trigger and release
    * - ``dpc_reset_edge``
-     - block reset with inbound writes in flight; DPC_CTL written from the
-       first cycle after it and SW_TRIGGER right behind, while the reset
-       hold keeps the link down
+     - block reset with inbound writes in flight; one DPC_CTL write with
+       TRIGGER_EN and SW_TRIGGER from the first cycle after it, while the
+       reset hold keeps the link down
      - the trigger counts on a link that is already down, the port stays
        down past the reset hold, the other ports come back, release
      - access in the first cycle after reset
