@@ -99,6 +99,7 @@ struct LinkCfg {
   double dllp_drop_rate = 0;    // both directions
   double rx_gap_rate = 0.05;    // idle cycle inside a received packet
   double tx_stall_rate = 0.02;  // extra ready low cycles
+  uint64_t tx_dllps_lost_until = 0;  // every DLLP from the block is lost before this cycle
 };
 
 struct Endpoint;
@@ -547,7 +548,7 @@ class DmaModel {
   explicit DmaModel(Sim &sim);
   void attach();  // hooks on the endpoints and the memory model
   void reset_model();
-  void forget_port(int port);  // link down or block reset: the port's traffic may be lost
+  void forget_port(int port, bool block_reset = false);  // the port's traffic may be lost
   Route route_of(int port, const Tlp &tlp, uint32_t *error) const;
   void on_sent(int port, const Bytes &tlp);
   void on_completion(int port, const Tlp &tlp);
@@ -722,7 +723,7 @@ uint32_t regs_id(Sim &sim);
 uint32_t regs_link_status(Sim &sim, int port);
 void regs_set_inbound_window(Sim &sim, int index, const InWindow &window);
 void regs_set_axi_ctl(Sim &sim, int max_burst, bool strict);
-void regs_set_mps(Sim &sim, int port, int mps_bytes);
+void regs_set_mps(Sim &sim, int port, int mps_bytes, int mrrs_bytes = 512);
 
 // inbound DMA setup: window 0 maps PCIe HOST_PCIE_BASE to AXI HOST_AXI_BASE
 constexpr uint64_t HOST_PCIE_BASE = 0x4000000000ull;

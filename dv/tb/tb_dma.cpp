@@ -42,11 +42,15 @@ void DmaModel::reset_model() {
   for (auto &w : windows) w = InWindow();
   max_burst = 3;
   strict = false;
-  for (int p = 0; p < NUM_PORTS; p++) forget_port(p);
+  for (int p = 0; p < NUM_PORTS; p++) forget_port(p, true);
 }
 
-void DmaModel::forget_port(int port) {
+// The read slot ring keeps turning across a link-down flush, so only a
+// block reset starts it again.
+void DmaModel::forget_port(int port, bool block_reset) {
+  uint64_t ar_count = stream_[port].ar_count;
   stream_[port] = Stream();
+  if (!block_reset) stream_[port].ar_count = ar_count;
   for (auto it = reads_.begin(); it != reads_.end();)
     it = it->first.first == port ? reads_.erase(it) : std::next(it);
   Endpoint &ep = *sim_.eps[port];
@@ -74,6 +78,7 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
   uint64_t bytes = uint64_t(t.length ? t.length : 1024) * 4;
   bool malformed = t.tc != 0;
   if (kind == K_MWR && bytes > uint64_t(bridge.mps)) malformed = true;
+  if (kind == K_MRD && bytes > uint64_t(bridge.mrrs)) malformed = true;
   if ((kind == K_MWR || kind == K_MRD) && t.addr / PAGE != (t.addr + bytes - 1) / PAGE) malformed = true;
   if (t.length == 1) {
     if (t.last_be) malformed = true;
@@ -418,6 +423,7 @@ void DmaModel::on_b(const MemBurst &m) {
 
 void DmaModel::on_ar(const MemBurst &m) {
   Stream &s = stream_[m.port];
+  uint64_t slot = s.ar_count++ % 128;
   if (lenient[m.port] && s.ar.empty()) return;
   std::string what = strf("port %d AR id %02x addr %llx len %d user %04x", m.port, m.id, (unsigned long long)m.addr,
                           m.beats - 1, m.user);
@@ -430,7 +436,6 @@ void DmaModel::on_ar(const MemBurst &m) {
   sim_.check(m.addr == e.addr && m.beats == e.beats && m.user == e.user && m.cache == e.cache,
              strf("%s: expected addr %llx len %d user %04x cache %x", what.c_str(), (unsigned long long)e.addr,
                   e.beats - 1, e.user, e.cache));
-  uint64_t slot = s.ar_count++ % 128;
   sim_.check((m.id & 0x7F) == slot, strf("%s: read slot %d, expected %llu", what.c_str(), m.id & 0x7F,
                                          (unsigned long long)slot));
   bursts_checked++;
@@ -568,11 +573,14 @@ void regs_set_axi_ctl(Sim &sim, int max_burst, bool strict) {
   sim.mem->max_burst_bytes = LINE << max_burst;
 }
 
-// Device Control of the root port: MPS, MRRS 512, Extended Tag Field Enable
-void regs_set_mps(Sim &sim, int port, int mps_bytes) {
+// Device Control of the root port: MPS, MRRS, Extended Tag Field Enable. The
+// endpoint gets the same MPS.
+void regs_set_mps(Sim &sim, int port, int mps_bytes, int mrrs_bytes) {
   int code = __builtin_ctz(mps_bytes) - 7;
-  cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x08, 0x2100 | (code << 5), 0x3);
+  int read_code = __builtin_ctz(mrrs_bytes) - 7;
+  cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x08, 0x0100 | (read_code << 12) | (code << 5), 0x3);
   sim.ref->bridge[port].mps = mps_bytes;
+  sim.ref->bridge[port].mrrs = mrrs_bytes;
   Endpoint &ep = *sim.eps[port];
   cfg_write(sim, sim.ref->bridge[port].sec, 0, 0, 0x48, 0x2000 | (code << 5), 0x3);
   sim.check(ep.mps_bytes == mps_bytes, strf("port %d: endpoint MPS not set", port));
@@ -603,7 +611,12 @@ Bytes random_bytes(Sim &sim, size_t count) {
 }
 
 void wait_dma_idle(Sim &sim, uint64_t timeout) {
-  sim.run_until([&] { return sim.dma->idle() && sim.mem->idle(); }, timeout, "inbound DMA to finish");
+  auto queued = [&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return true;
+    return false;
+  };
+  sim.run_until([&] { return !queued() && sim.dma->idle() && sim.mem->idle(); }, timeout, "inbound DMA to finish");
 }
 
 }  // namespace tdy
