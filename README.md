@@ -119,12 +119,20 @@ Not built:
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
+Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
+- `dpc_fatal`, `dpc_linkdown`: containment acceptance; the containment unit is not built (no link disable, no SLVERR flush, no status or release), and inbound writes never reach the managers.
+- `dpc_fence`: the fence itself holds, but the writes sent before the trigger never reach memory (inbound write path not built) and the status, link disable and release are missing.
+- `dpc_sw`, `dpc_reset_edge`, `dpc_misuse`, `dpc_midtlp`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: the containment unit is not built.
+
 Missed or unmeasured targets:
 - Posted-write and read throughput at the ports, and the containment acceptance test with inbound writes in flight: not measured (inbound path not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
+
+Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
+- `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
