@@ -147,9 +147,10 @@ Busy and release
 
 BUSY is set at T + 1 and clears in the cycle after all of these hold:
 
-* a walk of ``tdy_tag`` that was running at T + 1 or started later has
-  finished (``tdy_tag`` allocates nothing while a walk runs, so every request
-  outstanding at T has then been answered),
+* ``o_flush_active`` of ``tdy_tag`` has been low in some cycle from T + 2 on.
+  ``tdy_tag`` sees the flush request from T + 1 and allocates nothing while a
+  walk runs, so by then every request outstanding at T has been answered,
+  whether by a walk started at T + 2 or by one that was already running,
 * ``tdy_inb`` reports ``o_idle`` (no AXI burst of the port outstanding),
 * ``tdy_p2p`` holds no synthesized completion from this port's queues,
 * the MAC reports ``i_link_up`` low.
@@ -170,6 +171,14 @@ BUSY is set is ignored. The link then trains, flow control initialises, and
 from DL_Active on configuration requests work again. Between the release and
 DL_Active, requests for the port are answered as UR, as for any port that is
 down.
+
+While the link is down, ``tdy_tag`` sees its flush request all the time and
+walks again and again, so the last walk can still run for up to 64 cycles
+after DL_Active. The port holds new requests at the input of ``tdy_tag``
+(``o_np_ready`` and ``o_tag_free`` low) while the link is up and a walk runs,
+so the first requests of the returned link wait for that walk instead of
+being refused. A request that was already offered to a full input of
+``tdy_tag`` stays offered and may still be refused.
 
 Timing
 ------

@@ -75,8 +75,10 @@ then do the following, in this order of effect:
    and discard whatever arrives, so no unit upstream waits on a dead port.
 #. The tag unit answers every outstanding request with UR, walking its 64
    entries one per cycle, and answers any request that arrives while the port
-   is down at once. Entries that ended early are quarantined until the next
-   timeout interval passes or the flush completes.
+   is down at once. A walk that still runs when the port is back in
+   DL_Active holds new requests at its input until it ends. Entries that
+   ended early are quarantined until the next timeout interval passes or the
+   flush completes.
 #. ``tdy_axi_out`` answers new requests for the port as UR without a TLP until
    the port is back in DL_Active.
 

@@ -92,31 +92,32 @@ module tdy_dpc
   assign status_nxt = accept || (status_r && !release_accept);
 
   // BUSY
-  // The flush is over once a walk seen after the trigger has ended. A walk
-  // already running at the trigger counts, because no request is allocated
-  // while it runs.
-  logic walk_seen_r;
+  // The tag table sees the flush request from T + 1, so from T + 2 on a cycle
+  // without a walk means every request outstanding at the trigger has been
+  // answered. A walk already running at the trigger counts, because no
+  // request is allocated while it runs.
+  logic walk_armed_r;
   logic walk_done_r;
   logic settled;
 
-  assign settled = (walk_done_r || (walk_seen_r && !i_walk_busy)) && i_inb_idle && !i_p2p_busy
+  assign settled = (walk_done_r || (walk_armed_r && !i_walk_busy)) && i_inb_idle && !i_p2p_busy
       && !i_link_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      status_r    <= 1'b0;
-      reason_r    <= DPC_UNC_ERROR;
-      busy_r      <= 1'b0;
-      walk_seen_r <= 1'b0;
-      walk_done_r <= 1'b0;
+      status_r     <= 1'b0;
+      reason_r     <= DPC_UNC_ERROR;
+      busy_r       <= 1'b0;
+      walk_armed_r <= 1'b0;
+      walk_done_r  <= 1'b0;
     end else begin
       status_r <= status_nxt;
 
       if (accept) begin
-        reason_r    <= trigger_reason;
-        busy_r      <= 1'b1;
-        walk_seen_r <= 1'b0;
-        walk_done_r <= 1'b0;
+        reason_r     <= trigger_reason;
+        busy_r       <= 1'b1;
+        walk_armed_r <= 1'b0;
+        walk_done_r  <= 1'b0;
       end else begin
         if (release_accept) begin
           reason_r <= DPC_UNC_ERROR;
@@ -124,10 +125,10 @@ module tdy_dpc
         if (busy_r && settled) begin
           busy_r <= 1'b0;
         end
-        if (status_r && i_walk_busy) begin
-          walk_seen_r <= 1'b1;
+        if (status_r) begin
+          walk_armed_r <= 1'b1;
         end
-        if (walk_seen_r && !i_walk_busy) begin
+        if (walk_armed_r && !i_walk_busy) begin
           walk_done_r <= 1'b1;
         end
       end

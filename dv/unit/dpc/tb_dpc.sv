@@ -80,8 +80,8 @@ module tb_dpc;
   bit     m_status;
   int     m_reason;
   bit     m_busy;
-  bit     m_walk_seen;   // a walk ran at or after T + 1
-  bit     m_walk_over;   // and ended
+  bit     m_walk_armed;  // T + 2 reached, the tag table has seen the flush
+  bit     m_walk_over;   // a cycle without a walk since then
   bit     m_close;
   bit     m_release;
   bit     m_irq;
@@ -105,7 +105,7 @@ module tb_dpc;
     m_status = 0;
     m_reason = 0;
     m_busy = 0;
-    m_walk_seen = 0;
+    m_walk_armed = 0;
     m_walk_over = 0;
     m_close = 0;
     m_release = 0;
@@ -143,7 +143,7 @@ module tb_dpc;
     any = chk_trigger || err_trigger || sw;
     status_before = m_status;
 
-    walk_over_now = m_walk_over || (m_walk_seen && !walk_busy);
+    walk_over_now = m_walk_over || (m_walk_armed && !walk_busy);
 
     m_close = 0;
     m_release = 0;
@@ -152,7 +152,7 @@ module tb_dpc;
       m_status = 1;
       m_reason = reason;
       m_busy = 1;
-      m_walk_seen = 0;
+      m_walk_armed = 0;
       m_walk_over = 0;
       m_close = 1;
       n_trigger++;
@@ -174,7 +174,7 @@ module tb_dpc;
         n_busy_clear++;
       end
       m_walk_over = walk_over_now;
-      if (status_before && walk_busy) m_walk_seen = 1;
+      if (status_before) m_walk_armed = 1;
     end
 
     m_irq = m_status && port_ctl.dpc_int_en;
@@ -245,8 +245,10 @@ module tb_dpc;
         walk_gap = 1;
       end
     end else if (tag_flush && !walk_gap) begin
-      walk_busy = 1;
+      // A tag table with nothing outstanding may skip the walk
+      walk_busy = ($urandom_range(0, 3) != 0);
       walk_left = WALK_ENTRIES;
+      walk_gap = !walk_busy;
     end else begin
       walk_gap = 0;
     end

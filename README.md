@@ -25,6 +25,7 @@ issues.
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
+  |  tdy_dpc (containment: link disable, flush status, release)        |
   +--------------------------------------------------------------------+
         AXI4 managers 0 and 1 (held idle in this release)
 ```
@@ -93,6 +94,8 @@ Targets are the customer's acceptance figures.
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, ports 0 and 1 loaded | at least 85 % of the error-free rate | 92.0 % | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors | exactly once, in order | holds | `make tb-test` (`link_err`), `make unit-dll` |
 | Outstanding requests answered after a link loss mid-traffic | exactly one response each | 461 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
+| Outstanding reads answered after a containment trigger (64 held reads, ERR_FATAL or link down) | exactly one error response each within 4,000 cycles | 64 of 64, last after 143 (ERR_FATAL) and 135 (link down) cycles | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, known failing for their inbound part) |
+| Throughput of the other three ports during containment | at least 95 % of baseline | 99.8 % (ERR_FATAL), 99.6 % (link down), worst port | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
@@ -101,7 +104,8 @@ Targets are the customer's acceptance figures.
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
 Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports, the containment acceptance test, and timing at
+throughput (85 %) at the ports, the inbound part of the containment
+acceptance test (no inbound write reaches memory yet), and timing at
 320 MHz. Each needs a unit that is not built or a target that does not exist
 yet; see the known issues.
 
@@ -120,9 +124,10 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
-- `dpc_fatal`, `dpc_linkdown`: containment acceptance; the containment unit is not built (no link disable, no SLVERR flush, no status or release), and inbound writes never reach the managers.
-- `dpc_fence`: the fence itself holds, but the writes sent before the trigger never reach memory (inbound write path not built) and the status, link disable and release are missing.
-- `dpc_sw`, `dpc_reset_edge`, `dpc_misuse`, `dpc_midtlp`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: the containment unit is not built.
+- `dpc_fatal`, `dpc_linkdown`: containment acceptance. The outbound parts hold (64 of 64 outstanding reads answered with an error 143 and 135 cycles after the trigger, the other ports at 99.8 % and 99.6 % of their baseline, configuration reads after the release), but inbound writes never reach the managers (inbound write path not built).
+- `dpc_fence`, `dpc_sw`, `dpc_midtlp`: the fence holds, but the inbound writes sent before the trigger never reach memory (inbound write path not built).
+- `dpc_reset_edge`, `dpc_misuse`, `dpc_late_cpl`, `dpc_rollover`, `dpc_isolation`: every containment check passes up to the last step, an inbound write after the release, which cannot reach memory (inbound write path not built).
+- `dpc_crs_switch` passes and is still in the list.
 
 Missed or unmeasured targets:
 - Posted-write and read throughput at the ports, and the containment acceptance test with inbound writes in flight: not measured (inbound path not built).
@@ -159,6 +164,7 @@ Weaknesses:
 | `doc/inbound.rst`, `doc/transmit.rst` | receive path and transmit queues |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
-| `doc/inbound_dma.rst`, `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
+| `doc/containment.rst` | containment unit: triggers, link disable, flush, busy and release |
+| `doc/inbound_dma.rst`, `doc/peer.rst`, `doc/messages.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
