@@ -226,6 +226,12 @@ static void dma_ur_ca(Sim &sim) {
   ep3.dma_write(host_pcie(3, 0x400), random_bytes(sim, 64));
   ep3.dma_write(host_pcie(3, 0x800), random_bytes(sim, 64));
   ep3.dma_read(host_pcie(3, READ_AREA), 128);
+
+  // the UR and poisoned errors are the check stage's own
+  sim.run_until([&] { return sim.eps[0]->tl_out.empty() && sim.eps[1]->tl_out.empty(); }, 20000, "endpoints to send");
+  sim.step(500);
+  sim.dma->check_errors(0);
+  sim.dma->check_errors(1);
   finish(sim);
   sim.check(sim.dma->unc_expected[0] == TDY_RC_UNC_UR && sim.dma->unc_expected[2] == TDY_RC_UNC_CA &&
                 sim.dma->unc_expected[3] == TDY_RC_UNC_CA,
@@ -244,13 +250,18 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
     for (int p = 0; p < NUM_PORTS; p++) feed(p);
   });
   sim.step(warmup);
-  uint64_t start[NUM_PORTS];
-  for (int p = 0; p < NUM_PORTS; p++) start[p] = wire_bytes(p);
+  uint64_t start[NUM_PORTS], link_start[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) {
+    start[p] = wire_bytes(p);
+    link_start[p] = sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes;
+  }
   sim.step(window);
   for (int p = 0; p < NUM_PORTS; p++) {
     double rate = double(wire_bytes(p) - start[p]) / double(window);
     double share = rate / LINK_CAPACITY;
-    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity", what, p, rate, 100.0 * share));
+    double link = double(sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes - link_start[p]) / double(window);
+    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity (%.2f TLP bytes per cycle on the link, both ways)",
+                  what, p, rate, 100.0 * share, link));
     sim.check(share >= target, strf("%s port %d: %.1f %% is below %.0f %%", what, p, 100.0 * share, 100.0 * target));
   }
   sim.monitors.clear();
@@ -616,7 +627,6 @@ static void dma_random(Sim &sim) {
   for (auto &ep : sim.eps) ep->dma_tag_limit = 48;
   for (int i = 0; i < 600; i++) {
     int p = int(sim.rand_range(0, NUM_PORTS - 1));
-    Endpoint &ep = *sim.eps[p];
     DmaAttr attr;
     attr.ro = sim.chance(0.3);
     attr.no_snoop = sim.chance(0.2);
@@ -632,7 +642,6 @@ static void dma_random(Sim &sim) {
       axi_read(sim, uint8_t(0x30 + p), port_mem_base(p) + 0x40000 + 0x1000 * sim.rand_range(0, 63), int(sim.rand_range(1, 4)), 6);
     }
     if (i % 50 == 49) sim.step(sim.rand_range(100, 1500));
-    (void)ep;
   }
   finish(sim, 60000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted CPU writes to reach the endpoints");
