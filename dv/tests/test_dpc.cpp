@@ -24,6 +24,7 @@ static uint32_t root_err_status(Sim &sim, int port) {
 static void contain(Sim &sim, int port, Outcome reads) {
   sim.ref->contain_port(port, reads);
   sim.ref->contained[port] = true;
+  sim.dma->forget_port(port);
   sim.dma->lenient[port] = true;
 }
 
@@ -991,7 +992,6 @@ static void dpc_isolation(Sim &sim) {
     sim.ref->contained[p] = false;
     dpc.check_status(p, "released");
   }
-  sim.ref->lossy[3] = false;
   sim.tick_period = CYCLES_PER_US;
   for (int p : {0, 3}) retrain_and_probe(sim, bench, p, 1, strf("port %d", p));
 }
