@@ -178,6 +178,12 @@ void DpcBench::monitor_managers() {
     return;
   }
   for (int m = 0; m < 2; m++) {
+    // bit 7 of every manager ID names the port within the pair
+    if (get_bit(t.o_m_awvalid, m) && get_bit(t.i_m_awready, m)) writes_open[2 * m + ((t.o_m_awid >> (8 * m + 7)) & 1)]++;
+    if (get_bit(t.i_m_bvalid, m) && get_bit(t.o_m_bready, m)) writes_open[2 * m + ((t.i_m_bid >> (8 * m + 7)) & 1)]--;
+    if (get_bit(t.o_m_arvalid, m) && get_bit(t.i_m_arready, m)) reads_open[2 * m + ((t.o_m_arid >> (8 * m + 7)) & 1)]++;
+    if (get_bit(t.i_m_rvalid, m) && get_bit(t.o_m_rready, m) && get_bit(t.i_m_rlast, m))
+      reads_open[2 * m + ((t.i_m_rid >> (8 * m + 7)) & 1)]--;
     if (get_bit(t.o_m_awvalid, m) && get_bit(t.i_m_awready, m)) {
       Burst b{uint64_t(t.o_m_awaddr[2 * m]) | (uint64_t(t.o_m_awaddr[2 * m + 1]) << 32),
               int(((t.o_m_awlen >> (8 * m)) & 0xFF) + 1), int((t.o_m_awsize >> (3 * m)) & 7), 0};

@@ -70,6 +70,8 @@ class DpcBench {
   uint64_t link_down_at[NUM_PORTS] = {};  // last fall of i_link_up
   uint64_t retrain_pulses[NUM_PORTS] = {};
   uint64_t double_writes = 0;             // a byte of the window written twice
+  int writes_open[NUM_PORTS] = {};        // manager write bursts from AW to B
+  int reads_open[NUM_PORTS] = {};         // manager read bursts from AR to the last R
 
  private:
   void monitor();

@@ -28,6 +28,19 @@ static void contain(Sim &sim, int port, Outcome reads) {
   sim.dma->lenient[port] = true;
 }
 
+// BUSY may clear only once no manager burst of the port is outstanding, and
+// none starts while the port is contained.
+static void wait_busy_clear(Sim &sim, DpcBench &bench, DpcModel &dpc, int port) {
+  uint64_t start = sim.cycle;
+  while (!(dpc.read_status(port) & TDY_RC_PORT_DPC_STATUS_TRIGGER_MASK) && sim.cycle - start < 400) sim.step(2);
+  sim.check(dpc.last_status[port] & TDY_RC_PORT_DPC_STATUS_TRIGGER_MASK,
+            strf("port %d: TRIGGER_STATUS not set 400 cycles after the trigger", port));
+  dpc.wait_not_busy(port, 20000);
+  sim.check(bench.writes_open[port] == 0 && bench.reads_open[port] == 0,
+            strf("port %d: BUSY clear with %d write and %d read bursts open on its manager", port, bench.writes_open[port],
+                 bench.reads_open[port]));
+}
+
 // A request outstanding at the trigger, and when its response came
 struct Tracked {
   std::shared_ptr<AxiTxn> txn;
@@ -171,6 +184,7 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
     for (const Tracked &t : held) early += t.answered != 0;
     sim.check(early == 0, strf("%s: %zu of the 64 reads were answered before the trigger", name.c_str(), early));
     contain(sim, f, Outcome::SLVERR);
+    wait_busy_clear(sim, bench, dpc, f);
 
     // every outstanding request answered once, with an error
     sim.run_until([&] { return all_answered(held) || sim.cycle - trigger > ANSWER_LIMIT + 2000; }, ANSWER_LIMIT + 4000, "");
@@ -269,7 +283,7 @@ static void acceptance(Sim &sim, Failure failure) {
   sim.note(strf("FIGURE other ports: worst %.1f %% of baseline throughput (port %d)", 100 * worst, worst_port));
 
   // containment state
-  dpc.wait_not_busy(f, 20000);
+  wait_busy_clear(sim, bench, dpc, f);
   dpc.check_status(f, "contained");
   dpc.check_irq(f, "contained");
   sim.step(4);
@@ -469,6 +483,7 @@ static void dpc_sw(Sim &sim) {
   dpc.sw_trigger(f);
   uint64_t trigger = apb_trigger_point(sim);
   contain(sim, f, Outcome::SLVERR);
+  wait_busy_clear(sim, bench, dpc, f);
   sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, "reads held at the software trigger");
   sim.check(last_answer(held) - trigger <= ANSWER_LIMIT,
             strf("last held read answered %llu cycles after the trigger", (unsigned long long)(last_answer(held) - trigger)));
@@ -652,6 +667,7 @@ static void dpc_midtlp(Sim &sim) {
   uint64_t trigger = sim.cycle;
   dpc.event(f, DpcEvent::SURPRISE_DOWN);
   contain(sim, f, Outcome::SLVERR);
+  wait_busy_clear(sim, bench, dpc, f);
   sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, "reads held at the link loss");
   sim.check(last_answer(held) - trigger <= ANSWER_LIMIT,
             strf("last held read answered %llu cycles after the link loss", (unsigned long long)(last_answer(held) - trigger)));
