@@ -586,7 +586,25 @@ Test                        State      Notes
 ``enum_model``              passes
 ``enum_link``               passes
 ``enum``                    passes     bus numbers and BARs equal to cocotbext-pcie's
+``dpc_fatal``               fails      fence, answers and throughput hold (0 of 205 writes after the
+                                       trigger reach AXI, 64 SLVERR within 143 cycles, 97.0 %); BUSY
+                                       clears with write bursts of the port open, and the first
+                                       configuration read after DL_Active is answered as UR
+``dpc_linkdown``            fails      as ``dpc_fatal``: 0 of 210, 64 SLVERR within 135 cycles, 96.4 %
+``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
+``dpc_sw``                  fails      BUSY with write bursts open, UR after DL_Active
+``dpc_reset_edge``          passes
+``dpc_misuse``              passes
+``dpc_midtlp``              fails      BUSY with write bursts open; the cut MemWr never reaches AXI
+``dpc_late_cpl``            fails      UR after DL_Active; the trigger rules hold
+``dpc_rollover``            fails      UR after DL_Active; no retrain while contained
+``dpc_crs_switch``          fails      UR after DL_Active; the read in CRS retry ends with SLVERR
+``dpc_isolation``           fails      UR after DL_Active; ports 1 and 2 paused at most 59 cycles
 ==========================  =========  ================================================================
+
+The containment results above are from the merge of the containment unit and
+the inbound path. The two causes of the failures are listed as known issues
+in the README. Only seed 1 was run.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag

@@ -110,13 +110,16 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Containment: inbound writes taken after the trigger that reach AXI, port 1 with a MemWr stream, ERR_FATAL / link loss | none | 0 of 205 / 0 of 210; memory holds a prefix (194 of 195 / 189 of 190 earlier writes) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: 64 reads outstanding on the failed port (every tag, completions held) | exactly one AXI error response each within 4,000 cycles | 64 SLVERR, the last 143 / 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 97.0 % / 96.4 % (worst port) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: configuration reads of the endpoint after release and retrain | succeed | 3 of 4 / 3 of 4; the first, right after DL_Active, is answered as UR | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
 Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports of the whole block, the containment acceptance
-test, and timing at 320 MHz. The posted-write figure above comes from the
+throughput (85 %) at the ports of the whole block, and timing at 320 MHz. The posted-write figure above comes from the
 write path's unit testbench, not from traffic over the links; see the known
 issues.
 
@@ -134,12 +137,12 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
-- `dpc_fatal`, `dpc_linkdown`: containment acceptance; the containment unit is not built (no link disable, no SLVERR flush, no status or release), and inbound writes never reach the managers.
-- `dpc_fence`: the fence itself holds, but the writes sent before the trigger never reach memory (inbound write path not built) and the status, link disable and release are missing.
-- `dpc_sw`, `dpc_reset_edge`, `dpc_misuse`, `dpc_midtlp`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: the containment unit is not built.
+- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: after a containment release, requests for the port are answered as UR without a TLP for about 40 to 150 cycles after LINK_STATUS already shows DL_Active.
+- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_midtlp`: containment BUSY clears while inbound write bursts of the port still wait for their B, because the containment unit does not yet wait for the inbound path to go idle.
 
 Missed or unmeasured targets:
 - Posted-write and read throughput at the ports of the whole block: not measured over the links yet.
+- The containment figures come from one seed. The 64 reads of the acceptance tests are one line each, so that every tag of the port is outstanding, and the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
