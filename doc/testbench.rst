@@ -637,7 +637,9 @@ Not covered yet
 ---------------
 
 * Messages from endpoints (MSI, INTx) and MSIs on the managers.
-* Containment (DPC), peer-to-peer, hot-plug and ECRC.
+* Peer-to-peer (with peer reads queued at a contained port, review finding
+  R8), hot-plug and ECRC. Containment with CPL_CA set, and a DPC trigger
+  from an ERR_NONFATAL message.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and
