@@ -492,9 +492,10 @@ tick every 4 cycles instead of every 320, and the table says where.
        link loss; the link stays down past the MAC's hold until release
      - containment acceptance test
    * - ``dpc_fence``
-     - ports 0 to 2: four MemWr, then ERR_FATAL (trigger enable 1), a
-       MemWr with TC 1 (1) or a poisoned MemWr (2) followed in the next
-       cycle by a one-beat MemWr
+     - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
+       a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
+       ERR_NONFATAL (port 3, enable 2), each followed in the next cycle by a
+       one-beat MemWr
      - the one-beat MemWr and the triggering MemWr never reach AXI, the
        earlier ones do; REASON per trigger; release and retrain
      - review finding R5
@@ -638,8 +639,7 @@ Not covered yet
 
 * Messages from endpoints (MSI, INTx) and MSIs on the managers.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8), hot-plug and ECRC. Containment with CPL_CA set, and a DPC trigger
-  from an ERR_NONFATAL message.
+  R8), hot-plug and ECRC. Containment with CPL_CA set.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

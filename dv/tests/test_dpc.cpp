@@ -383,29 +383,30 @@ static void dpc_fence(Sim &sim) {
   DpcBench bench(sim);
   DpcModel dpc(sim);
   common_setup(sim, bench);
-  const char *names[3] = {"ERR_FATAL", "malformed MemWr", "poisoned MemWr"};
-  const int trigger_en[3] = {TDY_RC_DPC_TRIGGER_FATAL, TDY_RC_DPC_TRIGGER_FATAL, TDY_RC_DPC_TRIGGER_NONFATAL};
-  std::vector<InboundWrite *> before[3];
-  InboundWrite *behind[3];
-  uint64_t bad_axi[3] = {};
-  for (int p = 0; p < 3; p++) {
+  const char *names[4] = {"ERR_FATAL", "malformed MemWr", "poisoned MemWr", "ERR_NONFATAL"};
+  const int trigger_en[4] = {TDY_RC_DPC_TRIGGER_FATAL, TDY_RC_DPC_TRIGGER_FATAL, TDY_RC_DPC_TRIGGER_NONFATAL,
+                            TDY_RC_DPC_TRIGGER_NONFATAL};
+  std::vector<InboundWrite *> before[4];
+  InboundWrite *behind[4];
+  uint64_t bad_axi[4] = {};
+  for (int p = 0; p < NUM_PORTS; p++) {
     sim.macs[p]->cfg.rx_gap_rate = 0;
     dpc.set_ctl(p, trigger_en[p]);
     for (int i = 0; i < 4; i++) before[p].push_back(&bench.write(p, 40 * i));
   }
   size_t landed_before = 0;
-  for (int p = 0; p < 3; p++) landed_before += wait_landed(sim, bench, before[p], 4000);
+  for (int p = 0; p < NUM_PORTS; p++) landed_before += wait_landed(sim, bench, before[p], 4000);
   sim.step(400);
 
   // the triggering TLP and a one-beat MemWr queued together
-  size_t rx_mark[3];
-  for (int p = 0; p < 3; p++) {
+  size_t rx_mark[4];
+  for (int p = 0; p < NUM_PORTS; p++) {
     sim.dma->lenient[p] = true;
     rx_mark[p] = bench.rx[p].size();
     uint64_t bad_pcie = INB_PCIE_BASE + uint64_t(p) * INB_PORT_STRIDE + 0x800000;
     bad_axi[p] = bad_pcie - INB_PCIE_BASE + INB_AXI_BASE;
-    if (p == 0) {
-      sim.eps[p]->queue_tlp(bench.error_message(p, MSG_ERR_FATAL), 0);
+    if (p == 0 || p == 3) {
+      sim.eps[p]->queue_tlp(bench.error_message(p, p == 0 ? MSG_ERR_FATAL : MSG_ERR_NONFATAL), 0);
     } else {
       Tlp bad = bench.one_beat_write(p, bad_pcie);
       if (p == 2) bad.ep = true;
@@ -417,7 +418,7 @@ static void dpc_fence(Sim &sim) {
   }
   sim.step(3000);
 
-  for (int p = 0; p < 3; p++) {
+  for (int p = 0; p < NUM_PORTS; p++) {
     std::string what = names[p];
     const RxTlp *trigger = nullptr;
     for (size_t i = rx_mark[p]; i < bench.rx[p].size() && !trigger; i++)
@@ -431,22 +432,23 @@ static void dpc_fence(Sim &sim) {
                 what + ": the MemWr did not follow in the next cycle, the case is not exercised");
     }
     sim.check(bench.landed_bytes(*behind[p]) == 0, what + ": the one-beat MemWr behind the trigger reached AXI");
-    sim.check(!bench.any_landed(bad_axi[p], 8), what + ": the triggering MemWr reached AXI");
-    dpc.event(p, p == 0 ? DpcEvent::ERR_FATAL : DpcEvent::UNC_ERROR, p == 1 ? TDY_RC_UNC_MALFORMED_SHIFT : TDY_RC_UNC_POISONED_SHIFT);
+    if (p == 1 || p == 2) sim.check(!bench.any_landed(bad_axi[p], 8), what + ": the triggering MemWr reached AXI");
+    DpcEvent event = p == 0 ? DpcEvent::ERR_FATAL : p == 3 ? DpcEvent::ERR_NONFATAL : DpcEvent::UNC_ERROR;
+    dpc.event(p, event, p == 1 ? TDY_RC_UNC_MALFORMED_SHIFT : TDY_RC_UNC_POISONED_SHIFT);
     dpc.check_status(p, "after " + what);
   }
-  sim.check(landed_before == 12, strf("%zu of 12 inbound writes sent before the triggers reached memory", landed_before));
+  sim.check(landed_before == 16, strf("%zu of 16 inbound writes sent before the triggers reached memory", landed_before));
   sim.check(regs_unc_status(sim, 1) & TDY_RC_UNC_MALFORMED, "malformed TLP not logged");
   sim.check(regs_unc_status(sim, 2) & TDY_RC_UNC_POISONED, "poisoned TLP not logged");
 
   // release and retrain
-  for (int p = 0; p < 3; p++) {
+  for (int p = 0; p < NUM_PORTS; p++) {
     sim.check(!sim.macs[p]->up(), strf("port %d: link up while contained", p));
     dpc.wait_not_busy(p, 20000);
     sim.check(dpc.release(p), strf("port %d: BUSY at the release", p));
     dpc.check_status(p, "released");
   }
-  for (int p = 0; p < 3; p++) retrain_and_probe(sim, bench, p, 1, names[p]);
+  for (int p = 0; p < NUM_PORTS; p++) retrain_and_probe(sim, bench, p, 1, names[p]);
 }
 
 static RegisterTest reg_dpc_fence("dpc_fence", dpc_fence);
