@@ -172,6 +172,8 @@ static void dma_malformed(Sim &sim) {
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)
     sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, "reference model: only malformed TLPs expected");
+  sim.note(strf("%llu TLPs sent, %llu bursts checked", (unsigned long long)sim.dma->tlps_seen,
+                (unsigned long long)sim.dma->bursts_checked));
 }
 
 static RegisterTest reg_dma_malformed("dma_malformed", dma_malformed);
@@ -233,6 +235,8 @@ static void dma_ur_ca(Sim &sim) {
   sim.dma->check_errors(0);
   sim.dma->check_errors(1);
   finish(sim);
+  sim.note(strf("%llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
+                (unsigned long long)sim.dma->completions_checked));
   sim.check(sim.dma->unc_expected[0] == TDY_RC_UNC_UR && sim.dma->unc_expected[2] == TDY_RC_UNC_CA &&
                 sim.dma->unc_expected[3] == TDY_RC_UNC_CA,
             "reference model: expected error bits");
@@ -270,6 +274,11 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
 static void dma_wr_tput(Sim &sim) {
   setup_dma(sim);
   set_mps_all(sim, 256);
+  if (sim.options.updatefc_cycles) {
+    sim.note(strf("UPDATEFC_TIMER set to %u cycles", sim.options.updatefc_cycles));
+    for (int p = 0; p < NUM_PORTS; p++)
+      sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_UPDATEFC_TIMER)), sim.options.updatefc_cycles);
+  }
   sim.mem->set_latency(200, 300);
   sim.mem->set_backpressure(1.0, 0);
   uint64_t next[NUM_PORTS] = {};
@@ -395,6 +404,7 @@ static void producer_consumer(Sim &sim, Flavour flavour) {
   }
   sim.check(checked == rounds * NUM_PORTS, "status reads missing");
   finish(sim);
+  sim.note(strf("%d status reads found their buffer in memory", checked));
 }
 
 static void dma_prodcons(Sim &sim) { producer_consumer(sim, Flavour::PLAIN); }
@@ -542,6 +552,8 @@ static void dma_rx_full(Sim &sim) {
     for (int i = 0; i < 32; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x40 * i), 64);
   }
   sim.step(5000);
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(!sim.eps[p]->tl_out.empty(), strf("port %d: the endpoint never ran out of credits, so the regions never filled", p));
   uint64_t replays = 0;
   for (auto &ep : sim.eps) replays += ep->replays;
   sim.note(strf("%llu endpoint replays while the regions were full", (unsigned long long)replays));
@@ -603,6 +615,7 @@ static void dma_reset(Sim &sim) {
   }
   sim.dma->reset_model();
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->lenient[p] = false;
+  uint64_t bursts_before = sim.dma->bursts_checked, completions_before = sim.dma->completions_checked;
   program_fabric(sim);
   program_dma(sim);
   for (int p = 0; p < NUM_PORTS; p++) regs_clear_status(sim, p);
@@ -611,6 +624,10 @@ static void dma_reset(Sim &sim) {
     for (int i = 0; i < 8; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x10000 + 0x200 * i), 256);
   }
   finish(sim);
+  sim.note(strf("after the reset %llu bursts and %llu completions checked",
+                (unsigned long long)(sim.dma->bursts_checked - bursts_before),
+                (unsigned long long)(sim.dma->completions_checked - completions_before)));
+  sim.check(sim.dma->bursts_checked > bursts_before, "no DMA after the reset");
 }
 
 static RegisterTest reg_dma_reset("dma_reset", dma_reset);
