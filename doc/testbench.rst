@@ -51,6 +51,8 @@ Plusarg                Meaning
 ``+seed=N``            seed of every random choice in the models (default 1)
 ``+trace=FILE``        packet trace, one packet per line
 ``+maxcycles=N``       watchdog per test (default 3,000,000 cycles)
+``+updatefc=N``        UPDATEFC_TIMER of every port in ``dma_wr_tput``, to show
+                       how far the posted credit loop limits the figure
 =====================  ============================================================
 
 Every test ends with ``PASS`` or ``FAIL`` and the reason, and the run ends with
@@ -216,9 +218,10 @@ AXI.
 
 The inbound reference model takes every TLP an endpoint sends and decides
 its route as the receive check stage does: malformed (TC, MPS, MRRS of the
-root port for reads, 4 KB, byte enables, size against Length), then UR (AT, Bus Master Enable, the port's
-own window, no inbound window), then poisoned, then host write or host read
-through the lowest numbered inbound window that hits. From that it predicts:
+root port for reads, 4 KB, byte enables, size against Length), then UR (AT,
+Bus Master Enable, the port's own window, no inbound window), then
+poisoned, then host write or host read through the lowest numbered inbound
+window that hits. From that it predicts:
 
 * for a host write, the AXI bursts in order (cut at every multiple of
   ``64 << MAX_BURST``, lines touched, AxUSER the requester ID, AxCACHE from
@@ -492,9 +495,10 @@ tick every 4 cycles instead of every 320, and the table says where.
        link loss; the link stays down past the MAC's hold until release
      - containment acceptance test
    * - ``dpc_fence``
-     - ports 0 to 2: four MemWr, then ERR_FATAL (trigger enable 1), a
-       MemWr with TC 1 (1) or a poisoned MemWr (2) followed in the next
-       cycle by a one-beat MemWr
+     - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
+       a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
+       ERR_NONFATAL (port 3, enable 2), each followed in the next cycle by a
+       one-beat MemWr
      - the one-beat MemWr and the triggering MemWr never reach AXI, the
        earlier ones do; REASON per trigger; release and retrain
      - review finding R5
@@ -586,7 +590,51 @@ Test                        State      Notes
 ``enum_model``              passes
 ``enum_link``               passes
 ``enum``                    passes     bus numbers and BARs equal to cocotbext-pcie's
+``tb_mem_selftest``         passes
+``tb_dma_selftest``         passes
+``dma_split``               passes     2,726 bursts and 1,307 completions checked
+``dma_malformed``           fails      a MemRd above the root port's MRRS reaches AXI and is completed;
+                                       the other malformed kinds are dropped and logged with their header
+``dma_ur_ca``               passes     10 bursts and 12 completions checked
+``dma_wr_tput``             fails      79.1, 81.7, 80.2 and 80.2 % of link capacity on ports 0 to 3
+                                       against 90 %; with ``+updatefc=16`` 99.9 to 100.2 %
+``dma_rd_tput``             passes     99.3 to 99.6 % of link capacity
+``dma_wr_pass_rd``          passes     every write had its B 7,419 cycles before AR was released
+``dma_prodcons``            passes     48 status reads found their buffer in memory
+``dma_prodcons_ro``         passes     likewise
+``dma_prodcons_ido``        passes     likewise
+``dma_strict``              passes     78 flag writes landed early without strict mode, none with it
+``dma_link_err``            passes     11 TLPs corrupted, 54 DLLPs dropped, goodput 95.2 %
+``dma_rx_full``             passes     17 endpoint replays into the full regions, no error logged
+``dma_reset``               passes     96 bursts and 64 completions checked after the reset
+``dma_random``              passes     628 bursts and 533 completions checked
+``dpc_fatal``               fails      fence, answers and throughput hold (0 of 205 writes after the
+                                       trigger reach AXI, 64 SLVERR within 143 cycles, 97.0 %); BUSY
+                                       clears with write bursts of the port open, and the first
+                                       configuration read after DL_Active is answered as UR
+``dpc_linkdown``            fails      as ``dpc_fatal``: 0 of 210, 64 SLVERR within 135 cycles, 96.4 %
+``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
+``dpc_sw``                  fails      BUSY with write bursts open, UR after DL_Active
+``dpc_reset_edge``          passes
+``dpc_misuse``              passes
+``dpc_midtlp``              fails      BUSY with write bursts open; the cut MemWr never reaches AXI
+``dpc_late_cpl``            fails      UR after DL_Active; the trigger rules hold
+``dpc_rollover``            fails      UR after DL_Active; no retrain while contained
+``dpc_crs_switch``          fails      UR after DL_Active; the read in CRS retry ends with SLVERR
+``dpc_isolation``           fails      UR after DL_Active; ports 1 and 2 paused at most 59 cycles
 ==========================  =========  ================================================================
+
+The inbound tests were also run with seed 2 on the full build, and every one
+of them except ``dma_malformed`` and ``dma_wr_tput`` (not run) passes.
+``dma_wr_tput`` fails on credits rather than on the write path: the
+endpoints wait for posted credits, because 256 data credits (4 KB, 166
+cycles of line time) do not cover two link latencies plus the 128-cycle
+UpdateFC period, and with a 16-cycle period the same run carries the full
+link rate.
+
+The containment results above are from the merge of the containment unit and
+the inbound path. The two causes of the failures are listed as known issues
+in the README. Only seed 1 was run.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag
@@ -619,7 +667,8 @@ Not covered yet
 ---------------
 
 * Messages from endpoints (MSI, INTx) and MSIs on the managers.
-* Containment (DPC), peer-to-peer, hot-plug and ECRC.
+* Peer-to-peer (with peer reads queued at a contained port, review finding
+  R8), hot-plug and ECRC. Containment with CPL_CA set.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

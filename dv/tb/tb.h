@@ -122,6 +122,7 @@ class MacPort {
   uint64_t retrains = 0, downs = 0;
   uint64_t tx_tlps = 0, tx_dllps = 0, rx_tlps = 0, rx_dllps = 0;
   uint64_t tx_corrupted = 0, rx_corrupted = 0, dllps_dropped = 0;
+  uint64_t rx_tlp_bytes = 0, tx_tlp_bytes = 0;  // TLP bytes on the wire, token to LCRC
   bool slot_present = true;
 
  private:
@@ -636,6 +637,7 @@ struct Options {
   uint64_t max_cycles = 4000000;
   bool assert_continue = false;  // count RTL assertion failures instead of stopping
   bool verbose = false;          // print every AXI request and response
+  uint32_t updatefc_cycles = 0;  // UPDATEFC_TIMER for the throughput tests, 0 keeps the reset value
 };
 
 class Sim {

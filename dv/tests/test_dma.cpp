@@ -172,6 +172,8 @@ static void dma_malformed(Sim &sim) {
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)
     sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, "reference model: only malformed TLPs expected");
+  sim.note(strf("%llu TLPs sent, %llu bursts checked", (unsigned long long)sim.dma->tlps_seen,
+                (unsigned long long)sim.dma->bursts_checked));
 }
 
 static RegisterTest reg_dma_malformed("dma_malformed", dma_malformed);
@@ -226,7 +228,15 @@ static void dma_ur_ca(Sim &sim) {
   ep3.dma_write(host_pcie(3, 0x400), random_bytes(sim, 64));
   ep3.dma_write(host_pcie(3, 0x800), random_bytes(sim, 64));
   ep3.dma_read(host_pcie(3, READ_AREA), 128);
+
+  // the UR and poisoned errors are the check stage's own
+  sim.run_until([&] { return sim.eps[0]->tl_out.empty() && sim.eps[1]->tl_out.empty(); }, 20000, "endpoints to send");
+  sim.step(500);
+  sim.dma->check_errors(0);
+  sim.dma->check_errors(1);
   finish(sim);
+  sim.note(strf("%llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
+                (unsigned long long)sim.dma->completions_checked));
   sim.check(sim.dma->unc_expected[0] == TDY_RC_UNC_UR && sim.dma->unc_expected[2] == TDY_RC_UNC_CA &&
                 sim.dma->unc_expected[3] == TDY_RC_UNC_CA,
             "reference model: expected error bits");
@@ -244,13 +254,18 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
     for (int p = 0; p < NUM_PORTS; p++) feed(p);
   });
   sim.step(warmup);
-  uint64_t start[NUM_PORTS];
-  for (int p = 0; p < NUM_PORTS; p++) start[p] = wire_bytes(p);
+  uint64_t start[NUM_PORTS], link_start[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) {
+    start[p] = wire_bytes(p);
+    link_start[p] = sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes;
+  }
   sim.step(window);
   for (int p = 0; p < NUM_PORTS; p++) {
     double rate = double(wire_bytes(p) - start[p]) / double(window);
     double share = rate / LINK_CAPACITY;
-    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity", what, p, rate, 100.0 * share));
+    double link = double(sim.macs[p]->rx_tlp_bytes + sim.macs[p]->tx_tlp_bytes - link_start[p]) / double(window);
+    sim.note(strf("%s port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity (%.2f TLP bytes per cycle on the link, both ways)",
+                  what, p, rate, 100.0 * share, link));
     sim.check(share >= target, strf("%s port %d: %.1f %% is below %.0f %%", what, p, 100.0 * share, 100.0 * target));
   }
   sim.monitors.clear();
@@ -259,6 +274,11 @@ static void measure(Sim &sim, const char *what, double target, uint64_t warmup, 
 static void dma_wr_tput(Sim &sim) {
   setup_dma(sim);
   set_mps_all(sim, 256);
+  if (sim.options.updatefc_cycles) {
+    sim.note(strf("UPDATEFC_TIMER set to %u cycles", sim.options.updatefc_cycles));
+    for (int p = 0; p < NUM_PORTS; p++)
+      sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_UPDATEFC_TIMER)), sim.options.updatefc_cycles);
+  }
   sim.mem->set_latency(200, 300);
   sim.mem->set_backpressure(1.0, 0);
   uint64_t next[NUM_PORTS] = {};
@@ -384,6 +404,7 @@ static void producer_consumer(Sim &sim, Flavour flavour) {
   }
   sim.check(checked == rounds * NUM_PORTS, "status reads missing");
   finish(sim);
+  sim.note(strf("%d status reads found their buffer in memory", checked));
 }
 
 static void dma_prodcons(Sim &sim) { producer_consumer(sim, Flavour::PLAIN); }
@@ -531,6 +552,8 @@ static void dma_rx_full(Sim &sim) {
     for (int i = 0; i < 32; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x40 * i), 64);
   }
   sim.step(5000);
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(!sim.eps[p]->tl_out.empty(), strf("port %d: the endpoint never ran out of credits, so the regions never filled", p));
   uint64_t replays = 0;
   for (auto &ep : sim.eps) replays += ep->replays;
   sim.note(strf("%llu endpoint replays while the regions were full", (unsigned long long)replays));
@@ -592,6 +615,7 @@ static void dma_reset(Sim &sim) {
   }
   sim.dma->reset_model();
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->lenient[p] = false;
+  uint64_t bursts_before = sim.dma->bursts_checked, completions_before = sim.dma->completions_checked;
   program_fabric(sim);
   program_dma(sim);
   for (int p = 0; p < NUM_PORTS; p++) regs_clear_status(sim, p);
@@ -600,6 +624,10 @@ static void dma_reset(Sim &sim) {
     for (int i = 0; i < 8; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x10000 + 0x200 * i), 256);
   }
   finish(sim);
+  sim.note(strf("after the reset %llu bursts and %llu completions checked",
+                (unsigned long long)(sim.dma->bursts_checked - bursts_before),
+                (unsigned long long)(sim.dma->completions_checked - completions_before)));
+  sim.check(sim.dma->bursts_checked > bursts_before, "no DMA after the reset");
 }
 
 static RegisterTest reg_dma_reset("dma_reset", dma_reset);
@@ -616,7 +644,6 @@ static void dma_random(Sim &sim) {
   for (auto &ep : sim.eps) ep->dma_tag_limit = 48;
   for (int i = 0; i < 600; i++) {
     int p = int(sim.rand_range(0, NUM_PORTS - 1));
-    Endpoint &ep = *sim.eps[p];
     DmaAttr attr;
     attr.ro = sim.chance(0.3);
     attr.no_snoop = sim.chance(0.2);
@@ -632,7 +659,6 @@ static void dma_random(Sim &sim) {
       axi_read(sim, uint8_t(0x30 + p), port_mem_base(p) + 0x40000 + 0x1000 * sim.rand_range(0, 63), int(sim.rand_range(1, 4)), 6);
     }
     if (i % 50 == 49) sim.step(sim.rand_range(100, 1500));
-    (void)ep;
   }
   finish(sim, 60000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted CPU writes to reach the endpoints");
