@@ -75,8 +75,10 @@ then do the following, in this order of effect:
    and discard whatever arrives, so no unit upstream waits on a dead port.
 #. The tag unit answers every outstanding request with UR, walking its 64
    entries one per cycle, and answers any request that arrives while the port
-   is down at once. Entries that ended early are quarantined until the next
-   timeout interval passes or the flush completes.
+   is down at once. A walk that still runs when the port is back in
+   DL_Active holds new requests at its input until it ends. Entries that
+   ended early are quarantined until the next timeout interval passes or the
+   flush completes.
 #. ``tdy_axi_out`` answers new requests for the port as UR without a TLP until
    the port is back in DL_Active.
 
@@ -97,8 +99,7 @@ close the fence when they are detected. The port then holds its link
 disabled, runs the link-down flush with SLVERR instead of UR for the answers
 it gives after the trigger, and answers new
 requests with SLVERR until software releases it by clearing the trigger
-status. The release waits for the flush to finish. The link then retrains,
-flow control initialises and configuration requests work again.
-
-The fence and its local trigger are built. The link disable, the SLVERR flush
-and the release belong to ``tdy_dpc``, which is not built yet.
+status. The release waits for the flush to finish and for the link to go
+down. The link then retrains, flow control initialises and configuration
+requests work again. ``tdy_dpc`` holds the trigger status, the link disable,
+the flush status and the release (containment.rst).

@@ -246,6 +246,30 @@ for B. At the end every predicted burst and completion must have been seen,
 host memory must equal the image byte by byte, and no other byte may have
 changed.
 
+Containment model
+~~~~~~~~~~~~~~~~~
+
+The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
+
+* A containment model that mirrors DPC_CTL and the error masks and
+  severities the test programs. It decides whether an event triggers and
+  with which REASON, and predicts DPC_STATUS, RAS_PENDING and the release.
+  When a trigger is predicted, the reference model answers every read
+  outstanding on the port with SLVERR, lets posted writes end with OKAY or
+  SLVERR, and predicts SLVERR without a TLP for every new request until the
+  release.
+* An inbound write stream. Each MemWr from an endpoint has its own 256-byte
+  slot in one inbound window and its own data, and a monitor on the MAC
+  receive interface records the cycle and link-layer order in which the
+  block took it.
+* A monitor on the W channels of both managers that records every byte
+  written into the inbound window. The fence check takes the writes of the
+  failing port in stream order: those taken at or after the trigger (the
+  triggering TLP, the link loss or the cycle the APB write completes) must
+  never reach AXI, those before must reach memory as a prefix with at most
+  one write cut at a burst boundary, and those taken more than 1,000 cycles
+  before the trigger must have arrived.
+
 Tests
 -----
 
@@ -451,6 +475,91 @@ tick every 4 cycles instead of every 320, and the table says where.
      - both reference models, memory images of host and endpoints
      - mixed inbound and outbound traffic
 
+   * - ``dpc_fatal``
+     - port 1 contained by ERR_FATAL from its endpoint while 64 one-line
+       reads hold every tag of the port (completions held at the endpoint)
+       and a stream of 128-byte MemWr runs through the trigger; ports 0, 2
+       and 3 carry 256-byte writes, 512-byte reads and 128 inbound MemWr
+       each; the same run without the failure first, as the baseline
+     - no MemWr accepted after the ERR_FATAL reaches AXI, memory sees a
+       prefix of the stream; each of the 64 reads answered once with SLVERR
+       within 4,000 cycles of the trigger; the other ports keep 95 % of
+       their baseline throughput; DPC_STATUS, RAS_PENDING and
+       ``o_ras_irq``, no surprise down for the own disable, SLVERR for new
+       requests, configuration reads after release and retrain
+     - containment acceptance test
+   * - ``dpc_linkdown``
+     - as ``dpc_fatal`` with the link of port 1 dropped instead, held down
+       by the MAC for 400 cycles
+     - as ``dpc_fatal``, with REASON surprise down and the fence at the
+       link loss; the link stays down past the MAC's hold until release
+     - containment acceptance test
+   * - ``dpc_fence``
+     - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
+       a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
+       ERR_NONFATAL (port 3, enable 2), each followed in the next cycle by a
+       one-beat MemWr
+     - the one-beat MemWr and the triggering MemWr never reach AXI, the
+       earlier ones do; REASON per trigger; release and retrain
+     - review finding R5
+   * - ``dpc_sw``
+     - port 2: 32 held reads, 16 writes and a MemWr stream, traffic on the
+       other ports, then SW_TRIGGER; later SW_TRIGGER in the write that
+       clears TRIGGER_EN, with TRIGGER_EN 0, and in the write that sets it
+     - reads answered SLVERR within 4,000 cycles, REASON software, BUSY
+       clears, interrupt, fence at the APB write, SLVERR for new requests,
+       release and retrain; no effect unless the write's own TRIGGER_EN is
+       set
+     - software trigger and release
+   * - ``dpc_reset_edge``
+     - block reset with inbound writes in flight; one DPC_CTL write with
+       TRIGGER_EN and SW_TRIGGER from the first cycle after it, while the
+       reset hold keeps the link down
+     - the trigger counts on a link that is already down, the port stays
+       down past the reset hold, the other ports come back, release
+     - access in the first cycle after reset
+   * - ``dpc_misuse``
+     - port 3: ERR_FATAL, a release while BUSY, SW_TRIGGER and a new
+       TRIGGER_EN while contained, Link Disable and Secondary Bus Reset
+       while contained; then a block reset while contained
+     - release ignored while BUSY, REASON unchanged by later triggers, link
+       stays down; status cleared by the block reset and the port returns
+     - special cases of the containment specification
+   * - ``dpc_midtlp``
+     - port 2: 48 held reads and a MemWr stream, the link lost after a
+       middle beat of a MemWr
+     - the cut MemWr never reaches AXI, prefix fence, reads answered within
+       4,000 cycles, REASON surprise down, link held down, release
+     - link loss mid-TLP with containment on
+   * - ``dpc_late_cpl``
+     - fast tick, timeout 250 µs; a completion 1,600 cycles after its
+       request with trigger enable 1, then 2 with the timeout masked, then
+       2 with 16 held reads behind the timed-out one
+     - no trigger from the timeout at enable 1 nor from the advisory late
+       completion; at enable 2 the timeout contains the port (REASON 0) and
+       the held reads get SLVERR within 4,000 cycles
+     - completion after its timeout with containment on
+   * - ``dpc_rollover``
+     - port 3: the endpoint stops acknowledging while 16 reads are held;
+       SW_TRIGGER at the rollover's retrain pulse, then ERR_FATAL timed to
+       arrive at the rollover
+     - link disabled and no retrain while contained, every read answered
+       once within 4,000 cycles, release and retrain
+     - replay rollover during a trigger
+   * - ``dpc_crs_switch``
+     - switch with two endpoints on port 0; a configuration read of the
+       first answered CRS every 50 µs while the second sends ERR_FATAL
+     - the read in CRS retry ends with SLVERR, UNC_SOURCE names the second
+       endpoint, both answer after release
+     - CRS retries while ERR_FATAL arrives from below a switch
+   * - ``dpc_isolation``
+     - fast tick, stall limit 200 µs; port 0 contained by software and the
+       endpoint behind port 3 without posted credits, while the CPU writes
+       and reads on all four ports
+     - responses for ports 1 and 2 never pause longer than the stall limit
+       plus 108 cycles, port 3 contained for transmit stall
+     - review finding R9 with containment
+
 Results
 -------
 
@@ -499,6 +608,20 @@ Test                        State      Notes
 ``dma_rx_full``             passes     17 endpoint replays into the full regions, no error logged
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
+``dpc_fatal``               fails      fence, answers and throughput hold (0 of 205 writes after the
+                                       trigger reach AXI, 64 SLVERR within 143 cycles, 97.0 %); BUSY
+                                       clears with write bursts of the port open, and the first
+                                       configuration read after DL_Active is answered as UR
+``dpc_linkdown``            fails      as ``dpc_fatal``: 0 of 210, 64 SLVERR within 135 cycles, 96.4 %
+``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
+``dpc_sw``                  fails      BUSY with write bursts open, UR after DL_Active
+``dpc_reset_edge``          passes
+``dpc_misuse``              passes
+``dpc_midtlp``              fails      BUSY with write bursts open; the cut MemWr never reaches AXI
+``dpc_late_cpl``            fails      UR after DL_Active; the trigger rules hold
+``dpc_rollover``            fails      UR after DL_Active; no retrain while contained
+``dpc_crs_switch``          fails      UR after DL_Active; the read in CRS retry ends with SLVERR
+``dpc_isolation``           fails      UR after DL_Active; ports 1 and 2 paused at most 59 cycles
 ==========================  =========  ================================================================
 
 The inbound tests were also run with seed 2 on the full build, and every one
@@ -508,6 +631,10 @@ endpoints wait for posted credits, because 256 data credits (4 KB, 166
 cycles of line time) do not cover two link latencies plus the 128-cycle
 UpdateFC period, and with a 16-cycle period the same run carries the full
 link rate.
+
+The containment results above are from the merge of the containment unit and
+the inbound path. The two causes of the failures are listed as known issues
+in the README. Only seed 1 was run.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag
@@ -540,7 +667,8 @@ Not covered yet
 ---------------
 
 * Messages from endpoints (MSI, INTx) and MSIs on the managers.
-* Containment (DPC), peer-to-peer, hot-plug and ECRC.
+* Peer-to-peer (with peer reads queued at a contained port, review finding
+  R8), hot-plug and ECRC. Containment with CPL_CA set.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

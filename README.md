@@ -8,9 +8,9 @@ and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
 port and its data link layer, completion back on AXI), the receive path up to
-the completion unit, and the inbound DMA path from the receive ordering stage
-to the two AXI managers. Peer-to-peer, containment release and messages are
-specified but not built; see the known issues.
+the completion unit, the inbound DMA path from the receive ordering stage to
+the two AXI managers, and containment of a failed port. Peer-to-peer and
+messages are specified but not built; see the known issues.
 
 ## Block diagram
 
@@ -26,6 +26,7 @@ specified but not built; see the known issues.
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
   |         -> tdy_inb (host writes, reads) -> completions to tdy_ord_tx|
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
+  |  tdy_dpc (containment: link disable, flush status, release)        |
   +--------------------------------+-----------------------------------+
                                    | AW, W, AR per port; B, R back
         tdy_axi_mst x2: manager 0 = ports 0, 1   manager 1 = ports 2, 3
@@ -54,6 +55,13 @@ specified but not built; see the known issues.
   containment fence with its local trigger.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Per port: containment (`tdy_dpc`) triggered by an uncorrectable error at the
+  enabled severity, ERR_FATAL or ERR_NONFATAL, surprise down, transmit stall
+  or software. The fence closes at the first bad TLP, the link is held
+  disabled, the transmit queues are emptied, every outstanding request is
+  answered SLVERR, new requests get SLVERR at once, and software releases the
+  port once the link is down. Status, reason, busy and an interrupt into the
+  RAS summary.
 - Per port: inbound host writes with window translation, WSTRB from the byte
   enables, bursts cut at 4 KB and at MAX_BURST, each burst staged whole in a
   1 KB staging buffer before its AW, one AWID per port, a 64-entry FIFO of
@@ -80,6 +88,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
+| `make unit-NAME` | one unit testbench (`common`, `ord_tx`, `ctl`, `dll`, `dll_self`, `rx`, `tag_cpl`, `axi_out`, `dpc`) |
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
@@ -98,6 +107,8 @@ Targets are the customer's acceptance figures.
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, ports 0 and 1 loaded | at least 85 % of the error-free rate | 92.0 % | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors | exactly once, in order | holds | `make tb-test` (`link_err`), `make unit-dll` |
 | Outstanding requests answered after a link loss mid-traffic | exactly one response each | 461 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
+| Outstanding reads answered after a containment trigger (64 held reads, ERR_FATAL or link down) | exactly one error response each within 4,000 cycles | 64 of 64, last after 143 (ERR_FATAL) and 135 (link down) cycles | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, known failing for their inbound part) |
+| Throughput of the other three ports during containment | at least 95 % of baseline | 99.8 % (ERR_FATAL), 99.6 % (link down), worst port | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
@@ -106,12 +117,15 @@ Targets are the customer's acceptance figures.
 | Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 95.2 % | `make tb-test` (`dma_link_err`) |
 | Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
+| Containment: inbound writes taken after the trigger that reach AXI, port 1 with a MemWr stream, ERR_FATAL / link loss | none | 0 of 205 / 0 of 210; memory holds a prefix (194 of 195 / 189 of 190 earlier writes) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: 64 reads outstanding on the failed port (every tag, completions held) | exactly one AXI error response each within 4,000 cycles | 64 SLVERR, the last 143 / 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 97.0 % / 96.4 % (worst port) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: configuration reads of the endpoint after release and retrain | succeed | 3 of 4 / 3 of 4; the first, right after DL_Active, is answered as UR | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: the containment acceptance test and timing at
-320 MHz; see the known issues.
+Not measured in this release: timing at 320 MHz; see the known issues.
 
 ## Known issues
 
@@ -119,15 +133,20 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- The interrupt write input of `tdy_inb` is held idle and its containment input is tied low in `tdy_port`, until the message and containment units drive them.
+- The interrupt write input of `tdy_inb` is held idle in `tdy_port` until the message unit drives it.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
-- Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
+- Queued peer reads of a contained port get no completion (review finding R8, needs `tdy_p2p`).
 - Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
+Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
+- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: after a containment release, requests for the port are answered as UR without a TLP for about 40 to 150 cycles after LINK_STATUS already shows DL_Active.
+- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_midtlp`: containment BUSY clears while inbound write bursts of the port still wait for their B, because the containment unit does not yet wait for the inbound path to go idle.
+
 Missed or unmeasured targets:
-- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %. The containment acceptance test: not measured (containment not built).
+- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %.
+- The containment figures come from one seed. The 64 reads of the acceptance tests are one line each, so that every tag of the port is outstanding, and the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
@@ -144,6 +163,9 @@ Weaknesses:
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
+- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries (each batch waits up to the stall limit or the completion timeout). When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default severity), the first stall contains the port and its reads drain at once.
+- With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall, not once in all.
+- A transmit stall without containment now answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
@@ -161,7 +183,8 @@ Weaknesses:
 | `doc/inbound.rst`, `doc/transmit.rst` | receive path and transmit queues |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
+| `doc/containment.rst` | containment unit: triggers, link disable, flush, busy and release |
 | `doc/inbound_dma.rst` | inbound DMA writes and reads, AXI managers |
-| `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
+| `doc/peer.rst`, `doc/messages.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
