@@ -47,7 +47,7 @@ Offset Bits 31:16                            Bits 15:0
 0x30   I/O Limit Upper 16 Bits               I/O Base Upper 16 Bits
 0x34   reserved                              Capabilities Pointer 0x40
 0x38   Expansion ROM Base Address: 0
-0x3C   Bridge Control                        Interrupt Pin 0, Interrupt Line
+0x3C   Bridge Control                        Interrupt Pin 01h, Interrupt Line
 0x40   PCI Express Capabilities              Next 0x80, ID 0x10
 0x44   Device Capabilities
 0x48   Device Status 0                       Device Control
@@ -56,7 +56,7 @@ Offset Bits 31:16                            Bits 15:0
 0x54   Slot Capabilities
 0x58   Slot Status                           Slot Control
 0x5C   Root Capabilities                     Root Control
-0x60   Root Status 0
+0x60   Root Status
 0x64   Device Capabilities 2
 0x68   Device Status 2 0                     Device Control 2
 0x6C   Link Capabilities 2
@@ -67,6 +67,8 @@ Offset Bits 31:16                            Bits 15:0
 0x84   Message Address
 0x88   Message Upper Address
 0x8C   reserved                              Message Data
+0x90   Mask Bits
+0x94   Pending Bits
 ====== ===================================== ================================
 
 The Vendor ID and Device ID are placeholders kept in ``tdy_regs_pkg`` and in
@@ -86,6 +88,8 @@ Command                    2        RW    0            Bus Master Enable
 Command                    6        RW    0            Parity Error Response
 Command                    8        RW    0            SERR# Enable
 Command                    10       RW    0            Interrupt Disable
+Status                     3        RO    0            Interrupt Status of the
+                                                         port's own INTA condition
 Status                     4        RO    1            Capabilities List
 Cache Line Size            7:0      RW    0            stored only
 Primary, Secondary,        7:0 each RW    0            bus numbers
@@ -98,6 +102,7 @@ Prefetchable Base, Limit   15:4     RW    0xFFF, 0x000 address bits 31:20
 Prefetchable Base, Limit   3:0      RO    1            64-bit
 Prefetchable Upper 32 Bits 31:0     RW    0            address bits 63:32
 Interrupt Line             7:0      RW    0            stored only
+Interrupt Pin              7:0      RO    01h          INTA
 Bridge Control             0        RW    0            Parity Error Response
 Bridge Control             1        RW    0            SERR# Enable
 Bridge Control             6        RW    0            Secondary Bus Reset
@@ -133,6 +138,9 @@ Root Control               0 to 2   RW    0            system error enables,
 Root Control               3        RW    0            PME Interrupt Enable
 Root Control               4        RW    0            CRS Software Visibility
                                                          Enable
+Root Status                15:0     RO    0            PME Requester ID
+Root Status                16       RW1C  0            PME Status
+Root Status                17       RO    0            PME Pending
 Root Capabilities          0        RO    1            CRS Software Visibility
 Device Capabilities 2      5        RO    1            ARI Forwarding supported
 Device Capabilities 2      16, 17   RO    1            10-bit tag completer and
@@ -145,9 +153,12 @@ Link Control 2             3:0      RW    4            Target Link Speed, stored
                                                          only
 Message Control            0        RW    0            MSI Enable
 Message Control            7        RO    1            64-bit address
+Message Control            8        RO    1            per-vector masking
 Message Address            31:2     RW    0            MSI address
 Message Upper Address      31:0     RW    0            MSI address bits 63:32
 Message Data               15:0     RW    0            MSI data
+Mask Bits                  0        RW    0            vector masked
+Pending Bits               0        RO    0            an MSI is owed while masked
 ========================== ======== ===== ============ =========================
 
 The completion timeout is not mirrored in Device Control 2. Device
@@ -156,9 +167,10 @@ disable bit of Device Control 2 read as zero. Software sets the timeout in the
 CTO register of the port bank.
 
 The memory, prefetchable and I/O windows reset closed (base above limit), so a
-port forwards nothing before software programs it. Root Status belongs to the
-message unit, which is not built in this release, so it reads as zero. The MSI
-capability has one vector, and the message itself is sent by that unit too.
+port forwards nothing before software programs it. Root Status, the Pending
+bit and Interrupt Status are held by the message unit, which also writes the
+port's MSI and raises its own INTA (Messages and power management,
+Root-port interrupt). Interrupt Disable gates only that own INTA.
 
 Slot registers
 --------------
@@ -173,6 +185,8 @@ Register               Bits  Acc.  Reset Meaning
 ====================== ===== ===== ===== =====================================
 Slot Capabilities      5     RO    1     Hot-Plug Surprise
 Slot Capabilities      6     RO    1     Hot-Plug Capable
+Slot Capabilities      14:7  RW    0     Slot Power Limit Value
+Slot Capabilities      16:15 RW    0     Slot Power Limit Scale
 Slot Capabilities      18    RO    1     No Command Completed Support
 Slot Capabilities      31:19 RO    PORT  Physical Slot Number
 Slot Control           3     RW    0     Presence Detect Changed Enable
@@ -187,8 +201,12 @@ Slot Status            8     W1C   0     Data Link Layer State Changed
 A change of ``i_slot_present`` or ``i_dl_up`` sets its changed bit. The inputs
 are sampled for one cycle after reset before any change counts, so a link that
 stayed up through reset does not set Data Link Layer State Changed. A change
-wins over a clear in the same cycle. The hot-plug interrupt is not generated
-in this release, and the enables are stored for the unit that will send it.
+wins over a clear in the same cycle. The hot-plug interrupt is raised by the
+message unit from these bits and their enables.
+
+The slot power fields are hardware-initialised in the base specification. We
+settled that they are written by software (platform firmware), and any write
+of Slot Capabilities sends a Set_Slot_Power_Limit with the new values.
 
 Exported configuration
 ----------------------
@@ -209,8 +227,12 @@ Field             Value
 ``link_disable``  the Link Disable bit as written, without the hold after reset
 ================= ============================================================
 
-The other fields copy their register bits. ``o_msi_enable``, ``o_msi_addr``
-and ``o_msi_data`` carry the MSI capability.
+The other fields copy their register bits. ``o_msg`` (``tdy_cfg_msg_t``)
+carries the MSI capability, Interrupt Disable, PME Interrupt Enable, the
+enabled hot-plug event, the slot power fields and two pulses, a write of
+Slot Capabilities and a write of 1 to PME Status, both in the cycle the write
+is accepted. ``i_msg`` brings back Root Status, the Pending bit and Interrupt
+Status.
 
 Link requests and the reset hold
 --------------------------------

@@ -179,8 +179,10 @@ test or run that covers the finding, or says that none does yet.
      - high
      - A posted write without RO does not pass a held MSI. It waits until the
        MSI has been issued on the port's AWID, or for its B in strict mode.
-     - not built (messages); the hold is in ``tdy_ord_rx`` and checked by the
-       ``rx`` unit test ``msi_hold``
+     - ``msg`` unit tests ``msi_order`` and ``msi_strict`` (report on AW, or
+       on B in strict mode, with the model holding writes without RO behind
+       the MSI) and ``msi_wrap``; ``rx`` unit test ``msi_hold``. No top-level
+       test sends MSIs yet
    * - S6
      - The block alone is reset while the MAC keeps the link up. The port
        starts flow-control initialisation against an endpoint still in

@@ -162,7 +162,8 @@ Port                   Dir    Width   Meaning
 ``o_link_disable``     out    1       level, link disabled
 ``i_slot_present``     in     1       presence detect of the slot
 ``o_ras_irq``          out    1       level interrupt to the SoC RAS controller
-``o_intx``             out    4 x 4   level INTx virtual wires, port by pin (A to D)
+``o_intx``             out    4 x 4   level INTx virtual wires, port by pin (A to D); pin A
+                                      also carries the root port's own INTA
 =====================  =====  ======  ====================================================
 
 MAC beat format

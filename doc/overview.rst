@@ -42,13 +42,14 @@ Unit               Instances     Job                                            
 ``tdy_ord_rx``     per port      receive ordering and dispatch                       inbound.rst
 ``tdy_cfg``        per port      Type 1 header, PCI Express and MSI capabilities     config_space.rst
 ``tdy_err``        per port      AER-style logging and root error reporting          errors.rst
+``tdy_msg``        per port      MSI delivery, INTx, PME, messages sent, root-port   messages.rst
+                                 interrupt
 ``tdy_regs``       1             APB decode, control registers, RAS summary          registers.rst
 =================  ============  =================================================  ====================
 
 Inbound writes and reads to memory (``tdy_inb`` behind the check stage and
-``tdy_axi_mst``, inbound_dma.rst), peer routing (``tdy_p2p``, peer.rst),
-containment (``tdy_dpc``, containment.rst) and messages (``tdy_msg``,
-messages.rst) are specified and not built yet. The README lists what each
+``tdy_axi_mst``, inbound_dma.rst), peer routing (``tdy_p2p``, peer.rst) and
+containment (``tdy_dpc``, containment.rst) are specified and not built yet. The README lists what each
 missing unit leaves undone.
 
 Build options

@@ -181,6 +181,8 @@ Offset Name             Contents
 0x074  ACKNAK_TIMER     AckNak latency limit
 0x078  UPDATEFC_TIMER   UpdateFC period
 0x080  LINK_STATUS      link and data link state
+0x090  PM_CTL           PME_Turn_Off request and acknowledge status
+0x094  PM_TO_LIMIT      PME_TO_Ack wait limit
 ====== ================ ====================================================
 
 Error status, mask and severity
@@ -361,3 +363,23 @@ LINK_STATUS 3     FENCE    RO     inbound fence closed
 LINK_STATUS 13:8  WIDTH    RO     negotiated width from the MAC
 LINK_STATUS 19:16 SPEED    RO     current speed from the MAC, 4 is 16 GT/s
 =========== ===== ======== ====== ===========================================
+
+Power management
+~~~~~~~~~~~~~~~~
+
+PM_CTL is held in the port's message unit, and its W1S and W1C fields act on
+``o_reg_wr``. The handshake is described in Messages and power management.
+
+=========== ===== ============= ====== ===== ======================================
+Register    Bits  Field         Access Reset Meaning
+=========== ===== ============= ====== ===== ======================================
+PM_CTL      0     TURN_OFF      W1S    0     send one PME_Turn_Off, ignored while
+                                               TURN_OFF_BUSY is set
+PM_CTL      8     TO_ACK        W1C    0     a PME_TO_Ack was received
+PM_CTL      9     TURN_OFF_BUSY RO     0     PME_Turn_Off waits for the transmit
+                                               queue
+PM_CTL      10    TO_TIMEOUT    W1C    0     no PME_TO_Ack within PM_TO_LIMIT of
+                                               the TURN_OFF write
+PM_TO_LIMIT 23:0  US            RW     10000 acknowledge wait in µs, 0 waits for
+                                               ever
+=========== ===== ============= ====== ===== ======================================

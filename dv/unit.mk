@@ -1,5 +1,5 @@
 # Unit testbenches, one run.sh each; a build failure exits 2
-UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out
+UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out msg
 UNIT_BUILD = $(abspath $(BUILD))/unit
 
 .PHONY: unit $(addprefix unit-,$(UNIT_TESTS))

@@ -318,11 +318,35 @@
 #define TDY_RC_PORT_LINK_STATUS_SPEED_SHIFT  16u
 #define TDY_RC_PORT_LINK_STATUS_SPEED_MASK   0x000F0000u
 
+/* PORT BANK: POWER MANAGEMENT MESSAGES */
+#define TDY_RC_PORT_PM_CTL                   0x090u
+#define TDY_RC_PORT_PM_CTL_TURN_OFF_SHIFT    0u
+#define TDY_RC_PORT_PM_CTL_TURN_OFF_MASK     0x00000001u /* W1S, send PME_Turn_Off */
+#define TDY_RC_PORT_PM_CTL_TO_ACK_SHIFT      8u
+#define TDY_RC_PORT_PM_CTL_TO_ACK_MASK       0x00000100u /* W1C */
+#define TDY_RC_PORT_PM_CTL_TURN_OFF_BUSY_SHIFT 9u
+#define TDY_RC_PORT_PM_CTL_TURN_OFF_BUSY_MASK 0x00000200u
+#define TDY_RC_PORT_PM_CTL_TO_TIMEOUT_SHIFT  10u
+#define TDY_RC_PORT_PM_CTL_TO_TIMEOUT_MASK   0x00000400u /* W1C */
+#define TDY_RC_PORT_PM_CTL_RESET             0x00000000u
+
+#define TDY_RC_PORT_PM_TO_LIMIT              0x094u
+#define TDY_RC_PORT_PM_TO_LIMIT_US_SHIFT     0u
+#define TDY_RC_PORT_PM_TO_LIMIT_US_MASK      0x00FFFFFFu /* 0 disables */
+#define TDY_RC_PORT_PM_TO_LIMIT_RESET        0x00002710u /* 10,000 us */
+
 /* ROOT PORT CONFIGURATION HEADER (ECAM bus ROOT_BUS, device = port) */
 #define TDY_RC_CFG_VENDOR_ID                 0x1D7Cu
 #define TDY_RC_CFG_DEVICE_ID                 0x0400u
 #define TDY_RC_CFG_CLASS_CODE                0x060400u
 #define TDY_RC_CFG_PCIE_CAP                  0x40u
 #define TDY_RC_CFG_MSI_CAP                   0x80u
+#define TDY_RC_CFG_MSI_MASK                  0x90u
+#define TDY_RC_CFG_MSI_PENDING               0x94u
+#define TDY_RC_CFG_ROOT_STATUS               0x60u
+#define TDY_RC_CFG_ROOT_STATUS_PME_ID_MASK   0x0000FFFFu
+#define TDY_RC_CFG_ROOT_STATUS_PME_STATUS    (1u << 16)
+#define TDY_RC_CFG_ROOT_STATUS_PME_PENDING   (1u << 17)
+#define TDY_RC_CFG_INTERRUPT_PIN             0x01u /* INTA */
 
 #endif /* TDY_RC_REGS_H */

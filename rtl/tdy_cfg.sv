@@ -15,10 +15,9 @@ module tdy_cfg
     output logic                 o_lcfg_rsp_valid,
     output logic          [31:0] o_lcfg_rdata,
 
-    output tdy_bridge_cfg_t        o_bridge,
-    output logic                   o_msi_enable,  // MSI capability, for root-port events
-    output logic            [63:0] o_msi_addr,
-    output logic            [15:0] o_msi_data,
+    output tdy_bridge_cfg_t o_bridge,
+    output tdy_cfg_msg_t    o_msg,     // MSI capability and interrupt settings for tdy_msg
+    input  tdy_msg_cfg_t    i_msg,     // Root Status, MSI pending bit, own interrupt status
 
     input  logic       i_link_up,
     input  logic [5:0] i_link_width,
@@ -61,6 +60,8 @@ module tdy_cfg
   localparam logic [9:0] DW_MSI_ADDR = 10'h21;
   localparam logic [9:0] DW_MSI_ADDR_UPPER = 10'h22;
   localparam logic [9:0] DW_MSI_DATA = 10'h23;
+  localparam logic [9:0] DW_MSI_MASK = 10'h24;
+  localparam logic [9:0] DW_MSI_PENDING = 10'h25;
 
   // FIXED VALUES
   localparam logic [3:0] SPEED_16G = 4'd4;
@@ -73,6 +74,7 @@ module tdy_cfg
   };
   localparam logic [31:0] SLOT_CAP = HOTPLUG_EN ? {13'(PORT), 1'b1, 1'b0, 10'd0, 1'b1, 1'b1, 5'd0}
                                                 : 32'd0;
+  localparam logic [15:0] MSI_CTL = 16'h0180;  // per-vector masking, 64-bit address
   localparam logic [31:0] DEV_CAP2 = 32'h0003_0020;  // 10-bit tags, ARI forwarding
   localparam logic [31:0] LINK_CAP2 = 32'h0000_001E;  // 2.5 to 16 GT/s
 
@@ -88,6 +90,7 @@ module tdy_cfg
   logic [31:0] byte_mask;
   logic        clear_pdc;  // Slot Status W1C bits
   logic        clear_dllsc;
+  logic        clear_pme;  // Root Status W1C bit
 
   assign accept      = i_lcfg_valid && ready_r;
   assign write       = accept && i_lcfg.write;
@@ -95,6 +98,7 @@ module tdy_cfg
   assign byte_mask   = strb_mask(i_lcfg.be);
   assign clear_pdc   = write && dw == DW_SLOT_CTL && i_lcfg.be[2] && i_lcfg.wdata[19];
   assign clear_dllsc = write && dw == DW_SLOT_CTL && i_lcfg.be[3] && i_lcfg.wdata[24];
+  assign clear_pme   = write && dw == DW_ROOT_STATUS && i_lcfg.be[2] && i_lcfg.wdata[16];
 
   // HEADER STATE
   typedef struct packed {
@@ -153,6 +157,7 @@ module tdy_cfg
     logic        dllsc_en;
     logic        pdc;               // Slot Status, W1C
     logic        dllsc;
+    logic [9:0]  slot_power;        // Slot Capabilities {scale, value}
     logic [4:0]  root_ctl;          // {CRS SV, PME int, SERR on fatal, non-fatal, correctable}
     logic        ari_fwd_en;
     logic        tag10_req_en;
@@ -161,6 +166,7 @@ module tdy_cfg
     logic [29:0] msi_addr;          // address bits 31:2
     logic [31:0] msi_addr_upper;
     logic [15:0] msi_data;
+    logic        msi_mask;
   } cfg_state_t;
 
   function automatic cfg_state_t cfg_reset();
@@ -204,7 +210,8 @@ module tdy_cfg
         rdata = {
           11'd0,
           1'b1,  // Capabilities List
-          4'd0,
+          i_msg.intx_status,
+          3'd0,
           5'd0,
           state_r.command.intx_disable,
           1'b0,
@@ -234,7 +241,7 @@ module tdy_cfg
           4'd0,
           state_r.bridge_ctl.serr_en,
           state_r.bridge_ctl.parity_resp,
-          8'h00,  // Interrupt Pin: none
+          CFG_INTERRUPT_PIN,
           state_r.int_line
         };
       end
@@ -257,19 +264,20 @@ module tdy_cfg
           4'd0
         };
       end
-      DW_SLOT_CAP:         rdata = SLOT_CAP;
+      DW_SLOT_CAP:         rdata = SLOT_CAP | {15'd0, state_r.slot_power, 7'd0};
       DW_SLOT_CTL:         rdata = {slot_status, slot_control};
       DW_ROOT_CTL:         rdata = {15'd0, 1'b1, 11'd0, state_r.root_ctl};
-      // PME status belongs to the message unit, not built yet
-      DW_ROOT_STATUS:      rdata = '0;
+      DW_ROOT_STATUS:      rdata = i_msg.root_status;
       DW_DEV_CAP2:         rdata = DEV_CAP2;
       DW_DEV_CTL2:         rdata = {19'd0, state_r.tag10_req_en, 6'd0, state_r.ari_fwd_en, 5'd0};
       DW_LINK_CAP2:        rdata = LINK_CAP2;
       DW_LINK_CTL2:        rdata = {28'd0, state_r.target_speed};
-      DW_MSI_CAP:          rdata = {8'd0, 1'b1, 6'd0, state_r.msi_en, 8'h00, 8'h05};
+      DW_MSI_CAP:          rdata = {MSI_CTL[15:1], state_r.msi_en, 8'h00, 8'h05};
       DW_MSI_ADDR:         rdata = {state_r.msi_addr, 2'd0};
       DW_MSI_ADDR_UPPER:   rdata = state_r.msi_addr_upper;
       DW_MSI_DATA:         rdata = {16'd0, state_r.msi_data};
+      DW_MSI_MASK:         rdata = {31'd0, state_r.msi_mask};
+      DW_MSI_PENDING:      rdata = {31'd0, i_msg.msi_pending};
       default:             rdata = '0;
     endcase
   end
@@ -362,6 +370,11 @@ module tdy_cfg
           state_nxt.extended_synch = wdata[7];
           retrain_nxt              = i_lcfg.be[0] && i_lcfg.wdata[5];
         end
+        DW_SLOT_CAP: begin
+          if (HOTPLUG_EN) begin
+            state_nxt.slot_power = wdata[16:7];
+          end
+        end
         DW_SLOT_CTL: begin
           if (HOTPLUG_EN) begin
             state_nxt.pdc_en    = wdata[3];
@@ -379,6 +392,7 @@ module tdy_cfg
         DW_MSI_ADDR:         state_nxt.msi_addr = wdata[31:2];
         DW_MSI_ADDR_UPPER:   state_nxt.msi_addr_upper = wdata;
         DW_MSI_DATA:         state_nxt.msi_data = wdata[15:0];
+        DW_MSI_MASK:         state_nxt.msi_mask = wdata[0];
         default:             ;
       endcase
     end
@@ -470,13 +484,28 @@ module tdy_cfg
     o_bridge.ari_fwd_en         = state_r.ari_fwd_en;
   end
 
+  // MESSAGE UNIT SETTINGS
+  // The write pulses leave with the accepted request, so the message unit
+  // updates its state in the same cycle as this header.
+  always_comb begin
+    o_msg = '0;
+    o_msg.msi_enable = state_r.msi_en;
+    o_msg.msi_mask = state_r.msi_mask;
+    o_msg.msi_addr = {state_r.msi_addr_upper, state_r.msi_addr, 2'd0};
+    o_msg.msi_data = state_r.msi_data;
+    o_msg.intx_disable = state_r.command.intx_disable;
+    o_msg.pme_int_en = state_r.root_ctl[3];
+    o_msg.hp_event         = HOTPLUG_EN && state_r.hp_int_en
+        && ((state_r.pdc && state_r.pdc_en) || (state_r.dllsc && state_r.dllsc_en));
+    o_msg.slot_power = state_r.slot_power;
+    o_msg.slot_power_wr = HOTPLUG_EN && write && dw == DW_SLOT_CAP && (i_lcfg.be != '0);
+    o_msg.pme_status_clear = clear_pme;
+  end
+
   // OUTPUTS
   assign o_lcfg_ready     = ready_r;
   assign o_lcfg_rsp_valid = rsp_valid_r;
   assign o_lcfg_rdata     = rsp_rdata_r;
-  assign o_msi_enable     = state_r.msi_en;
-  assign o_msi_addr       = {state_r.msi_addr_upper, state_r.msi_addr, 2'd0};
-  assign o_msi_data       = state_r.msi_data;
   assign o_link_retrain   = retrain_r;
   assign o_link_disable   = link_disable_r;
   assign o_hot_reset      = hot_reset_r;

@@ -369,6 +369,33 @@ package tdy_pkg;
     logic        ari_fwd_en;
   } tdy_bridge_cfg_t;
 
+  // ROOT-PORT INTERRUPT AND POWER STATE EXCHANGED BETWEEN tdy_cfg AND tdy_msg
+  typedef struct packed {
+    logic        msi_enable;        // MSI capability
+    logic        msi_mask;
+    logic [63:0] msi_addr;
+    logic [15:0] msi_data;
+    logic        intx_disable;      // Command: Interrupt Disable
+    logic        pme_int_en;        // Root Control: PME Interrupt Enable
+    logic        hp_event;          // enabled hot-plug status bit set
+    logic [9:0]  slot_power;        // Slot Capabilities {scale, value}
+    logic        slot_power_wr;     // pulse, Slot Capabilities written
+    logic        pme_status_clear;  // pulse, PME Status written with 1
+  } tdy_cfg_msg_t;
+
+  typedef struct packed {
+    logic [31:0] root_status;  // {14'd0, PME Pending, PME Status, PME Requester ID}
+    logic        msi_pending;  // MSI capability Pending Bits
+    logic        intx_status;  // Status: Interrupt Status of the port's own INTx
+  } tdy_msg_cfg_t;
+
+  // PM_CTL fields held by tdy_msg, read through tdy_regs
+  typedef struct packed {
+    logic to_timeout;
+    logic turn_off_busy;
+    logic to_ack;
+  } tdy_msg_sts_t;
+
   // ERROR EVENTS
   // Bit positions follow the AER status registers.
   // verilator lint_off UNUSEDPARAM
@@ -489,6 +516,7 @@ package tdy_pkg;
     logic [15:0] replay_timer_cycles;
     logic [15:0] acknak_timer_cycles;
     logic [15:0] updatefc_timer_cycles;
+    logic [TIMER_US_W-1:0] pme_to_us;  // PME_TO_Ack wait limit
   } tdy_port_ctl_t;
 
   // Write of software to a status register held by a unit

@@ -36,6 +36,7 @@ module tdy_port
     input  tdy_reg_wr_t                     i_reg_wr,
     output tdy_err_sts_t                    o_err_sts,
     output logic                            o_irq,
+    output tdy_msg_sts_t                    o_msg_sts,
     input  tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,    // every port's bridge, for peer routing
     input  logic            [NUM_PORTS-1:0] i_port_up,
     output tdy_bridge_cfg_t                 o_bridge,
@@ -86,7 +87,9 @@ module tdy_port
   localparam int unsigned SRC_CPL = 3;
   localparam int unsigned SRC_TAG = 4;
   localparam int unsigned SRC_ORD = 5;
-  localparam int unsigned NUM_SOURCES = 6;
+  localparam int unsigned SRC_INB = 6;
+  localparam int unsigned SRC_MSG = 7;
+  localparam int unsigned NUM_SOURCES = 8;
 
   logic [15:0] requester_id;
   assign requester_id = {i_glb_ctl.root_bus, 5'(PORT), 3'd0};
@@ -246,18 +249,24 @@ module tdy_port
   );
 
   // RECEIVE ORDERING
-  // The inbound targets (host writes and reads, messages, peer routing) are
-  // not built, so their outputs are taken and dropped here.
-  logic         cpl_valid;
-  tdy_rx_line_t cpl_line;
-  logic         cpl_ready;
+  // The inbound targets (host writes and reads, peer routing) are not built,
+  // so their outputs are taken and dropped here.
+  logic                       cpl_valid;
+  tdy_rx_line_t               cpl_line;
+  logic                       cpl_ready;
+  logic                       msg_valid;
+  tdy_rx_line_t               msg_line;
+  logic         [STAMP_W-1:0] msg_seq;
+  logic                       msg_ready;
+  logic                       msi_issued;
+  logic         [STAMP_W-1:0] retire_seq;
 
   // verilator lint_off PINCONNECTEMPTY
   // Outputs towards the inbound targets stay open until those units exist
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
       .HOST_RETIRE_EXT(1'b0),
-      .MSI_ISSUE_EXT  (1'b0)
+      .MSI_ISSUE_EXT  (1'b1)
   ) u_ord_rx (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -277,10 +286,10 @@ module tdy_port
       .o_host_wr       (),
       .o_host_wr_seq   (),
       .i_host_wr_ready (1'b1),
-      .o_msg_valid     (),
-      .o_msg           (),
-      .o_msg_seq       (),
-      .i_msg_ready     (1'b1),
+      .o_msg_valid     (msg_valid),
+      .o_msg           (msg_line),
+      .o_msg_seq       (msg_seq),
+      .i_msg_ready     (msg_ready),
       .o_peer_p_valid  (),
       .o_peer_p        (),
       .o_peer_p_seq    (),
@@ -299,10 +308,32 @@ module tdy_port
       .i_cpl_ready     (cpl_ready),
       .i_p_retire_valid(1'b0),
       .i_p_retire_slot (6'd0),
-      .i_msi_issued    (1'b0),
-      .o_retire_seq    ()
+      .i_msi_issued    (msi_issued),
+      .o_retire_seq    (retire_seq)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // POSTED TRANSMIT MERGE
+  logic         txp_valid;
+  tdy_tx_line_t txp_line;
+  logic         txp_ready;
+  logic         msg_txp_valid;
+  tdy_tx_line_t msg_txp;
+  logic         msg_txp_ready;
+
+  tdy_msg_merge u_txp_merge (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a_valid(i_txp_valid),
+      .i_a      (i_txp),
+      .o_a_ready(o_txp_ready),
+      .i_b_valid(msg_txp_valid),
+      .i_b      (msg_txp),
+      .o_b_ready(msg_txp_ready),
+      .o_valid  (txp_valid),
+      .o_line   (txp_line),
+      .i_ready  (txp_ready)
+  );
 
   // TRANSMIT QUEUES
   logic         txn_valid;
@@ -320,9 +351,9 @@ module tdy_port
       .i_tick_1us   (i_tick_1us),
       .i_dl_up      (dl_up),
       .i_flush      (~dl_up),
-      .i_txp_valid  (i_txp_valid),
-      .i_txp        (i_txp),
-      .o_txp_ready  (o_txp_ready),
+      .i_txp_valid  (txp_valid),
+      .i_txp        (txp_line),
+      .o_txp_ready  (txp_ready),
       .i_txn_valid  (txn_valid),
       .i_txn        (txn_line),
       .o_txn_ready  (txn_ready),
@@ -441,8 +472,9 @@ module tdy_port
   );
 
   // CONFIGURATION HEADER
-  // verilator lint_off PINCONNECTEMPTY
-  // The MSI capability feeds the message unit, which is not built
+  tdy_cfg_msg_t cfg_msg;
+  tdy_msg_cfg_t msg_cfg;
+
   tdy_cfg #(
       .PORT      (PORT),
       .HOTPLUG_EN(HOTPLUG_EN)
@@ -455,9 +487,8 @@ module tdy_port
       .o_lcfg_rsp_valid(o_lcfg_rsp_valid),
       .o_lcfg_rdata    (o_lcfg_rdata),
       .o_bridge        (o_bridge),
-      .o_msi_enable    (),
-      .o_msi_addr      (),
-      .o_msi_data      (),
+      .o_msg           (cfg_msg),
+      .i_msg           (msg_cfg),
       .i_link_up       (i_link_up),
       .i_link_width    (i_link_width),
       .i_link_speed    (i_link_speed),
@@ -467,7 +498,6 @@ module tdy_port
       .o_link_disable  (cfg_link_disable),
       .o_hot_reset     (cfg_hot_reset)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ERRORS
   // verilator lint_off PINCONNECTEMPTY
@@ -491,19 +521,64 @@ module tdy_port
   // verilator lint_on PINCONNECTEMPTY
 
   // verilator lint_off UNUSEDSIGNAL
-  // Consumers of these are the message and containment units, not built
+  // The consumer of this is the containment unit, not built
   logic unused_events;
-  assign unused_events = pm_l1_req ^ chk_dpc_trigger;
+  assign unused_events = chk_dpc_trigger;
   // verilator lint_on UNUSEDSIGNAL
 
-  // INTX
-  // The message unit that drives the virtual wires is not built.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_intx <= '0;
-    end else begin
-      o_intx <= '0;
-    end
-  end
+  // The inbound write path owns this error slot and is not built
+  assign err_evt[SRC_INB] = '0;
+
+  // MESSAGES
+  logic        msi_wr_valid;
+  tdy_msi_wr_t msi_wr;
+  logic        contained;
+
+  // Containment state comes from tdy_dpc, which is not built yet
+  assign contained = 1'b0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The write path that takes interrupt writes is not built
+  logic unused_msi_wr;
+  assign unused_msi_wr = msi_wr_valid ^ (^msi_wr);
+  // verilator lint_on UNUSEDSIGNAL
+
+  tdy_msg #(
+      .PORT      (PORT),
+      .HOTPLUG_EN(HOTPLUG_EN),
+      .STAMP_W   (STAMP_W)
+  ) u_msg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick_1us    (i_tick_1us),
+      .i_msg_valid   (msg_valid),
+      .i_msg         (msg_line),
+      .i_msg_seq     (msg_seq),
+      .o_msg_ready   (msg_ready),
+      .i_retire_seq  (retire_seq),
+      .o_msi_issued  (msi_issued),
+      .o_msi_wr_valid(msi_wr_valid),
+      .o_msi_wr      (msi_wr),
+      .i_msi_wr_ready(1'b0),
+      .i_msi_aw_done (1'b0),
+      .i_msi_b_done  (1'b0),
+      .i_msi_bresp   (2'b00),
+      .o_txp_valid   (msg_txp_valid),
+      .o_txp         (msg_txp),
+      .i_txp_ready   (msg_txp_ready),
+      .i_pm_l1_req   (pm_l1_req),
+      .i_dl_up       (dl_up),
+      .i_contained   (contained),
+      .i_glb_ctl     (i_glb_ctl),
+      .i_port_ctl    (i_port_ctl),
+      .i_reg_wr      (i_reg_wr),
+      .i_cfg         (cfg_msg),
+      .o_cfg         (msg_cfg),
+      .i_err_irq     (o_irq),
+      .i_dpc_irq     (1'b0),
+      .o_sts         (o_msg_sts),
+      .o_intx        (o_intx),
+      .o_err_evt     (err_evt[SRC_MSG])
+  );
 
 endmodule

@@ -22,6 +22,10 @@ tdy_err.sv
 tdy_fifo.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_msg_irq.sv
+tdy_msg_merge.sv
+tdy_msg_tx.sv
+tdy_msg.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv

@@ -155,6 +155,7 @@ module tdy_rc
   tdy_dl_state_e [NUM_PORTS-1:0] dl_state;
   logic          [NUM_PORTS-1:0] fence;
   logic          [NUM_PORTS-1:0] port_irq;
+  tdy_msg_sts_t  [NUM_PORTS-1:0] msg_sts;
 
   tdy_regs #(
       .NUM_PORTS (NUM_PORTS),
@@ -184,6 +185,7 @@ module tdy_rc
       .i_link_speed (i_link_speed),
       .i_fence      (fence),
       .i_port_irq   (port_irq),
+      .i_msg_sts    (msg_sts),
       .o_ras_irq    (o_ras_irq)
   );
 
@@ -335,6 +337,7 @@ module tdy_rc
         .i_reg_wr         (reg_wr[p]),
         .o_err_sts        (err_sts[p]),
         .o_irq            (port_irq[p]),
+        .o_msg_sts        (msg_sts[p]),
         .i_bridge         (bridge),
         .i_port_up        (port_up),
         .o_bridge         (bridge[p]),

@@ -35,6 +35,7 @@ module tdy_regs
     input  logic          [NUM_PORTS-1:0][3:0] i_link_speed,
     input  logic          [NUM_PORTS-1:0]      i_fence,
     input  logic          [NUM_PORTS-1:0]      i_port_irq,
+    input  tdy_msg_sts_t  [NUM_PORTS-1:0]      i_msg_sts,
     output logic                               o_ras_irq
 );
 
@@ -190,6 +191,12 @@ module tdy_regs
               i_link_up[p]
             };
           end
+          PORT_PM_CTL: begin
+            port_rdata = {
+              21'd0, i_msg_sts[p].to_timeout, i_msg_sts[p].turn_off_busy, i_msg_sts[p].to_ack, 8'd0
+            };
+          end
+          PORT_PM_TO_LIMIT:     port_rdata = {8'd0, port_r[p].pme_to_us};
           default:              port_hit[p] = 1'b0;
         endcase
       end
@@ -293,6 +300,7 @@ module tdy_regs
           PORT_REPLAY_TIMER:   port_nxt[p].replay_timer_cycles = wdata[15:0];
           PORT_ACKNAK_TIMER:   port_nxt[p].acknak_timer_cycles = wdata[15:0];
           PORT_UPDATEFC_TIMER: port_nxt[p].updatefc_timer_cycles = wdata[15:0];
+          PORT_PM_TO_LIMIT:    port_nxt[p].pme_to_us = wdata[TIMER_US_W-1:0];
           default:             ;
         endcase
       end

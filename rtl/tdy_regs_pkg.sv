@@ -57,6 +57,8 @@ package tdy_regs_pkg;
   localparam logic [PORT_OFFSET_W-1:0] PORT_ACKNAK_TIMER = 10'h074;
   localparam logic [PORT_OFFSET_W-1:0] PORT_UPDATEFC_TIMER = 10'h078;
   localparam logic [PORT_OFFSET_W-1:0] PORT_LINK_STATUS = 10'h080;
+  localparam logic [PORT_OFFSET_W-1:0] PORT_PM_CTL = 10'h090;
+  localparam logic [PORT_OFFSET_W-1:0] PORT_PM_TO_LIMIT = 10'h094;
 
   localparam logic [31:0] UNC_IMPLEMENTED = 32'h007F_F030;
   localparam logic [15:0] COR_IMPLEMENTED = 16'h31C1;
@@ -70,6 +72,7 @@ package tdy_regs_pkg;
   localparam logic [15:0] REPLAY_TIMER_RESET = 16'd512;
   localparam logic [15:0] ACKNAK_TIMER_RESET = 16'd64;
   localparam logic [15:0] UPDATEFC_TIMER_RESET = 16'd128;
+  localparam logic [TIMER_US_W-1:0] PM_TO_LIMIT_RESET = 24'd10_000;
 
   // ROOT PORT CONFIGURATION HEADER
   localparam logic [15:0] CFG_VENDOR_ID = 16'h1D7C;
@@ -77,6 +80,7 @@ package tdy_regs_pkg;
   localparam logic [23:0] CFG_CLASS_CODE = 24'h06_04_00;
   localparam logic [7:0] CFG_PCIE_CAP = 8'h40;
   localparam logic [7:0] CFG_MSI_CAP = 8'h80;
+  localparam logic [7:0] CFG_INTERRUPT_PIN = 8'h01;  // INTA
 
   function automatic tdy_glb_ctl_t glb_ctl_reset();
     tdy_glb_ctl_t value;
@@ -105,6 +109,7 @@ package tdy_regs_pkg;
     value.replay_timer_cycles = REPLAY_TIMER_RESET;
     value.acknak_timer_cycles = ACKNAK_TIMER_RESET;
     value.updatefc_timer_cycles = UPDATEFC_TIMER_RESET;
+    value.pme_to_us = PM_TO_LIMIT_RESET;
     return value;
   endfunction
 

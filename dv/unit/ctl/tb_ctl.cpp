@@ -319,6 +319,8 @@ void test_reset_values(Bench& b) {
       {TDY_RC_PORT_ACKNAK_TIMER, 64, "ACKNAK_TIMER"},
       {TDY_RC_PORT_UPDATEFC_TIMER, 128, "UPDATEFC_TIMER"},
       {TDY_RC_PORT_LINK_STATUS, 0, "LINK_STATUS"},
+      {TDY_RC_PORT_PM_CTL, 0, "PM_CTL"},
+      {TDY_RC_PORT_PM_TO_LIMIT, 10000, "PM_TO_LIMIT"},
   };
   for (unsigned p = 0; p < kPorts; p++) {
     for (const auto& r : port) {
@@ -383,6 +385,7 @@ void test_read_write(Bench& b, std::mt19937& rng) {
     regs.push_back({port_reg(p, TDY_RC_PORT_REPLAY_TIMER), 0xFFFFu, "REPLAY_TIMER"});
     regs.push_back({port_reg(p, TDY_RC_PORT_ACKNAK_TIMER), 0xFFFFu, "ACKNAK_TIMER"});
     regs.push_back({port_reg(p, TDY_RC_PORT_UPDATEFC_TIMER), 0xFFFFu, "UPDATEFC_TIMER"});
+    regs.push_back({port_reg(p, TDY_RC_PORT_PM_TO_LIMIT), 0xFFFFFFu, "PM_TO_LIMIT"});
   }
 
   // Random values, then all ones and all zeros
@@ -792,7 +795,7 @@ void test_config(Bench& b) {
     b.check_eq((pcie >> 24) & 1, TB_FULL_BUILD ? 1 : 0, "slot implemented");
     uint32_t msi = b.cfg_rd(p, TDY_RC_CFG_MSI_CAP);
     b.check_eq(msi & 0xFFFF, 0x0005, "MSI capability, end of list");
-    b.check_eq(msi >> 16, 0x0080, "MSI 64-bit, one vector, disabled");
+    b.check_eq(msi >> 16, 0x0180, "MSI 64-bit, per-vector masking, one vector, disabled");
     b.check_eq(b.cfg_rd(p, kCfgDevCap), 0x00008022u, "device capabilities");
     b.check_eq(b.cfg_rd(p, kCfgDevCtl), 0x00002910u, "device control reset");
     uint32_t link_cap = b.cfg_rd(p, kCfgLinkCap);
@@ -932,7 +935,7 @@ void test_config(Bench& b) {
   b.cfg_wr(port, kCfgMsiAddrUpper, 0x00000001u);
   b.cfg_wr(port, kCfgMsiData, 0xABCD1234u);
   b.cfg_wr(port, TDY_RC_CFG_MSI_CAP, 0x00710000u);
-  b.check_eq(b.cfg_rd(port, TDY_RC_CFG_MSI_CAP) >> 16, 0x0081u, "MSI enable only");
+  b.check_eq(b.cfg_rd(port, TDY_RC_CFG_MSI_CAP) >> 16, 0x0181u, "MSI enable only");
   b.check_eq(b.cfg_rd(port, kCfgMsiAddr), 0xFEE0100Cu, "MSI address DW aligned");
   b.check_eq(b.cfg_rd(port, kCfgMsiData), 0x1234u, "MSI data 16 bits");
   b.top()->eval();

@@ -104,9 +104,7 @@ module tb_ctl
   logic            [NUM_PORTS-1:0]       port_irq;
   logic            [NUM_PORTS-1:0][ 5:0] link_width;
   logic            [NUM_PORTS-1:0][ 3:0] link_speed;
-  logic            [NUM_PORTS-1:0]       msi_enable;
-  logic            [NUM_PORTS-1:0][63:0] msi_addr;
-  logic            [NUM_PORTS-1:0][15:0] msi_data;
+  tdy_cfg_msg_t    [NUM_PORTS-1:0]       cfg_msg;
 
   assign link_width = i_link_width;
   assign link_speed = i_link_speed;
@@ -143,6 +141,7 @@ module tb_ctl
       .i_link_speed(link_speed),
       .i_fence(i_fence),
       .i_port_irq(port_irq),
+      .i_msg_sts('0),
       .o_ras_irq(o_ras_irq)
   );
 
@@ -206,9 +205,8 @@ module tb_ctl
         .o_lcfg_rsp_valid(o_lcfg_rsp_valid[p]),
         .o_lcfg_rdata(lcfg_rdata),
         .o_bridge(bridge[p]),
-        .o_msi_enable(msi_enable[p]),
-        .o_msi_addr(msi_addr[p]),
-        .o_msi_data(msi_data[p]),
+        .o_msg(cfg_msg[p]),
+        .i_msg('0),
         .i_link_up(i_link_up[p]),
         .i_link_width(link_width[p]),
         .i_link_speed(link_speed[p]),
@@ -298,7 +296,7 @@ module tb_ctl
   assign o_p_cto = {sel_port_ctl.cto_disable, 7'd0, sel_port_ctl.cto_us};
   assign o_p_replay = {sel_port_ctl.acknak_timer_cycles, sel_port_ctl.replay_timer_cycles};
 
-  assign o_cfg_msi_addr = msi_addr[i_sel_port];
-  assign o_cfg_msi = {msi_enable[i_sel_port], msi_data[i_sel_port]};
+  assign o_cfg_msi_addr = cfg_msg[i_sel_port].msi_addr;
+  assign o_cfg_msi = {cfg_msg[i_sel_port].msi_enable, cfg_msg[i_sel_port].msi_data};
 
 endmodule

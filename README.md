@@ -7,9 +7,10 @@ registers. The block runs on one clock (320 MHz in the ASAP7 reference flow)
 and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
-port and its data link layer, completion back on AXI) and the receive path up
-to the completion unit. The inbound DMA path, peer-to-peer, containment
-release and messages are specified but not built; see the known issues.
+port and its data link layer, completion back on AXI), the receive path up
+to the completion unit, and the message unit. The inbound DMA path,
+peer-to-peer and containment release are specified but not built; see the
+known issues.
 
 ## Block diagram
 
@@ -24,6 +25,7 @@ release and messages are specified but not built; see the known issues.
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
+  |  tdy_msg (MSI capture, INTx, PME, messages sent, root-port MSI)    |
   +--------------------------------------------------------------------+
         AXI4 managers 0 and 1 (held idle in this release)
 ```
@@ -53,6 +55,13 @@ release and messages are specified but not built; see the known issues.
   progress timer that flushes a port whose head waits too long for any reason.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
+- Per port: message unit with MSI and MSI-X capture from the MSI window,
+  ordered behind the B of every earlier posted write and reported to the
+  receive ordering on AW (or B in strict mode), INTx virtual wires, root PME
+  status with PME Pending, PME_Turn_Off with acknowledge timeout,
+  PM_Active_State_Nak, Set_Slot_Power_Limit, and the root port's own MSI
+  (mask and pending bit) or INTA for hot-plug, PME, error and containment
+  events. Tested by its unit testbench (`make unit-msg`).
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
 
 ## Build and test
@@ -106,8 +115,9 @@ Not built:
 - Inbound non-posted requests that need a UR completion (or any completion) get none, because the completion source is part of the inbound path.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
 - Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
-- Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
-- ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
+- MSI writes reach no memory: `tdy_msg` hands device and root-port MSIs to the write path's `i_msi_wr`, which is part of the inbound path, and in `tdy_port` that port is idle (ready and the AW and B reports tied low). The first device MSI of a port therefore stays held, posted writes without RO behind it wait for good (they are dropped at the receive ordering stage anyway, see above), and root-port MSIs are owed but never written. No top-level test sends MSIs or messages; `tdy_msg` is tested by its unit testbench only.
+- `tdy_msg` takes `i_contained` and the containment interrupt, both tied low in `tdy_port` until `tdy_dpc` exists.
+- ECRC generation on transmit (checking on receive is built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
@@ -139,6 +149,7 @@ Weaknesses:
 | `doc/inbound.rst`, `doc/transmit.rst` | receive path and transmit queues |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
-| `doc/inbound_dma.rst`, `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
+| `doc/messages.rst` | message unit |
+| `doc/inbound_dma.rst`, `doc/peer.rst`, `doc/containment.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
