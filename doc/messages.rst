@@ -335,6 +335,16 @@ writes with RO retire), ``intx_pins``, ``pme``, ``other_messages``,
 ``turn_off_ack``, ``turn_off_timeout``, ``nak_slot_power``, ``root_msi``
 (masked, pending, unmasked, every source), ``root_intx``,
 ``msi_not_delivered``, ``msi_slverr``, ``link_down_held``, ``contained_held``
-and ``random_mix`` (3,000 TLPs with backpressure). ``tdy_msg_merge`` and the
-wiring in ``tdy_port`` are covered only by lint, elaboration and the
-top-level tests that send posted writes.
+and ``random_mix`` (3,000 TLPs with backpressure).
+
+A second testbench of the same target joins the real ``tdy_ord_rx`` to
+``tdy_msg`` and sends 1,500 posted TLPs in each write-ordering mode, 15 % of
+them MSIs and 30 % with RO, with B responses after random latencies. It
+checks that no MSI is written before every earlier host write has its B, that
+no write without RO leaves the ordering stage before every earlier MSI has
+been reported on AW (or B in strict mode), and that every MSI is written once
+and in order.
+
+``tdy_msg_merge`` and the wiring in ``tdy_port`` (to ``tdy_inb`` and
+``tdy_ord_tx``) are covered only by lint, elaboration and the top-level tests
+that send posted writes. No top-level test sends MSIs or messages yet.

@@ -9,7 +9,9 @@ module tdy_port
     parameter bit HOTPLUG_EN = 1'b1,
     parameter int unsigned REPLAY_BYTES = 16384,
     parameter int unsigned RXQ_BYTES = 16384,
-    parameter int unsigned PFIFO_BYTES = 2048
+    parameter int unsigned PFIFO_BYTES = 2048,
+    parameter int unsigned RDBUF_BYTES = 8192,
+    parameter int unsigned STAGE_BYTES = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,7 +66,22 @@ module tdy_port
     input  tdy_lcfg_req_t              i_lcfg,
     output logic                       o_lcfg_ready,
     output logic                       o_lcfg_rsp_valid,
-    output logic          [      31:0] o_lcfg_rdata
+    output logic          [      31:0] o_lcfg_rdata,
+
+    // INBOUND DMA TO THE PAIR'S tdy_axi_mst
+    output logic           o_aw_valid,
+    output tdy_axi_req_t   o_aw,
+    input  logic           i_aw_ready,
+    output logic           o_w_valid,
+    output tdy_axi_wbeat_t o_w,
+    input  logic           i_w_ready,
+    input  logic           i_b_valid,
+    input  tdy_axi_bresp_t i_b,
+    output logic           o_ar_valid,
+    output tdy_axi_req_t   o_ar,
+    input  logic           i_ar_ready,
+    input  logic           i_r_valid,
+    input  tdy_axi_rbeat_t i_r
 );
 
   localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (MAC_W / 8);
@@ -249,11 +266,23 @@ module tdy_port
   );
 
   // RECEIVE ORDERING
-  // The inbound targets (host writes and reads, peer routing) are not built,
-  // so their outputs are taken and dropped here.
+  // Peer traffic has no target unit in this build, so its outputs are taken
+  // and dropped here.
   logic                       cpl_valid;
   tdy_rx_line_t               cpl_line;
   logic                       cpl_ready;
+  logic                       host_wr_valid;
+  tdy_rx_line_t               host_wr;
+  logic         [STAMP_W-1:0] host_wr_seq;
+  logic                       host_wr_ready;
+  logic                       host_rd_valid;
+  tdy_rx_line_t               host_rd;
+  logic                       host_rd_ready;
+  logic                       ur_valid;
+  tdy_rx_line_t               ur_line;
+  logic                       ur_ready;
+  logic                       p_retire_valid;
+  logic         [        5:0] p_retire_slot;
   logic                       msg_valid;
   tdy_rx_line_t               msg_line;
   logic         [STAMP_W-1:0] msg_seq;
@@ -262,10 +291,10 @@ module tdy_port
   logic         [STAMP_W-1:0] retire_seq;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Outputs towards the inbound targets stay open until those units exist
+  // Outputs towards the peer unit stay open until it exists
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
-      .HOST_RETIRE_EXT(1'b0),
+      .HOST_RETIRE_EXT(1'b1),
       .MSI_ISSUE_EXT  (1'b1)
   ) u_ord_rx (
       .i_clk           (i_clk),
@@ -282,10 +311,10 @@ module tdy_port
       .i_cpl           (rxq_cpl),
       .i_cpl_stamp     (rxq_cpl_stamp),
       .o_cpl_ready     (rxq_cpl_ready),
-      .o_host_wr_valid (),
-      .o_host_wr       (),
-      .o_host_wr_seq   (),
-      .i_host_wr_ready (1'b1),
+      .o_host_wr_valid (host_wr_valid),
+      .o_host_wr       (host_wr),
+      .o_host_wr_seq   (host_wr_seq),
+      .i_host_wr_ready (host_wr_ready),
       .o_msg_valid     (msg_valid),
       .o_msg           (msg_line),
       .o_msg_seq       (msg_seq),
@@ -294,20 +323,20 @@ module tdy_port
       .o_peer_p        (),
       .o_peer_p_seq    (),
       .i_peer_p_ready  (1'b1),
-      .o_host_rd_valid (),
-      .o_host_rd       (),
-      .i_host_rd_ready (1'b1),
+      .o_host_rd_valid (host_rd_valid),
+      .o_host_rd       (host_rd),
+      .i_host_rd_ready (host_rd_ready),
       .o_peer_np_valid (),
       .o_peer_np       (),
       .i_peer_np_ready (1'b1),
-      .o_ur_valid      (),
-      .o_ur            (),
-      .i_ur_ready      (1'b1),
+      .o_ur_valid      (ur_valid),
+      .o_ur            (ur_line),
+      .i_ur_ready      (ur_ready),
       .o_cpl_valid     (cpl_valid),
       .o_cpl           (cpl_line),
       .i_cpl_ready     (cpl_ready),
-      .i_p_retire_valid(1'b0),
-      .i_p_retire_slot (6'd0),
+      .i_p_retire_valid(p_retire_valid),
+      .i_p_retire_slot (p_retire_slot),
       .i_msi_issued    (msi_issued),
       .o_retire_seq    (retire_seq)
   );
@@ -335,14 +364,80 @@ module tdy_port
       .i_ready  (txp_ready)
   );
 
+  // INBOUND DMA
+  logic               txc_valid;
+  tdy_tx_line_t       txc_line;
+  logic               txc_ready;
+  logic               msi_wr_valid;
+  tdy_msi_wr_t        msi_wr;
+  logic               msi_wr_ready;
+  logic               msi_aw_done;
+  logic               msi_b_done;
+  logic         [1:0] msi_bresp;
+  logic               contained;
+
+  // Containment state comes from tdy_dpc, which is not built yet
+  assign contained = 1'b0;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The idle flag serves tdy_dpc
+  tdy_inb #(
+      .PORT       (PORT),
+      .STAMP_W    (STAMP_W),
+      .STAGE_BYTES(STAGE_BYTES),
+      .RDBUF_BYTES(RDBUF_BYTES)
+  ) u_inb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dl_up         (dl_up),
+      .i_contained     (contained),
+      .i_glb_ctl       (i_glb_ctl),
+      .i_bridge        (o_bridge),
+      .i_host_wr_valid (host_wr_valid),
+      .i_host_wr       (host_wr),
+      .i_host_wr_seq   (host_wr_seq),
+      .o_host_wr_ready (host_wr_ready),
+      .i_host_rd_valid (host_rd_valid),
+      .i_host_rd       (host_rd),
+      .o_host_rd_ready (host_rd_ready),
+      .i_ur_valid      (ur_valid),
+      .i_ur            (ur_line),
+      .o_ur_ready      (ur_ready),
+      .o_p_retire_valid(p_retire_valid),
+      .o_p_retire_slot (p_retire_slot),
+      .i_msi_wr_valid  (msi_wr_valid),
+      .i_msi_wr        (msi_wr),
+      .o_msi_wr_ready  (msi_wr_ready),
+      .o_msi_aw_done   (msi_aw_done),
+      .o_msi_b_done    (msi_b_done),
+      .o_msi_bresp     (msi_bresp),
+      .o_aw_valid      (o_aw_valid),
+      .o_aw            (o_aw),
+      .i_aw_ready      (i_aw_ready),
+      .o_w_valid       (o_w_valid),
+      .o_w             (o_w),
+      .i_w_ready       (i_w_ready),
+      .i_b_valid       (i_b_valid),
+      .i_b             (i_b),
+      .o_ar_valid      (o_ar_valid),
+      .o_ar            (o_ar),
+      .i_ar_ready      (i_ar_ready),
+      .i_r_valid       (i_r_valid),
+      .i_r             (i_r),
+      .o_txc_valid     (txc_valid),
+      .o_txc           (txc_line),
+      .i_txc_ready     (txc_ready),
+      .o_idle          (),
+      .o_err_evt       (err_evt[SRC_INB])
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // TRANSMIT QUEUES
   logic         txn_valid;
   tdy_tx_line_t txn_line;
   logic         txn_ready;
   logic         tx_stall;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // No completion source is built, so the completion queue input is idle
   tdy_ord_tx #(
       .PFIFO_LINES(PFIFO_LINES)
   ) u_ord_tx (
@@ -357,9 +452,9 @@ module tdy_port
       .i_txn_valid  (txn_valid),
       .i_txn        (txn_line),
       .o_txn_ready  (txn_ready),
-      .i_txc_valid  (1'b0),
-      .i_txc        ('0),
-      .o_txc_ready  (),
+      .i_txc_valid  (txc_valid),
+      .i_txc        (txc_line),
+      .o_txc_ready  (txc_ready),
       .o_tx_valid   (tx_valid),
       .o_tx         (tx_beat),
       .i_tx_ready   (tx_ready),
@@ -368,7 +463,6 @@ module tdy_port
       .o_stall      (tx_stall),
       .o_err_evt    (err_evt[SRC_ORD])
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // OUTSTANDING REQUESTS
   logic            [TAG_ENTRIES-1:0]                live;
@@ -526,23 +620,7 @@ module tdy_port
   assign unused_events = chk_dpc_trigger;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The inbound write path owns this error slot and is not built
-  assign err_evt[SRC_INB] = '0;
-
   // MESSAGES
-  logic        msi_wr_valid;
-  tdy_msi_wr_t msi_wr;
-  logic        contained;
-
-  // Containment state comes from tdy_dpc, which is not built yet
-  assign contained = 1'b0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The write path that takes interrupt writes is not built
-  logic unused_msi_wr;
-  assign unused_msi_wr = msi_wr_valid ^ (^msi_wr);
-  // verilator lint_on UNUSEDSIGNAL
-
   tdy_msg #(
       .PORT      (PORT),
       .HOTPLUG_EN(HOTPLUG_EN),
@@ -559,10 +637,10 @@ module tdy_port
       .o_msi_issued  (msi_issued),
       .o_msi_wr_valid(msi_wr_valid),
       .o_msi_wr      (msi_wr),
-      .i_msi_wr_ready(1'b0),
-      .i_msi_aw_done (1'b0),
-      .i_msi_b_done  (1'b0),
-      .i_msi_bresp   (2'b00),
+      .i_msi_wr_ready(msi_wr_ready),
+      .i_msi_aw_done (msi_aw_done),
+      .i_msi_b_done  (msi_b_done),
+      .i_msi_bresp   (msi_bresp),
       .o_txp_valid   (msg_txp_valid),
       .o_txp         (msg_txp),
       .i_txp_ready   (msg_txp_ready),

@@ -6,16 +6,25 @@ RTL="$ROOT/rtl"
 mkdir -p "$BUILD"
 status=0
 
-verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_msg --Mdir "$BUILD/tb_msg" \
-  "$RTL/tdy_pkg.sv" "$RTL/tdy_regs_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_msg_irq.sv" \
-  "$RTL/tdy_msg_tx.sv" "$RTL/tdy_msg.sv" "$ROOT/dv/unit/tb_watchdog.sv" \
-  "$ROOT/dv/unit/msg/tb_msg.sv" > "$BUILD/tb_msg.log" 2>&1 \
-  || { tail -30 "$BUILD/tb_msg.log"; exit 2; }
+# build NAME SOURCES...
+build() {
+  name=$1
+  shift
+  verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "$name" --Mdir "$BUILD/$name" "$@" > "$BUILD/$name.log" 2>&1 \
+    || { tail -30 "$BUILD/$name.log"; exit 2; }
+}
+
+MSG="$RTL/tdy_pkg.sv $RTL/tdy_regs_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_msg_irq.sv $RTL/tdy_msg_tx.sv $RTL/tdy_msg.sv"
+build tb_msg $MSG "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/msg/tb_msg.sv"
+build tb_msg_ord $MSG "$RTL/tdy_ord_rx.sv" "$ROOT/dv/unit/tb_watchdog.sv" \
+  "$ROOT/dv/unit/msg/tb_msg_ord.sv"
 
 for seed in ${SEEDS:-1 2 3}; do
-  echo "msg seed $seed:"
-  "$BUILD/tb_msg/Vtb_msg" +verilator+seed+$seed > "$BUILD/tb_msg.$seed.run" 2>&1 || status=1
-  grep -v '^-' "$BUILD/tb_msg.$seed.run" | tail -3 || true
+  for tb in tb_msg tb_msg_ord; do
+    echo "msg $tb seed $seed:"
+    "$BUILD/$tb/V$tb" +verilator+seed+$seed > "$BUILD/$tb.$seed.run" 2>&1 || status=1
+    grep -v '^-' "$BUILD/$tb.$seed.run" | tail -2 || true
+  done
 done
 exit $status
