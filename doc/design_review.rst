@@ -192,8 +192,10 @@ test or run that covers the finding, or says that none does yet.
      - high
      - A posted write without RO does not pass a held MSI. It waits until the
        MSI has been issued on the port's AWID, or for its B in strict mode.
-     - not built (messages); the hold is in ``tdy_ord_rx`` and checked by the
-       ``rx`` unit test ``msi_hold``
+     - ``msg`` unit tests ``msi_order``, ``msi_strict`` and ``msi_wrap``, and
+       ``tb_msg_ord`` (``tdy_ord_rx`` with ``tdy_msg``: no write without RO
+       passes an MSI before its AW, or its B in strict mode); ``rx`` unit test
+       ``msi_hold``. No top-level test sends MSIs yet
    * - S6
      - The block alone is reset while the MAC keeps the link up. The port
        starts flow-control initialisation against an endpoint still in

@@ -38,6 +38,7 @@ module tdy_port
     input  tdy_reg_wr_t                     i_reg_wr,
     output tdy_err_sts_t                    o_err_sts,
     output logic                            o_irq,
+    output tdy_msg_sts_t                    o_msg_sts,
     input  tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,     // every port's bridge, for peer routing
     input  logic            [NUM_PORTS-1:0] i_port_up,
     output tdy_bridge_cfg_t                 o_bridge,
@@ -108,7 +109,8 @@ module tdy_port
   localparam int unsigned SRC_TAG = 4;
   localparam int unsigned SRC_ORD = 5;
   localparam int unsigned SRC_INB = 6;
-  localparam int unsigned NUM_SOURCES = 7;
+  localparam int unsigned SRC_MSG = 7;
+  localparam int unsigned NUM_SOURCES = 8;
 
   logic [15:0] requester_id;
   assign requester_id = {i_glb_ctl.root_bus, 5'(PORT), 3'd0};
@@ -277,8 +279,8 @@ module tdy_port
   );
 
   // RECEIVE ORDERING
-  // Messages and peer traffic have no target unit in this build, so their
-  // outputs are taken and dropped here.
+  // Peer traffic has no target unit in this build, so its outputs are taken
+  // and dropped here.
   logic                       cpl_valid;
   tdy_rx_line_t               cpl_line;
   logic                       cpl_ready;
@@ -294,13 +296,19 @@ module tdy_port
   logic                       ur_ready;
   logic                       p_retire_valid;
   logic         [        5:0] p_retire_slot;
+  logic                       msg_valid;
+  tdy_rx_line_t               msg_line;
+  logic         [STAMP_W-1:0] msg_seq;
+  logic                       msg_ready;
+  logic                       msi_issued;
+  logic         [STAMP_W-1:0] retire_seq;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Outputs towards the message and peer units stay open until those units exist
+  // Outputs towards the peer unit stay open until it exists
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
       .HOST_RETIRE_EXT(1'b1),
-      .MSI_ISSUE_EXT  (1'b0)
+      .MSI_ISSUE_EXT  (1'b1)
   ) u_ord_rx (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -320,10 +328,10 @@ module tdy_port
       .o_host_wr       (host_wr),
       .o_host_wr_seq   (host_wr_seq),
       .i_host_wr_ready (host_wr_ready),
-      .o_msg_valid     (),
-      .o_msg           (),
-      .o_msg_seq       (),
-      .i_msg_ready     (1'b1),
+      .o_msg_valid     (msg_valid),
+      .o_msg           (msg_line),
+      .o_msg_seq       (msg_seq),
+      .i_msg_ready     (msg_ready),
       .o_peer_p_valid  (),
       .o_peer_p        (),
       .o_peer_p_seq    (),
@@ -342,19 +350,45 @@ module tdy_port
       .i_cpl_ready     (cpl_ready),
       .i_p_retire_valid(p_retire_valid),
       .i_p_retire_slot (p_retire_slot),
-      .i_msi_issued    (1'b0),
-      .o_retire_seq    ()
+      .i_msi_issued    (msi_issued),
+      .o_retire_seq    (retire_seq)
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // INBOUND DMA
-  logic         txc_valid;
-  tdy_tx_line_t txc_line;
-  logic         txc_ready;
-  logic         inb_idle;
+  // POSTED TRANSMIT MERGE
+  logic         txp_valid;
+  tdy_tx_line_t txp_line;
+  logic         txp_ready;
+  logic         msg_txp_valid;
+  tdy_tx_line_t msg_txp;
+  logic         msg_txp_ready;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // The interrupt write port serves tdy_msg
+  tdy_msg_merge u_txp_merge (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a_valid(i_txp_valid),
+      .i_a      (i_txp),
+      .o_a_ready(o_txp_ready),
+      .i_b_valid(msg_txp_valid),
+      .i_b      (msg_txp),
+      .o_b_ready(msg_txp_ready),
+      .o_valid  (txp_valid),
+      .o_line   (txp_line),
+      .i_ready  (txp_ready)
+  );
+
+  // INBOUND DMA
+  logic               txc_valid;
+  tdy_tx_line_t       txc_line;
+  logic               txc_ready;
+  logic               inb_idle;
+  logic               msi_wr_valid;
+  tdy_msi_wr_t        msi_wr;
+  logic               msi_wr_ready;
+  logic               msi_aw_done;
+  logic               msi_b_done;
+  logic         [1:0] msi_bresp;
+
   tdy_inb #(
       .PORT       (PORT),
       .STAMP_W    (STAMP_W),
@@ -379,12 +413,12 @@ module tdy_port
       .o_ur_ready      (ur_ready),
       .o_p_retire_valid(p_retire_valid),
       .o_p_retire_slot (p_retire_slot),
-      .i_msi_wr_valid  (1'b0),             // driven by tdy_msg once it is built
-      .i_msi_wr        ('0),
-      .o_msi_wr_ready  (),
-      .o_msi_aw_done   (),
-      .o_msi_b_done    (),
-      .o_msi_bresp     (),
+      .i_msi_wr_valid  (msi_wr_valid),
+      .i_msi_wr        (msi_wr),
+      .o_msi_wr_ready  (msi_wr_ready),
+      .o_msi_aw_done   (msi_aw_done),
+      .o_msi_b_done    (msi_b_done),
+      .o_msi_bresp     (msi_bresp),
       .o_aw_valid      (o_aw_valid),
       .o_aw            (o_aw),
       .i_aw_ready      (i_aw_ready),
@@ -404,7 +438,6 @@ module tdy_port
       .o_idle          (inb_idle),
       .o_err_evt       (err_evt[SRC_INB])
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // TRANSMIT QUEUES
   logic         txn_valid;
@@ -420,9 +453,9 @@ module tdy_port
       .i_tick_1us   (i_tick_1us),
       .i_dl_up      (dl_up),
       .i_flush      (~dl_up | o_contained),
-      .i_txp_valid  (i_txp_valid),
-      .i_txp        (i_txp),
-      .o_txp_ready  (o_txp_ready),
+      .i_txp_valid  (txp_valid),
+      .i_txp        (txp_line),
+      .o_txp_ready  (txp_ready),
       .i_txn_valid  (txn_valid),
       .i_txn        (txn_line),
       .o_txn_ready  (txn_ready),
@@ -557,8 +590,9 @@ module tdy_port
   );
 
   // CONFIGURATION HEADER
-  // verilator lint_off PINCONNECTEMPTY
-  // The MSI capability feeds the message unit, which is not built
+  tdy_cfg_msg_t cfg_msg;
+  tdy_msg_cfg_t msg_cfg;
+
   tdy_cfg #(
       .PORT      (PORT),
       .HOTPLUG_EN(HOTPLUG_EN)
@@ -571,9 +605,8 @@ module tdy_port
       .o_lcfg_rsp_valid(o_lcfg_rsp_valid),
       .o_lcfg_rdata    (o_lcfg_rdata),
       .o_bridge        (o_bridge),
-      .o_msi_enable    (),
-      .o_msi_addr      (),
-      .o_msi_data      (),
+      .o_msg           (cfg_msg),
+      .i_msg           (msg_cfg),
       .i_link_up       (i_link_up),
       .i_link_width    (i_link_width),
       .i_link_speed    (i_link_speed),
@@ -583,7 +616,6 @@ module tdy_port
       .o_link_disable  (cfg_link_disable),
       .o_hot_reset     (cfg_hot_reset)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ERRORS
   logic            err_irq;
@@ -644,20 +676,44 @@ module tdy_port
 
   assign o_irq = err_irq | dpc_irq;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The consumer of this is the message unit, not built
-  logic unused_events;
-  assign unused_events = pm_l1_req;
-  // verilator lint_on UNUSEDSIGNAL
 
-  // INTX
-  // The message unit that drives the virtual wires is not built.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_intx <= '0;
-    end else begin
-      o_intx <= '0;
-    end
-  end
+  // MESSAGES
+  tdy_msg #(
+      .PORT      (PORT),
+      .HOTPLUG_EN(HOTPLUG_EN),
+      .STAMP_W   (STAMP_W)
+  ) u_msg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick_1us    (i_tick_1us),
+      .i_msg_valid   (msg_valid),
+      .i_msg         (msg_line),
+      .i_msg_seq     (msg_seq),
+      .o_msg_ready   (msg_ready),
+      .i_retire_seq  (retire_seq),
+      .o_msi_issued  (msi_issued),
+      .o_msi_wr_valid(msi_wr_valid),
+      .o_msi_wr      (msi_wr),
+      .i_msi_wr_ready(msi_wr_ready),
+      .i_msi_aw_done (msi_aw_done),
+      .i_msi_b_done  (msi_b_done),
+      .i_msi_bresp   (msi_bresp),
+      .o_txp_valid   (msg_txp_valid),
+      .o_txp         (msg_txp),
+      .i_txp_ready   (msg_txp_ready),
+      .i_pm_l1_req   (pm_l1_req),
+      .i_dl_up       (dl_up),
+      .i_contained   (o_contained),
+      .i_glb_ctl     (i_glb_ctl),
+      .i_port_ctl    (i_port_ctl),
+      .i_reg_wr      (i_reg_wr),
+      .i_cfg         (cfg_msg),
+      .o_cfg         (msg_cfg),
+      .i_err_irq     (err_irq),
+      .i_dpc_irq     (dpc_irq),
+      .o_sts         (o_msg_sts),
+      .o_intx        (o_intx),
+      .o_err_evt     (err_evt[SRC_MSG])
+  );
 
 endmodule

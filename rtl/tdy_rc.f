@@ -32,6 +32,10 @@ tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
+tdy_msg_irq.sv
+tdy_msg_merge.sv
+tdy_msg_tx.sv
+tdy_msg.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv

@@ -153,6 +153,7 @@ module tdy_rc
   logic          [NUM_PORTS-1:0] contained;
   tdy_dpc_sts_t  [NUM_PORTS-1:0] dpc_sts;
   logic          [NUM_PORTS-1:0] port_irq;
+  tdy_msg_sts_t  [NUM_PORTS-1:0] msg_sts;
 
   tdy_regs #(
       .NUM_PORTS (NUM_PORTS),
@@ -183,6 +184,7 @@ module tdy_rc
       .i_fence      (fence),
       .i_dpc_sts    (dpc_sts),
       .i_port_irq   (port_irq),
+      .i_msg_sts    (msg_sts),
       .o_ras_irq    (o_ras_irq)
   );
 
@@ -350,6 +352,7 @@ module tdy_rc
         .i_reg_wr         (reg_wr[p]),
         .o_err_sts        (err_sts[p]),
         .o_irq            (port_irq[p]),
+        .o_msg_sts        (msg_sts[p]),
         .i_bridge         (bridge),
         .i_port_up        (port_up),
         .o_bridge         (bridge[p]),
