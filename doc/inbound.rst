@@ -251,9 +251,10 @@ A credit returned just after an UpdateFC waits a whole period, so the
 advertised credit must cover 133 + 128 = 261 cycles of traffic: 1.27 x 261 =
 332 data credits and 0.079 x 261 = 21 header credits. We advertise 336 and
 22. The immediate UpdateFC of a starved type only helps. The residence assumes
-that the write path drains the P region at the arrival rate. The figure is
-worked out here and not measured, because the posted-write throughput test
-needs the inbound write path.
+that the write path drains the P region at the arrival rate. With these
+credits and the reset UpdateFC period, the top-level test ``dma_wr_tput``
+(``make tb-test``) measures 99.9 to 100.2 % of link capacity on all four ports
+with 256-byte MemWr, where 256 data credits gave about 80 %.
 
 Non-posted credits cover MRRS 512 reads at 85 % of the link, 19.4 payload
 bytes per cycle or one read every 26 cycles, about 10 reads over the same
@@ -450,8 +451,6 @@ Open points
   writes per port and reserving completion-buffer lines for reads. Peer
   requests forwarded to a port, once ``tdy_p2p`` exists, bring completions
   that this bound does not count.
-* The posted credit arithmetic leaves no margin at the worst UpdateFC phase
-  if the buffer residence is longer than 24 cycles.
 * Completions for peer requests are routed to ``tdy_cpl`` like every
   completion.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with

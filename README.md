@@ -102,15 +102,15 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Posted writes, four ports, back-to-back 256-byte MemWr over the links, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 99.9 to 100.2 % | `make tb-test` (`dma_wr_tput`) |
+| Reads, four ports, 512-byte MemRd, MPS 256, 200 to 300-cycle read latency over the links | at least 85 % of link TLP capacity | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Inbound read path alone, MRRS 512, MPS 256, 300-cycle read latency | at least 19.4 payload bytes per cycle | 25.5 | `make unit-inb_rd` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports of the whole block, the containment acceptance
-test, and timing at 320 MHz. The posted-write figure above comes from the
-write path's unit testbench, not from traffic over the links; see the known
-issues.
+Not measured in this release: the containment acceptance test and timing at
+320 MHz; see the known issues.
 
 ## Known issues
 
@@ -126,18 +126,16 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports of the whole block: not measured over the links yet. The containment acceptance test: not measured (containment not built).
+- The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
-Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
+Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds): none.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase; not measured.
 - The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
