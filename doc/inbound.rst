@@ -217,11 +217,15 @@ completion of ``b`` blocks takes at most ``b + 1`` lines, so read completions
 never need more than twice the completion buffer. A configuration or I/O
 write holds one of at most ``NP_WRITE_SLOTS`` (4) non-posted write slots of its
 port until it is answered (Outbound path, Non-posted writes), and its
-completion takes one line. One 4 KB of reads completed in 64-byte pieces
-(128 lines) plus four outstanding configuration writes therefore fit.
+completion takes one line. Outstanding reads of 4 KB completed in 64-byte
+pieces (128 lines) plus four outstanding configuration writes therefore fit.
 Completions that the port did not ask for (a device that sends them
 unprompted) are not bounded, and overflowing the region with them is a
 receiver overflow.
+
+The same credits must be advertised by ``tdy_dll``. A region whose credits do
+not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
+refused in the same way.
 
 Posted credits
 ~~~~~~~~~~~~~~
@@ -259,10 +263,6 @@ with 256-byte MemWr, where 256 data credits gave about 80 %.
 Non-posted credits cover MRRS 512 reads at 85 % of the link, 19.4 payload
 bytes per cycle or one read every 26 cycles, about 10 reads over the same
 loop. We advertise 12.
-
-The same credits must be advertised by ``tdy_dll``. A region whose credits do
-not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
-refused in the same way.
 
 Writes
 ~~~~~~
