@@ -7,11 +7,10 @@ registers. The block runs on one clock (320 MHz in the ASAP7 reference flow)
 and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
-This release carries the outbound path end to end (CPU access, TLP through a
 port and its data link layer, completion back on AXI), the receive path up to
-the completion unit, the inbound DMA path from the receive ordering stage to
-the two AXI managers, and the message unit. Peer-to-peer and containment
-release are specified but not built; see the known issues.
+the completion unit, and the inbound DMA path from the receive ordering stage
+to the two AXI managers. Peer-to-peer, containment release and messages are
+specified but not built; see the known issues.
 
 ## Block diagram
 
@@ -27,7 +26,6 @@ release are specified but not built; see the known issues.
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
   |         -> tdy_inb (host writes, reads) -> completions to tdy_ord_tx|
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
-  |  tdy_msg (MSI capture, INTx, PME, messages sent, root-port MSI)    |
   +--------------------------------+-----------------------------------+
                                    | AW, W, AR per port; B, R back
         tdy_axi_mst x2: manager 0 = ports 0, 1   manager 1 = ports 2, 3
@@ -69,13 +67,6 @@ release are specified but not built; see the known issues.
   by ID bit 7.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
-- Per port: message unit with MSI and MSI-X capture from the MSI window,
-  ordered behind the B of every earlier posted write and reported to the
-  receive ordering on AW (or B in strict mode), INTx virtual wires, root PME
-  status with PME Pending, PME_Turn_Off with acknowledge timeout,
-  PM_Active_State_Nak, Set_Slot_Power_Limit, and the root port's own MSI
-  (mask and pending bit) or INTA for hot-plug, PME, error and containment
-  events. Tested by its unit testbench (`make unit-msg`).
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
 
 ## Build and test
@@ -111,15 +102,15 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Posted writes, four ports, back-to-back 256-byte MemWr over the links, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 99.9 to 100.2 % | `make tb-test` (`dma_wr_tput`) |
+| Reads, four ports, 512-byte MemRd, MPS 256, 200 to 300-cycle read latency over the links | at least 85 % of link TLP capacity | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Inbound read path alone, MRRS 512, MPS 256, 300-cycle read latency | at least 19.4 payload bytes per cycle | 25.5 | `make unit-inb_rd` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: posted-write throughput (90 %) and read
-throughput (85 %) at the ports of the whole block, the containment acceptance
-test, and timing at 320 MHz. The posted-write figure above comes from the
-write path's unit testbench, not from traffic over the links; see the known
-issues.
+Not measured in this release: the containment acceptance test and timing at
+320 MHz; see the known issues.
 
 ## Known issues
 
@@ -127,28 +118,26 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- The containment inputs of `tdy_inb` and `tdy_msg` (and the containment interrupt of `tdy_msg`) are tied low in `tdy_port` until `tdy_dpc` drives them.
+- The interrupt write input of `tdy_inb` is held idle and its containment input is tied low in `tdy_port`, until the message and containment units drive them.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
 - Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
-- No top-level test sends MSIs, INTx or PM messages yet, and none reads Root Status or PM_CTL; `tdy_msg` is tested by its unit testbench and the wiring in `tdy_port` only by lint, elaboration and the existing top-level tests.
-- ECRC generation on transmit (checking on receive is built).
+- Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
+- ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write and read throughput at the ports of the whole block: not measured over the links yet. The containment acceptance test: not measured (containment not built).
+- The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
-Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
+Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds): none.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- The receive completion region (128 lines) can be exceeded in a worst case of one 4 KB read completed in 64-byte pieces plus 63 outstanding configuration writes (191 lines), which would log a receiver overflow.
-- Advertised posted credits (32 headers, 256 data) may limit inbound write throughput near 90 % of the link; not measured.
-- After a link loss the receive buffer drains committed TLPs without returning credits. A retrain shorter than the drain (up to about 256 cycles) would return credits for old TLPs to the new link.
+- The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
+- The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
@@ -170,7 +159,6 @@ Weaknesses:
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
 | `doc/inbound_dma.rst` | inbound DMA writes and reads, AXI managers |
-| `doc/messages.rst` | message unit |
-| `doc/peer.rst`, `doc/containment.rst` | units specified and not built yet |
+| `doc/peer.rst`, `doc/containment.rst`, `doc/messages.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
