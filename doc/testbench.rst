@@ -483,31 +483,34 @@ Test                        State      Notes
 ``enum``                    passes     bus numbers and BARs equal to cocotbext-pcie's
 ``tb_mem_selftest``         passes
 ``tb_dma_selftest``         passes
-``dma_split``               passes     2,726 bursts and 1,307 completions checked
-``dma_malformed``           fails      a MemRd above the root port's MRRS reaches AXI and is completed;
-                                       the other malformed kinds are dropped and logged with their header
+``dma_split``               passes     2,711 bursts and 1,347 completions checked
+``dma_malformed``           passes     64 TLPs sent, the 32 malformed ones dropped and logged
 ``dma_ur_ca``               passes     10 bursts and 12 completions checked
-``dma_wr_tput``             fails      79.1, 81.7, 80.2 and 80.2 % of link capacity on ports 0 to 3
-                                       against 90 %; with ``+updatefc=16`` 99.9 to 100.2 %
-``dma_rd_tput``             passes     99.3 to 99.6 % of link capacity
-``dma_wr_pass_rd``          passes     every write had its B 7,419 cycles before AR was released
+``dma_wr_tput``             passes     99.9 to 100.2 % of link capacity on every port (the link rate,
+                                       counted in whole bursts)
+``dma_rd_tput``             passes     97.9 to 98.2 % of link capacity
+``dma_wr_pass_rd``          passes     every write had its B 7,280 cycles before AR was released
 ``dma_prodcons``            passes     48 status reads found their buffer in memory
 ``dma_prodcons_ro``         passes     likewise
 ``dma_prodcons_ido``        passes     likewise
-``dma_strict``              passes     78 flag writes landed early without strict mode, none with it
-``dma_link_err``            passes     11 TLPs corrupted, 54 DLLPs dropped, goodput 95.2 %
-``dma_rx_full``             passes     17 endpoint replays into the full regions, no error logged
+``dma_strict``              passes     72 flag writes landed early without strict mode, none with it
+``dma_link_err``            passes     9 TLPs corrupted, 39 DLLPs dropped, goodput 94.3 %
+``dma_rx_full``             passes     20 endpoint replays into the full regions, no error logged
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ==========================  =========  ================================================================
 
-The inbound tests were also run with seed 2 on the full build, and every one
-of them except ``dma_malformed`` and ``dma_wr_tput`` (not run) passes.
-``dma_wr_tput`` fails on credits rather than on the write path: the
-endpoints wait for posted credits, because 256 data credits (4 KB, 166
-cycles of line time) do not cover two link latencies plus the 128-cycle
-UpdateFC period, and with a 16-cycle period the same run carries the full
-link rate.
+Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
+82 % of link capacity, because the endpoints waited for posted credits: 256
+data credits (4 KB, 166 cycles of line time) did not cover two link
+latencies plus the 128-cycle UpdateFC period, and with ``+updatefc=16`` the
+same run carried the full link rate. The receive buffer now advertises 22
+posted headers and 336 data credits. In ``dma_malformed`` a MemRd above the
+root port's MRRS reached AXI and was completed. The receive check stage now
+treats it as malformed, as the inbound receive path specification states
+under header checks. The inbound tests were also run with seed 2 on the full
+build before these fixes, and every one of them except ``dma_malformed`` and
+``dma_wr_tput`` (not run) passed.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag

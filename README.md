@@ -102,9 +102,9 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
-| Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 79.1 to 81.7 % (missed) | `make tb-test` (`dma_wr_tput`) |
-| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
-| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 95.2 % | `make tb-test` (`dma_link_err`) |
+| Inbound 256-byte MemWr on all four ports, MPS 256, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (the link rate; counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
+| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 94.3 % | `make tb-test` (`dma_link_err`) |
 | Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
@@ -127,19 +127,15 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
-- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %. The containment acceptance test: not measured (containment not built).
+- The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
-Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_wr_tput`: posted-write throughput 79.1 to 81.7 % against 90 %, held by the posted credit loop (see above).
-- `dma_malformed`: a MemRd longer than the root port's MRRS is not treated as malformed; it reaches AXI and is completed.
-
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase; not measured.
+- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase. `dma_wr_tput` measures the full link rate with them at 40 cycles of link latency each way; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
