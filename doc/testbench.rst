@@ -508,9 +508,10 @@ same run carried the full link rate. The receive buffer now advertises 22
 posted headers and 336 data credits. In ``dma_malformed`` a MemRd above the
 root port's MRRS reached AXI and was completed. The receive check stage now
 treats it as malformed, as the inbound receive path specification states
-under header checks. The inbound tests were also run with seed 2 on the full
-build before these fixes, and every one of them except ``dma_malformed`` and
-``dma_wr_tput`` (not run) passed.
+under header checks. After these fixes seeds 2 and 3 of every inbound test
+except ``dma_prodcons`` and ``dma_prodcons_ro`` were run on the full build
+and pass, and the packet traces of every inbound test pass the trace re-check
+on both builds.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag
