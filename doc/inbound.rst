@@ -217,11 +217,15 @@ completion of ``b`` blocks takes at most ``b + 1`` lines, so read completions
 never need more than twice the completion buffer. A configuration or I/O
 write holds one of at most ``NP_WRITE_SLOTS`` (4) non-posted write slots of its
 port until it is answered (Outbound path, Non-posted writes), and its
-completion takes one line. One 4 KB of reads completed in 64-byte pieces
-(128 lines) plus four outstanding configuration writes therefore fit.
+completion takes one line. Outstanding reads of 4 KB completed in 64-byte
+pieces (128 lines) plus four outstanding configuration writes therefore fit.
 Completions that the port did not ask for (a device that sends them
 unprompted) are not bounded, and overflowing the region with them is a
 receiver overflow.
+
+The same credits must be advertised by ``tdy_dll``. A region whose credits do
+not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
+refused in the same way.
 
 Posted credits
 ~~~~~~~~~~~~~~
@@ -251,17 +255,14 @@ A credit returned just after an UpdateFC waits a whole period, so the
 advertised credit must cover 133 + 128 = 261 cycles of traffic: 1.27 x 261 =
 332 data credits and 0.079 x 261 = 21 header credits. We advertise 336 and
 22. The immediate UpdateFC of a starved type only helps. The residence assumes
-that the write path drains the P region at the arrival rate. The figure is
-worked out here and not measured, because the posted-write throughput test
-needs the inbound write path.
+that the write path drains the P region at the arrival rate. With these
+credits and the reset UpdateFC period, the top-level test ``dma_wr_tput``
+(``make tb-test``) measures 99.9 to 100.2 % of link capacity on all four ports
+with 256-byte MemWr, where 256 data credits gave about 80 %.
 
 Non-posted credits cover MRRS 512 reads at 85 % of the link, 19.4 payload
 bytes per cycle or one read every 26 cycles, about 10 reads over the same
 loop. We advertise 12.
-
-The same credits must be advertised by ``tdy_dll``. A region whose credits do
-not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
-refused in the same way.
 
 Writes
 ~~~~~~
@@ -450,8 +451,6 @@ Open points
   writes per port and reserving completion-buffer lines for reads. Peer
   requests forwarded to a port, once ``tdy_p2p`` exists, bring completions
   that this bound does not count.
-* The posted credit arithmetic leaves no margin at the worst UpdateFC phase
-  if the buffer residence is longer than 24 cycles.
 * Completions for peer requests are routed to ``tdy_cpl`` like every
   completion.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with

@@ -106,6 +106,7 @@ Targets are the customer's acceptance figures.
 | Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 94.3 % | `make tb-test` (`dma_link_err`) |
 | Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
+| Inbound read path alone, MRRS 512, MPS 256, 300-cycle read latency | at least 19.4 payload bytes per cycle | 25.5 | `make unit-inb_rd` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
@@ -133,9 +134,12 @@ Missed or unmeasured targets:
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
+Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds): none.
+
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase. `dma_wr_tput` measures the full link rate with them at 40 cycles of link latency each way; a longer link latency is not measured.
+- The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
