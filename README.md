@@ -102,8 +102,10 @@ Targets are the customer's acceptance figures.
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
-| Posted writes, four ports, back-to-back 256-byte MemWr over the links, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 99.9 to 100.2 % | `make tb-test` (`dma_wr_tput`) |
-| Reads, four ports, 512-byte MemRd, MPS 256, 200 to 300-cycle read latency over the links | at least 85 % of link TLP capacity | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Inbound 256-byte MemWr on all four ports, MPS 256, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (the link rate; counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
+| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 94.3 % | `make tb-test` (`dma_link_err`) |
+| Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Inbound read path alone, MRRS 512, MPS 256, 300-cycle read latency | at least 19.4 payload bytes per cycle | 25.5 | `make unit-inb_rd` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
@@ -128,7 +130,7 @@ Not built:
 Missed or unmeasured targets:
 - The containment acceptance test: not measured (containment not built).
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
-- Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
+- Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
@@ -136,15 +138,16 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
+- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase. `dma_wr_tput` measures the full link rate with them at 40 cycles of link latency each way; a longer link latency is not measured.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only).
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
+- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only, not at every CPU read.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
