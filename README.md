@@ -157,6 +157,9 @@ Weaknesses:
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
+- A port has one interrupt write outstanding at a time, and the next MSI waits for the B of the last, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
+- The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
+- The payload of Set_Slot_Power_Limit is built with the Slot Power Limit Value in the last byte on the wire; this bit order is not checked against cocotbext-pcie, and the value is zero unless firmware writes the slot power fields.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
