@@ -51,8 +51,8 @@ test or run that covers the finding, or says that none does yet.
        the link layer accepts. The link layer rejects duplicates and
        out-of-sequence TLPs on the first beat.
      - ``tdy_dll`` test ``duplicate``; ``rx`` unit test ``lcrc_bad`` (nothing
-       logged for ok = 0); top-level ``link_err``. Filling the receive
-       regions from the top needs inbound writes, which are not built
+       logged for ok = 0); top-level ``link_err`` and ``dma_rx_full``
+       (replays into full receive regions, no error logged)
    * - R4
      - With the P region full, a replayed duplicate was written at the write
        pointer over the oldest committed TLP and then rewound. The victim went
@@ -62,8 +62,8 @@ test or run that covers the finding, or says that none does yet.
        not written, and is a receiver overflow only if the link layer accepts
        it.
      - ``rx`` unit tests ``overflow`` and ``overflow_fence``; receive-buffer
-       assertion that committed lines are never written. Not run at the top
-       level (no inbound writes)
+       assertion that committed lines are never written; top-level
+       ``dma_rx_full`` (every byte checked in memory)
    * - R5
      - An error at containment severity in the check stage reached the fence
        through two register stages, so a one-beat MemWr right behind the bad
@@ -129,7 +129,8 @@ test or run that covers the finding, or says that none does yet.
      - medium
      - Writes always win the receive buffer, reads take the remaining cycles,
        and small-TLP rate is bounded by credits.
-     - ``rx`` unit test ``small_stream`` (one-beat TLPs at one per cycle)
+     - ``rx`` unit test ``small_stream`` (one-beat TLPs at one per cycle);
+       top-level ``dma_rx_full`` (200 one-DW writes into full regions)
    * - R12
      - A TLP nullified by a cut-through switch drew a NAK and a Bad TLP error.
      - medium

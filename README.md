@@ -24,7 +24,7 @@ specified but not built; see the known issues.
   |  TX  tdy_axi_out -> tdy_tag (NP) -> tdy_ord_tx -> tdy_dll -> MAC    |
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
-  |         -> tdy_inb (host writes, reads) -> completions to tdy_ord_tx|
+  |         -> tdy_inb (host writes and reads) -> CPL to tdy_ord_tx    |
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
   +--------------------------------+-----------------------------------+
                                    | AW, W, AR per port; B, R back
@@ -144,7 +144,6 @@ Weaknesses:
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only).
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
