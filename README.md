@@ -107,8 +107,6 @@ Targets are the customer's acceptance figures.
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, ports 0 and 1 loaded | at least 85 % of the error-free rate | 92.0 % | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors | exactly once, in order | holds | `make tb-test` (`link_err`), `make unit-dll` |
 | Outstanding requests answered after a link loss mid-traffic | exactly one response each | 461 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
-| Outstanding reads answered after a containment trigger (64 held reads, ERR_FATAL or link down) | exactly one error response each within 4,000 cycles | 64 of 64, last after 143 (ERR_FATAL) and 135 (link down) cycles | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, known failing for their inbound part) |
-| Throughput of the other three ports during containment | at least 95 % of baseline | 99.8 % (ERR_FATAL), 99.6 % (link down), worst port | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
@@ -119,8 +117,8 @@ Targets are the customer's acceptance figures.
 | Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Containment: inbound writes taken after the trigger that reach AXI, port 1 with a MemWr stream, ERR_FATAL / link loss | none | 0 of 205 / 0 of 210; memory holds a prefix (194 of 195 / 189 of 190 earlier writes) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Containment: 64 reads outstanding on the failed port (every tag, completions held) | exactly one AXI error response each within 4,000 cycles | 64 SLVERR, the last 143 / 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 97.0 % / 96.4 % (worst port) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: configuration reads of the endpoint after release and retrain | succeed | 3 of 4 / 3 of 4; the first, right after DL_Active, is answered as UR | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 94.1 % / 94.1 % (worst port, port 3) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 / 4 of 4 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
@@ -141,8 +139,7 @@ Not built:
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
-- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: after a containment release, requests for the port are answered as UR without a TLP for about 40 to 150 cycles after LINK_STATUS already shows DL_Active.
-- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_midtlp`: containment BUSY clears while inbound write bursts of the port still wait for their B, because the containment unit does not yet wait for the inbound path to go idle.
+- `dpc_fatal`, `dpc_linkdown`: the other ports keep 94.1 % of their baseline throughput (port 3), below 95 %. The failure phase of port 3 ends about 130 cycles later than its baseline. The likely cause, found by reading the design and not yet confirmed by a run, is that the R engine of the AXI subordinate spends one description cycle on every tracker entry, so the 64 single-beat SLVERR answers of the contained port take about 128 R-channel cycles from the reads of the other ports inside the 2,100-cycle measurement.
 
 Missed or unmeasured targets:
 - Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %.
@@ -165,7 +162,7 @@ Weaknesses:
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries (each batch waits up to the stall limit or the completion timeout). When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default severity), the first stall contains the port and its reads drain at once.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall, not once in all.
-- A transmit stall without containment now answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
+- A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
