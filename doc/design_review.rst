@@ -116,8 +116,10 @@ test or run that covers the finding, or says that none does yet.
        tag wait in the tracker, not on AR. When containment is enabled the
        stall triggers it, and the contained port empties its queues and
        answers every request at once, so it holds no W beat, tracker entry
-       or B slot. With containment off the tracker can still fill with reads
-       to a stalled port (README known issues).
+       or B slot. Its inbound path finishes the bursts already issued and
+       takes every R beat, so it holds no AXI manager either. With
+       containment off the tracker can still fill with reads to a stalled
+       port (README known issues).
      - ``ord_tx`` unit test (stall timer and flush); top-level ``stall``
        (other ports resume within the limit); ``dpc`` unit test (stall
        flush with and without containment)
