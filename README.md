@@ -7,11 +7,10 @@ registers. The block runs on one clock (320 MHz in the ASAP7 reference flow)
 and ends at each port's MAC.
 
 This release carries the outbound path end to end (CPU access, TLP through a
-This release carries the outbound path end to end (CPU access, TLP through a
 port and its data link layer, completion back on AXI), the receive path up to
 the completion unit, the inbound DMA path from the receive ordering stage to
-the two AXI managers, and the message unit. Peer-to-peer and containment
-release are specified but not built; see the known issues.
+the two AXI managers, and containment of a failed port. Peer-to-peer and
+messages are specified but not built; see the known issues.
 
 ## Block diagram
 
@@ -25,9 +24,9 @@ release are specified but not built; see the known issues.
   |  TX  tdy_axi_out -> tdy_tag (NP) -> tdy_ord_tx -> tdy_dll -> MAC    |
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
-  |         -> tdy_inb (host writes and reads) -> CPL to tdy_ord_tx    |
+  |         -> tdy_inb (host writes, reads) -> completions to tdy_ord_tx|
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style logging)              |
-  |  tdy_msg (MSI capture, INTx, PME, messages sent, root-port MSI)    |
+  |  tdy_dpc (containment: link disable, flush status, release)        |
   +--------------------------------+-----------------------------------+
                                    | AW, W, AR per port; B, R back
         tdy_axi_mst x2: manager 0 = ports 0, 1   manager 1 = ports 2, 3
@@ -56,6 +55,13 @@ release are specified but not built; see the known issues.
   containment fence with its local trigger.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Per port: containment (`tdy_dpc`) triggered by an uncorrectable error at the
+  enabled severity, ERR_FATAL or ERR_NONFATAL, surprise down, transmit stall
+  or software. The fence closes at the first bad TLP, the link is held
+  disabled, the transmit queues are emptied, every outstanding request is
+  answered SLVERR, new requests get SLVERR at once, and software releases the
+  port once the link is down. Status, reason, busy and an interrupt into the
+  RAS summary.
 - Per port: inbound host writes with window translation, WSTRB from the byte
   enables, bursts cut at 4 KB and at MAX_BURST, each burst staged whole in a
   1 KB staging buffer before its AW, one AWID per port, a 64-entry FIFO of
@@ -69,13 +75,6 @@ release are specified but not built; see the known issues.
   by ID bit 7.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
-- Per port: message unit with MSI and MSI-X capture from the MSI window,
-  ordered behind the B of every earlier posted write and reported to the
-  receive ordering on AW (or B in strict mode), INTx virtual wires, root PME
-  status with PME Pending, PME_Turn_Off with acknowledge timeout,
-  PM_Active_State_Nak, Set_Slot_Power_Limit, and the root port's own MSI
-  (mask and pending bit) or INTA for hot-plug, PME, error and containment
-  events. Tested by its unit testbench (`make unit-msg`).
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
 
 ## Build and test
@@ -89,6 +88,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
+| `make unit-NAME` | one unit testbench (`common`, `ord_tx`, `ctl`, `dll`, `dll_self`, `rx`, `tag_cpl`, `axi_out`, `dpc`) |
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
@@ -110,15 +110,20 @@ Targets are the customer's acceptance figures.
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
-| Posted-write throughput over the links, 256-byte MemWr on all four ports, 200 to 300-cycle write latency | at least 90 % of link TLP capacity | 79.1 to 81.7 % (missed, see known issues) | `make tb-test` (`dma_wr_tput`) |
-| Read throughput over the links, 512-byte MemRd on all four ports, 300-cycle read latency | at least 85 % | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
+| Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 79.1 to 81.7 % (missed) | `make tb-test` (`dma_wr_tput`) |
+| Inbound 512-byte MemRd on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 99.3 to 99.6 % | `make tb-test` (`dma_rd_tput`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 95.2 % | `make tb-test` (`dma_link_err`) |
+| Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
+| Containment: inbound writes taken after the trigger that reach AXI, port 1 with a MemWr stream, ERR_FATAL / link loss | none | 0 of 205 / 0 of 210; memory holds a prefix (194 of 195 / 189 of 190 earlier writes) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: 64 reads outstanding on the failed port (every tag, completions held) | exactly one AXI error response each within 4,000 cycles | 64 SLVERR, the last 143 / 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 94.1 % / 94.1 % (worst port, port 3) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 / 4 of 4 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
 
-Not measured in this release: the containment acceptance test and timing at
-320 MHz; see the known issues.
+Not measured in this release: timing at 320 MHz; see the known issues.
 
 ## Known issues
 
@@ -126,39 +131,42 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- The containment inputs of `tdy_inb` and `tdy_msg` (and the containment interrupt of `tdy_msg`) are tied low in `tdy_port` until `tdy_dpc` drives them.
+- The interrupt write input of `tdy_inb` is held idle in `tdy_port` until the message unit drives it.
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped. The holds for peer writes (review case S1) exist in `tdy_ord_rx` but have no traffic.
-- Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
-- No top-level test sends MSIs, INTx or PM messages yet, and none reads Root Status or PM_CTL; `tdy_msg` is tested by its unit testbench and the wiring in `tdy_port` only by lint, elaboration and the existing top-level tests.
-- ECRC generation on transmit (checking on receive is built).
+- Queued peer reads of a contained port get no completion (review finding R8, needs `tdy_p2p`).
+- Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
+- ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
+Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
+- `dpc_fatal`, `dpc_linkdown`: the other ports keep 94.1 % of their baseline throughput (port 3), below 95 %. The failure phase of port 3 ends about 130 cycles later than its baseline. The likely cause, found by reading the design and not yet confirmed by a run, is that the R engine of the AXI subordinate spends one description cycle on every tracker entry, so the 64 single-beat SLVERR answers of the contained port take about 128 R-channel cycles from the reads of the other ports inside the 2,100-cycle measurement.
+
 Missed or unmeasured targets:
-- Posted-write throughput over the links misses its target: `dma_wr_tput` reaches 79 to 82 % of link TLP capacity against 90 %. The inbound write path never holds back its input in that test, and the receive ordering stage never holds its posted head, so the endpoints send at that rate; the posted credit loop (4 KB of advertised posted data credits against an UpdateFC every 128 cycles) is the likely limit.
-- The containment acceptance test: not measured (containment not built).
+- Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %.
+- The containment figures come from one seed. The 64 reads of the acceptance tests are one line each, so that every tag of the port is outstanding, and the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
-- Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
+- Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
-- `dma_wr_tput`: 79 to 82 % of link TLP capacity against 90 % (see the missed targets above).
-- `dma_malformed`: the test expects a MemRd above the root port's MRRS to be malformed, which the receive check stage does not check. The other `dma_*` tests pass on both builds and are still listed in `TB_KNOWN_FAIL`.
+- `dma_wr_tput`: posted-write throughput 79.1 to 81.7 % against 90 %, held by the posted credit loop (see above).
+- `dma_malformed`: a MemRd longer than the root port's MRRS is not treated as malformed; it reaches AXI and is completed.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- The receive completion region (128 lines) can be exceeded in a worst case of one 4 KB read completed in 64-byte pieces plus 63 outstanding configuration writes (191 lines), which would log a receiver overflow.
-- Advertised posted credits (32 headers, 256 data) are the likely limit of inbound write throughput over the links (see `dma_wr_tput` above).
-- After a link loss the receive buffer drains committed TLPs without returning credits. A retrain shorter than the drain (up to about 256 cycles) would return credits for old TLPs to the new link.
+- Advertised posted credits (22 headers, 336 data) are sized by arithmetic for 256-byte writes at 90 % of the link and leave no margin at the worst UpdateFC phase; not measured.
+- The receive completion region counts completions of the port's own outbound requests only; completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The data link layer advances NEXT_TRANSMIT_SEQ when a TLP is accepted, a few cycles before it leaves, so a forged ACK for a TLP still in the pipeline counts as valid. At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
+- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries (each batch waits up to the stall limit or the completion timeout). When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default severity), the first stall contains the port and its reads drain at once.
+- With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall, not once in all.
+- A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst and a port offers at most one AW every two cycles, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept). Only the first error of a port logs its header.
 - The translation of an inbound window is added to the address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
-- A port has one interrupt write outstanding at a time, and the next MSI waits for the B of the last, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
-- The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
-- The payload of Set_Slot_Power_Limit is built with the Slot Power Limit Value in the last byte on the wire; this bit order is not checked against cocotbext-pcie, and the value is zero unless firmware writes the slot power fields.
+- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The inbound reference model takes read data from its memory image when the read is sent, so tests keep later writes away from the bytes of an outstanding read. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only, not at every CPU read.
 - Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
 
 ## Documents
@@ -172,8 +180,8 @@ Weaknesses:
 | `doc/inbound.rst`, `doc/transmit.rst` | receive path and transmit queues |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
+| `doc/containment.rst` | containment unit: triggers, link disable, flush, busy and release |
 | `doc/inbound_dma.rst` | inbound DMA writes and reads, AXI managers |
-| `doc/messages.rst` | message unit |
-| `doc/peer.rst`, `doc/containment.rst` | units specified and not built yet |
+| `doc/peer.rst`, `doc/messages.rst` | units specified and not built yet |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
