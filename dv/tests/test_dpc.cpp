@@ -104,9 +104,8 @@ struct PhaseResult {
 };
 
 static constexpr int FAILING = 1;
-static constexpr int OTHER_WRITES = 64;     // 256 bytes each, per port
-static constexpr int OTHER_READS = 32;      // 512 bytes each
-static constexpr int OTHER_INBOUND = 128;   // 128-byte MemWr from each endpoint
+static constexpr int OTHER_WRITES = 128;    // 256 bytes each, per port, and a 512-byte read every second one
+static constexpr int OTHER_INBOUND = 256;   // 128-byte MemWr from each endpoint
 static constexpr int FAILING_STREAM = 400;  // one 128-byte MemWr every 10 cycles
 static constexpr uint64_t TRIGGER_AFTER = 250;
 static constexpr uint64_t HOLD_READS = 4000;  // completions of the 64 reads wait this long at the endpoint
