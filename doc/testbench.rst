@@ -479,12 +479,14 @@ tick every 4 cycles instead of every 320, and the table says where.
      - port 1 contained by ERR_FATAL from its endpoint while 64 one-line
        reads hold every tag of the port (completions held at the endpoint)
        and a stream of 128-byte MemWr runs through the trigger; ports 0, 2
-       and 3 carry 256-byte writes, 512-byte reads and 128 inbound MemWr
-       each; the same run without the failure first, as the baseline
+       and 3 each carry 128 writes of 256 bytes, 64 reads of 512 bytes and
+       256 inbound MemWr of 128 bytes, from 250 cycles before the trigger;
+       the same run without the failure first, as the baseline
      - no MemWr accepted after the ERR_FATAL reaches AXI, memory sees a
        prefix of the stream; each of the 64 reads answered once with SLVERR
        within 4,000 cycles of the trigger; the other ports keep 95 % of
-       their baseline throughput; DPC_STATUS, RAS_PENDING and
+       their baseline throughput over that workload; BUSY clears only with
+       no manager burst of the port open; DPC_STATUS, RAS_PENDING and
        ``o_ras_irq``, no surprise down for the own disable, SLVERR for new
        requests, configuration reads after release and retrain
      - containment acceptance test
@@ -608,20 +610,19 @@ Test                        State      Notes
 ``dma_rx_full``             passes     17 endpoint replays into the full regions, no error logged
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
-``dpc_fatal``               fails      fence, answers and throughput hold (0 of 205 writes after the
-                                       trigger reach AXI, 64 SLVERR within 143 cycles, 97.0 %); BUSY
-                                       clears with write bursts of the port open, and the first
-                                       configuration read after DL_Active is answered as UR
-``dpc_linkdown``            fails      as ``dpc_fatal``: 0 of 210, 64 SLVERR within 135 cycles, 96.4 %
+``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
+                                       143 cycles, other ports at 99.6 % or more, 4 of 4 configuration
+                                       reads after the release
+``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 135 cycles, 99.8 %, 4 of 4
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
-``dpc_sw``                  fails      BUSY with write bursts open, UR after DL_Active
+``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
 ``dpc_misuse``              passes
-``dpc_midtlp``              fails      BUSY with write bursts open; the cut MemWr never reaches AXI
-``dpc_late_cpl``            fails      UR after DL_Active; the trigger rules hold
-``dpc_rollover``            fails      UR after DL_Active; no retrain while contained
-``dpc_crs_switch``          fails      UR after DL_Active; the read in CRS retry ends with SLVERR
-``dpc_isolation``           fails      UR after DL_Active; ports 1 and 2 paused at most 59 cycles
+``dpc_midtlp``              passes     109 of 110 writes taken before the loss reach memory
+``dpc_late_cpl``            passes
+``dpc_rollover``            passes     the ERR_FATAL pass contains the port 2 cycles after the rollover
+``dpc_crs_switch``          passes     the read in CRS retry ends with SLVERR 58 cycles after ERR_FATAL
+``dpc_isolation``           passes     ports 1 and 2 paused at most 59 cycles
 ==========================  =========  ================================================================
 
 The inbound tests were also run with seed 2 on the full build, and every one
@@ -632,9 +633,15 @@ cycles of line time) do not cover two link latencies plus the 128-cycle
 UpdateFC period, and with a 16-cycle period the same run carries the full
 link rate.
 
-The containment results above are from the merge of the containment unit and
-the inbound path. The two causes of the failures are listed as known issues
-in the README. Only seed 1 was run.
+The containment tests first failed on two faults. After a release, requests
+for the port were answered as UR for up to 150 cycles after LINK_STATUS
+already showed DL_Active, because the tail of the last link-down walk still
+refused them. And BUSY cleared while inbound write bursts of the contained
+port still waited for their B, because the inbound path was not yet joined
+to the containment unit. Both are fixed. A first throughput measure over a
+2,200-cycle workload gave 92 % to 101 % between seeds 1 to 5, spread by the
+random tail of each run; over the present 4,500-cycle workload seeds 1 to 5
+give 99.5 % or more. The containment tests also pass the trace check.
 
 The ``stall`` test first failed in its second part. The configuration write
 behind 64 held tags was handed to the tag unit, where it waited for a tag

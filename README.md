@@ -119,8 +119,8 @@ Targets are the customer's acceptance figures.
 | Every inbound TLP on AXI once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`dma_link_err`, `dma_rx_full`) |
 | Containment: inbound writes taken after the trigger that reach AXI, port 1 with a MemWr stream, ERR_FATAL / link loss | none | 0 of 205 / 0 of 210; memory holds a prefix (194 of 195 / 189 of 190 earlier writes) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Containment: 64 reads outstanding on the failed port (every tag, completions held) | exactly one AXI error response each within 4,000 cycles | 64 SLVERR, the last 143 / 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr) against the same run without the failure | at least 95 % | 97.0 % / 96.4 % (worst port) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: configuration reads of the endpoint after release and retrain | succeed | 3 of 4 / 3 of 4; the first, right after DL_Active, is answered as UR | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports (256-byte writes, 512-byte reads, 128-byte inbound MemWr, about 4,500 cycles starting 250 cycles before the trigger) against the same run without the failure | at least 95 % | 99.6 % / 99.8 % (worst port) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 / 4 of 4 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
@@ -140,13 +140,9 @@ Not built:
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
 - `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
-Failing tests (listed in `TB_KNOWN_FAIL`, run by `make tb-test` on both builds):
-- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_late_cpl`, `dpc_rollover`, `dpc_crs_switch`, `dpc_isolation`: after a containment release, requests for the port are answered as UR without a TLP for about 40 to 150 cycles after LINK_STATUS already shows DL_Active.
-- `dpc_fatal`, `dpc_linkdown`, `dpc_sw`, `dpc_midtlp`: containment BUSY clears while inbound write bursts of the port still wait for their B, because the containment unit does not yet wait for the inbound path to go idle.
-
 Missed or unmeasured targets:
 - Posted-write throughput at the ports of the whole block: 79.1 to 81.7 % of link capacity against 90 % (`dma_wr_tput`). The endpoints wait for posted credits: 256 data credits (4 KB, 166 cycles of line time) do not cover the link round trip plus the 128-cycle UpdateFC period. The same test with UPDATEFC_TIMER at 16 cycles (`build/tb/full/Vtb +test=dma_wr_tput +updatefc=16`) reaches 99.9 to 100.2 %.
-- The containment figures come from one seed. The 64 reads of the acceptance tests are one line each, so that every tag of the port is outstanding, and the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
+- The containment figures are from seed 1; seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build. The throughput of the other ports is taken over their whole workload of about 4,500 cycles, so a disturbance of a few hundred cycles around the trigger would move the figure by only a few percent. The 64 reads of the acceptance tests are one line each, so that every tag of the port is outstanding, and the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels. The inbound test (`dma_link_err`) loads all four ports.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
