@@ -269,6 +269,8 @@ The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
   never reach AXI, those before must reach memory as a prefix with at most
   one write cut at a burst boundary, and those taken more than 1,000 cycles
   before the trigger must have arrived.
+  The monitor also counts the bursts of each port from AW to B and from AR
+  to the last R, and BUSY must not read 0 while any of them is open.
 
 Tests
 -----
@@ -620,7 +622,8 @@ Test                        State      Notes
 ``dpc_misuse``              passes
 ``dpc_midtlp``              passes     109 of 110 writes taken before the loss reach memory
 ``dpc_late_cpl``            passes
-``dpc_rollover``            passes     the ERR_FATAL pass contains the port 2 cycles after the rollover
+``dpc_rollover``            passes     in the ERR_FATAL pass the rollover's retrain pulse comes just
+                                       before the port is contained
 ``dpc_crs_switch``          passes     the read in CRS retry ends with SLVERR 58 cycles after ERR_FATAL
 ``dpc_isolation``           passes     ports 1 and 2 paused at most 59 cycles
 ==========================  =========  ================================================================
