@@ -104,13 +104,13 @@ struct PhaseResult {
 };
 
 static constexpr int FAILING = 1;
-static constexpr int OTHER_WRITES = 128;    // 256 bytes each, per port, and a 512-byte read every second one
-static constexpr int OTHER_INBOUND = 256;   // 128-byte MemWr from each endpoint
+static constexpr int OTHER_WRITES = 64;     // per unit of workload: 256 bytes each, per port, and a 512-byte read every second one
+static constexpr int OTHER_INBOUND = 128;   // per unit of workload: 128-byte MemWr from each endpoint
 static constexpr int FAILING_STREAM = 400;  // one 128-byte MemWr every 10 cycles
 static constexpr uint64_t TRIGGER_AFTER = 250;
 static constexpr uint64_t HOLD_READS = 4000;  // completions of the 64 reads wait this long at the endpoint
 
-static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure failure, int phase) {
+static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure failure, int phase, int workload) {
   const int f = FAILING;
   PhaseResult result;
   Endpoint &ep = *sim.eps[f];
@@ -139,10 +139,10 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
   std::vector<InboundWrite *> inbound[NUM_PORTS];
   for (int p = 0; p < NUM_PORTS; p++) {
     if (p == f) continue;
-    for (int i = 0; i < OTHER_INBOUND; i++) inbound[p].push_back(&bench.write(p, 0));
-    bytes[p] += 128 * OTHER_INBOUND;
+    for (int i = 0; i < OTHER_INBOUND * workload; i++) inbound[p].push_back(&bench.write(p, 0));
+    bytes[p] += 128 * OTHER_INBOUND * workload;
   }
-  for (int i = 0; i < OTHER_WRITES; i++)
+  for (int i = 0; i < OTHER_WRITES * workload; i++)
     for (int p = 0; p < NUM_PORTS; p++) {
       if (p == f) continue;
       track(axi_write(sim, uint8_t(0x20 + p), port_mem_base(p) + region + 0x100 * i, 4, 6, 1.0), others[p]);
@@ -250,7 +250,7 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
   return result;
 }
 
-static void acceptance(Sim &sim, Failure failure) {
+static void acceptance(Sim &sim, Failure failure, int workload) {
   const int f = FAILING;
   DpcBench bench(sim);
   DpcModel dpc(sim);
@@ -262,9 +262,9 @@ static void acceptance(Sim &sim, Failure failure) {
   sim.apb->write(TDY_RC_GLB_RAS_ENABLE, 1u << f);
   std::string name = failure == Failure::ERR_FATAL ? "ERR_FATAL" : "link down";
 
-  PhaseResult base = run_phase(sim, bench, dpc, Failure::NONE, 0);
+  PhaseResult base = run_phase(sim, bench, dpc, Failure::NONE, 0, workload);
   dpc.check_status(f, "after the baseline");
-  PhaseResult hit = run_phase(sim, bench, dpc, failure, 1);
+  PhaseResult hit = run_phase(sim, bench, dpc, failure, 1, workload);
 
   // throughput of the other ports
   double worst = 1e9;
@@ -319,11 +319,18 @@ static void acceptance(Sim &sim, Failure failure) {
   sim.check(bench.double_writes == 0, strf("%llu inbound bytes written twice", (unsigned long long)bench.double_writes));
 }
 
-static void dpc_fatal(Sim &sim) { acceptance(sim, Failure::ERR_FATAL); }
-static void dpc_linkdown(Sim &sim) { acceptance(sim, Failure::LINK_DOWN); }
+// The other ports' throughput is measured over about 4,500 cycles, and in the
+// short variants over about 2,200 cycles, where the early disturbance of the
+// trigger weighs twice as much.
+static void dpc_fatal(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, 2); }
+static void dpc_linkdown(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, 2); }
+static void dpc_fatal_short(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, 1); }
+static void dpc_linkdown_short(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, 1); }
 
 static RegisterTest reg_dpc_fatal("dpc_fatal", dpc_fatal);
 static RegisterTest reg_dpc_linkdown("dpc_linkdown", dpc_linkdown);
+static RegisterTest reg_dpc_fatal_short("dpc_fatal_short", dpc_fatal_short);
+static RegisterTest reg_dpc_linkdown_short("dpc_linkdown_short", dpc_linkdown_short);
 
 }  // namespace tdy
 
