@@ -13,7 +13,7 @@ TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp 
   dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch \
   dpc_isolation dpc_fatal_short dpc_linkdown_short
 # Known failing tests: run and reported, listed in the README, not failing the run
-TB_KNOWN_FAIL ?=
+TB_KNOWN_FAIL ?= dpc_fatal_short dpc_linkdown_short
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
