@@ -86,6 +86,8 @@ count, as `.ci/run` does:
   it, with the cache in the build folder. A mutant then recompiles only the
   C++ files that its one-line change touches, because the unit scripts name
   the sources from the top of the tree.
+- One run of `bash .ci/run` on this release is described in the known
+  issues (CI time).
 - `JOBS` sets the number of jobs make runs at once when `-j` is not given
   (the core count by default). The Verilator builds take their compile jobs
   from make's job server, so `make JOBS=3 test` never runs more than three
@@ -150,7 +152,7 @@ Missed or unmeasured targets:
 - 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
-- The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
+- The CI time on 8 idle cores is not measured. One `bash .ci/run` of this release, on an 8-core machine shared with other builds (load average 24 to 38), passed in 61.5 minutes of wall time while it got 1.1 cores on average. It used 4,000 CPU seconds (user and system, from `/usr/bin/time`), so 8 idle cores cannot take less than 8.3 minutes. The previous release took 26 minutes on 8 cores.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
