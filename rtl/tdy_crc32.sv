@@ -16,6 +16,9 @@ module tdy_crc32 #(
   localparam int unsigned COUNT_W = $clog2(DWORDS + 1);
   localparam logic [31:0] POLY = 32'hEDB8_8320;  // 04C11DB7h, reflected
 
+  typedef logic [31:0][DATA_W-1:0] data_matrix_t;  // one row per remainder bit
+  typedef logic [31:0][31:0] state_matrix_t;
+
   // FUNCTIONS
   function automatic logic [31:0] zero_advance(input logic [31:0] state, input int unsigned bits);
     logic [31:0] value;
@@ -40,13 +43,33 @@ module tdy_crc32 #(
     return value;
   endfunction
 
-  function automatic logic [31:0] data_crc(input logic [DATA_W-1:0] data);
-    logic [31:0] value;
-    value = '0;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      value = (value[0] ^ data[i]) ? ((value >> 1) ^ POLY) : (value >> 1);
+  // The CRC is linear, so every remainder bit is the parity of a fixed set of
+  // input bits. The sets are built at elaboration so that synthesis gets
+  // balanced XOR trees instead of a bit-serial chain.
+  function automatic data_matrix_t data_matrix();
+    data_matrix_t rows;
+    logic [31:0] column;
+    rows   = '0;
+    column = POLY;
+    for (int i = DATA_W - 1; i >= 0; i--) begin
+      for (int j = 0; j < 32; j++) begin
+        rows[j][i] = column[j];
+      end
+      column = column[0] ? ((column >> 1) ^ POLY) : (column >> 1);
     end
-    return value;
+    return rows;
+  endfunction
+
+  function automatic state_matrix_t shift_matrix(input int unsigned bits, input logic forward);
+    state_matrix_t rows;
+    logic [31:0] column;
+    for (int i = 0; i < 32; i++) begin
+      column = forward ? zero_advance(32'd1 << i, bits) : zero_retreat(32'd1 << i, bits);
+      for (int j = 0; j < 32; j++) begin
+        rows[j][i] = column[j];
+      end
+    end
+    return rows;
   endfunction
 
   // Seed that reaches all ones after the skipped zero bytes
@@ -57,6 +80,7 @@ module tdy_crc32 #(
   logic               valid_r;
   logic               start_r;
   logic [COUNT_W-1:0] dwords_r;
+  logic [       31:0] data_term;
   logic [       31:0] data_term_r;
 
   always_comb begin
@@ -75,6 +99,14 @@ module tdy_crc32 #(
     end
   end
 
+  localparam data_matrix_t DATA_ROWS = data_matrix();
+
+  always_comb begin
+    for (int j = 0; j < 32; j++) begin
+      data_term[j] = ^(masked & DATA_ROWS[j]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= 1'b0;
@@ -89,7 +121,7 @@ module tdy_crc32 #(
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      data_term_r <= data_crc(masked);
+      data_term_r <= data_term;
     end
   end
 
@@ -104,8 +136,15 @@ module tdy_crc32 #(
   assign base = start_r ? INIT : state_r;
 
   for (genvar n = 0; n <= DWORDS; n++) begin : g_term
-    assign state_term[n] = zero_advance(base, n * 32);
-    assign data_back[n]  = zero_retreat(data_term_r, (DWORDS - n) * 32);
+    localparam state_matrix_t ADVANCE = shift_matrix(n * 32, 1'b1);
+    localparam state_matrix_t RETREAT = shift_matrix((DWORDS - n) * 32, 1'b0);
+
+    always_comb begin
+      for (int j = 0; j < 32; j++) begin
+        state_term[n][j] = ^(base & ADVANCE[j]);
+        data_back[n][j]  = ^(data_term_r & RETREAT[j]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
