@@ -11,35 +11,57 @@ module tdy_axi_out_rr #(
     output logic [IDX_W-1:0] o_index
 );
 
-  logic [IDX_W-1:0] ptr_r;
-  logic [    N-1:0] upper;
-  logic             upper_any;
-  logic [IDX_W-1:0] upper_index;
-  logic [IDX_W-1:0] any_index;
+  // A request at or above the pointer wins over the others, and the lowest
+  // index wins within each group. Prefix ORs and OR trees keep the pick
+  // logarithmic in N.
+  function automatic logic [N-1:0] prefix_or(input logic [N-1:0] value);
+    logic [N-1:0] result;
+    result = value;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  // Bit b of every index, as a mask over the request vector
+  function automatic logic [IDX_W-1:0][N-1:0] index_bits();
+    logic [IDX_W-1:0][N-1:0] masks;
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned b = 0; b < IDX_W; b++) begin
+        masks[b][i] = 1'(i >> b);
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [IDX_W-1:0][N-1:0] INDEX_BITS = index_bits();
+
+  logic [N-1:0] upper_mask_r;  // requests at or above the pointer
+  logic [N-1:0] upper;
+  logic [N-1:0] seen;  // at or above the winning request
+  logic [N-1:0] grant;
 
   // PICK
+  assign upper = i_req & upper_mask_r;
+  assign seen  = (upper != '0) ? prefix_or(upper) : prefix_or(i_req);
+  assign grant = seen & ~(seen << 1);
+
   always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      upper[i] = i_req[i] && (IDX_W'(i) >= ptr_r);
-    end
-    upper_any   = (upper != '0);
-    upper_index = '0;
-    any_index   = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (upper[i]) upper_index = IDX_W'(i);
-      if (i_req[i]) any_index = IDX_W'(i);
+    for (int unsigned b = 0; b < IDX_W; b++) begin
+      o_index[b] = |(grant & INDEX_BITS[b]);
     end
   end
 
   assign o_valid = (i_req != '0);
-  assign o_index = upper_any ? upper_index : any_index;
 
   // POINTER
+  // The mask keeps the requests above the one taken. Past the last index it
+  // is empty, which picks from index 0 as a full mask would.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r <= '0;
+      upper_mask_r <= '1;
     end else if (i_take && o_valid) begin
-      ptr_r <= (32'(o_index) == N - 1) ? '0 : o_index + 1'b1;
+      upper_mask_r <= seen << 1;
     end
   end
 
