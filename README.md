@@ -69,6 +69,7 @@ environment for cocotbext-pcie.
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
+| `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see the known issues for its run time) |
 | `bash .ci/run` | the CI run: installs what it needs, then `make ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
@@ -90,11 +91,12 @@ Targets are the customer's acceptance figures.
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
+| Timing at 320 MHz, ASAP7 slow corner, after synthesis | no negative setup slack | not measured, the first run did not finish | `make synth` |
 
 Not measured in this release: posted-write throughput (90 %) and read
 throughput (85 %) at the ports, the containment acceptance test, and timing at
-320 MHz. Each needs a unit that is not built or a target that does not exist
-yet; see the known issues.
+320 MHz. The first three need units that are not built, and the first
+`make synth` run did not finish; see the known issues.
 
 ## Known issues
 
@@ -108,11 +110,11 @@ Not built:
 - Containment (`tdy_dpc`): the inbound fence closes at the first triggering TLP (when the DPC trigger is enabled; it resets to off), and new requests for a fenced port get SLVERR, but the link is not disabled, outstanding requests are not flushed with SLVERR, and nothing releases the fence short of a block reset. DPC status reads zero.
 - Messages (`tdy_msg`): MSI delivery, INTx (`o_intx` is driven 0 from a register), PME, PM_Active_State_Nak and Set_Slot_Power_Limit. The MSI hold rule (review case S5) exists in `tdy_ord_rx` without traffic.
 - ECRC generation on transmit (checking on receive is built). The hot-plug interrupt (slot status bits are built).
-- `make synth`, `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
+- `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined and stops in `tdy_rxq`'s elaboration check, because the default credits do not fit 64 lines.
 
 Missed or unmeasured targets:
 - Posted-write and read throughput at the ports, and the containment acceptance test: not measured (inbound path and containment not built).
-- 320 MHz at the ASAP7 slow corner: not measured; no synthesis of the whole block was run.
+- 320 MHz at the ASAP7 slow corner: not measured. The first `make synth` run of the full block had not finished after two hours on a shared 8-core machine, with Yosys at about 4 GB. Nearly all of that time goes into the generic optimisation and the ABC cell mapping of the flattened design.
 - Link-error goodput is measured with two ports loaded, below link saturation, because four loaded ports exceed the AXI channels.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish. Ordering and fence proofs are not written.
 - The CI run takes longer than the ten-minute aim: 26 minutes on 8 cores, mostly Verilator builds of the unit and top-level models and the mutant runs.
@@ -126,7 +128,7 @@ Weaknesses:
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The receive regions are not filled from the top level (review findings R3 and R4 are covered by unit tests only), because no inbound traffic exists yet.
-- Many paths are untimed and some are likely long: the 240-entry round robin in the read return, the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`.
+- Paths of the full block are untimed until `make synth` completes, and some are likely long: the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`. The CRC engines and the round robins of `tdy_axi_out` were bit-serial chains and are now trees of logarithmic depth.
 
 ## Documents
 
