@@ -36,7 +36,8 @@ def unit_of(cell, units):
         if cell.startswith(path + ".") and (best is None or len(path) > len(best)):
             best = path
     if best is None:
-        return None
+        # Named cells of the top level itself, unnamed ones cannot be placed
+        return None if cell.startswith("$") else "tdy_rc"
     while units[best] in SHARED_MODULES:
         parents = [path for path in units if best.startswith(path + ".")]
         if not parents:
