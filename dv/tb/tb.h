@@ -104,6 +104,15 @@ struct LinkCfg {
 
 struct Endpoint;
 
+// MESSAGE CODES
+constexpr uint8_t MSG_ASSERT_INTA = 0x20;    // pins A to D at 20h to 23h
+constexpr uint8_t MSG_DEASSERT_INTA = 0x24;  // pins A to D at 24h to 27h
+constexpr uint8_t MSG_PM_PME = 0x18;
+constexpr uint8_t MSG_PME_TURN_OFF = 0x19;
+constexpr uint8_t MSG_PME_TO_ACK = 0x1B;
+uint8_t message_type(uint8_t code);  // Type field with the routing of the code
+inline uint8_t message_code(const Tlp &tlp) { return uint8_t((tlp.last_be << 4) | tlp.first_be); }
+
 class MacPort {
  public:
   MacPort(Sim &sim, int port);
@@ -229,6 +238,7 @@ struct Endpoint {
   int dma_read(uint64_t addr, int bytes, const DmaAttr &attr = DmaAttr());  // tag, -1 when none is free
   int dma_raw(Tlp tlp);  // sent as built, malformed ones included; a request gets a free tag, returned
   uint16_t dma_requester_id(const DmaAttr &attr) const;
+  void send_message(uint8_t code, int requester_id = -1, uint64_t delay = 0);  // Msg without data, routing from the code
   int dma_reads_open() const { return dma_open; }
   int dma_tag_limit = 256;
   std::function<void(int, const Bytes &)> on_sent;          // every new TLP, at its first transmission

@@ -461,6 +461,27 @@ int Endpoint::dma_read(uint64_t addr, int bytes, const DmaAttr &attr) {
   return tag;
 }
 
+// Routing: 000b to the root complex, 011b broadcast, 100b local, 101b gathered
+uint8_t message_type(uint8_t code) {
+  if (code == MSG_PME_TURN_OFF || code == 0x00) return 0x13;
+  if (code == MSG_PME_TO_ACK) return 0x15;
+  if (code == MSG_PM_PME || (code >= 0x30 && code <= 0x33)) return 0x10;
+  return 0x14;
+}
+
+// The message code sits where a request carries its byte enables.
+void Endpoint::send_message(uint8_t code, int requester_id, uint64_t delay) {
+  Tlp t;
+  t.fmt = 1;
+  t.type = message_type(code);
+  DmaAttr own;
+  own.requester_id = requester_id;
+  t.requester_id = dma_requester_id(own);
+  t.first_be = code & 0xF;
+  t.last_be = code >> 4;
+  queue_tlp(t, delay);
+}
+
 int Endpoint::dma_raw(Tlp tlp) {
   int tag = tlp.tag;
   if (tlp.fc_type() == FC_NP) {

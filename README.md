@@ -143,6 +143,7 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds):
 - `dma_split`, `dma_malformed`, `dma_ur_ca`, `dma_wr_tput`, `dma_rd_tput`, `dma_wr_pass_rd`, `dma_prodcons`, `dma_prodcons_ro`, `dma_prodcons_ido`, `dma_strict`, `dma_link_err`, `dma_rx_full`, `dma_reset`, `dma_random`: the inbound path is not connected to the AXI managers in this release, so no inbound request reaches AXI, no completion returns to an endpoint and the transaction-layer errors of inbound requests are not all logged.
+- `pme`: a PME_TO_Ack from the endpoint (Msg, gathered routing, code 1Bh) that reaches the port about 80 cycles after its PME_Turn_Off does not set PM_CTL.TO_ACK, and TO_TIMEOUT is set at PM_TO_LIMIT as if no acknowledge had come. The PM_PME, Root Status and acknowledge-timeout checks of the test pass.
 
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
