@@ -195,7 +195,8 @@ test or run that covers the finding, or says that none does yet.
      - ``msg`` unit tests ``msi_order``, ``msi_strict`` and ``msi_wrap``, and
        ``tb_msg_ord`` (``tdy_ord_rx`` with ``tdy_msg``: no write without RO
        passes an MSI before its AW, or its B in strict mode); ``rx`` unit test
-       ``msi_hold``. No top-level test sends MSIs yet
+       ``msi_hold``; top-level ``msi_4k`` (flag write behind an MSI behind
+       4 KB, both write-ordering modes) and ``msi_multi``
    * - S6
      - The block alone is reset while the MAC keeps the link up. The port
        starts flow-control initialisation against an endpoint still in

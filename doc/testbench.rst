@@ -560,6 +560,61 @@ tick every 4 cycles instead of every 320, and the table says where.
        plus 108 cycles, port 3 contained for transmit stall
      - review finding R9 with containment
 
+   * - ``msi_4k``
+     - MPS 256, write latency 20 to 300 cycles, ready 50 %, B and R held
+       back 30 %; four rounds on every port of 4 KB in 16 MemWr, an MSI and
+       a 4-byte flag write, then four rounds in strict mode with writes
+       landing out of order before their B
+     - the MSI's AW only once every byte written before it has its B, its
+       address, AxUSER, AxCACHE, WSTRB and data; the flag's AW after the
+       MSI's AW (after its B in strict mode) and the flag visible only after
+       the MSI; host memory image
+     - MSI directly behind a 4 KB write, review case S5
+   * - ``msi_multi``
+     - a switch with two endpoints on port 0 and three requester IDs on each
+       other port; 24 rounds per port of up to three data writes, one MSI or
+       MSI-X write (random RO, 16-bit or 32-bit data, First BE 0011b or
+       1111b) and a write behind it, with random RO; then the same with the
+       window above 4 GB
+     - every MSI written exactly once, in order per port, with its requester
+       ID on AxUSER and its data and strobes; no write without RO passes an
+       earlier MSI; every MSI after all earlier writes of its port have B
+     - MSI window capture, MSI ordering
+   * - ``intx``
+     - two endpoints below a switch on port 1, whose merged wires share a pin
+       after the switch's pin mapping, assert and deassert in turn; port 2
+       sends each Assert behind a 128-byte write, a second Assert and single
+       Deasserts; then port 2 loses its link and port 1 is contained by
+       software (Interrupt Disable is not set, the containment interrupt is
+       off)
+     - every change of ``o_intx`` is a level that the messages sent lead
+       to, in order, and comes after the B of every write sent before its
+       message; the wires clear at link loss and containment and work again
+       after the link returns
+     - INTx virtual wires
+   * - ``pme``
+     - fast tick; PM_PME three times from different functions of port 1, PME
+       Status cleared twice; a PM_PME behind a write with a 1,500-cycle B;
+       PME_Turn_Off answered by PME_TO_Ack; PME_Turn_Off without an answer,
+       PM_TO_LIMIT 500 µs
+     - Root Status after each step (ID, Status, Pending); PM_PME acts only
+       after the write's B; the PME_Turn_Off fields; TO_ACK and no
+       TO_TIMEOUT after the answer; TO_TIMEOUT at the limit within two ticks
+       otherwise
+     - PME status and power-management handshake
+   * - ``root_irq``
+     - on port 3 each root port event in turn (PM_PME with PME Interrupt
+       Enable, ERR_COR with COR_EN, software containment with INT_EN, and in
+       the full build Presence Detect Changed with its enables), first with
+       MSI Enable set, unmasked and masked, then with MSI Enable clear and
+       Interrupt Disable toggled
+     - one MSI per rise at the Message Address with the Message Data and the
+       root port's requester ID; none while masked, the Pending bit set, the
+       MSI at unmask; none after a clear; pin A of ``o_intx`` and Interrupt
+       Status follow the condition with MSI off, pin A gated by Interrupt
+       Disable
+     - root port interrupt
+
 Results
 -------
 
@@ -622,6 +677,13 @@ Test                        State      Notes
 ``dpc_rollover``            fails      UR after DL_Active; no retrain while contained
 ``dpc_crs_switch``          fails      UR after DL_Active; the read in CRS retry ends with SLVERR
 ``dpc_isolation``           fails      UR after DL_Active; ports 1 and 2 paused at most 59 cycles
+``msi_4k``                  passes     32 MSIs and 32 flag writes checked; each MSI AW came at most 14
+                                       cycles after the last B it waited for
+``msi_multi``               passes     192 MSIs (96 per window) and 160 writes behind MSIs checked
+``intx``                    passes
+``pme``                     fails      PME_TO_Ack does not set TO_ACK, and TO_TIMEOUT is set at the limit
+                                       as without an acknowledge; Root Status and the timeout hold
+``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ==========================  =========  ================================================================
 
 The inbound tests were also run with seed 2 on the full build, and every one
@@ -631,6 +693,9 @@ endpoints wait for posted credits, because 256 data credits (4 KB, 166
 cycles of line time) do not cover two link latencies plus the 128-cycle
 UpdateFC period, and with a 16-cycle period the same run carries the full
 link rate.
+
+The message tests (``msi_4k`` to ``root_irq``) were run with seed 1 on both
+builds only.
 
 The containment results above are from the merge of the containment unit and
 the inbound path. The two causes of the failures are listed as known issues
@@ -666,7 +731,10 @@ regenerates them and fails on any difference.
 Not covered yet
 ---------------
 
-* Messages from endpoints (MSI, INTx) and MSIs on the managers.
+* MSIs that fail on B, MSI writes of a length other than one DW, poisoned
+  MSIs, and MSIs or INTx messages held at a link loss or a containment
+  trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
+  and Set_Slot_Power_Limit.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
   R8), hot-plug and ECRC. Containment with CPL_CA set.
 * A change of MAX_BURST or of an inbound window under traffic, which the
