@@ -538,7 +538,8 @@ static void msi_multi(Sim &sim) {
         for (int i = 0; i < writes; i++)
           ep.dma_write(host_pcie(p, area + 0x200 * uint64_t(r * 4 + i)), random_bytes(sim, sim.rand_range(4, 128)), data);
         bool msix = sim.chance(0.5);
-        uint64_t offset = msix ? 0x400 + 16 * sim.rand_range(0, 63) : 0x40 * uint64_t(p) + 4 * sim.rand_range(0, 3);
+        // vector addresses are per port, because the order between ports is free
+        uint64_t offset = msix ? 0x400 + 0x300 * uint64_t(p) + 16 * sim.rand_range(0, 47) : 0x40 * uint64_t(p) + 4 * sim.rand_range(0, 3);
         uint32_t value = msix ? uint32_t(sim.rand_range(0, 0xFFFFFFFFull)) : uint32_t(sim.rand_range(0, 0xFFFF));
         uint8_t be = msix ? 0xF : (sim.chance(0.3) ? 0x3 : 0xF);
         bench.send_msi(ep, offset, value, requester, sim.chance(0.5), be);
