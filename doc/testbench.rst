@@ -694,8 +694,10 @@ cycles of line time) do not cover two link latencies plus the 128-cycle
 UpdateFC period, and with a 16-cycle period the same run carries the full
 link rate.
 
-The message tests (``msi_4k`` to ``root_irq``) were run with seed 1 on both
-builds only.
+The message tests (``msi_4k`` to ``root_irq``) were also run with seeds 2
+and 3 on the reduced build, and ``msi_4k``, ``intx`` and ``root_irq`` with
+seeds 2 to 4 and ``msi_multi`` with seeds 2 to 6 on both builds. They give
+the results above.
 
 The containment results above are from the merge of the containment unit and
 the inbound path. The two causes of the failures are listed as known issues
