@@ -684,8 +684,7 @@ Test                        State      Notes
                                        cycles after the last B it waited for
 ``msi_multi``               passes     192 MSIs (96 per window) and 160 writes behind MSIs checked
 ``intx``                    passes
-``pme``                     fails      PME_TO_Ack does not set TO_ACK, and TO_TIMEOUT is set at the limit
-                                       as without an acknowledge; Root Status and the timeout hold
+``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ==========================  =========  ================================================================
 

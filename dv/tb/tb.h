@@ -109,7 +109,7 @@ constexpr uint8_t MSG_ASSERT_INTA = 0x20;    // pins A to D at 20h to 23h
 constexpr uint8_t MSG_DEASSERT_INTA = 0x24;  // pins A to D at 24h to 27h
 constexpr uint8_t MSG_PM_PME = 0x18;
 constexpr uint8_t MSG_PME_TURN_OFF = 0x19;
-constexpr uint8_t MSG_PME_TO_ACK = 0x1B;
+constexpr uint8_t MSG_PME_TO_ACK = 0x1A;      // cocotbext-pcie's code, which the block follows
 uint8_t message_type(uint8_t code);  // Type field with the routing of the code
 inline uint8_t message_code(const Tlp &tlp) { return uint8_t((tlp.last_be << 4) | tlp.first_be); }
 
