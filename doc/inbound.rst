@@ -350,10 +350,10 @@ CPL                        ``o_cpl``                     ``tdy_cpl``
 
 Every output is registered, and a TLP that has started on an output finishes
 there. Posted outputs carry ``o_*_seq``, the posted sequence number of the
-TLP. Only ``tdy_cpl`` is built now. The other outputs are tied ready at
-``tdy_port``, so their TLPs are consumed, and with ``HOST_RETIRE_EXT`` and
-``MSI_ISSUE_EXT`` at 0 every posted TLP retires as it leaves. An NP request
-with UR is consumed without a completion until ``tdy_inb`` exists.
+TLP. ``tdy_p2p`` is not built, so the peer outputs are tied ready at
+``tdy_port`` and their TLPs are consumed. ``tdy_port`` builds ``tdy_ord_rx``
+with ``HOST_RETIRE_EXT`` and ``MSI_ISSUE_EXT`` set, so host writes retire at
+their last B and held MSIs end when ``tdy_msg`` reports them issued.
 
 Posted scoreboard
 ~~~~~~~~~~~~~~~~~

@@ -106,9 +106,9 @@ ordered write observation is an integration requirement. Systems without it
 must set the strict write-ordering mode, in which the AW of every posted write
 without Relaxed Ordering waits for the B of every earlier write of its port.
 
-The inbound path behind the managers is specified with the inbound units. The
-current build drives both managers idle from registers (``awvalid``,
-``wvalid`` and ``arvalid`` low, ``bready`` and ``rready`` high).
+The inbound path behind the managers, with the field values of every
+request, is specified in inbound_dma.rst. ``bready`` and ``rready`` are high
+except in reset.
 
 APB4
 ~~~~

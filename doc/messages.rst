@@ -345,6 +345,6 @@ no write without RO leaves the ordering stage before every earlier MSI has
 been reported on AW (or B in strict mode), and that every MSI is written once
 and in order.
 
-``tdy_msg_merge`` and the wiring in ``tdy_port`` (to ``tdy_inb`` and
-``tdy_ord_tx``) are covered only by lint, elaboration and the top-level tests
-that send posted writes. No top-level test sends MSIs or messages yet.
+At the top level the tests ``msi_4k``, ``msi_multi``, ``intx``, ``pme`` and
+``root_irq`` cover the wiring in ``tdy_port`` to ``tdy_inb`` and
+``tdy_ord_tx`` (testbench.rst).

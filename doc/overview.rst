@@ -20,8 +20,8 @@ Block diagram
    | tdy_port (one per root port)                                       |
    |  TX  tdy_axi_out -> tdy_tag (NP) -> tdy_ord_tx -> tdy_dll -> MAC    |
    |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx         |
-   |         -> tdy_cpl (completions), inbound targets                  |
-   |  tdy_cfg  tdy_err                                                  |
+   |         -> tdy_cpl (completions), tdy_inb (to AXI), tdy_msg        |
+   |  tdy_cfg  tdy_err  tdy_dpc                                         |
    +--------------------------------------------------------------------+
 
 Units
@@ -44,13 +44,15 @@ Unit               Instances     Job                                            
 ``tdy_err``        per port      AER-style logging and root error reporting          errors.rst
 ``tdy_msg``        per port      MSI delivery, INTx, PME, messages sent, root-port   messages.rst
                                  interrupt
+``tdy_inb``        per port      inbound host writes and reads, completions,         inbound_dma.rst
+                                 UR and CA completions
+``tdy_axi_mst``    2             AXI manager shared by a port pair                   inbound_dma.rst
+``tdy_dpc``        per port      containment trigger, flush, release                 containment.rst
 ``tdy_regs``       1             APB decode, control registers, RAS summary          registers.rst
 =================  ============  =================================================  ====================
 
-Inbound writes and reads to memory (``tdy_inb`` behind the check stage and
-``tdy_axi_mst``, inbound_dma.rst), peer routing (``tdy_p2p``, peer.rst) and
-containment (``tdy_dpc``, containment.rst) are specified and not built yet. The README lists what each
-missing unit leaves undone.
+Peer routing (``tdy_p2p``, peer.rst) is specified and not built yet. The
+README lists what it leaves undone.
 
 Build options
 -------------
