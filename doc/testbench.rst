@@ -498,6 +498,13 @@ tick every 4 cycles instead of every 320, and the table says where.
      - as ``dpc_fatal``, with REASON surprise down and the fence at the
        link loss; the link stays down past the MAC's hold until release
      - containment acceptance test
+   * - ``dpc_fatal_short``, ``dpc_linkdown_short``
+     - as ``dpc_fatal`` and ``dpc_linkdown`` with half the workload on the
+       other ports (64 writes, 32 reads, 128 inbound MemWr each), about
+       2,200 cycles
+     - as ``dpc_fatal`` and ``dpc_linkdown``, with the throughput of the
+       other ports taken over the shorter workload
+     - containment acceptance test, short window
    * - ``dpc_fence``
      - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
        a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
@@ -670,6 +677,9 @@ Test                        State      Notes
                                        143 cycles, other ports at 99.6 % or more, 4 of 4 configuration
                                        reads after the release
 ``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 135 cycles, 99.8 %, 4 of 4
+``dpc_fatal_short``         fails      other ports at 94.1 % of baseline (port 3); fence, answers and
+                                       release hold
+``dpc_linkdown_short``      fails      likewise, 94.1 %
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
