@@ -113,13 +113,17 @@ Targets are the customer's acceptance figures.
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link TLP capacity, 200-cycle write latency, MAX_BURST 256 and 512 bytes | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` (`throughput_burst256`, `throughput_burst512`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
-| One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
+| One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 42 rows, 42 killed, none waived | `make mutants` |
 
 Not measured in this release: posted-write throughput (90 %) and read
 throughput (85 %) at the ports of the whole block, the containment acceptance
 test, and timing at 320 MHz. The posted-write figure above comes from the
 write path's unit testbench, not from traffic over the links; see the known
 issues.
+
+The mutant figure joins two runs. Rows 31 to 42 (the inbound, AXI manager,
+containment and message units) were run on this release, and rows 1 to 30
+were last run before those units were merged.
 
 ## Known issues
 
