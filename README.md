@@ -122,9 +122,13 @@ Targets are the customer's acceptance figures.
 | Inbound read path alone, MRRS 512, MPS 256, 300-cycle read latency | at least 19.4 payload bytes per cycle | 25.5 | `make unit-inb_rd` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
-| One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 30 killed, none waived | `make mutants` |
+| One-line RTL faults (deliberate test bugs) caught by their unit tests | 30 of 30, at most 2 waived | 42 rows, 42 killed, none waived | `make mutants` |
 
 Not measured in this release: timing at 320 MHz; see the known issues.
+
+The mutant figure joins two runs. Rows 31 to 42 (the inbound, AXI manager,
+containment and message units) were run on this release, and rows 1 to 30
+were last run before those units were merged.
 
 ## Known issues
 
