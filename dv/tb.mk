@@ -1,25 +1,20 @@
 # TOP-LEVEL TESTBENCH
 # One Verilator model per build, with tests and seeds chosen by plusargs
 TB_BUILD ?= $(BUILD)/tb
-TB_JOBS ?= $(JOBS)
+# Compile jobs per model; empty shares make's job server
+TB_JOBS ?=
 TB_FULL_F ?= $(RTL_F)
 TB_MIN_F ?= $(RTL_MIN_F)
 TB_REGS_INC ?= include
 TB_SEED ?= 1
-TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall \
-  enum_model enum_link enum \
-  dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro \
-  dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random \
-  dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch \
-  dpc_isolation dpc_fatal_short dpc_linkdown_short \
-  msi_4k msi_multi intx pme root_irq
+TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall enum_model enum_link enum dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch dpc_isolation dpc_fatal_short dpc_linkdown_short msi_4k msi_multi intx pme root_irq
 # Known failing tests: run and reported, listed in the README, not failing the run
 TB_KNOWN_FAIL ?= dpc_fatal_short dpc_linkdown_short
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_REGS_INC)/tdy_rc_regs.h $(wildcard rtl/*.sv rtl/*/*.sv)
-TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --assert -O2 --top-module tdy_rc \
+TB_VFLAGS := --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --top-module tdy_rc \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split 4000
 TB_CFLAGS := -std=c++17 -O2 -I$(abspath dv/tb) -I$(abspath $(TB_REGS_INC))
 TB_MIN_PARAMS := -GP2P_EN=0 -GECRC_EN=0 -GHOTPLUG_EN=0
@@ -30,24 +25,35 @@ tb-build: $(TB_BUILD)/full/Vtb $(TB_BUILD)/min/Vtb
 
 $(TB_BUILD)/full/Vtb: $(TB_DEPS) $(TB_FULL_F)
 	mkdir -p $(TB_BUILD)/full
-	verilator $(TB_VFLAGS) -F $(TB_FULL_F) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" \
+	+verilator $(TB_VFLAGS) -F $(TB_FULL_F) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" \
 	  --Mdir $(TB_BUILD)/full -o Vtb $(abspath $(TB_SRCS))
 
 $(TB_BUILD)/min/Vtb: $(TB_DEPS) $(TB_MIN_F)
 	mkdir -p $(TB_BUILD)/min
-	verilator $(TB_VFLAGS) -F $(TB_MIN_F) $(TB_MIN_PARAMS) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=0" \
+	+verilator $(TB_VFLAGS) -F $(TB_MIN_F) $(TB_MIN_PARAMS) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=0" \
 	  --Mdir $(TB_BUILD)/min -o Vtb $(abspath $(TB_SRCS))
 
-# Every test runs alone from random initial state and leaves a log and a
-# packet trace next to the model.
-tb-test: tb-build
+# Every test runs alone from random initial state and leaves a log, a packet
+# trace and its result next to the model. Tests run in parallel under make -j,
+# and tb-test lists the results in order.
+TB_RUNS := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$(TB_TESTS)))
+
+$(addsuffix .result,$(TB_RUNS)): %.result: tb-build
+	@rm -f $@
+	@if $(dir $*)Vtb +test=$(notdir $*) +seed=$(TB_SEED) +trace=$*.trace \
+	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) > $*.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo fail > $@; \
+	fi
+
+tb-test: $(addsuffix .result,$(TB_RUNS))
 	@passed=0; failed=0; known=0; \
 	for config in $(TB_CONFIGS); do \
 	  for test in $(TB_TESTS); do \
 	    out=$(TB_BUILD)/$$config/$$test; \
 	    case " $(TB_KNOWN_FAIL) " in *" $$test "*) expect=fail ;; *) expect=pass ;; esac; \
-	    if $(TB_BUILD)/$$config/Vtb +test=$$test +seed=$(TB_SEED) +trace=$$out.trace \
-	        +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) > $$out.log 2>&1; then \
+	    if [ "$$(cat $$out.result 2>/dev/null)" = pass ]; then \
 	      echo "PASS $$config $$test"; passed=$$((passed + 1)); \
 	      [ $$expect = pass ] || echo "  known failure passed: update the known-issues list"; \
 	    elif [ $$expect = fail ]; then \
