@@ -167,7 +167,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 42 rows, 42 killed, none waived | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block | no negative setup slack | not measured, the runs did not finish (see the known issues) | `make synth` |
-| Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 18.8 minutes (1,129 s) on 8 cores, with one synthesis run beside it (missed) | `bash .ci/run` |
+| Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.4 minutes (1,164 s) on 8 cores, with one synthesis run beside it (missed) | `bash .ci/run` |
 
 ## Known issues
 
@@ -184,7 +184,7 @@ Missed or unmeasured targets:
 - Containment throughput of the other ports: 94.1 % against 95 % when measured over the 2,200-cycle workload (`dpc_fatal_short`, `dpc_linkdown_short`); over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 99.6 and 99.8 %. Across seeds 1 to 5 the short workload gave 92 to 101 %. One likely cost, found by reading the design: the R engine of the AXI subordinate spends a description cycle on every tracker entry, so the 64 one-beat SLVERR answers of the contained port take about 128 R cycles from the other ports' reads.
 - 320 MHz at the ASAP7 slow corner: not measured. Two `make synth` runs of the full block did not finish on a shared 8-core machine (generic synthesis alone took about 65 minutes, Yosys used about 4 GB, and the cell mapping of the flattened design was still running after 2 hours). Synthesized alone with the same scripts, `tdy_cpl` (+1677 ps), `tdy_ord_tx` (+1313 ps), `tdy_dll_rx` (+970 ps) and the read-return pick of `tdy_axi_out` (+304 ps) meet the clock; these unit runs are not a make target.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
-- The CI run takes 18.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
+- The CI run takes 19.4 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
