@@ -421,10 +421,14 @@ AW handshake (W with it) to ``o_txp_valid``         10
 ``o_txp`` accepted (last TLP) to BVALID             2
 ==================================================  =======
 
-Within a split the R channel gives one beat per cycle. The next entry is
-picked during the last beat of the current one, and its description is read
-in the following cycle, so there is a gap of one cycle between splits and
-single-beat reads return at one beat every other cycle.
+Within a split the R channel gives one beat per cycle. The R engine has three
+stages: the pick with the read of the description RAMs, the description stage
+on the RAM output, and streaming. The next entry is picked and described while
+the current one streams, so complete splits of different IDs follow each other
+without a gap, single-beat splits included. The successor of a split in its
+own ID's list becomes sendable in the cycle after that split's last beat, so
+two splits of one ID leave a gap of two cycles when no other ID has a split
+ready.
 
 Verification
 ------------

@@ -674,12 +674,13 @@ Test                        State      Notes
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       143 cycles, other ports at 99.6 % or more, 4 of 4 configuration
+                                       80 cycles, other ports at 98.1 % or more, 4 of 4 configuration
                                        reads after the release
-``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 135 cycles, 99.8 %, 4 of 4
-``dpc_fatal_short``         fails      other ports at 94.1 % of baseline (port 3); fence, answers and
+``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 99.2 %, 4 of 4
+``dpc_fatal_short``         fails      other ports at 94.7 % of baseline (port 3); fence, answers and
                                        release hold
-``dpc_linkdown_short``      fails      likewise, 94.1 %
+``dpc_linkdown_short``      passes     97.2 % (port 3), still listed as a known failure with
+                                       ``dpc_fatal_short``
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes

@@ -51,12 +51,6 @@ module tdy_axi_out_rret
   localparam int unsigned R_DEPTH = 4;
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_INFO   = 2'd1,
-    ST_STREAM = 2'd2
-  } state_e;
-
   // Data source of a beat
   typedef enum logic [1:0] {
     SRC_CBUF  = 2'd0,
@@ -64,6 +58,20 @@ module tdy_axi_out_rret
     SRC_CRS   = 2'd2,
     SRC_LOCAL = 2'd3
   } source_e;
+
+  // Entry ready to stream
+  typedef struct packed {
+    logic [TRACK_W-1:0] entry;
+    logic [ID_W-1:0]    id;
+    tdy_rsp_status_e    status;
+    logic [5:0]         line_base;
+    logic [3:0]         lines;
+    tdy_out_rinfo_t     info;
+    logic [31:0]        ldata;
+    source_e            source;
+    logic [1:0]         resp;
+    logic               fill_ones;
+  } desc_t;
 
   // DESCRIPTION RAMS
   logic [$bits(tdy_out_rinfo_t)-1:0] rinfo_rdata;
@@ -97,25 +105,45 @@ module tdy_axi_out_rret
   );
 
   // PICK
-  // The next entry is picked during the last beat of the current one. The
-  // current entry is still flagged sendable in that cycle, so it is masked.
-  state_e                    state_r;
-  logic                      pick_valid;
-  logic   [ ENTRY_IDX_W-1:0] pick_index;
-  logic   [READ_ENTRIES-1:0] pick_req;
-  logic                      pick_now;
-  logic                      beat_go;
-  logic                      beat_last;
-  logic   [     TRACK_W-1:0] entry_r;
+  // Entries pass three stages: the pick with its RAM read, the description
+  // stage on the RAM output, and streaming. The next entry is picked while
+  // the current one streams, so splits follow without a gap. An entry stays
+  // flagged sendable until the cycle after its last beat, so every entry held
+  // in a stage is masked from the pick.
+  logic                     pick_valid;
+  logic  [ ENTRY_IDX_W-1:0] pick_index;
+  logic  [READ_ENTRIES-1:0] pick_req;
+  logic                     pick_ok;
+  logic                     beat_go;
+  logic                     beat_last;
+  logic                     desc_valid_r;  // description stage
+  logic  [     TRACK_W-1:0] desc_entry_r;
+  logic                     next_valid_r;  // described, waiting for the current entry
+  desc_t                    next_r;
+  logic                     cur_valid_r;  // streaming
+  desc_t                    cur_r;
+  logic                     cur_free;
+  logic  [      PAGE_W-1:0] beat_addr_r;
+  logic  [     BEATS_W-1:0] beat_r;
 
   always_comb begin
     pick_req = i_sendable;
-    if (state_r == ST_STREAM) begin
-      pick_req[ENTRY_IDX_W'(entry_r)] = 1'b0;
+    if (desc_valid_r) begin
+      pick_req[ENTRY_IDX_W'(desc_entry_r)] = 1'b0;
+    end
+    if (next_valid_r) begin
+      pick_req[ENTRY_IDX_W'(next_r.entry)] = 1'b0;
+    end
+    if (cur_valid_r) begin
+      pick_req[ENTRY_IDX_W'(cur_r.entry)] = 1'b0;
     end
   end
 
-  assign pick_now = (state_r == ST_IDLE) || (beat_go && beat_last);
+  // A picked entry never waits in the description stage: the next register
+  // is empty whenever the description stage is full, and a pick is made only
+  // when the entry ahead of it moves on in the same cycle.
+  assign cur_free = !cur_valid_r || (beat_go && beat_last);
+  assign pick_ok  = cur_free || !(desc_valid_r || next_valid_r);
 
   tdy_axi_out_rr #(
       .N(READ_ENTRIES)
@@ -123,31 +151,43 @@ module tdy_axi_out_rret
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_req  (pick_req),
-      .i_take (pick_now),
+      .i_take (pick_ok),
       .o_valid(pick_valid),
       .o_index(pick_index)
   );
 
   assign o_pick  = TRACK_W'(pick_index);
-  assign info_rd = pick_now && pick_valid;
+  assign info_rd = pick_ok && pick_valid;
 
-  // CURRENT ENTRY
-  logic            [   ID_W-1:0] id_r;
-  tdy_rsp_status_e               status_r;
-  logic            [        5:0] line_base_r;
-  logic            [        3:0] lines_r;
-  tdy_out_rinfo_t                info_r;
-  logic            [       31:0] ldata_r;
-  source_e                       source_r;
-  logic            [        1:0] resp_r;
-  logic                          fill_ones_r;
-  logic            [ PAGE_W-1:0] beat_addr_r;
-  logic            [BEATS_W-1:0] beat_r;
-  tdy_out_rinfo_t                info_now;
-  source_e                       source_nxt;
-  logic            [        1:0] resp_nxt;
-  logic                          fill_ones_nxt;
-  logic                          ur_slverr;
+  // DESCRIPTION STAGE
+  logic            [ID_W-1:0] desc_id_r;
+  tdy_rsp_status_e            desc_status_r;
+  logic            [     5:0] desc_line_base_r;
+  logic            [     3:0] desc_lines_r;
+  tdy_out_rinfo_t             info_now;
+  source_e                    source_nxt;
+  logic            [     1:0] resp_nxt;
+  logic                       fill_ones_nxt;
+  logic                       ur_slverr;
+  desc_t                      desc_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_valid_r <= 1'b0;
+    end else begin
+      desc_valid_r <= info_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (info_rd) begin
+      desc_entry_r     <= o_pick;
+      desc_id_r        <= i_pick_id;
+      desc_status_r    <= i_pick_status;
+      desc_line_base_r <= i_pick_line_base;
+      desc_lines_r     <= i_pick_lines;
+    end
+  end
 
   assign info_now = tdy_out_rinfo_t'(rinfo_rdata);
 
@@ -163,14 +203,27 @@ module tdy_axi_out_rret
     end else if (info_now.kind == KIND_LOCAL) begin
       source_nxt = SRC_LOCAL;
     end else begin
-      resp_nxt = tdy_out_map_resp(status_r, ur_slverr);
-      case (status_r)
+      resp_nxt = tdy_out_map_resp(desc_status_r, ur_slverr);
+      case (desc_status_r)
         RSP_OK: source_nxt = SRC_CBUF;
         RSP_CRS_VISIBLE: source_nxt = SRC_CRS;
         RSP_UR: fill_ones_nxt = !ur_slverr;
         default: fill_ones_nxt = 1'b0;
       endcase
     end
+  end
+
+  always_comb begin
+    desc_now.entry     = desc_entry_r;
+    desc_now.id        = desc_id_r;
+    desc_now.status    = desc_status_r;
+    desc_now.line_base = desc_line_base_r;
+    desc_now.lines     = desc_lines_r;
+    desc_now.info      = info_now;
+    desc_now.ldata     = ldata_rdata;
+    desc_now.source    = source_nxt;
+    desc_now.resp      = resp_nxt;
+    desc_now.fill_ones = fill_ones_nxt;
   end
 
   // BEAT ISSUE
@@ -182,38 +235,35 @@ module tdy_axi_out_rret
   logic [          5:0] line;
 
   assign credit_ok  = (32'(r_count) + 32'(b1_valid_r) + 32'(b2_valid_r)) < R_DEPTH;
-  assign beat_go    = (state_r == ST_STREAM) && credit_ok;
-  assign beat_last  = (beat_r == info_r.beats - 1'b1);
-  assign size_bytes = 7'd1 << info_r.size;
-  assign line       = line_base_r + beat_addr_r[PAGE_W-1:6] - info_r.addr[PAGE_W-1:6];
+  assign beat_go    = cur_valid_r && credit_ok;
+  assign beat_last  = (beat_r == cur_r.info.beats - 1'b1);
+  assign size_bytes = 7'd1 << cur_r.info.size;
+  assign line       = cur_r.line_base + beat_addr_r[PAGE_W-1:6] - cur_r.info.addr[PAGE_W-1:6];
+
+  // NEXT AND CURRENT ENTRY
+  logic  cur_load;
+  desc_t cur_nxt;
+
+  assign cur_load = cur_free && (next_valid_r || desc_valid_r);
+  assign cur_nxt  = next_valid_r ? next_r : desc_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
+      next_valid_r <= 1'b0;
+      cur_valid_r  <= 1'b0;
     end else begin
-      case (state_r)
-        ST_IDLE: if (info_rd) state_r <= ST_INFO;
-        ST_INFO: state_r <= ST_STREAM;
-        default: if (beat_go && beat_last) state_r <= info_rd ? ST_INFO : ST_IDLE;
-      endcase
+      next_valid_r <= (next_valid_r || desc_valid_r) && !cur_free;
+      cur_valid_r  <= cur_load || !cur_free;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (info_rd) begin
-      entry_r     <= o_pick;
-      id_r        <= i_pick_id;
-      status_r    <= i_pick_status;
-      line_base_r <= i_pick_line_base;
-      lines_r     <= i_pick_lines;
+    if (desc_valid_r && !cur_free) begin
+      next_r <= desc_now;
     end
-    if (state_r == ST_INFO) begin
-      info_r      <= info_now;
-      ldata_r     <= ldata_rdata;
-      source_r    <= source_nxt;
-      resp_r      <= resp_nxt;
-      fill_ones_r <= fill_ones_nxt;
-      beat_addr_r <= info_now.addr;
+    if (cur_load) begin
+      cur_r       <= cur_nxt;
+      beat_addr_r <= cur_nxt.info.addr;
       beat_r      <= '0;
     end else if (beat_go) begin
       beat_addr_r <= (beat_addr_r & ~PAGE_W'(size_bytes - 1'b1)) + PAGE_W'(size_bytes);
@@ -222,7 +272,7 @@ module tdy_axi_out_rret
   end
 
   assign o_release       = beat_go && beat_last;
-  assign o_release_entry = entry_r;
+  assign o_release_entry = cur_r.entry;
 
   // Completion buffer read and line return
   logic [NUM_PORTS-1:0] cbuf_rd_r;
@@ -237,8 +287,9 @@ module tdy_axi_out_rret
       free_valid_r <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        cbuf_rd_r[p] <= beat_go && (source_r == SRC_CBUF) && (info_r.port == PORT_W'(p));
-        free_valid_r[p] <= beat_go && beat_last && (lines_r != '0) && (info_r.port == PORT_W'(p));
+        cbuf_rd_r[p] <= beat_go && (cur_r.source == SRC_CBUF) && (cur_r.info.port == PORT_W'(p));
+        free_valid_r[p] <= beat_go && beat_last && (cur_r.lines != '0) &&
+            (cur_r.info.port == PORT_W'(p));
       end
     end
   end
@@ -246,8 +297,8 @@ module tdy_axi_out_rret
   always_ff @(posedge i_clk) begin
     if (beat_go) begin
       cbuf_addr_r  <= line;
-      free_base_r  <= line_base_r;
-      free_count_r <= lines_r;
+      free_base_r  <= cur_r.line_base;
+      free_count_r <= cur_r.lines;
     end
   end
 
@@ -289,13 +340,13 @@ module tdy_axi_out_rret
 
   always_ff @(posedge i_clk) begin
     if (beat_go) begin
-      b1_id_r     <= id_r;
-      b1_resp_r   <= resp_r;
-      b1_last_r   <= beat_last && info_r.last;
-      b1_source_r <= source_r;
-      b1_ones_r   <= fill_ones_r;
-      b1_port_r   <= info_r.port;
-      b1_ldata_r  <= ldata_r;
+      b1_id_r     <= cur_r.id;
+      b1_resp_r   <= cur_r.resp;
+      b1_last_r   <= beat_last && cur_r.info.last;
+      b1_source_r <= cur_r.source;
+      b1_ones_r   <= cur_r.fill_ones;
+      b1_port_r   <= cur_r.info.port;
+      b1_ldata_r  <= cur_r.ldata;
     end
     if (b1_valid_r) begin
       b2_id_r     <= b1_id_r;
@@ -341,10 +392,10 @@ module tdy_axi_out_rret
       .o_count     (r_count)
   );
 
-  // The answer fields are used from the RAM output in ST_INFO
+  // The answer fields are used from the RAM output in the description stage
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{i_glb_ctl, info_r.kind, info_r.cfg_class, info_r.resp, info_r.ones};
+  assign unused = ^{i_glb_ctl, cur_r.info.kind, cur_r.info.cfg_class, cur_r.info.resp, cur_r.info.ones};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
@@ -370,12 +421,18 @@ module tdy_axi_out_rret
   // Lines are only read for an answered entry with RSP_OK
   a_cbuf_after_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_go && (source_r == SRC_CBUF) |-> (status_r == RSP_OK) && (lines_r != '0) &&
-      i_sendable[ENTRY_IDX_W'(entry_r)]);
+    beat_go && (cur_r.source == SRC_CBUF) |-> (cur_r.status == RSP_OK) && (cur_r.lines != '0) &&
+      i_sendable[ENTRY_IDX_W'(cur_r.entry)]);
 
   a_beats_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_INFO) |-> info_now.beats != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_valid_r |-> info_now.beats != '0);
+
+  // A described entry waits only in the next register, which is then empty
+  a_desc_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_valid_r |-> !next_valid_r);
+
+  a_next_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r |-> cur_valid_r);
 `endif
 
 endmodule

@@ -150,8 +150,8 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | 0 of 205 and 0 of 210 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: 64 outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64, the last 143 and 135 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 99.6 % and 99.8 % over a workload of about 4,500 cycles; 94.1 % and 94.1 % over about 2,200 cycles (missed) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
+| Containment: 64 outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64, the last 80 and 72 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
+| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 98.1 % and 99.2 % over a workload of about 4,500 cycles; 94.7 % and 97.2 % over about 2,200 cycles (missed for ERR_FATAL) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in both tests | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
 | Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
@@ -181,7 +181,7 @@ Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
-- Containment throughput of the other ports: 94.1 % against 95 % when measured over the 2,200-cycle workload (`dpc_fatal_short`, `dpc_linkdown_short`); over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 99.6 and 99.8 %. Across seeds 1 to 5 the short workload gave 92 to 101 %. One likely cost, found by reading the design: the R engine of the AXI subordinate spends a description cycle on every tracker entry, so the 64 one-beat SLVERR answers of the contained port take about 128 R cycles from the other ports' reads.
+- Containment throughput of the other ports over the 2,200-cycle workload: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`) and 97.2 % after a link loss (`dpc_linkdown_short`), on seed 1. Over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 98.1 and 99.2 %. Seeds 2 to 5 of the short tests pass on the full build (95.0 to 98.1 %, run outside `make tb-test`). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the seed 1 ERR_FATAL run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
 - 320 MHz at the ASAP7 slow corner: not measured. Two `make synth` runs of the full block did not finish on a shared 8-core machine (generic synthesis alone took about 65 minutes, Yosys used about 4 GB, and the cell mapping of the flattened design was still running after 2 hours). Synthesized alone with the same scripts, `tdy_cpl` (+1677 ps), `tdy_ord_tx` (+1313 ps), `tdy_dll_rx` (+970 ps) and the read-return pick of `tdy_axi_out` (+304 ps) meet the clock; these unit runs are not a make target.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.4 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
@@ -189,7 +189,7 @@ Missed or unmeasured targets:
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
-- `dpc_fatal_short`, `dpc_linkdown_short`: the other ports keep 94.1 % of their baseline throughput against 95 % (see above).
+- `dpc_fatal_short`: the other ports keep 94.7 % of their baseline throughput against 95 % (see above). `dpc_linkdown_short` passes at 97.2 % and stays listed with it until both pass.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
@@ -209,7 +209,7 @@ Weaknesses:
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The stock flow's synthesis script calls `renames -wire`, which the installed Yosys does not have (it has `rename -wire`), so `make pnr` will need its own synthesis step; `make synth` uses `syn/synth.tcl`.
-- Paths still likely long, not yet timed: the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`, and the description cycle per entry in the read return of `tdy_axi_out`. The CRC engines and the round robins of `tdy_axi_out` were bit-serial chains and are now trees of logarithmic depth.
+- Paths still likely long, not yet timed: the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`, and the description stage of the read return in `tdy_axi_out`. The CRC engines and the round robins of `tdy_axi_out` were bit-serial chains and are now trees of logarithmic depth.
 
 ## Documents
 
