@@ -301,25 +301,27 @@ module tdy_inb_chk
   end
 
   // STAGE 2: WINDOW COMPARES
-  logic [63:0] msi_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // The check stage takes only the hit; tdy_inb_wr and tdy_inb_rd translate.
+  tdy_win_match_t msi_match;
+  // verilator lint_on UNUSEDSIGNAL
   logic msi_hit2;
   logic [NUM_IN_WINDOWS-1:0] in_hit2;
   logic [NUM_PORTS-1:0] bridge_hit2;
   logic len_bad2;
 
-  for (genvar b = 0; b < 64; b++) begin : g_msi_mask
-    assign msi_mask[b] = (7'(b) >= {1'b0, i_glb_ctl.msi_size_log2});
-  end
-
-  assign msi_hit2 = i_glb_ctl.msi_enable && (((h2_addr_r ^ i_glb_ctl.msi_base) & msi_mask) == '0);
+  assign msi_match = tdy_win_match(h2_addr_r, i_glb_ctl.msi_base, i_glb_ctl.msi_size_log2);
+  assign msi_hit2  = i_glb_ctl.msi_enable && msi_match.hit;
 
   for (genvar w = 0; w < NUM_IN_WINDOWS; w++) begin : g_in_win
-    logic [63:0] mask;
-    for (genvar b = 0; b < 64; b++) begin : g_mask
-      assign mask[b] = (7'(b) >= {1'b0, i_glb_ctl.in_win[w].size_log2});
-    end
-    assign in_hit2[w] = i_glb_ctl.in_win[w].enable
-        && (((h2_addr_r ^ i_glb_ctl.in_win[w].base) & mask) == '0);
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the hit is used here, as for the MSI window.
+    tdy_win_match_t match;
+    // verilator lint_on UNUSEDSIGNAL
+    assign match = tdy_win_match(
+        h2_addr_r, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2
+    );
+    assign in_hit2[w] = i_glb_ctl.in_win[w].enable && match.hit;
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bridge

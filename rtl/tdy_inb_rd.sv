@@ -101,16 +101,15 @@ module tdy_inb_rd
   // window hits on the registered header
   logic [AXI_ADDR_W-1:0] in_addr;
   logic [NUM_IN_WINDOWS-1:0] in_hit;
-  logic [AXI_ADDR_W-1:0] in_low_mask[NUM_IN_WINDOWS];
+  tdy_win_match_t in_match[NUM_IN_WINDOWS];
 
   assign in_addr = tdy_rd_addr(in_hdr_r);
 
   for (genvar w = 0; w < NUM_IN_WINDOWS; w++) begin : g_win
-    for (genvar b = 0; b < AXI_ADDR_W; b++) begin : g_bit
-      assign in_low_mask[w][b] = (7'(b) < {1'b0, i_glb_ctl.in_win[w].size_log2});
-    end
-    assign in_hit[w] = i_glb_ctl.in_win[w].enable
-        && (((in_addr ^ i_glb_ctl.in_win[w].base) & ~in_low_mask[w]) == '0);
+    assign in_match[w] = tdy_win_match(
+        in_addr, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2
+    );
+    assign in_hit[w] = i_glb_ctl.in_win[w].enable && in_match[w].hit;
   end
 
   logic [PAGE_W-1:0] sel_xlat;
@@ -122,7 +121,7 @@ module tdy_inb_rd
     for (int w = NUM_IN_WINDOWS - 1; w >= 0; w--) begin
       if (in_hit[w]) begin
         sel_xlat   = i_glb_ctl.in_win[w].translation[AXI_ADDR_W-1:12];
-        sel_offset = PAGE_W'((in_addr & in_low_mask[w]) >> 12);
+        sel_offset = in_match[w].offset;
       end
     end
   end

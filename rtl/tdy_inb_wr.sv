@@ -328,27 +328,33 @@ module tdy_inb_wr
   info_t info;
   logic info_valid;
 
+  // The hit is taken on the stage 1 address and the offset on stage 2
   for (genvar w = 0; w < NUM_IN_WINDOWS; w++) begin : g_win
-    logic [63:0] mask;
-    for (genvar b = 0; b < 64; b++) begin : g_mask
-      assign mask[b] = (7'(b) >= {1'b0, i_glb_ctl.in_win[w].size_log2});
-    end
-    assign x1_hit[w] = i_glb_ctl.in_win[w].enable
-        && (((x1_addr_r ^ i_glb_ctl.in_win[w].base) & mask) == '0);
+    // verilator lint_off UNUSEDSIGNAL
+    // The offset of this match is taken one stage later.
+    tdy_win_match_t match;
+    // verilator lint_on UNUSEDSIGNAL
+    assign match = tdy_win_match(
+        x1_addr_r, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2
+    );
+    assign x1_hit[w] = i_glb_ctl.in_win[w].enable && match.hit;
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The hit of this match was registered one stage earlier.
   always_comb begin
+    tdy_win_match_t match;
     x2_base   = '0;
     x2_offset = '0;
     for (int w = NUM_IN_WINDOWS - 1; w >= 0; w--) begin
+      match = tdy_win_match(x2_addr_r, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2);
       if (x2_hit_r[w]) begin
-        x2_base = i_glb_ctl.in_win[w].translation[AXI_ADDR_W-1:12];
-        for (int b = 12; b < AXI_ADDR_W; b++) begin
-          x2_offset[b-12] = x2_addr_r[b] && (b < int'(i_glb_ctl.in_win[w].size_log2));
-        end
+        x2_base   = i_glb_ctl.in_win[w].translation[AXI_ADDR_W-1:12];
+        x2_offset = match.offset;
       end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -483,6 +483,25 @@ package tdy_pkg;
     logic [63:0] translation;
   } tdy_in_window_t;
 
+  // Window match on an address: the hit, and the bits 63:12 below SIZE_LOG2
+  typedef struct packed {
+    logic                   hit;
+    logic [AXI_ADDR_W-13:0] offset;
+  } tdy_win_match_t;
+
+  function automatic tdy_win_match_t tdy_win_match(input logic [AXI_ADDR_W-1:0] addr,
+                                                   input logic [AXI_ADDR_W-1:0] base,
+                                                   input logic [5:0] size_log2);
+    tdy_win_match_t match;
+    logic [AXI_ADDR_W-1:0] below;  // bits below SIZE_LOG2
+    for (int b = 0; b < AXI_ADDR_W; b++) begin
+      below[b] = (7'(b) < {1'b0, size_log2});
+    end
+    match.hit = (((addr ^ base) & ~below) == '0);
+    match.offset = (AXI_ADDR_W - 12)'((addr & below) >> 12);
+    return match;
+  endfunction
+
   typedef struct packed {
     tdy_out_window_t [NUM_OUT_WINDOWS-1:0] out_win;
     tdy_in_window_t [NUM_IN_WINDOWS-1:0]   in_win;
