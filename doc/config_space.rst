@@ -208,6 +208,48 @@ The slot power fields are hardware-initialised in the base specification. We
 settled that they are written by software (platform firmware), and any write
 of Slot Capabilities sends a Set_Slot_Power_Limit with the new values.
 
+Hot-plug events
+---------------
+
+The slot has no power controller, attention button, indicators or MRL, so
+hot-plug is surprise only and the two events are presence and link state.
+``i_slot_present`` is synchronous to ``i_clk`` and already debounced by the
+platform. The block samples it without a synchronizer.
+
+Removal:
+
+* When ``i_slot_present`` falls, Presence Detect Changed is set one cycle
+  later and Presence Detect State reads 0.
+* When the link is lost, the port leaves DL_Active, Data Link Layer State
+  Changed is set one cycle after Link Status bit 13 falls, and the link-down
+  flush answers every outstanding request (Overview, Link-down sequence).
+* A link loss in a cycle in which ``i_slot_present`` is 0, so with presence
+  gone first or in the same cycle, is a removal and logs no surprise down.
+  It sets no UNC_STATUS bit and triggers no containment. A link loss while
+  ``i_slot_present`` is 1 is a surprise down as before (fatal by default).
+  Platforms whose presence detect lags the link loss mask SURPRISE_DOWN in
+  UNC_MASK for the slot.
+
+Re-insertion:
+
+* When ``i_slot_present`` rises, Presence Detect Changed is set again.
+* When the link trains and the port reaches DL_Active, Data Link Layer State
+  Changed is set and one Set_Slot_Power_Limit is sent (Messages and power
+  management).
+* Configuration requests to the new device are sent once the port is in
+  DL_Active. Requests before that are answered at once with UR.
+
+Each event raises the root-port interrupt when its enable and Hot-Plug
+Interrupt Enable are set (Messages and power management, Root-port
+interrupt). The events do not reach ``o_ras_irq``, which carries errors only.
+Software clears the changed bits by writing 1, and a further event while a
+bit is still set raises no new MSI.
+
+Without ``HOTPLUG_EN`` Slot Implemented is 0, ``i_slot_present`` is ignored,
+no changed bit is ever set, no hot-plug interrupt or Set_Slot_Power_Limit
+occurs, and every link loss that neither software nor containment requested
+is a surprise down.
+
 Exported configuration
 ----------------------
 

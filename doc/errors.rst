@@ -79,9 +79,11 @@ ACS violation       check stage  U21 non-fatal as unsupported request
 Transmit stall      ``tdy_ord``  U22 fatal     transmit queues flushed
 =================== ============ === ========= ======================================
 
-Cn is bit n of COR_STATUS and Un bit n of UNC_STATUS. No unit reports receiver
-errors in this release, because the MAC folds framing errors into its error
-marker, which the link layer treats as a bad TLP. Headers are logged for
+Cn is bit n of COR_STATUS and Un bit n of UNC_STATUS. No unit reports
+receiver errors in this release, because the MAC folds framing errors into
+its error marker, which the link layer treats as a bad TLP. In builds with
+``HOTPLUG_EN`` a link loss while the slot reads empty is a removal, not a
+surprise down (Root port configuration space, Hot-plug events). Headers are logged for
 the errors that belong to a received or transmitted TLP (U12, U14 to U21).
 Surprise down, the link protocol errors and the transmit stall log the pointer
 with a zero header. ECRC errors occur only in builds with ``ECRC_EN`` and ACS
@@ -154,5 +156,5 @@ Limits of this release
   error bits in the bridge header read as zero.
 - The Root Control system error enables are stored but have no effect.
 - Received messages are logged whatever the Bridge Control SERR# Enable.
-- There are no ECRC generation and check enables. A build with ``ECRC_EN``
-  always checks.
+- There is no ECRC check enable. A build with ``ECRC_EN`` always checks, and
+  ECRC generation has its own enable, GEN_EN of ECRC_CTL.

@@ -160,7 +160,8 @@ Port                   Dir    Width   Meaning
 ``o_link_retrain``     out    1       one-cycle retrain request
 ``o_link_hot_reset``   out    1       level, hot reset requested
 ``o_link_disable``     out    1       level, link disabled
-``i_slot_present``     in     1       presence detect of the slot
+``i_slot_present``     in     1       presence detect of the slot, synchronous and
+                                      debounced
 ``o_ras_irq``          out    1       level interrupt to the SoC RAS controller
 ``o_intx``             out    4 x 4   level INTx virtual wires, port by pin (A to D); pin A
                                       also carries the root port's own INTA

@@ -169,6 +169,7 @@ Offset Name             Contents
 0x028  ROOT_ERR_CMD     root error reporting enables
 0x02C  ROOT_ERR_STATUS  root error status
 0x030  ERR_SRC_ID       error source IDs
+0x034  ECRC_CTL         ECRC generation
 0x040  DPC_CTL          containment control
 0x044  DPC_STATUS       containment status
 0x050  ACS_CTL          access control
@@ -271,6 +272,20 @@ ERR_SRC_ID      15:0  COR_SOURCE       RO     0     requester ID that set
 ERR_SRC_ID      31:16 UNC_SOURCE       RO     0     requester ID that set
                                                       UNC_RCVD
 =============== ===== ================ ====== ===== ==========================
+
+ECRC generation
+~~~~~~~~~~~~~~~
+
+======== ==== ====== ====== ===== ==========================================
+Register Bits Field  Access Reset Meaning
+======== ==== ====== ====== ===== ==========================================
+ECRC_CTL 0    GEN_EN RW     0     append a digest to every TLP the port
+                                    originates (Transmit queues and
+                                    arbitration, ECRC generation)
+======== ==== ====== ====== ===== ==========================================
+
+GEN_EN reads as zero and ignores writes when ``ECRC_EN`` is 0. Received
+digests are checked whenever ``ECRC_EN`` is 1, whatever GEN_EN says.
 
 Containment
 ~~~~~~~~~~~

@@ -294,10 +294,108 @@ The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
 and ``--x-assign unique --x-initial unique`` with ``+verilator+rand+reset+2``
 starts every register from a random value.
 
+ECRC generation
+---------------
+
+In builds with ``ECRC_EN`` a generation stage (``tdy_ecrc_gen``) sits between
+``tdy_ord_tx`` and ``tdy_dll`` and appends the TLP digest. Without
+``ECRC_EN`` the stage is not built, ``o_tx`` of ``tdy_ord_tx`` goes straight
+to ``tdy_dll``, and no TLP leaves with TD set unless it is a peer TLP that
+arrived with it.
+
+Which TLPs get a digest
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Generation is switched per port by GEN_EN in ECRC_CTL of the port bank
+(Registers), which resets to 0 and reads as 0 without ``ECRC_EN``. It plays
+the part of the ECRC Generation Enable of AER. The stage samples it on the
+first beat of each TLP, so a TLP is always sent whole in one form, and a
+write takes effect from the next TLP that reaches the stage.
+
+With GEN_EN set, every TLP that the block originates leaves with TD = 1 and
+a digest DW after its last header or payload DW. These are the requests of
+``tdy_axi_out`` and ``tdy_tag``, the messages of ``tdy_msg``, the completions
+of ``tdy_inb`` (data, UR and CA) and the completions that ``tdy_p2p``
+synthesizes for peer requests it cannot deliver.
+
+Peer-forwarded TLPs pass unchanged, as through a switch. A peer TLP with
+TD = 1 carries the digest it was received with, after its payload, and a peer
+TLP with TD = 0 gets none. ``tdy_ord_tx`` marks every beat of a TLP that came
+from a line with ``peer`` = 1 on ``o_tx_peer``. A completion that ``tdy_p2p``
+synthesizes is queued with ``peer`` = 0, because the block originates it.
+
+The digest
+~~~~~~~~~~
+
+The digest is the CRC-32 of the LCRC polynomial, preset to all ones, over
+every header and payload byte of the TLP as sent (with TD = 1), in wire order
+and each byte from bit 0 up, with Type bit 0 and EP taken as 1. The value
+placed in the digest DW is the complement of the reflected remainder, with
+its low byte first on the wire, the same form as the LCRC. ``zlib.crc32``
+over the TLP bytes with those two bits set, packed little-endian, therefore
+gives the digest DW. The check stage computes the same value on receive
+(Inbound receive path, ECRC).
+
+The digest is not counted in data credits, which ``tdy_ord_tx`` takes from
+the Length field. The ``len_dw`` that ``tdy_dll`` sees includes it, and so do
+the STP length and the replay buffer.
+
+Queued digests
+~~~~~~~~~~~~~~
+
+A line with ``peer`` = 1 and TD = 1 carries the received digest DW right
+after its last payload DW (after the header for a TLP without payload). The
+queue counts that DW in ``len_dw``, in the beat count and in the data lines,
+and not in the data credits. Every other queued header has TD = 0.
+
+Pipeline
+~~~~~~~~
+
+The stage takes ``tdy_tx_beat_t`` beats with valid and ready and gives the
+same stream to ``tdy_dll``. It uses ``tdy_crc32``, the two-stage engine of
+the check stage, and runs at one beat per cycle:
+
+#. Accept. TD is set in the header of a TLP that gets a digest, ``len_dw``
+   grows by one, and the beat enters the CRC engine with the variant bits
+   set.
+#. CRC stage 1 (data term).
+#. CRC stage 2 (remainder). The digest goes into the DW after ``end_dw`` of
+   the end beat, and the beat enters the output FIFO.
+
+When the end beat is full (``end_dw`` = 7), the digest needs a beat of its
+own (``end_dw`` = 0). The stage takes no input in the cycle after that end
+beat and sends the digest beat in its place, so a TLP costs exactly the beats
+of its digest and no more. The first beat of a TLP leaves on ``o_tx`` 4
+cycles after it is accepted, with or without a digest.
+
+``o_ready`` is a register. It is high when the output FIFO (6 beats) has
+room for every beat still in the pipeline, the beat that may be accepted and
+its digest beat. Because ``tdy_ord_tx`` never drops valid inside a TLP, the
+FIFO covers the refill latency and ``o_tx`` never has a gap inside a TLP,
+which ``tdy_dll`` requires. The stage is flushed with ``tdy_ord_tx`` (link
+down or containment) and drops a TLP in its pipeline as ``tdy_ord_tx`` does.
+
+Assertions at the end of the stage check that valid and the beat are held
+while ``i_ready`` is low, that ``o_tx`` has no gap inside a TLP, that the
+output FIFO never overflows, that the input framing is consistent, and that
+no TLP other than a peer TLP reaches the stage with TD set.
+
+Verification of the stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-ecrc`` drives random TLPs (3 and 4 DW headers, 0 to 128 payload
+DWs, every ``end_dw``, random peer flag and TD on peer TLPs, GEN_EN toggled
+between TLPs) with random gaps between TLPs and random ``i_ready``, and a
+flush in mid-traffic. The testbench has its own bit-serial CRC-32 and checks
+every output TLP DW for DW, ``len_dw``, ``end_dw`` and the framing, that
+peer TLPs are unchanged, that no gap occurs inside a TLP, and the throughput
+of back-to-back TLPs.
+
 Not covered
 -----------
 
 - A flush does not yet answer queued peer non-posted requests with a UR
   completion. That needs an output for discarded peer headers once
   ``tdy_p2p`` exists.
-- ECRC is not generated, so ``td`` must be 0 in every queued header.
+- A queued header has ``td`` = 0, except on a peer line, whose digest DW
+  follows its payload (ECRC generation, Queued digests).
