@@ -503,6 +503,7 @@ package tdy_pkg;
     logic [31:0] unc_severity;  // 1: fatal
     logic [15:0] cor_mask;
     logic [2:0] root_err_cmd;  // {fatal, nonfatal, cor} reporting enables
+    logic ecrc_gen_en;
     logic [1:0] dpc_trigger_en;  // 0 off, 1 fatal, 2 non-fatal and fatal
     logic dpc_cpl_ca;  // synthesized completion status CA, else UR
     logic dpc_int_en;

@@ -137,12 +137,19 @@ module tdy_port
   // a containment trigger.
   assign dll_link_up = i_link_up & ~link_disable;
 
+  // A link lost with the slot already empty is a removal, not a surprise down
+  logic link_down_expected;
+  assign link_down_expected = link_disable | cfg_hot_reset | (HOTPLUG_EN & ~i_slot_present);
+
   // DATA LINK LAYER
   logic                              rx_valid;
   tdy_rx_beat_t                      rx_beat;
   logic                              tx_valid;
   tdy_tx_beat_t                      tx_beat;
   logic                              tx_ready;
+  logic                              dll_tx_valid;
+  tdy_tx_beat_t                      dll_tx;
+  logic                              dll_tx_ready;
   tdy_fc_limit_t  [NUM_FC_TYPES-1:0] fc_limit;
   tdy_fc_return_t                    fc_return;
   logic                              dl_up;
@@ -165,13 +172,13 @@ module tdy_port
       .o_mac_tx               (o_mac_tx),
       .i_mac_tx_ready         (i_mac_tx_ready),
       .i_link_up              (dll_link_up),
-      .i_link_down_expected   (link_disable | cfg_hot_reset),
+      .i_link_down_expected   (link_down_expected),
       .o_retrain_req          (dll_retrain),
       .o_rx_valid             (rx_valid),
       .o_rx                   (rx_beat),
-      .i_tx_valid             (tx_valid),
-      .i_tx                   (tx_beat),
-      .o_tx_ready             (tx_ready),
+      .i_tx_valid             (dll_tx_valid),
+      .i_tx                   (dll_tx),
+      .o_tx_ready             (dll_tx_ready),
       .o_fc_limit             (fc_limit),
       .i_fc_return            (fc_return),
       .o_dl_state             (o_dl_state),
@@ -470,6 +477,33 @@ module tdy_port
       .o_stall      (tx_stall),
       .o_err_evt    (err_evt[SRC_ORD])
   );
+
+  // TRANSMIT DIGEST
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the ECRC stage reads the peer flag of a beat.
+  logic tx_peer;
+  // verilator lint_on UNUSEDSIGNAL
+  assign tx_peer = 1'b0;  // no peer traffic reaches the transmit queues yet
+
+  if (ECRC_EN) begin : g_ecrc_gen
+    tdy_ecrc_gen u_ecrc_gen (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_flush   (~dl_up | o_contained),
+        .i_enable  (i_port_ctl.ecrc_gen_en),
+        .i_tx_valid(tx_valid),
+        .i_tx      (tx_beat),
+        .i_tx_peer (tx_peer),
+        .o_tx_ready(tx_ready),
+        .o_tx_valid(dll_tx_valid),
+        .o_tx      (dll_tx),
+        .i_tx_ready(dll_tx_ready)
+    );
+  end else begin : g_no_ecrc_gen
+    assign dll_tx_valid = tx_valid;
+    assign dll_tx       = tx_beat;
+    assign tx_ready     = dll_tx_ready;
+  end
 
   // OUTSTANDING REQUESTS
   logic            [TAG_ENTRIES-1:0]                live;

@@ -22,6 +22,7 @@ tdy_dll.sv
 tdy_dll_rx.sv
 tdy_dll_tx.sv
 tdy_dpc.sv
+tdy_ecrc_gen.sv
 tdy_err.sv
 tdy_fifo.sv
 tdy_id_list.sv

@@ -164,6 +164,7 @@ module tdy_regs
           PORT_ERR_SRC_ID: begin
             port_rdata = {i_err_sts[p].unc_source_id, i_err_sts[p].cor_source_id};
           end
+          PORT_ECRC_CTL:        port_rdata = {31'd0, port_r[p].ecrc_gen_en};
           PORT_DPC_CTL: begin
             port_rdata = {
               28'd0, port_r[p].dpc_int_en, port_r[p].dpc_cpl_ca, port_r[p].dpc_trigger_en
@@ -275,6 +276,11 @@ module tdy_regs
           PORT_UNC_SEVERITY:   port_nxt[p].unc_severity = wdata & UNC_IMPLEMENTED;
           PORT_COR_MASK:       port_nxt[p].cor_mask = wdata[15:0] & COR_IMPLEMENTED;
           PORT_ROOT_ERR_CMD:   port_nxt[p].root_err_cmd = wdata[2:0];
+          PORT_ECRC_CTL: begin
+            if (ECRC_EN) begin
+              port_nxt[p].ecrc_gen_en = wdata[0];
+            end
+          end
           PORT_DPC_CTL: begin
             port_nxt[p].dpc_trigger_en = wdata[1:0];
             port_nxt[p].dpc_cpl_ca     = wdata[2];
@@ -411,6 +417,11 @@ module tdy_regs
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_port_ctl_acs_any());
   end
 
+  if (!ECRC_EN) begin : g_ecrc_check
+    a_ecrc_gen_off_without_ecrc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_port_ctl_ecrc_any());
+  end
+
   a_window_size_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) glb_sizes_legal());
 
@@ -427,6 +438,15 @@ module tdy_regs
     any = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       any = any || (port_r[p].acs_ctl != '0) || (port_r[p].acs_egress != '0);
+    end
+    return any;
+  endfunction
+
+  function automatic logic o_port_ctl_ecrc_any();
+    logic any;
+    any = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      any = any || port_r[p].ecrc_gen_en;
     end
     return any;
   endfunction

@@ -45,6 +45,7 @@ package tdy_regs_pkg;
   localparam logic [PORT_OFFSET_W-1:0] PORT_ROOT_ERR_CMD = 10'h028;
   localparam logic [PORT_OFFSET_W-1:0] PORT_ROOT_ERR_STATUS = 10'h02C;
   localparam logic [PORT_OFFSET_W-1:0] PORT_ERR_SRC_ID = 10'h030;
+  localparam logic [PORT_OFFSET_W-1:0] PORT_ECRC_CTL = 10'h034;
   localparam logic [PORT_OFFSET_W-1:0] PORT_DPC_CTL = 10'h040;
   localparam logic [PORT_OFFSET_W-1:0] PORT_DPC_STATUS = 10'h044;
   localparam logic [PORT_OFFSET_W-1:0] PORT_ACS_CTL = 10'h050;

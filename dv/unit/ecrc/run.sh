@@ -1,0 +1,30 @@
+#!/bin/sh
+set -e
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+# Sources are named from the top of the tree, so a mutant's copy generates the
+# same C++ and the compiler cache serves every file the mutant leaves alone.
+cd "$ROOT"
+BUILD=${BUILD_DIR:-/tmp/build_ecrc}
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
+SOURCES="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_crc32.sv rtl/tdy_ecrc_gen.sv \
+  dv/unit/tb_watchdog.sv dv/unit/ecrc/tb_ecrc.sv"
+status=0
+for variant in ${VARIANTS:-plain xrand}; do
+  if [ "$variant" = xrand ]; then
+    extra="--x-assign unique --x-initial unique"
+    plus="+verilator+rand+reset+2"
+  else
+    extra=""
+    plus=""
+  fi
+  mkdir -p "$BUILD"
+  verilator --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ecrc --Mdir "$BUILD/$variant" \
+    $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
+  for seed in ${SEEDS:-1 2 3}; do
+    echo "ecrc $variant seed $seed:"
+    "$BUILD/$variant/Vtb_ecrc" +verilator+seed+$seed $plus > "$BUILD/$variant.$seed.run" 2>&1 || status=1
+    grep -v '^-' "$BUILD/$variant.$seed.run" | tail -12 || true
+  done
+done
+exit $status
