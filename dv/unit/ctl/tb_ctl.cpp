@@ -307,6 +307,7 @@ void test_reset_values(Bench& b) {
       {TDY_RC_PORT_ROOT_ERR_CMD, 0, "ROOT_ERR_CMD"},
       {TDY_RC_PORT_ROOT_ERR_STATUS, 0, "ROOT_ERR_STATUS"},
       {TDY_RC_PORT_ERR_SRC_ID, 0, "ERR_SRC_ID"},
+      {TDY_RC_PORT_ECRC_CTL, TDY_RC_PORT_ECRC_CTL_RESET, "ECRC_CTL"},
       {TDY_RC_PORT_DPC_CTL, 0, "DPC_CTL"},
       {TDY_RC_PORT_DPC_STATUS, 0, "DPC_STATUS"},
       {TDY_RC_PORT_ACS_CTL, 0, "ACS_CTL"},
@@ -370,12 +371,14 @@ void test_read_write(Bench& b, std::mt19937& rng) {
   }
   const uint32_t acs = TB_FULL_BUILD ? 0x7Fu : 0;
   const uint32_t egress = TB_FULL_BUILD ? 0xFu : 0;
+  const uint32_t ecrc = TB_FULL_BUILD ? TDY_RC_PORT_ECRC_CTL_GEN_EN : 0;
   for (unsigned p = 0; p < kPorts; p++) {
     regs.push_back({port_reg(p, TDY_RC_PORT_UNC_MASK), TDY_RC_UNC_IMPLEMENTED, "UNC_MASK"});
     regs.push_back({port_reg(p, TDY_RC_PORT_UNC_SEVERITY), TDY_RC_UNC_IMPLEMENTED, "UNC_SEVERITY"});
     regs.push_back({port_reg(p, TDY_RC_PORT_COR_MASK), TDY_RC_COR_IMPLEMENTED, "COR_MASK"});
     regs.push_back({port_reg(p, TDY_RC_PORT_ROOT_ERR_CMD), 0x7u, "ROOT_ERR_CMD"});
     regs.push_back({port_reg(p, TDY_RC_PORT_DPC_CTL), 0xFu, "DPC_CTL"});
+    regs.push_back({port_reg(p, TDY_RC_PORT_ECRC_CTL), ecrc, "ECRC_CTL"});
     regs.push_back({port_reg(p, TDY_RC_PORT_ACS_CTL), acs, "ACS_CTL"});
     regs.push_back({port_reg(p, TDY_RC_PORT_ACS_EGRESS), egress, "ACS_EGRESS"});
     regs.push_back({port_reg(p, TDY_RC_PORT_CTO), 0x80FFFFFFu, "CTO"});
@@ -403,6 +406,15 @@ void test_read_write(Bench& b, std::mt19937& rng) {
       b.check_eq(b.rd(regs[i].addr), written[i] & regs[i].writable, text);
     }
   }
+
+  // ECRC generation enable reaches the port
+  b.wr(port_reg(2, TDY_RC_PORT_ECRC_CTL), 0xFFFFFFFFu);
+  b.top()->i_sel_port = 2;
+  b.top()->eval();
+  b.check_eq(b.top()->o_p_misc >> 31, TB_FULL_BUILD ? 1 : 0, "ECRC generation enable export");
+  b.wr(port_reg(2, TDY_RC_PORT_ECRC_CTL), 0);
+  b.top()->eval();
+  b.check_eq(b.top()->o_p_misc >> 31, 0, "ECRC generation enable cleared");
 
   // Window control with the size clamp
   b.wr(TDY_RC_GLB_OWIN_CTL(3), (5u << 8) | TDY_RC_WIN_TYPE_IO);
@@ -462,7 +474,7 @@ void test_read_write(Bench& b, std::mt19937& rng) {
 void test_unmapped(Bench& b) {
   const uint32_t holes[] = {0x000C, 0x001C, 0x0028, 0x002C, 0x003C, 0x0040, 0x00FC,
                             0x010C, 0x0118, 0x011C, 0x01EC, 0x0280, 0x02FC, 0x0300,
-                            0x0FFC, 0x1034, 0x103C, 0x1048, 0x107C, 0x1084, 0x13FC,
+                            0x0FFC, 0x1038, 0x103C, 0x1048, 0x107C, 0x1084, 0x13FC,
                             0x1400, 0x1FFC, 0x5000, 0x6010, 0xF000, 0xFFFC};
   for (uint32_t addr : holes) {
     uint32_t value = 0xDEADBEEF;
@@ -1007,6 +1019,122 @@ void test_reset_hold(Bench& b) {
   b.check_eq(b.cfg_rd(1, kCfgId) & 0xFFFF, TDY_RC_CFG_VENDOR_ID, "lcfg in first cycle after reset");
 }
 
+// HOT-PLUG SLOT EVENTS
+// Surprise removal with presence lost before the link, re-insertion with the
+// link training afterwards, the enables and a change in the cycle of its clear.
+void test_hotplug(Bench& b) {
+  const unsigned port = 1;
+  const uint32_t controls = 0x1028u;  // DLL State Changed, Hot-Plug Interrupt, Presence Changed
+  auto hp_event = [&]() {
+    b.top()->eval();
+    return (b.top()->o_hp_event >> port) & 1u;
+  };
+  auto link_active = [&]() { return (b.cfg_rd(port, kCfgLinkCtl) >> 29) & 1u; };
+
+  // A card present and its link up through reset
+  b.idle_inputs();
+  b.top()->i_slot_present = 1u << port;
+  b.top()->i_link_up = 1u << port;
+  b.top()->i_dl_up = 1u << port;
+  b.reset(4);
+  b.tick();
+  b.tick();
+
+  if (!TB_FULL_BUILD) {
+    b.cfg_wr(port, kCfgSlotCtl, 0xFFFFFFFFu);
+    for (int step = 0; step < 4; step++) {
+      b.top()->i_slot_present = (step & 1) ? (1u << port) : 0;
+      b.top()->i_dl_up = (step & 2) ? (1u << port) : 0;
+      b.tick();
+      b.check_eq(b.cfg_rd(port, kCfgSlotCtl), 0x00400000u, "no slot events without hot-plug");
+      b.check_eq(hp_event(), 0, "no hot-plug event without hot-plug");
+    }
+    b.top()->i_link_up = 0;
+    b.top()->i_dl_up = 0;
+    b.top()->i_slot_present = 0;
+    return;
+  }
+
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl), 0x00400000u, "present through reset, nothing changed");
+  b.cfg_wr(port, kCfgSlotCtl, controls);
+  b.check_eq(hp_event(), 0, "enables alone raise no event");
+
+  // Removal: presence first, then the link
+  b.top()->i_slot_present = 0;
+  b.tick();
+  b.check_eq(hp_event(), 1, "presence detect changed raises the event");
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl), 0x00080000u | controls, "presence changed, slot empty");
+  b.top()->i_link_up = 0;
+  b.top()->i_dl_up = 0;
+  b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl), 0x01080000u | controls, "link state changed as well");
+  b.check_eq(link_active(), 0, "Data Link Layer Link Active clear");
+
+  // Clearing one bit leaves the event to the other, each enable gates its bit
+  b.cfg_wr(port, kCfgSlotCtl, 0x00080000u | controls);
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl) >> 16, 0x0100u, "presence changed cleared");
+  b.check_eq(hp_event(), 1, "event held by link state changed");
+  b.cfg_wr(port, kCfgSlotCtl, controls & ~0x1000u);
+  b.check_eq(hp_event(), 0, "DLL State Changed Enable gates its bit");
+  b.cfg_wr(port, kCfgSlotCtl, controls & ~0x0020u);
+  b.check_eq(hp_event(), 0, "Hot-Plug Interrupt Enable gates every event");
+  b.cfg_wr(port, kCfgSlotCtl, controls);
+  b.check_eq(hp_event(), 1, "event back with its enables");
+  b.cfg_wr(port, kCfgSlotCtl, 0x01000000u | controls);
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl), controls, "both changed bits cleared");
+  b.check_eq(hp_event(), 0, "no event after the clears");
+
+  // Re-insertion: presence, link training, then DL_Active
+  b.top()->i_slot_present = 1u << port;
+  b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl), 0x00480000u | controls, "presence changed, card present");
+  b.check_eq(hp_event(), 1, "insertion raises the event");
+  b.cfg_wr(port, kCfgSlotCtl, 0x00080000u | controls);
+  b.check_eq(hp_event(), 0, "insertion event cleared");
+  b.top()->i_link_up = 1u << port;
+  for (int i = 0; i < 10; i++) b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl) >> 16, 0x0040u, "LinkUp alone is no link state change");
+  b.top()->i_dl_up = 1u << port;
+  b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl) >> 16, 0x0140u, "DL_Active sets link state changed");
+  b.check_eq(link_active(), 1, "Data Link Layer Link Active set");
+  b.check_eq(hp_event(), 1, "link up raises the event");
+  b.cfg_wr(port, kCfgSlotCtl, 0x01000000u | controls);
+  b.check_eq(hp_event(), 0, "link up event cleared");
+
+  // A presence change in the cycle of a Presence Detect Changed clear wins
+  b.top()->i_slot_present = 0;
+  b.tick();
+  b.top()->i_slot_present = 1u << port;
+  b.top()->i_lcfg_valid = 1u << port;
+  b.top()->i_lcfg_write = 1;
+  b.top()->i_lcfg_dw_addr = kCfgSlotCtl >> 2;
+  b.top()->i_lcfg_be = 0xF;
+  b.top()->i_lcfg_wdata = 0x00080000u | controls;
+  b.top()->eval();
+  b.check_eq((b.top()->o_lcfg_ready >> port) & 1u, 1, "header ready for the clear");
+  b.tick();
+  b.top()->i_lcfg_valid = 0;
+  b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl) >> 16, 0x0048u, "change wins over its clear");
+
+  // A link change in the cycle of a DLL State Changed clear wins
+  b.cfg_wr(port, kCfgSlotCtl, 0x00080000u | controls);
+  b.top()->i_dl_up = 0;
+  b.top()->i_lcfg_valid = 1u << port;
+  b.top()->i_lcfg_write = 1;
+  b.top()->i_lcfg_dw_addr = kCfgSlotCtl >> 2;
+  b.top()->i_lcfg_be = 0xF;
+  b.top()->i_lcfg_wdata = 0x01000000u | controls;
+  b.tick();
+  b.top()->i_lcfg_valid = 0;
+  b.tick();
+  b.check_eq(b.cfg_rd(port, kCfgSlotCtl) >> 16, 0x0140u, "link change wins over its clear");
+
+  b.top()->i_link_up = 0;
+  b.top()->i_slot_present = 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1029,6 +1157,7 @@ int main(int argc, char** argv) {
   test_errors(b);
   test_config(b);
   test_reset_hold(b);
+  test_hotplug(b);
 
   std::printf("%d passed, %d failed\n", b.passed(), b.failed());
   return b.failed() == 0 ? 0 : 1;

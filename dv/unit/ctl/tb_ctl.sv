@@ -89,7 +89,8 @@ module tb_ctl
     output logic [31:0] o_p_cto,
     output logic [31:0] o_p_replay,
     output logic [63:0] o_cfg_msi_addr,
-    output logic [16:0] o_cfg_msi          // {enable, data}
+    output logic [16:0] o_cfg_msi,         // {enable, data}
+    output logic [ 3:0] o_hp_event         // hot-plug interrupt condition per port
 );
 
   localparam int unsigned NUM_PORTS = 4;
@@ -222,6 +223,10 @@ module tb_ctl
 
   assign o_port_irq = port_irq;
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hp_event
+    assign o_hp_event[p] = cfg_msg[p].hp_event;
+  end
+
   // SELECTED EXPORTS
   tdy_bridge_cfg_t sel_bridge;
   // verilator lint_off UNUSEDSIGNAL
@@ -285,7 +290,7 @@ module tb_ctl
   assign o_p_unc_mask = sel_port_ctl.unc_mask;
   assign o_p_unc_severity = sel_port_ctl.unc_severity;
   assign o_p_misc = {
-    1'b0,
+    sel_port_ctl.ecrc_gen_en,
     sel_port_ctl.cor_mask,
     sel_port_ctl.acs_egress,
     sel_port_ctl.acs_ctl,
