@@ -86,7 +86,8 @@ then do the following, in this order of effect:
    the port is back in DL_Active.
 
 A surprise down is a link loss while DL_Active that neither software (Link
-Disable, Secondary Bus Reset) nor containment requested. It is logged as a
+Disable, Secondary Bus Reset) nor containment requested, and, in hot-plug
+builds, that happens while the slot still reads present. It is logged as a
 fatal uncorrectable error.
 
 Containment sequence
