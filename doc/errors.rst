@@ -73,7 +73,8 @@ Unexpected          ``tdy_cpl``  U16 non-fatal dropped, reported as advisory
 completion
 Receiver overflow   ``tdy_rxq``  U17 fatal     dropped
 Malformed TLP       check stage  U18 fatal     dropped
-ECRC error          check stage  U19 non-fatal as poisoned
+ECRC error          check stage  U19 non-fatal as poisoned, logged as ECRC
+                                               only
 Unsupported request check stage  U20 non-fatal posted dropped, NP answered with UR
 ACS violation       check stage  U21 non-fatal as unsupported request
 Transmit stall      ``tdy_ord``  U22 fatal     transmit queues flushed
