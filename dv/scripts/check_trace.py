@@ -10,7 +10,7 @@ MESSAGE_TYPES = {kind for kind in TlpType if kind.name.startswith("MSG_")}
 
 
 # Headers go through cocotbext-pcie and DLLP CRCs through Dllp.unpack_crc.
-# cocotbext-pcie has no LCRC, so the script computes its own.
+# cocotbext-pcie has no LCRC or ECRC, so the script computes its own.
 def lcrc32(data):
     """CRC-32 in reflected form, as sent: least significant byte first."""
     crc = 0xFFFFFFFF
@@ -19,6 +19,22 @@ def lcrc32(data):
         for _ in range(8):
             crc = (crc >> 1) ^ 0xEDB88320 if crc & 1 else crc >> 1
     return crc ^ 0xFFFFFFFF
+
+
+def ecrc32(tlp):
+    """ECRC over the header and payload with the variant bits (Type bit 0, EP) taken as 1."""
+    body = bytearray(tlp)
+    body[0] |= 0x01
+    body[2] |= 0x40
+    return lcrc32(body)
+
+
+def check_digest(tlp):
+    """Return None without a digest, else whether it matches."""
+    if not tlp[2] & 0x80:
+        return None
+    sent, = struct.unpack("<I", tlp[-4:])
+    return sent == ecrc32(tlp[:-4])
 
 
 def check_header(tlp):
@@ -63,7 +79,7 @@ def check_header(tlp):
     return problems
 
 
-def check_tlp(frame, bad_lcrc_ok, malformed_ok):
+def check_tlp(frame, rx, bad_lcrc_ok, malformed_ok, bad_ecrc_ok):
     if len(frame) < 20 or len(frame) % 4:
         return [f"TLP of {len(frame)} bytes"], None
     problems = []
@@ -89,6 +105,14 @@ def check_tlp(frame, bad_lcrc_ok, malformed_ok):
             verdict = "malformed"
         else:
             problems += header_problems
+    if verdict == "good" and not problems:
+        # A bad digest is sent on purpose only into the block.
+        digest = check_digest(tlp)
+        if digest is not None:
+            verdict = "digest" if digest else "bad digest"
+            if not digest and not (rx and bad_ecrc_ok):
+                sent, = struct.unpack("<I", tlp[-4:])
+                problems.append(f"ECRC {sent:08x}h, expected {ecrc32(tlp[:-4]):08x}h")
     return problems, verdict
 
 
@@ -113,11 +137,14 @@ def main():
     parser.add_argument("--malformed-ok", action="store_true",
                         help="count TLPs whose header does not match their size instead of failing, "
                         "for traces with malformed TLPs sent on purpose")
+    parser.add_argument("--bad-ecrc-ok", action="store_true",
+                        help="count TLPs into the block with a bad digest instead of failing, "
+                        "for traces with corrupted digests sent on purpose")
     args = parser.parse_args()
 
     assert lcrc32(b"123456789") == 0xCBF43926
     passed = failed = 0
-    verdicts = {"good": 0, "nullified": 0, "bad": 0, "malformed": 0}
+    verdicts = {"good": 0, "nullified": 0, "bad": 0, "malformed": 0, "digest": 0, "bad digest": 0}
     bad_dllps = 0
     with open(args.trace) as trace:
         for number, line in enumerate(trace, 1):
@@ -137,7 +164,8 @@ def main():
                 problems = [f"cannot parse: {error}"]
             else:
                 if fields[3] == "tlp":
-                    problems, verdict = check_tlp(packet, args.bad_crc_ok, args.malformed_ok)
+                    problems, verdict = check_tlp(packet, fields[2] == "rx", args.bad_crc_ok, args.malformed_ok,
+                                                  args.bad_ecrc_ok)
                     if verdict:
                         verdicts[verdict] += 1
                 else:
@@ -153,6 +181,9 @@ def main():
     if verdicts["nullified"] or verdicts["bad"] or bad_dllps or verdicts["malformed"]:
         print(f"{verdicts['nullified']} nullified TLPs, {verdicts['bad']} TLPs with a bad LCRC, "
               f"{bad_dllps} DLLPs with a bad CRC, {verdicts['malformed']} malformed TLPs")
+    if verdicts["digest"] or verdicts["bad digest"]:
+        print(f"{verdicts['digest'] + verdicts['bad digest']} TLPs with a digest, "
+              f"{verdicts['bad digest']} of them bad")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
 

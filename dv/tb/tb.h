@@ -38,6 +38,10 @@ std::string hex(const Bytes &bytes);
 uint32_t lcrc32(uint16_t seq, const uint8_t *tlp, size_t len);
 Bytes lcrc_bytes(uint32_t crc);
 uint16_t dllp_crc16(const uint8_t *content);
+uint32_t crc32_check_value();                     // of "123456789"
+uint32_t ecrc32(const uint8_t *tlp, size_t len);  // Type bit 0 and EP taken as 1
+void ecrc_append(Bytes &tlp, bool corrupt = false);  // sets TD
+bool ecrc_good(const Bytes &tlp);                 // TD set and the last DW matches
 
 // TLP FIELDS
 enum TlpKind { K_MRD, K_MWR, K_CFG0_RD, K_CFG0_WR, K_CFG1_RD, K_CFG1_WR, K_IORD, K_IOWR, K_CPL, K_CPLD, K_MSG, K_OTHER };
@@ -66,6 +70,7 @@ struct Tlp {
   uint8_t cfg_bus = 0, cfg_dev = 0, cfg_fn = 0;
   uint16_t cfg_reg = 0;  // byte offset of the DW
   Bytes payload;
+  bool bad_digest = false;  // sent with TD and a wrong digest, not packed
 
   TlpKind kind() const;
   FcType fc_type() const;
@@ -174,10 +179,11 @@ struct DmaAttr {
   uint8_t tc = 0, at = 0;
   int requester_id = -1;  // -1 for the endpoint's own ID (captured bus, device 0)
   uint8_t first_be = 0, last_be = 0;  // 0: from the byte range
+  bool digest = false, bad_digest = false;
   uint8_t attr() const { return uint8_t(no_snoop | (ro << 1) | (ido << 2)); }
 };
 
-enum class Behaviour { NORMAL, UR, CA, POISON, DROP, LATE, MALFORMED, SPLIT64, DELAY, POISON_FIRST_LATE_REST };
+enum class Behaviour { NORMAL, UR, CA, POISON, DROP, LATE, MALFORMED, SPLIT64, DELAY, POISON_FIRST_LATE_REST, BAD_ECRC };
 
 struct Region {
   uint64_t lo, hi;  // BAR offsets, hi exclusive
@@ -220,6 +226,8 @@ struct Endpoint {
   double nullify_rate = 0;
   int replay_timeout = 600;
   int ack_latency = 24;
+  bool ecrc_send = false;  // TD and a digest on every TLP queued
+  int ecrc_expect = -1;    // TD of TLPs from the block: -1 either, 0 clear, 1 set
 
   // function state
   uint16_t vendor_id = 0x1D5C;
@@ -284,6 +292,8 @@ struct Endpoint {
   uint64_t tlps_in = 0, tlps_dup = 0, tlps_bad = 0, tlps_nullified = 0, naks_sent = 0;
   uint64_t tlps_out = 0, bad_dllps = 0, nullified_sent = 0;
   std::map<uint16_t, int> tags_open;  // completions still queued per tag
+  uint64_t digests_seen = 0, digests_bad = 0, digests_absent = 0;
+  void check_digest(const Bytes &tlp);
   std::vector<uint16_t> tags_seen;
 };
 

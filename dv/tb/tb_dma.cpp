@@ -144,6 +144,10 @@ void DmaModel::on_sent(int port, const Bytes &bytes) {
     route = Route::MALFORMED;
     error = TDY_RC_UNC_MALFORMED;
   }
+  if (sim_.full_build && t.td && bytes.size() == expected_size && !ecrc_good(bytes)) {
+    route = posted ? Route::DROP : Route::UR;
+    error = TDY_RC_UNC_ECRC;
+  }
   if (error) log_error(port, error, header_of(bytes));
   if (posted) s.posted_state[seq] = Posted{false, t.requester_id, 0, sim_.cycle, false, header_of(bytes)};
 

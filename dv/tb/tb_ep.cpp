@@ -358,6 +358,7 @@ void Endpoint::receive(const Packet &packet) {
   nak_scheduled = false;
   ack_pending++;
   tlps_in++;
+  check_digest(tlp);
   Tlp t = Tlp::unpack(tlp);
   int type = t.fc_type();
   if (finite_credits && type != FC_CPL) {
@@ -373,7 +374,9 @@ void Endpoint::receive(const Packet &packet) {
 
 void Endpoint::queue_tlp(const Tlp &tlp, uint64_t delay, bool track) {
   if (track) tags_open[tlp.tag]++;
-  tl_out.emplace(sim.cycle + delay, std::make_pair(tlp.pack(), track));
+  Bytes bytes = tlp.pack();
+  if (tlp.td || tlp.bad_digest || ecrc_send) ecrc_append(bytes, tlp.bad_digest);
+  tl_out.emplace(sim.cycle + delay, std::make_pair(bytes, track));
 }
 
 void Endpoint::send_unexpected_completion(uint16_t tag) {
@@ -419,6 +422,8 @@ static Tlp dma_request(const Endpoint &ep, bool write, uint64_t addr, int bytes,
   t.tc = attr.tc;
   t.at = attr.at;
   t.ep = attr.poisoned;
+  t.td = attr.digest;
+  t.bad_digest = attr.bad_digest;
   int lead = int(addr & 3), trail = int(end_dw - (addr + bytes));
   uint8_t first = uint8_t((0xF << lead) & 0xF), last = uint8_t(0xF >> trail);
   if (end_dw - first_dw == 4) {
@@ -612,6 +617,7 @@ void Endpoint::handle_request(const Tlp &tlp) {
     c.lower_addr = (first ? start + lead : start) & 0x7F;
     c.payload.assign(memory.begin() + (start - base), memory.begin() + (end - base));
     if (behaviour == Behaviour::POISON || (behaviour == Behaviour::POISON_FIRST_LATE_REST && first)) c.ep = true;
+    if (behaviour == Behaviour::BAD_ECRC) c.bad_digest = true;
     uint64_t this_delay = delay;
     if (behaviour == Behaviour::POISON_FIRST_LATE_REST && !first) this_delay = region->cycles;
     queue_tlp(c, this_delay, track);

@@ -200,6 +200,9 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
     case Behaviour::POISON_FIRST_LATE_REST:
       p.outcome = Outcome::SLVERR;
       break;
+    case Behaviour::BAD_ECRC:  // poisoned where ECRC is checked, ignored elsewhere
+      p.outcome = sim_.full_build ? Outcome::SLVERR : Outcome::OK_DATA;
+      break;
     default:
       p.outcome = Outcome::OK_DATA;
   }
