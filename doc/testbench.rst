@@ -187,6 +187,30 @@ counted twice. A hook lets a test act when a CPU read reaches the endpoint
 completion), and the Completer ID and attributes of its completions can be
 set.
 
+ECRC
+~~~~
+
+The endpoint checks the digest of every TLP it receives with TD set. It
+uses a table-driven CRC-32 of its own (``dv/tb/tb_ecrc.cpp``), kept apart
+from the bit-serial LCRC of ``tb_util.cpp``, with Type bit 0 and EP taken as
+1, and expects the complemented reflected remainder, low byte first. A test
+can also require that every TLP from the block has TD set, or that none has.
+On transmit the endpoint appends a digest to every TLP in one mode, and to a
+single request or completion when the test asks for it, either good or with
+one bit flipped.
+
+In the full build the inbound reference model treats a bad digest as the
+check stage does: UNC_ECRC with the TLP's header, a posted write dropped and
+a request answered with UR. The outbound reference model predicts SLVERR for
+a CPU read whose completion carries a bad digest. In the reduced build both
+models ignore the digest.
+
+The trace re-check (``dv/scripts/check_trace.py``) computes the ECRC of every
+TLP with TD set, with its own CRC and the variant bits set, and fails on a
+bad digest. For ``ecrc_rx``, whose endpoints send bad digests on purpose, bad
+digests into the block are counted instead (``--bad-ecrc-ok``). A bad digest
+from the block always fails.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -625,13 +649,34 @@ tick every 4 cycles instead of every 320, and the table says where.
        Status follow the condition with MSI off, pin A gated by Interrupt
        Disable
      - root port interrupt
+   * - ``ecrc_rx``
+     - port 0 sends posted writes and port 1 reads with good and bad digests;
+       port 2 completes CPU reads with good digests and two with a bad one;
+       port 3 sends every TLP with a good digest under inbound and CPU
+       traffic
+     - full build: UNC_ECRC only, with the header of the first bad TLP, bad
+       writes never in memory, bad reads answered with UR, SLVERR for a CPU
+       read whose completion is bad; reduced build: every digest ignored and
+       no error; host memory byte by byte
+     - ECRC check
+   * - ``ecrc_gen``
+     - GEN_EN 0, then 1, then 0 on every port, each time CPU memory, Type 0
+       and Type 1 configuration and I/O requests (bridge I/O window of port
+       2), inbound reads completed with data and with UR, PME_Turn_Off and,
+       in the full build, Set_Slot_Power_Limit; with GEN_EN 1 also the read
+       workload of ``dma_rd_tput``
+     - GEN_EN resets to 0 and reads as written (0 in the reduced build); TD
+       of every TLP at the endpoints as GEN_EN says, every digest good; each
+       kind reached an endpoint; read throughput at least 85 % of link
+       capacity, digests included
+     - ECRC generation
 
 Results
 -------
 
 The table gives the state of each test with seed 1 on the RTL of this
 release, run with ``make tb-test`` from random initial state with assertions
-on. Both builds give the same result. Seeds 2 to 6 of every test except
+on. Both builds give the same result, except where a note says otherwise. Seeds 2 to 6 of every test except
 ``stall`` and the enumeration tests were also run on the full build and pass.
 
 ==========================  =========  ================================================================
@@ -696,6 +741,10 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
+``ecrc_rx``                 fails      full build: a completion with a bad digest also sets
+                                       UNC_POISONED; passes on the reduced build
+``ecrc_gen``                fails      full build: generation not built, GEN_EN reads 0 after a write
+                                       of 1; passes on the reduced build
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -761,7 +810,8 @@ Not covered yet
   trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
   and Set_Slot_Power_Limit.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8), hot-plug and ECRC. Containment with CPL_CA set.
+  R8) and hot-plug. Containment with CPL_CA set.
+* Peer-forwarded TLPs keeping their digest, because ``tdy_p2p`` is not built.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and
