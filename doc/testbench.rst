@@ -652,8 +652,8 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``ecrc_rx``
      - port 0 sends posted writes and port 1 reads with good and bad digests;
        port 2 completes CPU reads with good digests and two with a bad one;
-       port 3 sends every TLP with a good digest under inbound and CPU
-       traffic
+       port 3 has GEN_EN set and sends every TLP with a good digest under
+       inbound and CPU traffic
      - full build: UNC_ECRC only, with the header of the first bad TLP, bad
        writes never in memory, bad reads answered with UR, SLVERR for a CPU
        read whose completion is bad; reduced build: every digest ignored and
@@ -743,8 +743,9 @@ Test                        State      Notes
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``ecrc_rx``                 fails      full build: a completion with a bad digest also sets
                                        UNC_POISONED; passes on the reduced build
-``ecrc_gen``                fails      full build: generation not built, GEN_EN reads 0 after a write
-                                       of 1; passes on the reduced build
+``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
+                                       the reduced build; read throughput with digests 99.3 to 99.6 %
+                                       of link capacity
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to

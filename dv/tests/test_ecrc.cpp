@@ -11,12 +11,7 @@ constexpr double LINK_CAPACITY = 24.6;     // TLP bytes per cycle of a x4 Gen4 l
 constexpr uint64_t IO_WINDOW = 0x380000000ull;
 constexpr int IO_PORT = 2;
 constexpr uint32_t IO_BASE = 0x1000;
-
-// Port bank register of the specification, used until the register header has it
-#ifndef TDY_RC_PORT_ECRC_CTL
-#define TDY_RC_PORT_ECRC_CTL 0x034u
-#endif
-constexpr uint32_t GEN_EN = 0x1;
+constexpr uint32_t GEN_EN = TDY_RC_PORT_ECRC_CTL_GEN_EN;
 
 static void finish(Sim &sim, uint64_t timeout = 40000) {
   wait_dma_idle(sim, timeout);
@@ -127,9 +122,11 @@ static void ecrc_rx(Sim &sim) {
   axi_read(sim, 5, base2 + 0x1200, 8, 6);
   wait_idle(sim, 20000);
 
-  // port 3: every TLP from the endpoint with a good digest, both directions busy
+  // port 3: digests both ways, every TLP from the endpoint with a good one
   Endpoint &ep3 = *sim.eps[3];
   ep3.ecrc_send = true;
+  sim.apb->write(uint16_t(TDY_RC_PORT_REG(3, TDY_RC_PORT_ECRC_CTL)), GEN_EN);
+  ep3.ecrc_expect = checked ? 1 : 0;
   for (int i = 0; i < 24; i++) {
     uint64_t offset = 0x2000 + 0x100 * uint64_t(i);
     ep3.dma_write(host_pcie(3, offset + sim.rand_range(0, 3)), random_bytes(sim, int(sim.rand_range(1, 124))));
