@@ -9,9 +9,9 @@ and ends at each port's MAC.
 This release carries the outbound path, the inbound DMA path on both AXI
 managers, containment of a failed port with flush and release, and the
 message unit (MSI, INTx, power-management messages and the root port's own
-interrupt). Peer-to-peer routing with ACS and ECRC generation are specified
-but not built, and hot-plug has its slot registers and interrupt only; see
-the known issues.
+interrupt), ECRC generation on transmit, and the hot-plug slot events.
+Peer-to-peer routing with ACS is specified but not built; see the known
+issues.
 
 ## Block diagram
 
@@ -80,6 +80,13 @@ the known issues.
   PME, error and containment events.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Per port: ECRC generation (`tdy_ecrc_gen`, full build) between the transmit
+  queues and the link layer. With GEN_EN of ECRC_CTL set, every TLP the port
+  originates leaves with TD set and its digest, at one beat per cycle.
+- Per port: hot-plug slot events (full build). Presence Detect Changed and
+  Data Link Layer State Changed raise the root port's MSI or INTA, a link
+  lost while the slot reads empty is a removal rather than a surprise down,
+  and Set_Slot_Power_Limit follows every link up.
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
@@ -163,9 +170,10 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link capacity, 200-cycle write latency | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
+| ECRC generation, 200 back-to-back TLPs of random length with GEN_EN set | one beat per cycle, no bubble beyond the digest beats | 1,067 beats in 1,067 cycles (999 beats in, 68 digest beats) | `make unit-ecrc` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
-| One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 42 rows, 42 killed, none waived | `make mutants` |
+| One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 44 rows: rows 1 to 42 killed in the last full run, rows 43 and 44 (ECRC stage) killed when run alone, none waived | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block | no negative setup slack | not measured, the runs did not finish (see the known issues) | `make synth` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.4 minutes (1,164 s) on 8 cores, with one synthesis run beside it (missed) | `bash .ci/run` |
 
@@ -176,8 +184,8 @@ found by a test, a model or by reading the design.
 
 Not built:
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
-- ECRC generation on transmit (checking on receive is built).
-- Hot-plug beyond the slot registers and the root port's interrupt for slot events: surprise removal and re-insertion under traffic are not tested at the top level.
+- Forwarded digests: `tdy_ord_tx` does not yet count the digest DW of a peer line with TD set, nor mark peer beats for the ECRC stage (its `i_tx_peer` is tied to 0 in `tdy_port`). Both are needed once peer-to-peer is built.
+- Hot-plug surprise removal and re-insertion under traffic are not tested at the top level; the slot events are tested in `make unit-ctl`.
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
@@ -203,6 +211,9 @@ Weaknesses:
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept).
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
+- A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
+- The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
+- A completion poisoned for a bad digest is filtered out of `tdy_cpl`'s error report in `tdy_port`, because `tdy_cpl` would log it again as UNC_POISONED; the filter recognises it by EP clear in the logged header.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
