@@ -272,6 +272,35 @@ The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
   The monitor also counts the bursts of each port from AW to B and from AR
   to the last R, and BUSY must not read 0 while any of them is open.
 
+Hot-plug bench
+~~~~~~~~~~~~~~
+
+The hot-plug tests use ``dv/tb/tb_hp.cpp`` together with the inbound write
+stream and fence check of the containment tests.
+
+* The MAC model drives ``i_slot_present`` of its port. A removal lowers
+  presence and drops the link in the same cycle and holds the link down. An
+  insertion puts a new endpoint object behind the MAC, with its own BAR
+  sizes and memory, raises presence and leaves the link down until the test
+  releases it. The reference model knows only the devices of the setup, so
+  the test checks the new device's data itself.
+* A slot model in the test holds Presence Detect Changed, Data Link Layer
+  State Changed, their enables and Hot-Plug Interrupt Enable, and predicts
+  Slot Status, one root port MSI for each rise of the enabled condition while
+  MSI Enable is set, and the port's own INTA otherwise. The test tells it
+  each event once it has made it happen.
+* The root port MSIs on the managers are taken out of the inbound model's
+  stream and checked against the Message Address, Message Data and the root
+  port's requester ID.
+* Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
+  value and scale, and its header fields are checked.
+* A monitor records, per port, the cycle in which each new AW or AR valid is
+  presented on a manager.
+* The enumeration of a new device runs the enum test's enumerator through the
+  block from the root bus. The expected bus numbers, windows and BARs are
+  computed by the test with the same allocation rules for one endpoint
+  behind a root port.
+
 Tests
 -----
 
@@ -625,6 +654,45 @@ tick every 4 cycles instead of every 320, and the table says where.
        Status follow the condition with MSI off, pin A gated by Interrupt
        Disable
      - root port interrupt
+   * - ``hp_events``
+     - port 2: presence toggled and the link taken down and up with Link
+       Disable, each with its event enable and Hot-Plug Interrupt Enable off
+       and on, a second event while the bit is set, the missing enable set
+       afterwards, W1C clears with and without byte enables; then with MSI
+       Enable clear, Interrupt Disable toggled and MSI Enable set while the
+       event is pending; Slot Capabilities written with all ones, with the
+       power fields, with byte 3 only and while the link is down
+     - Slot Capabilities, Slot Control and Slot Status against the slot
+       model, root port MSIs and pin A of ``o_intx`` as predicted, nothing on
+       RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
+       per write on a link that is up with the programmed value, the other
+       ports untouched; in the reduced build fixed slot registers and no
+       event, MSI, INTA or message
+     - slot events and the hot-plug interrupt
+   * - ``hp_surprise``
+     - port 1 removed (presence and link drop in one cycle) while 32 reads
+       held at the device, 16 writes, an inbound write stream and 16 inbound
+       reads are in flight, with traffic on the other ports; then a link
+       loss on port 3 with its slot still present
+     - every request of port 1 answered once within 4,000 cycles, no new
+       manager request of the port 8 cycles after the loss, the inbound
+       writes in memory a prefix of the stream, PDC and DLL State Changed
+       with one MSI, no error logged for the removal in the full build and
+       a surprise down in the reduced build, no containment, UR at once for
+       new requests, the other ports complete with their data; port 3 logs a
+       surprise down in both builds
+     - surprise removal
+   * - ``hp_reinsert``
+     - ports 2 and 3 empty; the device behind port 1 used and removed, a
+       device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+       inserted, its link released later; the slot power fields written
+       beforehand
+     - PDC at removal and insertion and DLL State Changed at link loss and
+       link up, each with its MSI; UR for configuration requests before
+       DL_Active; one Set_Slot_Power_Limit with the programmed value at link
+       up; bus numbers, windows and BARs from the enumeration equal to the
+       test's computation; reads and writes through the new BAR0
+     - re-insertion and enumeration of a new device
 
 Results
 -------

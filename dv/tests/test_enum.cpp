@@ -2,6 +2,7 @@
 #include <sstream>
 
 #include "tb.h"
+#include "tb_hp.h"
 #include "tb_switch.h"
 #include "tdy_rc_regs.h"
 
@@ -688,6 +689,38 @@ static void enum_block(Sim &sim) {
 }
 
 static RegisterTest reg_enum("enum", enum_block);
+
+// The hot-plug tests enumerate a device inserted behind a running port.
+std::vector<std::string> enumerate_through_block(Sim &sim, uint64_t io_base, uint64_t mem_base, uint64_t pref_base) {
+  Resources host;
+  host.io_base = host.io_limit = io_base;
+  host.mem_base = host.mem_limit = mem_base;
+  host.pref_base = host.pref_limit = pref_base;
+  Window window;
+  window.type = TDY_RC_WIN_TYPE_MEM;
+  window.base = ENUM_MEM_AXI;
+  window.size_log2 = ENUM_MEM_LOG2;
+  window.translation = mem_base;
+  regs_set_window(sim, 2, window);
+  window.base = ENUM_PREF_AXI;
+  window.size_log2 = ENUM_PREF_LOG2;
+  window.translation = pref_base;
+  regs_set_window(sim, 3, window);
+  window.type = TDY_RC_WIN_TYPE_IO;
+  window.base = ENUM_IO_AXI;
+  window.size_log2 = ENUM_IO_LOG2;
+  window.translation = io_base;
+  regs_set_window(sim, 4, window);
+
+  Enumerator e(block_config(sim), host);
+  e.run();
+  std::vector<const PciFunction *> all;
+  e.list(e.root, all);
+  std::vector<std::string> lines;
+  for (const PciFunction *f : all) lines.push_back(joined(describe(e, *f)));
+  enable_decode(e);
+  return lines;
+}
 
 // WITHOUT THE BLOCK
 // The same enumeration against root-port models and the switch. It checks the
