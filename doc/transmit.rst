@@ -322,7 +322,9 @@ Peer-forwarded TLPs pass unchanged, as through a switch. A peer TLP with
 TD = 1 carries the digest it was received with, after its payload, and a peer
 TLP with TD = 0 gets none. ``tdy_ord_tx`` marks every beat of a TLP that came
 from a line with ``peer`` = 1 on ``o_tx_peer``. A completion that ``tdy_p2p``
-synthesizes is queued with ``peer`` = 0, because the block originates it.
+synthesizes is queued with ``peer`` = 0, because the block originates it. A
+TLP that reaches the stage with TD already set carries its digest and also
+passes unchanged, so no TLP ever gets a second digest.
 
 The digest
 ~~~~~~~~~~
@@ -378,13 +380,14 @@ down or containment) and drops a TLP in its pipeline as ``tdy_ord_tx`` does.
 Assertions at the end of the stage check that valid and the beat are held
 while ``i_ready`` is low, that ``o_tx`` has no gap inside a TLP, that the
 output FIFO never overflows, that the input framing is consistent, and that
-no TLP other than a peer TLP reaches the stage with TD set.
+a TLP with TD set never gets a second digest.
 
 Verification of the stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make unit-ecrc`` drives random TLPs (3 and 4 DW headers, 0 to 128 payload
-DWs, every ``end_dw``, random peer flag and TD on peer TLPs, GEN_EN toggled
+DWs, every ``end_dw``, random peer flag, TD on half the peer TLPs and on a
+few others, GEN_EN toggled
 between TLPs) with random gaps between TLPs and random ``i_ready``, and a
 flush in mid-traffic. The testbench has its own bit-serial CRC-32 and checks
 every output TLP DW for DW, ``len_dw``, ``end_dw`` and the framing, that

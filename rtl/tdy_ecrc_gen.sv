@@ -39,7 +39,7 @@ module tdy_ecrc_gen
   tdy_tx_beat_t in_beat;
 
   assign accept    = i_tx_valid && ready_r;
-  assign gen_now   = i_tx.sop ? (i_enable && !i_tx_peer) : gen_r;
+  assign gen_now   = i_tx.sop ? (i_enable && !i_tx_peer && !i_tx.data[TD_BIT]) : gen_r;
   assign extra_now = accept && gen_now && i_tx.eop && (i_tx.end_dw == LAST_DW);
 
   always_comb begin
@@ -284,9 +284,9 @@ module tdy_ecrc_gen
   a_digest_beat_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s2_valid_r && extra_r));
 
-  a_td_only_on_peer :
+  a_digest_never_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && i_tx.sop && !i_tx_peer |-> !i_tx.data[TD_BIT]);
+    accept && i_tx.sop && i_tx.data[TD_BIT] |-> !gen_now);
 
   a_bubble_after_full_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) extra_now && !i_flush |=> !o_tx_ready);

@@ -63,7 +63,7 @@ package tb_ecrc_pkg;
 
     // What must leave the stage, fixed at the accept of the first beat
     function automatic void expect_out(input bit enable);
-      gen = enable && !peer;
+      gen = enable && !peer && !dws[0][23];
       out_dws = dws;
       if (gen) begin
         out_dws[0][23] = 1'b1;
@@ -83,7 +83,9 @@ package tb_ecrc_pkg;
     t = new();
     hdr_dws = ($urandom_range(1) != 0) ? 4 : 3;
     t.peer = ($urandom_range(99) < peer_pct);
-    td = t.peer && ($urandom_range(1) != 0);
+    // TD on a TLP of the block's own would be a queueing fault, but the
+    // stage must still not add a second digest.
+    td = t.peer ? ($urandom_range(1) != 0) : ($urandom_range(99) < 3);
     case ($urandom_range(3))
       0: payload = 0;
       1: payload = $urandom_range(16);
@@ -307,7 +309,7 @@ module tb_ecrc;
     for (int i = 0; i < count; i++) begin
       t = random_tlp(0, max_payload);
       beats_in += 64'(t.beats());
-      wire_dws = t.dws.size() + (gen_on ? 1 : 0);
+      wire_dws = t.dws.size() + ((gen_on && !t.dws[0][23]) ? 1 : 0);
       wire_dws = (wire_dws + 7) / 8;
       beats_out += 64'(wire_dws);
       stimulus.push_back(t);

@@ -170,7 +170,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link capacity, 200-cycle write latency | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
-| ECRC generation, 200 back-to-back TLPs of random length with GEN_EN set | one beat per cycle, no bubble beyond the digest beats | 1,067 beats in 1,067 cycles (999 beats in, 68 digest beats) | `make unit-ecrc` |
+| ECRC generation, 200 back-to-back TLPs of random length with GEN_EN set | one beat per cycle, no bubble beyond the digest beats | 1,014 beats in 1,014 cycles (957 beats in, 57 digest beats) | `make unit-ecrc` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 44 rows: rows 1 to 42 killed in the last full run, rows 43 and 44 (ECRC stage) killed when run alone, none waived | `make mutants` |
