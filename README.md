@@ -198,7 +198,6 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short`, `dpc_linkdown_short`: the other ports keep 94.1 % of their baseline throughput against 95 % (see above).
-- `ecrc_rx` (full build): a completion with a bad digest sets UNC_POISONED as well as UNC_ECRC, although a TLP logs one error only. It passes on the reduced build.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
