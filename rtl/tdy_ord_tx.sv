@@ -27,6 +27,7 @@ module tdy_ord_tx
 
     output logic                             o_tx_valid,
     output tdy_tx_beat_t                     o_tx,
+    output logic                             o_tx_peer,   // with o_tx, a beat of a forwarded TLP
     input  logic                             i_tx_ready,
     input  tdy_fc_limit_t [NUM_FC_TYPES-1:0] i_fc_limit,
 
@@ -41,7 +42,7 @@ module tdy_ord_tx
   localparam int unsigned SLOT_W = SLOT_IDX_W + 1;
   localparam int unsigned NP_CNT_W = $clog2(NP_HDRS + 1);
   localparam int unsigned CPL_CNT_W = $clog2(CPL_HDRS + 1);
-  localparam int unsigned MAX_TLP_LINES = 8;  // 512-byte MPS
+  localparam int unsigned MAX_TLP_LINES = 9;  // 512-byte MPS and a forwarded digest
 
   logic hard_flush;
   logic stall_r;
@@ -338,6 +339,7 @@ module tdy_ord_tx
       .o_release_ptr(release_ptr),
       .o_tx_valid   (o_tx_valid),
       .o_tx         (o_tx),
+      .o_tx_peer    (o_tx_peer),
       .i_tx_ready   (i_tx_ready)
   );
 

@@ -3,9 +3,9 @@ package tdy_ord_tx_pkg;
   import tdy_pkg::*;
 
   localparam int unsigned LINE_PTR_W = 8;  // queue line pointer with wrap bit, 128 lines at most
-  localparam int unsigned TLP_DW_W = 11;  // header plus payload DWs, 1028 at most
+  localparam int unsigned TLP_DW_W = 11;  // header, payload and forwarded digest, 1029 DWs at most
   localparam int unsigned BEATS_W = 9;  // beats of one TLP, 129 at most
-  localparam int unsigned TLP_LINES_W = 7;  // payload lines of one TLP, 64 at most
+  localparam int unsigned TLP_LINES_W = 7;  // payload and digest lines of one TLP, 65 at most
   localparam int unsigned QUEUE_W = 2;
 
   // Queue numbers follow tdy_fc_type_e
@@ -17,13 +17,14 @@ package tdy_ord_tx_pkg;
   typedef struct packed {
     tdy_tlp_hdr_t           hdr;
     logic                   hdr_4dw;
-    logic [TLP_DW_W-1:0]    total_dw;      // header and payload, the len_dw of the first beat
+    logic                   peer;          // forwarded, sent without a new digest
+    logic [TLP_DW_W-1:0]    total_dw;      // header, payload and digest DWs, len_dw
     logic [BEATS_W-1:0]     beats;
-    logic [TLP_LINES_W-1:0] lines;         // payload lines read from the data RAM
+    logic [TLP_LINES_W-1:0] lines;         // payload and digest lines in the data RAM
     logic [DATA_FC_W-1:0]   data_credits;
     logic [LINE_PTR_W-1:0]  start;         // first data line
     logic [LINE_PTR_W-1:0]  stop;          // first line after the TLP
-    logic [31:0]            first_dw;      // payload DW of a queue without data RAM
+    logic [31:0]            first_dw;      // payload or digest DW of a queue without data RAM
   } tdy_tx_entry_t;
 
   // TLP granted by the arbiter and waiting for the serialiser

@@ -12,10 +12,7 @@ module tdy_ord_tx_queue
     input logic i_drop_queued, // empty the queue, keep lines of popped TLPs
 
     input  logic         i_in_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // The peer flag only matters on the receive side.
     input  tdy_tx_line_t i_in,
-    // verilator lint_on UNUSEDSIGNAL
     output logic         o_in_ready,
     output logic         o_in_wait,   // a line waits for room
     output logic         o_enq,       // first line of a kept TLP accepted
@@ -46,13 +43,19 @@ module tdy_ord_tx_queue
   logic [PTR_W:0] popped_ptr_r;  // end of the last popped TLP
 
   // ENTRY OF THE ARRIVING TLP
+  // A header with TD set comes from a peer line, which carries the received
+  // digest right after its payload. That DW is sent and stored like payload
+  // but takes no data credit.
   tdy_tlp_hdr_t in_hdr;
   logic in_has_data;
+  logic in_stored;  // lines of the TLP go into the data RAM
   logic [TLP_DW_W-1:0] in_payload_dw;
+  logic [TLP_DW_W-1:0] in_data_dw;
   tdy_tx_entry_t in_entry;
 
   assign in_hdr = i_in.hdr;
   assign in_has_data = tdy_fmt_has_data(in_hdr.dw0.fmt);
+  assign in_stored = in_has_data || in_hdr.dw0.td;
 
   always_comb begin
     in_payload_dw = '0;
@@ -60,14 +63,17 @@ module tdy_ord_tx_queue
       in_payload_dw = (in_hdr.dw0.length == '0) ? TLP_DW_W'(1024) : TLP_DW_W'(in_hdr.dw0.length);
     end
 
+    in_data_dw = in_payload_dw + TLP_DW_W'(in_hdr.dw0.td);
+
     in_entry = '0;
     in_entry.hdr = in_hdr;
     in_entry.hdr_4dw = tdy_fmt_is_4dw(in_hdr.dw0.fmt);
-    in_entry.total_dw = in_payload_dw + (in_entry.hdr_4dw ? TLP_DW_W'(4) : TLP_DW_W'(3));
+    in_entry.peer = i_in.peer;
+    in_entry.total_dw = in_data_dw + (in_entry.hdr_4dw ? TLP_DW_W'(4) : TLP_DW_W'(3));
     in_entry.beats = BEATS_W'((in_entry.total_dw + TLP_DW_W'(7)) >> 3);
     in_entry.data_credits = DATA_FC_W'((in_payload_dw + TLP_DW_W'(3)) >> 2);
     if (LINES > 0) begin
-      in_entry.lines = TLP_LINES_W'((in_payload_dw + TLP_DW_W'(15)) >> 4);
+      in_entry.lines = TLP_LINES_W'((in_data_dw + TLP_DW_W'(15)) >> 4);
     end
     if (LINES == 0) begin
       in_entry.first_dw = i_in.data[31:0];
@@ -80,7 +86,7 @@ module tdy_ord_tx_queue
   logic discard_r;
   logic in_tlp_r;
   logic drop_r;
-  logic has_data_r;
+  logic stored_r;
   tdy_tx_entry_t build_r;
   logic accept;
   logic drop_line;
@@ -101,7 +107,7 @@ module tdy_ord_tx_queue
 
   assign keep_sop   = accept && i_in.sop && !drop_line;
   assign keep_eop   = accept && i_in.eop && !drop_line;
-  assign write_line = (LINES > 0) && accept && !drop_line && (i_in.sop ? in_has_data : has_data_r);
+  assign write_line = (LINES > 0) && accept && !drop_line && (i_in.sop ? in_stored : stored_r);
 
   // A flush in the middle of a TLP drops the rest of it, because those lines
   // arrive without a first line.
@@ -119,16 +125,16 @@ module tdy_ord_tx_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_tlp_r   <= 1'b0;
-      drop_r     <= 1'b0;
-      has_data_r <= 1'b0;
-      discard_r  <= 1'b0;
+      in_tlp_r  <= 1'b0;
+      drop_r    <= 1'b0;
+      stored_r  <= 1'b0;
+      discard_r <= 1'b0;
     end else begin
       in_tlp_r  <= in_tlp_nxt;
       drop_r    <= drop_nxt;
       discard_r <= i_flush;
       if (accept && i_in.sop) begin
-        has_data_r <= in_has_data;
+        stored_r <= in_stored;
       end
     end
   end
@@ -315,7 +321,7 @@ module tdy_ord_tx_queue
   end else begin : g_multi_line
     a_lines_match_length :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      keep_eop && (i_in.sop ? in_has_data : has_data_r) |->
+      keep_eop && (i_in.sop ? in_stored : stored_r) |->
         (i_in.sop ? TLP_LINES_W'(1) : lines_seen_r + 1'b1) ==
         (i_in.sop ? in_entry.lines : build_r.lines));
   end

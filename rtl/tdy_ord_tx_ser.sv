@@ -25,6 +25,7 @@ module tdy_ord_tx_ser
 
     output logic         o_tx_valid,
     output tdy_tx_beat_t o_tx,
+    output logic         o_tx_peer,   // with o_tx, a beat of a forwarded TLP
     input  logic         i_tx_ready
 );
 
@@ -121,6 +122,7 @@ module tdy_ord_tx_ser
   logic s1_cpl_r;
   logic s1_np_r;
   logic s1_4dw_r;
+  logic s1_peer_r;
   logic [MAC_END_W-1:0] s1_end_dw_r;
   logic [TLP_DW_W-1:0] s1_total_dw_r;
   tdy_tlp_hdr_t s1_hdr_r;
@@ -143,6 +145,7 @@ module tdy_ord_tx_ser
       s1_cpl_r      <= (job_r.source == Q_CPL);
       s1_np_r       <= (job_r.source == Q_NP);
       s1_4dw_r      <= job_r.entry.hdr_4dw;
+      s1_peer_r     <= job_r.entry.peer;
       s1_end_dw_r   <= MAC_END_W'(job_r.entry.total_dw - 1'b1);
       s1_total_dw_r <= job_r.entry.total_dw;
       s1_hdr_r      <= job_r.entry.hdr;
@@ -211,25 +214,27 @@ module tdy_ord_tx_ser
   // OUTPUT FIFO AND REGISTER
   logic out_fifo_valid;
   tdy_tx_beat_t out_fifo_beat;
+  logic out_fifo_peer;
   logic out_fifo_ready;
   logic out_load;
   logic out_valid_r;
   tdy_tx_beat_t out_r;
+  logic out_peer_r;
 
   assign out_load = !out_valid_r || i_tx_ready;
 
   tdy_fifo #(
-      .WIDTH($bits(tdy_tx_beat_t)),
+      .WIDTH($bits(tdy_tx_beat_t) + 1),
       .DEPTH(OUT_BEATS)
   ) u_beats (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(s1_valid_r),
-      .i_push_data (beat),
+      .i_push_data ({s1_peer_r, beat}),
       .o_push_ready(out_fifo_ready),
       .o_pop_valid (out_fifo_valid),
-      .o_pop_data  (out_fifo_beat),
+      .o_pop_data  ({out_fifo_peer, out_fifo_beat}),
       .i_pop_ready (out_load),
       .o_count     (out_count)
   );
@@ -244,12 +249,14 @@ module tdy_ord_tx_ser
 
   always_ff @(posedge i_clk) begin
     if (out_load && out_fifo_valid) begin
-      out_r <= out_fifo_beat;
+      out_r      <= out_fifo_beat;
+      out_peer_r <= out_fifo_peer;
     end
   end
 
   assign o_tx_valid = out_valid_r;
   assign o_tx = out_r;
+  assign o_tx_peer = out_peer_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

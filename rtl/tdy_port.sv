@@ -147,6 +147,10 @@ module tdy_port
   logic                              tx_valid;
   tdy_tx_beat_t                      tx_beat;
   logic                              tx_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the ECRC stage reads the peer flag of a beat.
+  logic                              tx_peer;
+  // verilator lint_on UNUSEDSIGNAL
   logic                              dll_tx_valid;
   tdy_tx_beat_t                      dll_tx;
   logic                              dll_tx_ready;
@@ -471,6 +475,7 @@ module tdy_port
       .o_txc_ready  (txc_ready),
       .o_tx_valid   (tx_valid),
       .o_tx         (tx_beat),
+      .o_tx_peer    (tx_peer),
       .i_tx_ready   (tx_ready),
       .i_fc_limit   (fc_limit),
       .i_tx_stall_us(i_port_ctl.tx_stall_us),
@@ -479,12 +484,6 @@ module tdy_port
   );
 
   // TRANSMIT DIGEST
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the ECRC stage reads the peer flag of a beat.
-  logic tx_peer;
-  // verilator lint_on UNUSEDSIGNAL
-  assign tx_peer = 1'b0;  // no peer traffic reaches the transmit queues yet
-
   if (ECRC_EN) begin : g_ecrc_gen
     tdy_ecrc_gen u_ecrc_gen (
         .i_clk     (i_clk),

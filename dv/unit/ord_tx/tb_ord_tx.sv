@@ -29,6 +29,9 @@ package tb_ord_tx_pkg;
     longint unsigned p_before;  // P TLPs taken before this one in its epoch
     bit p_pending;  // some of them were still queued when this one was taken
     bit optional;  // may be missing after a stall flush
+    bit peer;  // forwarded, marked on o_tx_peer
+    bit td;  // forwarded with its digest DW after the payload
+    int unsigned digest;
     tdy_tx_line_t lines[$];
 
     function int unsigned data_credits();
@@ -43,21 +46,26 @@ package tb_ord_tx_pkg;
       dws.push_back(tdy_dw_swap(hdr[63:32]));
       if (hdr_4dw) dws.push_back(tdy_dw_swap(hdr[31:0]));
       foreach (payload[i]) dws.push_back(payload[i]);
+      if (td) dws.push_back(digest);
     endfunction
 
     function void make_lines();
       int unsigned  nlines;
       tdy_tx_line_t line;
-      nlines = (payload.size() == 0) ? 1 : (payload.size() + 15) / 16;
+      int unsigned  stored[$];
+      stored = payload;
+      if (td) stored.push_back(digest);
+      hdr.dw0.td = td;
+      nlines = (stored.size() == 0) ? 1 : (stored.size() + 15) / 16;
       lines.delete();
       for (int l = 0; l < nlines; l++) begin
         line = '0;
         line.sop = (l == 0);
         line.eop = (l == nlines - 1);
-        line.peer = 1'($urandom);
+        line.peer = peer;
         line.hdr = (l == 0) ? hdr : tdy_tlp_hdr_t'({$urandom, $urandom, $urandom, $urandom});
         for (int d = 0; d < 16; d++) begin
-          line.data[d*32+:32] = (l * 16 + d < payload.size()) ? payload[l*16+d] : $urandom;
+          line.data[d*32+:32] = (l * 16 + d < stored.size()) ? stored[l*16+d] : $urandom;
         end
         lines.push_back(line);
       end
@@ -141,6 +149,11 @@ package tb_ord_tx_pkg;
     t.hdr.dw0.length = (len != 0) ? LEN_W'(len) : LEN_W'($urandom_range(1023, 1));
     t.hdr.dw1[31:16] = 16'(id);
     for (int i = 0; i < len; i++) t.payload.push_back($urandom);
+    // A quarter are peer TLPs, half of them with a digest. The NP queue holds
+    // one DW, so only a request without data carries one there.
+    t.peer = ($urandom_range(99) < 25);
+    t.td = t.peer && ($urandom_range(1) != 0) && !(queue == Q_NP && len != 0);
+    t.digest = $urandom;
     t.make_lines();
     return t;
   endfunction
@@ -163,6 +176,7 @@ module tb_ord_tx;
   logic [NUM_Q-1:0] in_ready;
   logic tx_valid;
   tdy_tx_beat_t tx;
+  logic tx_peer;
   logic tx_ready = 1'b0;
   tdy_fc_limit_t [NUM_FC_TYPES-1:0] fc_limit;
   logic [TIMER_US_W-1:0] stall_us = '0;
@@ -188,6 +202,7 @@ module tb_ord_tx;
       .o_txc_ready  (in_ready[Q_CPL]),
       .o_tx_valid   (tx_valid),
       .o_tx         (tx),
+      .o_tx_peer    (tx_peer),
       .i_tx_ready   (tx_ready),
       .i_fc_limit   (fc_limit),
       .i_tx_stall_us(stall_us),
@@ -295,6 +310,8 @@ module tb_ord_tx;
   int unsigned out_len;
   int unsigned out_beats;
   bit out_in_tlp = 1'b0;
+  bit out_peer;
+  int unsigned digests_seen = 0;
   longint unsigned first_sop_cycle;
   longint unsigned last_eop_cycle;
   longint unsigned beats_seen = 0;
@@ -321,9 +338,11 @@ module tb_ord_tx;
         out_len = 32'(tx.len_dw);
         out_beats = 0;
         out_in_tlp = 1'b1;
+        out_peer = tx_peer;
         if (tlps_seen == 0) first_sop_cycle = cycle;
       end
       if (out_in_tlp) begin
+        check(tx_peer == out_peer, "peer flag changes inside a TLP");
         for (int d = 0; d < MAC_DWORDS; d++) begin
           if (out_dws.size() < out_len) out_dws.push_back(tx.data[d*32+:32]);
           else check(tx.data[d*32+:32] == 0, "DW after the end is not zero");
@@ -347,6 +366,9 @@ module tb_ord_tx;
           check(0, $sformatf("TLP %h not expected at the head of its queue", id));
         end else begin
           t.wire_dws(dws);
+          check(out_peer == t.peer, $sformatf("TLP %h peer flag %0d expected %0d", id, out_peer,
+                                              t.peer));
+          if (t.td) digests_seen++;
           check(out_len == dws.size(), $sformatf(
                 "TLP %h len_dw %0d expected %0d", id, out_len, dws.size()));
           for (int i = 0; i < dws.size() && i < out_dws.size(); i++) begin
@@ -577,6 +599,7 @@ module tb_ord_tx;
         t.hdr_4dw = 1'b0;
         t.payload.delete();
       end
+      t.td = 1'b0;
       t.make_lines();
       pending[queue].push_back(t);
     end
@@ -764,6 +787,8 @@ module tb_ord_tx;
              ordered_waits, ro_passed);
     check(ordered_waits > 100, "too few NP or CPL TLPs behind queued P TLPs");
     check(ro_passed > 10, "too few RO completions passing P TLPs");
+    $display("forwarded digests: %0d", digests_seen);
+    check(digests_seen > 100, "too few forwarded TLPs with a digest");
     check(stalls_seen >= 2, "stall timer not exercised");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ord_tx failed");
