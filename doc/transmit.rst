@@ -34,7 +34,11 @@ Ports
      - completions (inbound reads, UR completions, peer completions)
    * - ``o_tx_valid``, ``o_tx``, ``i_tx_ready``
      - out, out, in
-     - ``tdy_tx_beat_t`` stream to ``tdy_dll``
+     - ``tdy_tx_beat_t`` stream to ``tdy_dll`` (through the ECRC stage in
+       builds with ``ECRC_EN``)
+   * - ``o_tx_peer``
+     - out
+     - with ``o_tx``, the beat belongs to a TLP queued from a ``peer`` line
    * - ``i_fc_limit``
      - in
      - CREDIT_LIMIT of P, NP and CPL from ``tdy_dll``, with infinite flags
@@ -89,8 +93,8 @@ the queue. This is what lets the serialiser send a TLP without a gap.
      - 16 lines of 64 B, 1 KB (``CPL_LINES``)
      - ``tdy_ram_1r1w``
 
-The line counts must be powers of two, at most 128, and at least 8 lines, so
-that the largest TLP (512-byte MPS) fits. An NP request carries at most one
+The line counts must be powers of two, at most 128, and at least 16 lines, so
+that the largest TLP (512-byte MPS) fits with a forwarded digest (9 lines). An NP request carries at most one
 DW of data and is always a single line.
 
 A line is accepted while the data RAM has a free line. A first line also needs
@@ -154,8 +158,8 @@ job FIFO is full, during a flush or while the link is down.
 Serialisation
 -------------
 
-A TLP leaves as ``len_dw`` = header DWs + payload DWs on its first beat (no
-digest). The header DWs are converted from the ``tdy_tlp_hdr_t`` bit order with
+A TLP leaves as ``len_dw`` = header DWs + payload DWs on its first beat, plus
+one for the digest DW of a forwarded TLP with TD set. The header DWs are converted from the ``tdy_tlp_hdr_t`` bit order with
 ``tdy_dw_swap``. Every beat after the first joins the top three or four DWs of
 one 8-DW payload chunk to the bottom five or four DWs of the next, so the
 serialiser selects between two fixed arrangements by header size and needs no
@@ -268,19 +272,23 @@ Verification
 The testbench in ``dv/unit/ord_tx`` drives random P, NP and CPL TLPs (MemWr,
 Msg and MsgD, MemRd, CfgRd and CfgWr, IOWr, Cpl and CplD with random RO, 1 to
 128 DW payloads, 3 and 4 DW headers) with random gaps on every input and
-random ``i_tx_ready``. A model of the link partner grants credits and returns
-them after a random delay. The phases run finite, infinite, mixed and scarce
+random ``i_tx_ready``. A quarter of the TLPs are peer lines, half of those
+with a digest DW (on the NP queue only without payload). A model of the link
+partner grants credits and returns them after a random delay. The phases run
+finite, infinite, mixed and scarce
 credits, short TLPs, flushes, link downs and resets in mid-traffic, the three
 streams above, a stall on frozen NP credits and a stall with the MAC stopped.
 
-The reference model computes the wire DWs of every TLP from its header and
-payload, and checks each TLP on ``o_tx`` byte for byte, together with
-``len_dw``, ``end_dw``, the beat count and zero DWs after the end. It checks
+The reference model computes the wire DWs of every TLP from its header,
+payload and forwarded digest, and checks each TLP on ``o_tx`` byte for byte,
+together with ``len_dw``, ``end_dw``, the beat count, zero DWs after the end
+and ``o_tx_peer`` on every beat. It checks
 order within each queue, the P-before-NP and P-before-CPL rule against its own
 stamps, the credits against the partner's limits, the stall time and error
 event, and that a TLP flushed by the stall timer is never sent. It also counts
 how many NP and CPL TLPs had P TLPs queued ahead of them and how many RO
-completions passed one, and fails if either count is too small.
+completions passed one, and fails if either count, or the number of
+forwarded digests sent, is too small.
 
 .. code-block:: sh
 
@@ -346,9 +354,15 @@ Queued digests
 ~~~~~~~~~~~~~~
 
 A line with ``peer`` = 1 and TD = 1 carries the received digest DW right
-after its last payload DW (after the header for a TLP without payload). The
-queue counts that DW in ``len_dw``, in the beat count and in the data lines,
-and not in the data credits. Every other queued header has TD = 0.
+after its last payload DW (in DW 0 of its first line for a TLP without
+payload). The queue counts that DW in ``len_dw``, in the beat count and in the
+data lines, and not in the data credits. The P and CPL queues store it in
+the data RAM like payload, also for a TLP without payload, and the NP queue
+keeps it in the entry in place of the payload DW, so a forwarded
+non-posted request with a digest must have no payload (a memory read). The
+entry keeps the ``peer`` flag of the first line, and the serialiser gives it
+on ``o_tx_peer`` with every beat of the TLP. Every other queued header has
+TD = 0.
 
 Pipeline
 ~~~~~~~~
