@@ -184,7 +184,7 @@ found by a test, a model or by reading the design.
 
 Not built:
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
-- Forwarded digests: `tdy_ord_tx` does not yet count the digest DW of a peer line with TD set, nor mark peer beats for the ECRC stage (its `i_tx_peer` is tied to 0 in `tdy_port`). Both are needed once peer-to-peer is built.
+- Forwarded digests: the transmit queues carry the received digest of a peer line with TD set and mark its beats for the ECRC stage, but without the peer router no forwarded TLP reaches them at the top level, so this is tested in `make unit-ord_tx` and `make unit-ecrc` only.
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
