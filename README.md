@@ -184,7 +184,6 @@ found by a test, a model or by reading the design.
 
 Not built:
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
-- Forwarded digests: the transmit queues carry the received digest of a peer line with TD set and mark its beats for the ECRC stage, but without the peer router no forwarded TLP reaches them at the top level, so this is tested in `make unit-ord_tx` and `make unit-ecrc` only.
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
@@ -210,6 +209,7 @@ Weaknesses:
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
+- Forwarded digests: the transmit queues carry the received digest of a peer line with TD set and mark its beats for the ECRC stage, but without the peer router no forwarded TLP reaches them at the top level, so this is tested in `make unit-ord_tx` and `make unit-ecrc` only.
 - The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
 - A completion poisoned for a bad digest is filtered out of `tdy_cpl`'s error report in `tdy_port`, because `tdy_cpl` would log it again as UNC_POISONED; the filter recognises it by EP clear in the logged header.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
