@@ -187,6 +187,30 @@ counted twice. A hook lets a test act when a CPU read reaches the endpoint
 completion), and the Completer ID and attributes of its completions can be
 set.
 
+ECRC
+~~~~
+
+The endpoint checks the digest of every TLP it receives with TD set. It
+uses a table-driven CRC-32 of its own (``dv/tb/tb_ecrc.cpp``), kept apart
+from the bit-serial LCRC of ``tb_util.cpp``, with Type bit 0 and EP taken as
+1, and expects the complemented reflected remainder, low byte first. A test
+can also require that every TLP from the block has TD set, or that none has.
+On transmit the endpoint appends a digest to every TLP in one mode, and to a
+single request or completion when the test asks for it, either good or with
+one bit flipped.
+
+In the full build the inbound reference model treats a bad digest as the
+check stage does: UNC_ECRC with the TLP's header, a posted write dropped and
+a request answered with UR. The outbound reference model predicts SLVERR for
+a CPU read whose completion carries a bad digest. In the reduced build both
+models ignore the digest.
+
+The trace re-check (``dv/scripts/check_trace.py``) computes the ECRC of every
+TLP with TD set, with its own CRC and the variant bits set, and fails on a
+bad digest. For ``ecrc_rx``, whose endpoints send bad digests on purpose, bad
+digests into the block are counted instead (``--bad-ecrc-ok``). A bad digest
+from the block always fails.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -271,6 +295,35 @@ The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
   before the trigger must have arrived.
   The monitor also counts the bursts of each port from AW to B and from AR
   to the last R, and BUSY must not read 0 while any of them is open.
+
+Hot-plug bench
+~~~~~~~~~~~~~~
+
+The hot-plug tests use ``dv/tb/tb_hp.cpp`` together with the inbound write
+stream and fence check of the containment tests.
+
+* The MAC model drives ``i_slot_present`` of its port. A removal lowers
+  presence and drops the link in the same cycle and holds the link down. An
+  insertion puts a new endpoint object behind the MAC, with its own BAR
+  sizes and memory, raises presence and leaves the link down until the test
+  releases it. The reference model knows only the devices of the setup, so
+  the test checks the new device's data itself.
+* A slot model in the test holds Presence Detect Changed, Data Link Layer
+  State Changed, their enables and Hot-Plug Interrupt Enable, and predicts
+  Slot Status, one root port MSI for each rise of the enabled condition while
+  MSI Enable is set, and the port's own INTA otherwise. The test tells it
+  each event once it has made it happen.
+* The root port MSIs on the managers are taken out of the inbound model's
+  stream and checked against the Message Address, Message Data and the root
+  port's requester ID.
+* Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
+  value and scale, and its header fields are checked.
+* A monitor records, per port, the cycle in which each new AW or AR valid is
+  presented on a manager.
+* The enumeration of a new device runs the enum test's enumerator through the
+  block from the root bus. The expected bus numbers, windows and BARs are
+  computed by the test with the same allocation rules for one endpoint
+  behind a root port.
 
 Tests
 -----
@@ -625,13 +678,73 @@ tick every 4 cycles instead of every 320, and the table says where.
        Status follow the condition with MSI off, pin A gated by Interrupt
        Disable
      - root port interrupt
+   * - ``ecrc_rx``
+     - port 0 sends posted writes and port 1 reads with good and bad digests;
+       port 2 completes CPU reads with good digests and two with a bad one;
+       port 3 has GEN_EN set and sends every TLP with a good digest under
+       inbound and CPU traffic
+     - full build: UNC_ECRC only, with the header of the first bad TLP, bad
+       writes never in memory, bad reads answered with UR, SLVERR for a CPU
+       read whose completion is bad; reduced build: every digest ignored and
+       no error; host memory byte by byte
+     - ECRC check
+   * - ``ecrc_gen``
+     - GEN_EN 0, then 1, then 0 on every port, each time CPU memory, Type 0
+       and Type 1 configuration and I/O requests (bridge I/O window of port
+       2), inbound reads completed with data and with UR, PME_Turn_Off and,
+       in the full build, Set_Slot_Power_Limit; with GEN_EN 1 also the read
+       workload of ``dma_rd_tput``
+     - GEN_EN resets to 0 and reads as written (0 in the reduced build); TD
+       of every TLP at the endpoints as GEN_EN says, every digest good; each
+       kind reached an endpoint; read throughput at least 85 % of link
+       capacity, digests included
+     - ECRC generation
+   * - ``hp_events``
+     - port 2: presence toggled and the link taken down and up with Link
+       Disable, each with its event enable and Hot-Plug Interrupt Enable off
+       and on, a second event while the bit is set, the missing enable set
+       afterwards, W1C clears with and without byte enables; then with MSI
+       Enable clear, Interrupt Disable toggled and MSI Enable set while the
+       event is pending; Slot Capabilities written with all ones, with the
+       power fields, with byte 3 only and while the link is down
+     - Slot Capabilities, Slot Control and Slot Status against the slot
+       model, root port MSIs and pin A of ``o_intx`` as predicted, nothing on
+       RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
+       per write on a link that is up with the programmed value, the other
+       ports untouched; in the reduced build fixed slot registers and no
+       event, MSI, INTA or message
+     - slot events and the hot-plug interrupt
+   * - ``hp_surprise``
+     - port 1 removed (presence and link drop in one cycle) while 32 reads
+       held at the device, 16 writes, an inbound write stream and 16 inbound
+       reads are in flight, with traffic on the other ports; then a link
+       loss on port 3 with its slot still present
+     - every request of port 1 answered once within 4,000 cycles, no new
+       manager request of the port 8 cycles after the loss, the inbound
+       writes in memory a prefix of the stream, PDC and DLL State Changed
+       with one MSI, no error logged for the removal in the full build and
+       a surprise down in the reduced build, no containment, UR at once for
+       new requests, the other ports complete with their data; port 3 logs a
+       surprise down in both builds
+     - surprise removal
+   * - ``hp_reinsert``
+     - ports 2 and 3 empty; the device behind port 1 used and removed, a
+       device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+       inserted, its link released later; the slot power fields written
+       beforehand
+     - PDC at removal and insertion and DLL State Changed at link loss and
+       link up, each with its MSI; UR for configuration requests before
+       DL_Active; one Set_Slot_Power_Limit with the programmed value at link
+       up; bus numbers, windows and BARs from the enumeration equal to the
+       test's computation; reads and writes through the new BAR0
+     - re-insertion and enumeration of a new device
 
 Results
 -------
 
 The table gives the state of each test with seed 1 on the RTL of this
 release, run with ``make tb-test`` from random initial state with assertions
-on. Both builds give the same result. Seeds 2 to 6 of every test except
+on. Both builds give the same result, except where a note says otherwise. Seeds 2 to 6 of every test except
 ``stall`` and the enumeration tests were also run on the full build and pass.
 
 ==========================  =========  ================================================================
@@ -697,6 +810,11 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
+``ecrc_rx``                 fails      full build: a completion with a bad digest also sets
+                                       UNC_POISONED; passes on the reduced build
+``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
+                                       the reduced build; read throughput with digests 99.3 to 99.6 %
+                                       of link capacity
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -762,7 +880,8 @@ Not covered yet
   trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
   and Set_Slot_Power_Limit.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8), hot-plug and ECRC. Containment with CPL_CA set.
+  R8) and hot-plug. Containment with CPL_CA set.
+* Peer-forwarded TLPs keeping their digest, because ``tdy_p2p`` is not built.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

@@ -34,7 +34,11 @@ Ports
      - completions (inbound reads, UR completions, peer completions)
    * - ``o_tx_valid``, ``o_tx``, ``i_tx_ready``
      - out, out, in
-     - ``tdy_tx_beat_t`` stream to ``tdy_dll``
+     - ``tdy_tx_beat_t`` stream to ``tdy_dll`` (through the ECRC stage in
+       builds with ``ECRC_EN``)
+   * - ``o_tx_peer``
+     - out
+     - with ``o_tx``, the beat belongs to a TLP queued from a ``peer`` line
    * - ``i_fc_limit``
      - in
      - CREDIT_LIMIT of P, NP and CPL from ``tdy_dll``, with infinite flags
@@ -89,8 +93,8 @@ the queue. This is what lets the serialiser send a TLP without a gap.
      - 16 lines of 64 B, 1 KB (``CPL_LINES``)
      - ``tdy_ram_1r1w``
 
-The line counts must be powers of two, at most 128, and at least 8 lines, so
-that the largest TLP (512-byte MPS) fits. An NP request carries at most one
+The line counts must be powers of two, at most 128, and at least 16 lines, so
+that the largest TLP (512-byte MPS) fits with a forwarded digest (9 lines). An NP request carries at most one
 DW of data and is always a single line.
 
 A line is accepted while the data RAM has a free line. A first line also needs
@@ -154,8 +158,8 @@ job FIFO is full, during a flush or while the link is down.
 Serialisation
 -------------
 
-A TLP leaves as ``len_dw`` = header DWs + payload DWs on its first beat (no
-digest). The header DWs are converted from the ``tdy_tlp_hdr_t`` bit order with
+A TLP leaves as ``len_dw`` = header DWs + payload DWs on its first beat, plus
+one for the digest DW of a forwarded TLP with TD set. The header DWs are converted from the ``tdy_tlp_hdr_t`` bit order with
 ``tdy_dw_swap``. Every beat after the first joins the top three or four DWs of
 one 8-DW payload chunk to the bottom five or four DWs of the next, so the
 serialiser selects between two fixed arrangements by header size and needs no
@@ -268,19 +272,23 @@ Verification
 The testbench in ``dv/unit/ord_tx`` drives random P, NP and CPL TLPs (MemWr,
 Msg and MsgD, MemRd, CfgRd and CfgWr, IOWr, Cpl and CplD with random RO, 1 to
 128 DW payloads, 3 and 4 DW headers) with random gaps on every input and
-random ``i_tx_ready``. A model of the link partner grants credits and returns
-them after a random delay. The phases run finite, infinite, mixed and scarce
+random ``i_tx_ready``. A quarter of the TLPs are peer lines, half of those
+with a digest DW (on the NP queue only without payload). A model of the link
+partner grants credits and returns them after a random delay. The phases run
+finite, infinite, mixed and scarce
 credits, short TLPs, flushes, link downs and resets in mid-traffic, the three
 streams above, a stall on frozen NP credits and a stall with the MAC stopped.
 
-The reference model computes the wire DWs of every TLP from its header and
-payload, and checks each TLP on ``o_tx`` byte for byte, together with
-``len_dw``, ``end_dw``, the beat count and zero DWs after the end. It checks
+The reference model computes the wire DWs of every TLP from its header,
+payload and forwarded digest, and checks each TLP on ``o_tx`` byte for byte,
+together with ``len_dw``, ``end_dw``, the beat count, zero DWs after the end
+and ``o_tx_peer`` on every beat. It checks
 order within each queue, the P-before-NP and P-before-CPL rule against its own
 stamps, the credits against the partner's limits, the stall time and error
 event, and that a TLP flushed by the stall timer is never sent. It also counts
 how many NP and CPL TLPs had P TLPs queued ahead of them and how many RO
-completions passed one, and fails if either count is too small.
+completions passed one, and fails if either count, or the number of
+forwarded digests sent, is too small.
 
 .. code-block:: sh
 
@@ -294,10 +302,117 @@ The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
 and ``--x-assign unique --x-initial unique`` with ``+verilator+rand+reset+2``
 starts every register from a random value.
 
+ECRC generation
+---------------
+
+In builds with ``ECRC_EN`` a generation stage (``tdy_ecrc_gen``) sits between
+``tdy_ord_tx`` and ``tdy_dll`` and appends the TLP digest. Without
+``ECRC_EN`` the stage is not built, ``o_tx`` of ``tdy_ord_tx`` goes straight
+to ``tdy_dll``, and no TLP leaves with TD set unless it is a peer TLP that
+arrived with it.
+
+Which TLPs get a digest
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Generation is switched per port by GEN_EN in ECRC_CTL of the port bank
+(Registers), which resets to 0 and reads as 0 without ``ECRC_EN``. It plays
+the part of the ECRC Generation Enable of AER. The stage samples it on the
+first beat of each TLP, so a TLP is always sent whole in one form, and a
+write takes effect from the next TLP that reaches the stage.
+
+With GEN_EN set, every TLP that the block originates leaves with TD = 1 and
+a digest DW after its last header or payload DW. These are the requests of
+``tdy_axi_out`` and ``tdy_tag``, the messages of ``tdy_msg``, the completions
+of ``tdy_inb`` (data, UR and CA) and the completions that ``tdy_p2p``
+synthesizes for peer requests it cannot deliver.
+
+Peer-forwarded TLPs pass unchanged, as through a switch. A peer TLP with
+TD = 1 carries the digest it was received with, after its payload, and a peer
+TLP with TD = 0 gets none. ``tdy_ord_tx`` marks every beat of a TLP that came
+from a line with ``peer`` = 1 on ``o_tx_peer``. A completion that ``tdy_p2p``
+synthesizes is queued with ``peer`` = 0, because the block originates it. A
+TLP that reaches the stage with TD already set carries its digest and also
+passes unchanged, so no TLP ever gets a second digest.
+
+The digest
+~~~~~~~~~~
+
+The digest is the CRC-32 of the LCRC polynomial, preset to all ones, over
+every header and payload byte of the TLP as sent (with TD = 1), in wire order
+and each byte from bit 0 up, with Type bit 0 and EP taken as 1. The value
+placed in the digest DW is the complement of the reflected remainder, with
+its low byte first on the wire, the same form as the LCRC. ``zlib.crc32``
+over the TLP bytes with those two bits set, packed little-endian, therefore
+gives the digest DW. The check stage computes the same value on receive
+(Inbound receive path, ECRC).
+
+The digest is not counted in data credits, which ``tdy_ord_tx`` takes from
+the Length field. The ``len_dw`` that ``tdy_dll`` sees includes it, and so do
+the STP length and the replay buffer.
+
+Queued digests
+~~~~~~~~~~~~~~
+
+A line with ``peer`` = 1 and TD = 1 carries the received digest DW right
+after its last payload DW (in DW 0 of its first line for a TLP without
+payload). The queue counts that DW in ``len_dw``, in the beat count and in the
+data lines, and not in the data credits. The P and CPL queues store it in
+the data RAM like payload, also for a TLP without payload, and the NP queue
+keeps it in the entry in place of the payload DW, so a forwarded
+non-posted request with a digest must have no payload (a memory read). The
+entry keeps the ``peer`` flag of the first line, and the serialiser gives it
+on ``o_tx_peer`` with every beat of the TLP. Every other queued header has
+TD = 0.
+
+Pipeline
+~~~~~~~~
+
+The stage takes ``tdy_tx_beat_t`` beats with valid and ready and gives the
+same stream to ``tdy_dll``. It uses ``tdy_crc32``, the two-stage engine of
+the check stage, and runs at one beat per cycle:
+
+#. Accept. TD is set in the header of a TLP that gets a digest, ``len_dw``
+   grows by one, and the beat enters the CRC engine with the variant bits
+   set.
+#. CRC stage 1 (data term).
+#. CRC stage 2 (remainder). The digest goes into the DW after ``end_dw`` of
+   the end beat, and the beat enters the output FIFO.
+
+When the end beat is full (``end_dw`` = 7), the digest needs a beat of its
+own (``end_dw`` = 0). The stage takes no input in the cycle after that end
+beat and sends the digest beat in its place, so a TLP costs exactly the beats
+of its digest and no more. The first beat of a TLP leaves on ``o_tx`` 4
+cycles after it is accepted, with or without a digest.
+
+``o_ready`` is a register. It is high when the output FIFO (6 beats) has
+room for every beat still in the pipeline, the beat that may be accepted and
+its digest beat. Because ``tdy_ord_tx`` never drops valid inside a TLP, the
+FIFO covers the refill latency and ``o_tx`` never has a gap inside a TLP,
+which ``tdy_dll`` requires. The stage is flushed with ``tdy_ord_tx`` (link
+down or containment) and drops a TLP in its pipeline as ``tdy_ord_tx`` does.
+
+Assertions at the end of the stage check that valid and the beat are held
+while ``i_ready`` is low, that ``o_tx`` has no gap inside a TLP, that the
+output FIFO never overflows, that the input framing is consistent, and that
+a TLP with TD set never gets a second digest.
+
+Verification of the stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-ecrc`` drives random TLPs (3 and 4 DW headers, 0 to 128 payload
+DWs, every ``end_dw``, random peer flag, TD on half the peer TLPs and on a
+few others, GEN_EN toggled
+between TLPs) with random gaps between TLPs and random ``i_ready``, and a
+flush in mid-traffic. The testbench has its own bit-serial CRC-32 and checks
+every output TLP DW for DW, ``len_dw``, ``end_dw`` and the framing, that
+peer TLPs are unchanged, that no gap occurs inside a TLP, and the throughput
+of back-to-back TLPs.
+
 Not covered
 -----------
 
 - A flush does not yet answer queued peer non-posted requests with a UR
   completion. That needs an output for discarded peer headers once
   ``tdy_p2p`` exists.
-- ECRC is not generated, so ``td`` must be 0 in every queued header.
+- A queued header has ``td`` = 0, except on a peer line, whose digest DW
+  follows its payload (ECRC generation, Queued digests).
