@@ -664,11 +664,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        and Type 1 configuration and I/O requests (bridge I/O window of port
        2), inbound reads completed with data and with UR, PME_Turn_Off and,
        in the full build, Set_Slot_Power_Limit; with GEN_EN 1 also the read
-       workload of ``dma_rd_tput``
+       workload of ``dma_rd_tput``; then GEN_EN on ports 1 and 3 only; then
+       GEN_EN of a random port flipped every 50 to 400 cycles for 12,000
+       cycles under CPU and inbound read traffic
      - GEN_EN resets to 0 and reads as written (0 in the reduced build); TD
-       of every TLP at the endpoints as GEN_EN says, every digest good; each
-       kind reached an endpoint; read throughput at least 85 % of link
-       capacity, digests included
+       of every TLP at the endpoints as GEN_EN of its port says, every digest
+       good; each kind reached an endpoint; read throughput at least 85 % of
+       link capacity, digests included; while GEN_EN flips, each TLP whole in
+       one form, and both forms seen
      - ECRC generation
 
 Results
@@ -745,7 +748,8 @@ Test                        State      Notes
                                        UNC_POISONED; passes on the reduced build
 ``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
                                        the reduced build; read throughput with digests 99.3 to 99.6 %
-                                       of link capacity
+                                       of link capacity; 51 flips under traffic gave 5,367 TLPs with
+                                       a digest and 7,252 without
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to

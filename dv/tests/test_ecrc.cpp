@@ -1,4 +1,4 @@
-#include <algorithm>
+#include <deque>
 #include <map>
 
 #include "tb.h"
@@ -322,6 +322,73 @@ static void read_throughput(Sim &sim) {
   sim.monitors.clear();
 }
 
+// GEN_EN of one port in turn flips every few hundred cycles while CPU and
+// inbound traffic runs on every port. Each TLP must leave whole in one form,
+// so the endpoints accept TD either way and check the digest and the size.
+static void toggle_under_traffic(Sim &sim, uint64_t cycles) {
+  set_generation(sim, false);
+  expect_digests(sim, -1);
+  uint64_t seen = digests_seen(sim), absent = digests_absent(sim);
+  uint64_t serial = 0;
+  std::deque<std::shared_ptr<AxiTxn>> open;
+  auto answered = [](const std::shared_ptr<AxiTxn> &t) {
+    return !t->resp.empty() && (t->write || t->rdata.size() == size_t(t->len) + 1);
+  };
+  sim.monitors.push_back([&] {
+    int p = int(serial % NUM_PORTS);
+    while (!open.empty() && answered(open.front())) open.pop_front();
+    if (open.size() < 24) {
+      uint64_t slot = (serial / NUM_PORTS) % 128;
+      if (serial % 2)
+        open.push_back(axi_write(sim, uint8_t(0x20 + p), port_mem_base(p) + 0x20000 + 0x200 * slot, 4, 6, 0.8));
+      else
+        open.push_back(axi_read(sim, uint8_t(0x28 + p), port_mem_base(p) + 0x40000 + 0x200 * slot, 4, 6));
+      serial++;
+    }
+    Endpoint &ep = *sim.eps[p];
+    if (ep.dma_reads_open() < 16 && ep.tl_out.size() < 8)
+      ep.dma_read(host_pcie(p, READ_AREA + 0x200 * (serial % 64) + sim.rand_range(0, 7)), int(sim.rand_range(1, 500)));
+  });
+  uint64_t end = sim.cycle + cycles;
+  bool on[NUM_PORTS] = {};
+  int flips = 0;
+  while (sim.cycle < end) {
+    sim.step(sim.rand_range(50, 400));
+    int p = int(sim.rand_range(0, NUM_PORTS - 1));
+    on[p] = !on[p];
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_ECRC_CTL)), on[p] ? GEN_EN : 0);
+    flips++;
+  }
+  sim.monitors.clear();
+  finish(sim);
+  set_generation(sim, false);
+  uint64_t with = digests_seen(sim) - seen, without = digests_absent(sim) - absent;
+  sim.note(strf("%d flips of GEN_EN under traffic: %llu TLPs with a digest, %llu without", flips,
+                (unsigned long long)with, (unsigned long long)without));
+  if (sim.full_build)
+    sim.check(with > 100 && without > 100, "toggling GEN_EN did not give both forms");
+  else
+    sim.check(with == 0, "a TLP with a digest in the reduced build");
+}
+
+// GEN_EN on ports 1 and 3 only
+static void per_port(Sim &sim) {
+  set_generation(sim, false);
+  for (int p = 1; p < NUM_PORTS; p += 2) {
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_ECRC_CTL)), GEN_EN);
+    sim.eps[p]->ecrc_expect = sim.full_build ? 1 : 0;
+  }
+  uint64_t seen[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) seen[p] = sim.eps[p]->digests_seen;
+  originate_all(sim);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    bool want = sim.full_build && p % 2;
+    sim.check((sim.eps[p]->digests_seen > seen[p]) == want,
+              strf("port %d: %llu TLPs with a digest while GEN_EN is %d", p,
+                   (unsigned long long)(sim.eps[p]->digests_seen - seen[p]), p % 2));
+  }
+}
+
 static void ecrc_gen(Sim &sim) {
   setup_dma(sim);
   open_io_window(sim);
@@ -347,6 +414,9 @@ static void ecrc_gen(Sim &sim) {
   if (sim.full_build) sim.check(seen > 0, "no TLP with a digest while GEN_EN is 1");
   read_throughput(sim);
   finish(sim);
+
+  per_port(sim);
+  toggle_under_traffic(sim, 12000);
 
   // off again
   set_generation(sim, false);
