@@ -207,9 +207,10 @@ models ignore the digest.
 
 The trace re-check (``dv/scripts/check_trace.py``) computes the ECRC of every
 TLP with TD set, with its own CRC and the variant bits set, and fails on a
-bad digest. For ``ecrc_rx``, whose endpoints send bad digests on purpose, bad
-digests into the block are counted instead (``--bad-ecrc-ok``). A bad digest
-from the block always fails.
+bad digest. For ``ecrc_rx``, whose endpoints send bad digests and malformed
+TLPs on purpose, bad digests into the block and malformed TLPs are counted
+instead (``--bad-ecrc-ok``, ``--malformed-ok``). A bad digest from the block
+always fails.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -650,14 +651,18 @@ tick every 4 cycles instead of every 320, and the table says where.
        Disable
      - root port interrupt
    * - ``ecrc_rx``
-     - port 0 sends posted writes and port 1 reads with good and bad digests;
-       port 2 completes CPU reads with good digests and two with a bad one;
-       port 3 has GEN_EN set and sends every TLP with a good digest under
-       inbound and CPU traffic
-     - full build: UNC_ECRC only, with the header of the first bad TLP, bad
-       writes never in memory, bad reads answered with UR, SLVERR for a CPU
-       read whose completion is bad; reduced build: every digest ignored and
-       no error; host memory byte by byte
+     - port 0 sends posted writes and port 1 reads with good and bad digests,
+       port 0 a poisoned write with a good digest, port 1 two writes one DW
+       longer than Length, one with a good digest over every DW; port 2
+       completes CPU reads with good digests and two with a bad one; port 3
+       has GEN_EN set, sends every TLP with a good digest under inbound and
+       CPU traffic and answers one CPU read with a poisoned completion
+     - full build: UNC_ECRC for a bad digest and no other bit for that TLP,
+       with the header of the first bad TLP, bad writes never in memory, bad
+       reads answered with UR, SLVERR for a CPU read whose completion is bad;
+       reduced build: every digest ignored; both builds: UNC_POISONED for the
+       poisoned TLPs with good digests, UNC_MALFORMED for the longer writes,
+       host memory byte by byte
      - ECRC check
    * - ``ecrc_gen``
      - GEN_EN 0, then 1, then 0 on every port, each time CPU memory, Type 0

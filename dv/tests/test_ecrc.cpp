@@ -86,6 +86,9 @@ static void ecrc_rx(Sim &sim) {
   ep0.dma_write(host_pcie(0, 0x300), random_bytes(sim, 64));
   ep0.dma_write(host_pcie(0, 0x1000), random_bytes(sim, 4), bad);
   ep0.dma_write(host_pcie(0, 0x1040), random_bytes(sim, 32), good);
+  DmaAttr poisoned = good;  // EP is a variant bit, so the digest stays good
+  poisoned.poisoned = true;
+  ep0.dma_write(host_pcie(0, 0x1080), random_bytes(sim, 48), poisoned);
 
   // port 1: reads, then a write behind them
   Endpoint &ep1 = *sim.eps[1];
@@ -95,6 +98,21 @@ static void ecrc_rx(Sim &sim) {
   ep1.dma_read(host_pcie(1, READ_AREA + 0xC00), 512, bad);
   ep1.dma_read(host_pcie(1, READ_AREA + 0x1000), 32);
   ep1.dma_write(host_pcie(1, 0x40), random_bytes(sim, 64), good);
+
+  // port 1: one DW more than Length says, without and with a good digest over
+  // every DW, both malformed
+  for (bool digest : {false, true}) {
+    Tlp longer;
+    longer.fmt = 3;
+    longer.length = 8;
+    longer.first_be = longer.last_be = 0xF;
+    longer.addr = host_pcie(1, digest ? 0x140 : 0x100);
+    longer.requester_id = ep1.dma_requester_id(DmaAttr());
+    longer.payload = random_bytes(sim, 36);
+    Bytes bytes = longer.pack();
+    if (digest) ecrc_append(bytes);
+    ep1.tl_out.emplace(sim.cycle, std::make_pair(bytes, false));
+  }
 
   // port 2: completions of CPU reads, the first corrupted one logged
   Endpoint &ep2 = *sim.eps[2];
@@ -122,11 +140,15 @@ static void ecrc_rx(Sim &sim) {
   axi_read(sim, 5, base2 + 0x1200, 8, 6);
   wait_idle(sim, 20000);
 
-  // port 3: digests both ways, every TLP from the endpoint with a good one
+  // port 3: digests both ways, every TLP from the endpoint with a good one,
+  // and a poisoned completion among them
   Endpoint &ep3 = *sim.eps[3];
   ep3.ecrc_send = true;
   sim.apb->write(uint16_t(TDY_RC_PORT_REG(3, TDY_RC_PORT_ECRC_CTL)), GEN_EN);
   ep3.ecrc_expect = checked ? 1 : 0;
+  ep3.regions = {{0x3000, 0x4000, Behaviour::POISON, 0}};
+  axi_read(sim, 6, port_mem_base(3) + 0x3000, 1, 6);
+  wait_idle(sim, 20000);
   for (int i = 0; i < 24; i++) {
     uint64_t offset = 0x2000 + 0x100 * uint64_t(i);
     ep3.dma_write(host_pcie(3, offset + sim.rand_range(0, 3)), random_bytes(sim, int(sim.rand_range(1, 124))));
@@ -139,6 +161,7 @@ static void ecrc_rx(Sim &sim) {
   // errors logged
   uint32_t unc2 = checked ? TDY_RC_UNC_ECRC : 0;
   sim.dma->unc_expected[2] = unc2;
+  sim.dma->unc_expected[3] = TDY_RC_UNC_POISONED;
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
 
   // The header log of a 3 DW header is compared on its three DWs only.
@@ -150,7 +173,8 @@ static void ecrc_rx(Sim &sim) {
       sim.check(seen == want, strf("port 2: HDR_LOG%d %08x, expected %08x", i, seen, want));
     }
   }
-  sim.check(sim.dma->unc_expected[0] == unc2 && sim.dma->unc_expected[1] == unc2 && sim.dma->unc_expected[3] == 0,
+  sim.check(sim.dma->unc_expected[0] == (unc2 | TDY_RC_UNC_POISONED) &&
+                sim.dma->unc_expected[1] == (unc2 | TDY_RC_UNC_MALFORMED),
             "reference model: expected error bits");
   sim.check(bad_cpls == 2 && good_cpls >= 4, strf("port 2 sent %llu completions with a bad digest and %llu with a good one",
                                                   (unsigned long long)bad_cpls, (unsigned long long)good_cpls));
