@@ -185,7 +185,6 @@ found by a test, a model or by reading the design.
 Not built:
 - Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
 - Forwarded digests: `tdy_ord_tx` does not yet count the digest DW of a peer line with TD set, nor mark peer beats for the ECRC stage (its `i_tx_peer` is tied to 0 in `tdy_port`). Both are needed once peer-to-peer is built.
-- Hot-plug surprise removal and re-insertion under traffic are not tested at the top level; the slot events are tested in `make unit-ctl`.
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
@@ -198,7 +197,6 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short`, `dpc_linkdown_short`: the other ports keep 94.1 % of their baseline throughput against 95 % (see above).
-- `ecrc_rx` (full build): a completion with a bad digest sets UNC_POISONED as well as UNC_ECRC, although a TLP logs one error only. It passes on the reduced build.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
