@@ -207,9 +207,10 @@ models ignore the digest.
 
 The trace re-check (``dv/scripts/check_trace.py``) computes the ECRC of every
 TLP with TD set, with its own CRC and the variant bits set, and fails on a
-bad digest. For ``ecrc_rx``, whose endpoints send bad digests on purpose, bad
-digests into the block are counted instead (``--bad-ecrc-ok``). A bad digest
-from the block always fails.
+bad digest. For ``ecrc_rx``, whose endpoints send bad digests and malformed
+TLPs on purpose, bad digests into the block and malformed TLPs are counted
+instead (``--bad-ecrc-ok``, ``--malformed-ok``). A bad digest from the block
+always fails.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -679,25 +680,32 @@ tick every 4 cycles instead of every 320, and the table says where.
        Disable
      - root port interrupt
    * - ``ecrc_rx``
-     - port 0 sends posted writes and port 1 reads with good and bad digests;
-       port 2 completes CPU reads with good digests and two with a bad one;
-       port 3 has GEN_EN set and sends every TLP with a good digest under
-       inbound and CPU traffic
-     - full build: UNC_ECRC only, with the header of the first bad TLP, bad
-       writes never in memory, bad reads answered with UR, SLVERR for a CPU
-       read whose completion is bad; reduced build: every digest ignored and
-       no error; host memory byte by byte
+     - port 0 sends posted writes and port 1 reads with good and bad digests,
+       port 0 a poisoned write with a good digest, port 1 two writes one DW
+       longer than Length, one with a good digest over every DW; port 2
+       completes CPU reads with good digests and two with a bad one; port 3
+       has GEN_EN set, sends every TLP with a good digest under inbound and
+       CPU traffic and answers one CPU read with a poisoned completion
+     - full build: UNC_ECRC for a bad digest and no other bit for that TLP,
+       with the header of the first bad TLP, bad writes never in memory, bad
+       reads answered with UR, SLVERR for a CPU read whose completion is bad;
+       reduced build: every digest ignored; both builds: UNC_POISONED for the
+       poisoned TLPs with good digests, UNC_MALFORMED for the longer writes,
+       host memory byte by byte
      - ECRC check
    * - ``ecrc_gen``
      - GEN_EN 0, then 1, then 0 on every port, each time CPU memory, Type 0
        and Type 1 configuration and I/O requests (bridge I/O window of port
        2), inbound reads completed with data and with UR, PME_Turn_Off and,
        in the full build, Set_Slot_Power_Limit; with GEN_EN 1 also the read
-       workload of ``dma_rd_tput``
+       workload of ``dma_rd_tput``; then GEN_EN on ports 1 and 3 only; then
+       GEN_EN of a random port flipped every 50 to 400 cycles for 12,000
+       cycles under CPU and inbound read traffic
      - GEN_EN resets to 0 and reads as written (0 in the reduced build); TD
-       of every TLP at the endpoints as GEN_EN says, every digest good; each
-       kind reached an endpoint; read throughput at least 85 % of link
-       capacity, digests included
+       of every TLP at the endpoints as GEN_EN of its port says, every digest
+       good; each kind reached an endpoint; read throughput at least 85 % of
+       link capacity, digests included; while GEN_EN flips, each TLP whole in
+       one form, and both forms seen
      - ECRC generation
    * - ``hp_events``
      - port 2: presence toggled and the link taken down and up with Link
@@ -814,7 +822,8 @@ Test                        State      Notes
                                        UNC_POISONED; passes on the reduced build
 ``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
                                        the reduced build; read throughput with digests 99.3 to 99.6 %
-                                       of link capacity
+                                       of link capacity; 51 flips under traffic gave 5,367 TLPs with
+                                       a digest and 7,252 without
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
