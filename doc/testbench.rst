@@ -672,23 +672,26 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``hp_surprise``
      - port 1 removed (presence and link drop in one cycle) while 32 reads
        held at the device, 16 writes, an inbound write stream and 16 inbound
-       reads are in flight, with traffic on the other ports; then a link
-       loss on port 3 with its slot still present
+       reads are in flight, with traffic on the other ports before and after
+       it; containment enabled for fatal errors on port 1 in the full build;
+       then a link loss on port 3 with its slot still present
      - every request of port 1 answered once within 4,000 cycles, no new
        manager request of the port 8 cycles after the loss, the inbound
        writes in memory a prefix of the stream, PDC and DLL State Changed
        with one MSI, no error logged for the removal in the full build and
        a surprise down in the reduced build, no containment, UR at once for
-       new requests, the other ports complete with their data; port 3 logs a
-       surprise down in both builds
+       new requests, the other ports complete with their data and take
+       inbound writes after the removal; port 3 logs a surprise down in both
+       builds
      - surprise removal
    * - ``hp_reinsert``
-     - ports 2 and 3 empty; the device behind port 1 used and removed, a
-       device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+     - ports 2 and 3 emptied during the block reset; the device behind
+       port 1 used and removed
+       (presence first, the link 50 cycles later), a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
        inserted, its link released later; the slot power fields written
        beforehand
-     - PDC at removal and insertion and DLL State Changed at link loss and
-       link up, each with its MSI; UR for configuration requests before
+     - no PDC for the slots emptied in reset; PDC at removal and insertion
+       and DLL State Changed at link loss and link up, each with its MSI; UR for configuration requests before
        DL_Active; one Set_Slot_Power_Limit with the programmed value at link
        up; bus numbers, windows and BARs from the enumeration equal to the
        test's computation; reads and writes through the new BAR0
@@ -826,10 +829,13 @@ Not covered yet
 
 * MSIs that fail on B, MSI writes of a length other than one DW, poisoned
   MSIs, and MSIs or INTx messages held at a link loss or a containment
-  trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
-  and Set_Slot_Power_Limit.
+  trigger. PM_PME and PME_Turn_Off across a link loss, and
+  PM_Active_State_Nak.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8), hot-plug and ECRC. Containment with CPL_CA set.
+  R8) and ECRC. Containment with CPL_CA set.
+* Hot-plug: a slot event and its W1C in the same cycle, the MSI mask and
+  Pending bit with Data Link Layer State Changed, a device inserted behind a
+  switch, and re-insertion while the other ports carry traffic.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

@@ -372,6 +372,12 @@ static void hp_surprise(Sim &sim) {
   model.control(f, control);
   check_slot(sim, hp, model, f, "before the removal");
 
+  // A removal triggers no containment, so the full build enables it for
+  // fatal errors. In the reduced build the same loss is a surprise down,
+  // which dpc_linkdown covers with containment on.
+  uint32_t trigger_en = sim.full_build ? TDY_RC_DPC_TRIGGER_FATAL : 0;
+  sim.apb->write(port_reg_addr(f, TDY_RC_PORT_DPC_CTL), trigger_en << TDY_RC_PORT_DPC_CTL_TRIGGER_EN_SHIFT);
+
   // traffic on every port: CPU reads held at the device, CPU writes and an
   // inbound write stream; inbound reads of the failing device
   Endpoint &ep = *sim.eps[f];
@@ -394,7 +400,7 @@ static void hp_surprise(Sim &sim) {
       track(sim, others, axi_write(sim, uint8_t(0x30 + q), base, 4, 6, 1.0));
       if (i % 2) track(sim, others, axi_read(sim, uint8_t(0x38 + q), base + 0x80000, 8, 6));
     }
-    for (int i = 0; i < 150; i++) bench.write(q, 15 * i);
+    for (int i = 0; i < 400; i++) bench.write(q, 15 * i);
   }
 
   // presence and link drop together while all of it is in flight
@@ -410,6 +416,14 @@ static void hp_surprise(Sim &sim) {
   sim.dma->forget_port(f);
   sim.dma->lenient[f] = true;
   model.present(f, false);
+  for (int q = 0; q < NUM_PORTS; q++) {
+    if (q == f) continue;
+    for (int i = 0; i < 16; i++) {
+      uint64_t base = port_mem_base(q) + 0x10000 + 0x200 * i;
+      track(sim, others, axi_write(sim, uint8_t(0x30 + q), base, 4, 6, 1.0));
+      if (i % 2) track(sim, others, axi_read(sim, uint8_t(0x38 + q), base + 0x80000, 8, 6));
+    }
+  }
 
   // every request of the removed port answered once, within the limit
   sim.run_until([&] {
@@ -454,9 +468,15 @@ static void hp_surprise(Sim &sim) {
   wait_dma_idle(sim, 100000);
   for (int q = 0; q < NUM_PORTS; q++) {
     if (q == f) continue;
-    size_t missing = 0;
-    for (size_t i = first_write[q]; i < bench.writes[q].size(); i++) missing += !bench.landed_whole(*bench.writes[q][i]);
+    size_t missing = 0, later = 0;
+    for (size_t i = first_write[q]; i < bench.writes[q].size(); i++) {
+      const InboundWrite &w = *bench.writes[q][i];
+      missing += !bench.landed_whole(w);
+      later += bench.landed_whole(w) && w.delivered_cycle > int64_t(loss);
+    }
     sim.check(missing == 0, strf("port %d: %zu inbound writes never reached memory", q, missing));
+    sim.check(later > 0, strf("port %d: no inbound write taken after the removal, the run shows nothing of the other ports", q));
+    sim.note(strf("port %d: %zu inbound writes taken after the removal reached memory", q, later));
     uint32_t unc = regs_unc_status(sim, q);
     sim.check(unc == 0, strf("port %d: UNC_STATUS %08x", q, unc));
   }
@@ -600,13 +620,15 @@ static void hp_reinsert(Sim &sim) {
   HpBench hp(sim);
   SlotModel model(sim.full_build);
 
-  // ports 2 and 3 are empty slots; the old device sits behind port 1
+  // Ports 2 and 3 are empty slots, emptied during the reset, which must not
+  // count as a change. The old device sits behind port 1.
+  sim.reset(8);
   for (int q : {2, 3}) {
     hp.set_present(q, false);
     model.present(q, false);
     model.clear(q, SLOT_STS_PDC);
   }
-  sim.reset();
+  sim.reset(8);
   for (int q : {0, 1}) sim.macs[q]->release_at(sim.cycle + 20);
   for (int q : {0, 1}) wait_link_active(sim, q);
   program_fabric(sim);
@@ -638,8 +660,12 @@ static void hp_reinsert(Sim &sim) {
   }
   wait_idle(sim, 20000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 20000, "writes to the old device");
-  hp.remove(f);
+
+  // presence goes first here, the link follows
+  hp.set_present(f, false);
+  sim.step(50);
   model.present(f, false);
+  hp.remove(f);
   sim.ref->forget_port(f);
   wait_dl(sim, f, false, "removal");
   model.link(f);
@@ -656,7 +682,7 @@ static void hp_reinsert(Sim &sim) {
   model.present(f, true);
   sim.step(SETTLE);
   check_slot(sim, hp, model, f, "new device present, link down");
-  CfgResult early = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0);
+  CfgResult early = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0, UR_ANSWER_LIMIT);
   sim.check(early.resp == OKAY && early.data == 0xFFFFFFFFu,
             strf("configuration read before the link is up: resp %d data %08x, expected UR", early.resp, early.data));
   check_power_messages(sim, hp, f, before, power, "new device present, link down");
