@@ -767,6 +767,14 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
+``hp_events``               passes     port 2: 10 root port MSIs, 6 INTA rises and 8 Set_Slot_Power_Limit
+                                       messages in the full build, none in the reduced build
+``hp_surprise``             passes     32 of 48 requests of port 1 open at the removal, the last answered
+                                       103 cycles after the loss; 99 of the 101 inbound writes taken
+                                       before it reached memory as a prefix; the port's last manager
+                                       request 3 cycles before the loss
+``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
+                                       windows and BARs in both builds
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -805,6 +813,12 @@ allocate an entry at once, so the write waits in its own queue under the
 limit and gets SLVERR there, as the interface specification states under
 meeting points. In the first part the other ports paused at most 726 cycles
 against the limit of 800, and in the third part 695 cycles.
+
+The hot-plug tests first failed on the full build in the checks of the
+error log: a link loss with the slot already empty was logged as a surprise
+down. The configuration space specification now counts it as a removal,
+and the RTL follows it. The packet traces of the three tests pass the trace
+re-check on both builds.
 
 In ``link_err`` the traffic runs on ports 0 and 1 only, because four loaded
 ports would ask for more than the AXI W and R channels carry and the links
