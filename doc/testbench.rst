@@ -287,7 +287,8 @@ stream and fence check of the containment tests.
 * A slot model in the test holds Presence Detect Changed, Data Link Layer
   State Changed, their enables and Hot-Plug Interrupt Enable, and predicts
   Slot Status, one root port MSI for each rise of the enabled condition while
-  MSI Enable is set, and the port's own INTA otherwise. The test tells it
+  MSI Enable is set, and the port's own INTA otherwise. The test itself
+  holds back the MSI owed while the vector is masked. The test tells it
   each event once it has made it happen.
 * The root port MSIs on the managers are taken out of the inbound model's
   stream and checked against the Message Address, Message Data and the root
@@ -658,8 +659,8 @@ tick every 4 cycles instead of every 320, and the table says where.
      - port 2: presence toggled and the link taken down and up with Link
        Disable, each with its event enable and Hot-Plug Interrupt Enable off
        and on, a second event while the bit is set, the missing enable set
-       afterwards, W1C clears with and without byte enables; then with MSI
-       Enable clear, Interrupt Disable toggled and MSI Enable set while the
+       afterwards, W1C clears with and without byte enables, a link event
+       with the MSI masked; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
        event is pending; Slot Capabilities written with all ones, with the
        power fields, with byte 3 only and while the link is down
      - Slot Capabilities, Slot Control and Slot Status against the slot
@@ -674,7 +675,9 @@ tick every 4 cycles instead of every 320, and the table says where.
        held at the device, 16 writes, an inbound write stream and 16 inbound
        reads are in flight, with traffic on the other ports before and after
        it; containment enabled for fatal errors on port 1 in the full build;
-       then a link loss on port 3 with its slot still present
+       then a link loss on port 3 with its slot still present, and a removal
+       of port 2 with presence first and the link lost after a middle beat
+       of an inbound write
      - every request of port 1 answered once within 4,000 cycles, no new
        manager request of the port 8 cycles after the loss, the inbound
        writes in memory a prefix of the stream, PDC and DLL State Changed
@@ -682,7 +685,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        a surprise down in the reduced build, no containment, UR at once for
        new requests, the other ports complete with their data and take
        inbound writes after the removal; port 3 logs a surprise down in both
-       builds
+       builds; the cut write of port 2 never reaches AXI and its stream
+       lands as a prefix
      - surprise removal
    * - ``hp_reinsert``
      - ports 2 and 3 emptied during the block reset; the device behind
@@ -767,7 +771,7 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
-``hp_events``               passes     port 2: 10 root port MSIs, 6 INTA rises and 8 Set_Slot_Power_Limit
+``hp_events``               passes     port 2: 11 root port MSIs, 6 INTA rises and 8 Set_Slot_Power_Limit
                                        messages in the full build, none in the reduced build
 ``hp_surprise``             passes     32 of 48 requests of port 1 open at the removal, the last answered
                                        103 cycles after the loss; 99 of the 101 inbound writes taken
@@ -847,9 +851,8 @@ Not covered yet
   PM_Active_State_Nak.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
   R8) and ECRC. Containment with CPL_CA set.
-* Hot-plug: a slot event and its W1C in the same cycle, the MSI mask and
-  Pending bit with Data Link Layer State Changed, a device inserted behind a
-  switch, and re-insertion while the other ports carry traffic.
+* Hot-plug: a slot event and its W1C in the same cycle, a device inserted
+  behind a switch, and re-insertion while the other ports carry traffic.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

@@ -251,6 +251,22 @@ static void hp_events(Sim &sim) {
       settle(what + ", cleared");
     }
   }
+  // A masked MSI waits in the Pending bit and goes at unmask.
+  auto pending = [&] { return bool(cfg_read(sim, bus, p, 0, TDY_RC_CFG_MSI_PENDING).data & 1); };
+  hp.write_slot_control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
+  model.control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
+  cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, 1, 0x1);
+  cause(SlotEvent::LINK, "DLL State Changed with the MSI masked");
+  sim.step(SETTLE);
+  sim.check(hp.root_msis(p) + (sim.full_build ? 1 : 0) == model.msis(p) && pending() == sim.full_build,
+            strf("DLL State Changed with the MSI masked: %llu MSIs (%llu owed), Pending %d", (unsigned long long)hp.root_msis(p),
+                 (unsigned long long)model.msis(p), pending()));
+  cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, 0, 0x1);
+  settle("DLL State Changed, MSI unmasked");
+  sim.check(!pending(), "DLL State Changed, MSI unmasked: Pending bit still set");
+  hp.clear_slot_status(p, SLOT_STS_DLLSC);
+  model.clear(p, SLOT_STS_DLLSC);
+  settle("DLL State Changed with the MSI masked, cleared");
   hp.write_slot_control(p, 0);
   model.control(p, 0);
 
@@ -518,6 +534,36 @@ static void hp_surprise(Sim &sim) {
   uint32_t status = hp.slot_status(g);
   uint32_t want_status = sim.full_build ? (SLOT_STS_PDS | SLOT_STS_DLLSC) : SLOT_STS_WITHOUT_SLOT;
   sim.check(status == want_status, strf("port %d: Slot Status %04x after a link loss, expected %04x", g, status, want_status));
+
+  // Port 2 is removed with presence going first and the link lost after a
+  // middle beat of an inbound write: the cut write never reaches memory.
+  const int h = 2;
+  regs_clear_status(sim, h);
+  size_t first = bench.writes[h].size();
+  for (int i = 0; i < 200; i++) bench.write(h, 12 * i);
+  sim.run_until([&] { return bench.writes[h][first + 60]->delivered_cycle >= 0; }, 20000, "port 2 inbound stream under way");
+  hp.set_present(h, false);
+  sim.step(20);
+  sim.macs[h]->drop_mid_rx_packet(UINT64_MAX / 2);
+  sim.run_until([&] { return !sim.macs[h]->up(); }, 4000, "port 2 link loss inside a received TLP");
+  sim.step(1);
+  uint64_t cut = bench.link_down_at[h];
+  sim.ref->forget_port(h);
+  sim.dma->forget_port(h);
+  sim.dma->lenient[h] = true;
+  sim.step(SETTLE);
+  sim.run_until([&] { return bench.writes_open[h] == 0; }, 20000, "port 2 write bursts to end");
+  size_t partial = 0;
+  for (size_t i = first; i < bench.writes[h].size(); i++)
+    if (bench.writes[h][i]->delivered_cycle < 0 && bench.landed_bytes(*bench.writes[h][i])) partial++;
+  sim.check(partial == 0, strf("port 2: %zu inbound writes never fully received reached memory", partial));
+  bench.check_fence(h, first, [cut](const InboundWrite &w) { return w.delivered_cycle >= 0 && uint64_t(w.delivered_cycle) < cut; },
+                    cut - FENCE_SETTLE, "removal mid-TLP");
+  sim.check(hp.last_request[h] <= cut + REQUEST_STOP,
+            strf("port 2: a new manager request %llu cycles after the link loss", (unsigned long long)(hp.last_request[h] - cut)));
+  unc = regs_unc_status(sim, h);
+  want = sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN;
+  sim.check(unc == want, strf("port 2: UNC_STATUS %08x after the removal mid-TLP, expected %08x", unc, want));
 }
 
 static RegisterTest reg_hp_surprise("hp_surprise", hp_surprise);
