@@ -693,12 +693,15 @@ tick every 4 cycles instead of every 320, and the table says where.
        port 1 used and removed
        (presence first, the link 50 cycles later), a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
        inserted, its link released later; the slot power fields written
-       beforehand
+       beforehand; port 0 carries an inbound write stream and CPU reads and
+       writes throughout
      - no PDC for the slots emptied in reset; PDC at removal and insertion
        and DLL State Changed at link loss and link up, each with its MSI; UR for configuration requests before
        DL_Active; one Set_Slot_Power_Limit with the programmed value at link
        up; bus numbers, windows and BARs from the enumeration equal to the
-       test's computation; reads and writes through the new BAR0
+       test's computation; reads and writes through the new BAR0; every
+       request and inbound write of port 0 completes, also during the
+       exchange
      - re-insertion and enumeration of a new device
 
 Results
@@ -778,7 +781,8 @@ Test                        State      Notes
                                        before it reached memory as a prefix; the port's last manager
                                        request 3 cycles before the loss
 ``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
-                                       windows and BARs in both builds
+                                       windows and BARs in both builds; port 0 took 1,043 of its 1,200
+                                       inbound writes between the removal and the end of the enumeration
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -851,8 +855,8 @@ Not covered yet
   PM_Active_State_Nak.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
   R8) and ECRC. Containment with CPL_CA set.
-* Hot-plug: a slot event and its W1C in the same cycle, a device inserted
-  behind a switch, and re-insertion while the other ports carry traffic.
+* Hot-plug: a slot event and its W1C in the same cycle, and a device
+  inserted behind a switch.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

@@ -663,6 +663,7 @@ static std::shared_ptr<AxiTxn> device_access(Sim &sim, bool write, uint64_t addr
 
 static void hp_reinsert(Sim &sim) {
   const int f = 1;
+  DpcBench bench(sim);
   HpBench hp(sim);
   SlotModel model(sim.full_build);
 
@@ -678,6 +679,7 @@ static void hp_reinsert(Sim &sim) {
   for (int q : {0, 1}) sim.macs[q]->release_at(sim.cycle + 20);
   for (int q : {0, 1}) wait_link_active(sim, q);
   program_fabric(sim);
+  bench.setup_inbound();
   const uint8_t bus = sim.ref->root_bus;
   for (int q : {0, 1}) model.link(q);
   for (int q = 0; q < NUM_PORTS; q++) check_slot(sim, hp, model, q, strf("port %d after reset", q));
@@ -699,6 +701,19 @@ static void hp_reinsert(Sim &sim) {
   hp.write_slot_control(f, control);
   model.control(f, control);
 
+  // Port 0 carries an inbound stream through the whole exchange and CPU
+  // traffic at each step of it.
+  std::vector<std::unique_ptr<Answer>> steady;
+  auto cpu_batch = [&](int round) {
+    for (int i = 0; i < 8; i++) {
+      uint64_t base = port_mem_base(0) + 0x4000 * round + 0x200 * i;
+      track(sim, steady, axi_write(sim, 0x24, base, 4, 6, 1.0));
+      if (i % 2) track(sim, steady, axi_read(sim, 0x25, base + 0x80000, 8, 6));
+    }
+  };
+  for (int i = 0; i < 1200; i++) bench.write(0, 15 * i);
+  cpu_batch(0);
+
   // old device in use, then removed
   for (int i = 0; i < 8; i++) {
     axi_write(sim, 0x21, port_mem_base(f) + 0x100 * i, 4, 6, 1.0);
@@ -712,6 +727,8 @@ static void hp_reinsert(Sim &sim) {
   sim.step(50);
   model.present(f, false);
   hp.remove(f);
+  uint64_t removed = sim.cycle;
+  cpu_batch(1);
   sim.ref->forget_port(f);
   wait_dl(sim, f, false, "removal");
   model.link(f);
@@ -734,6 +751,7 @@ static void hp_reinsert(Sim &sim) {
   check_power_messages(sim, hp, f, before, power, "new device present, link down");
   hp.clear_slot_status(f, SLOT_STS_PDC);
   model.clear(f, SLOT_STS_PDC);
+  cpu_batch(2);
   hp.release_link(f);
   wait_link_active(sim, f, 20000);
   wait_dl(sim, f, true, "new device");
@@ -748,7 +766,9 @@ static void hp_reinsert(Sim &sim) {
   sim.check(unc == (sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN), strf("port %d: UNC_STATUS %08x after the exchange", f, unc));
 
   // software enumerates the new device
+  cpu_batch(3);
   std::vector<std::string> seen = enumerate_through_block(sim, ENUM_IO, ENUM_MEM, ENUM_PREF);
+  uint64_t enumerated = sim.cycle;
   std::map<int, std::pair<uint32_t, std::vector<BarPlan>>> plan;
   plan[f] = {uint32_t(device.vendor_id) | (uint32_t(device_id) << 16), bars};
   std::vector<std::string> want = expected_enumeration(plan);
@@ -774,9 +794,23 @@ static void hp_reinsert(Sim &sim) {
     same = std::equal(back->rdata[beat].begin(), back->rdata[beat].end(), data.begin() + AXI_BYTES * beat);
   sim.check(same, "read back of the new device's BAR0 differs from what was written");
 
-  // the port that stayed keeps working
-  for (int i = 0; i < 4; i++) axi_read(sim, 0x23, port_mem_base(0) + 0x200 * i, 8, 6);
-  wait_idle(sim, 20000);
+  // the port that stayed kept working through the exchange
+  wait_idle(sim, 40000);
+  wait_dma_idle(sim, 40000);
+  size_t open = 0, missing = 0, during = 0;
+  for (auto &a : steady) open += a->count != 1;
+  for (auto &w : bench.writes[0]) {
+    bool whole = bench.landed_whole(*w);
+    missing += !whole;
+    during += whole && w->delivered_cycle > int64_t(removed) && w->delivered_cycle < int64_t(enumerated);
+  }
+  sim.check(open == 0, strf("port 0: %zu CPU requests not answered exactly once", open));
+  sim.check(missing == 0, strf("port 0: %zu inbound writes never reached memory", missing));
+  sim.check(during > 0, "port 0: no inbound write taken between the removal and the end of the enumeration");
+  sim.note(strf("port 0: %zu of %zu inbound writes taken between the removal and the end of the enumeration, %zu CPU requests",
+                during, bench.writes[0].size(), steady.size()));
+  uint32_t unc0 = regs_unc_status(sim, 0);
+  sim.check(unc0 == 0, strf("port 0: UNC_STATUS %08x", unc0));
   check_slot(sim, hp, model, 0, "port 0 at the end");
 }
 

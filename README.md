@@ -194,7 +194,7 @@ Weaknesses:
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
-- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_reinsert`) runs with seed 1 only. Not tested there: a slot event and its W1C in the same cycle, a device inserted behind a switch, and re-insertion while the other ports carry traffic.
+- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_reinsert`) runs with seed 1 only. Not tested there: a slot event and its W1C in the same cycle, and a device inserted behind a switch.
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer requests, once peer-to-peer is built, are outside its bound.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
