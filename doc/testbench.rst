@@ -688,6 +688,16 @@ tick every 4 cycles instead of every 320, and the table says where.
        builds; the cut write of port 2 never reaches AXI and its stream
        lands as a prefix
      - surprise removal
+   * - ``hp_edges``
+     - port 1 with containment for fatal errors: Secondary Bus Reset,
+       software containment and release, presence lost one cycle before
+       the link, and one cycle after it, the link back after each
+     - DLL State Changed at every link loss and return with its MSI, one
+       Set_Slot_Power_Limit per link up, no error for the requested losses,
+       a removal without error or containment when presence went first (a
+       surprise down in the reduced build), a surprise down with containment
+       (REASON 3) when presence followed
+     - the cycle that tells a removal from a surprise down
    * - ``hp_reinsert``
      - ports 2 and 3 emptied during the block reset; the device behind
        port 1 used and removed
@@ -780,6 +790,8 @@ Test                        State      Notes
                                        103 cycles after the loss; 99 of the 101 inbound writes taken
                                        before it reached memory as a prefix; the port's last manager
                                        request 3 cycles before the loss
+``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
+                                       build
 ``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
                                        windows and BARs in both builds; port 0 took 1,043 of its 1,200
                                        inbound writes between the removal and the end of the enumeration
@@ -825,8 +837,9 @@ against the limit of 800, and in the third part 695 cycles.
 The hot-plug tests first failed on the full build in the checks of the
 error log: a link loss with the slot already empty was logged as a surprise
 down. The configuration space specification now counts it as a removal,
-and the RTL follows it. The packet traces of the three tests pass the trace
-re-check on both builds.
+and the RTL follows it. The packet traces of the hot-plug tests pass the
+trace re-check on both builds, and seeds 2 to 4 of ``hp_events``,
+``hp_surprise`` and ``hp_reinsert`` pass on both builds.
 
 In ``link_err`` the traffic runs on ports 0 and 1 only, because four loaded
 ports would ask for more than the AXI W and R channels carry and the links

@@ -568,6 +568,127 @@ static void hp_surprise(Sim &sim) {
 
 static RegisterTest reg_hp_surprise("hp_surprise", hp_surprise);
 
+// LINK LOSS AT THE EDGES OF A REMOVAL
+// Presence one cycle before the link loss makes a removal, one cycle after it
+// a surprise down. Link losses that software or containment ask for set Data
+// Link Layer State Changed and log nothing.
+
+static void hp_edges(Sim &sim) {
+  const int p = 1;
+  HpBench hp(sim);
+  SlotModel model(sim.full_build);
+  DpcModel dpc(sim);
+  setup_fabric(sim);
+  const uint8_t bus = sim.ref->root_bus;
+  for (int q = 0; q < NUM_PORTS; q++) {
+    regs_clear_status(sim, q);
+    hp.clear_slot_status(q, SLOT_STS_DLLSC | SLOT_STS_PDC);
+  }
+  hp.root_msi_setup(p, 0x7300);
+  hp.root_msi_enable(p, true);
+  model.msi_enable(p, true);
+  uint32_t control = SLOT_CTL_PDC_ENABLE | SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE;
+  hp.write_slot_control(p, control);
+  model.control(p, control);
+  size_t messages = hp.power_messages[p].size();
+  bool present = true;
+
+  auto settle = [&](const std::string &what, uint32_t unc_want) {
+    sim.step(SETTLE);
+    check_slot(sim, hp, model, p, what);
+    check_power_messages(sim, hp, p, messages, 0, what);
+    uint32_t unc = regs_unc_status(sim, p);
+    sim.check(unc == unc_want, strf("%s: port %d UNC_STATUS %08x, expected %08x", what.c_str(), p, unc, unc_want));
+    dpc.check_status(p, what);
+  };
+  auto clear = [&] {
+    hp.clear_slot_status(p, SLOT_STS_DLLSC | SLOT_STS_PDC);
+    model.clear(p, SLOT_STS_DLLSC | SLOT_STS_PDC);
+    regs_clear_status(sim, p);
+  };
+  auto link_back = [&](const std::string &what) {
+    if (!present) {
+      hp.set_present(p, true);
+      present = true;
+      sim.step(4);
+      model.present(p, true);
+    }
+    if (!sim.macs[p]->up()) sim.macs[p]->release_at(sim.cycle + 20);
+    wait_link_active(sim, p, 20000);
+    wait_dl(sim, p, true, what);
+    model.link(p);
+    if (sim.full_build) messages++;
+    settle(what, 0);
+    clear();
+  };
+
+  // Secondary Bus Reset
+  cfg_write(sim, bus, p, 0, 0x3C, 1u << 22, 0x4);
+  wait_dl(sim, p, false, "Secondary Bus Reset");
+  model.link(p);
+  settle("Secondary Bus Reset", 0);
+  clear();
+  cfg_write(sim, bus, p, 0, 0x3C, 0, 0x4);
+  link_back("link back after Secondary Bus Reset");
+
+  // software containment, then release
+  dpc.set_ctl(p, TDY_RC_DPC_TRIGGER_FATAL);
+  dpc.sw_trigger(p);
+  wait_dl(sim, p, false, "software containment");
+  model.link(p);
+  dpc.wait_not_busy(p, 20000);
+  settle("software containment", 0);
+  clear();
+  sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the release");
+
+  // presence one cycle before the link loss: a removal in the full build
+  hp.set_present(p, false);
+  present = false;
+  sim.step(1);
+  sim.macs[p]->drop_link(UINT64_MAX / 2);
+  sim.step(2);
+  model.present(p, false);
+  if (!sim.full_build) dpc.event(p, DpcEvent::SURPRISE_DOWN);
+  wait_dl(sim, p, false, "presence one cycle before the link loss");
+  model.link(p);
+  if (!sim.full_build) dpc.wait_not_busy(p, 20000);
+  settle("presence one cycle before the link loss", sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN);
+  clear();
+  if (!sim.full_build) sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the removal");
+
+  // presence one cycle after the link loss: a surprise down in every build
+  sim.macs[p]->drop_link(UINT64_MAX / 2);
+  sim.step(1);
+  hp.set_present(p, false);
+  present = false;
+  sim.step(2);
+  dpc.event(p, DpcEvent::SURPRISE_DOWN);
+  model.present(p, false);
+  wait_dl(sim, p, false, "presence one cycle after the link loss");
+  model.link(p);
+  dpc.wait_not_busy(p, 20000);
+  settle("presence one cycle after the link loss", TDY_RC_UNC_SURPRISE_DOWN);
+  clear();
+  sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the surprise down");
+
+  CfgResult id = cfg_read(sim, sim.ref->bridge[p].sec, 0, 0, 0);
+  uint32_t want = sim.eps[p]->vendor_id | (uint32_t(sim.eps[p]->device_id) << 16);
+  sim.check(id.resp == OKAY && id.data == want, strf("configuration read at the end: resp %d data %08x", id.resp, id.data));
+  for (int q = 0; q < NUM_PORTS; q++) {
+    if (q == p) continue;
+    uint32_t unc = regs_unc_status(sim, q);
+    sim.check(unc == 0 && hp.root_msis(q) == 0, strf("port %d: UNC_STATUS %08x, %llu root port MSIs", q, unc,
+                                                     (unsigned long long)hp.root_msis(q)));
+  }
+  sim.note(strf("port %d: %llu root port MSIs, %zu Set_Slot_Power_Limit messages", p, (unsigned long long)hp.root_msis(p),
+                hp.power_messages[p].size()));
+}
+
+static RegisterTest reg_hp_edges("hp_edges", hp_edges);
+
 // RE-INSERTION OF ANOTHER DEVICE
 
 struct BarPlan {
