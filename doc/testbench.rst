@@ -671,8 +671,9 @@ tick every 4 cycles instead of every 320, and the table says where.
        event, MSI, INTA or message
      - slot events and the hot-plug interrupt
    * - ``hp_surprise``
-     - port 1 removed (presence and link drop in one cycle) while 32 reads
-       held at the device, 16 writes, an inbound write stream and 16 inbound
+     - port 1 removed (presence and link drop in one cycle) while 32
+       one-line reads held at the device, a configuration read waiting for
+       its CRS retry, 16 writes, an inbound write stream and 16 inbound
        reads are in flight, with traffic on the other ports before and after
        it; containment enabled for fatal errors on port 1 in the full build;
        then a link loss on port 3 with its slot still present, and a removal
@@ -786,8 +787,8 @@ Test                        State      Notes
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``hp_events``               passes     port 2: 11 root port MSIs, 6 INTA rises and 8 Set_Slot_Power_Limit
                                        messages in the full build, none in the reduced build
-``hp_surprise``             passes     32 of 48 requests of port 1 open at the removal, the last answered
-                                       103 cycles after the loss; 99 of the 101 inbound writes taken
+``hp_surprise``             passes     33 of 49 requests of port 1 open at the removal, the last answered
+                                       73 cycles after the loss; 99 of the 101 inbound writes taken
                                        before it reached memory as a prefix; the port's last manager
                                        request 3 cycles before the loss
 ``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full

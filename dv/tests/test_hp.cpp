@@ -401,10 +401,14 @@ static void hp_surprise(Sim &sim) {
   std::vector<std::unique_ptr<Answer>> failing, others;
   size_t first_write[NUM_PORTS];
   for (int q = 0; q < NUM_PORTS; q++) first_write[q] = bench.writes[q].size();
-  for (int i = 0; i < 32; i++) track(sim, failing, axi_read(sim, uint8_t(0x10 + i % 8), port_mem_base(f) + 0x20000 + 0x80 * i, 2, 6));
+  for (int i = 0; i < 32; i++) track(sim, failing, axi_read(sim, uint8_t(0x10 + i % 8), port_mem_base(f) + 0x20000 + 0x80 * i, 1, 6));
   for (int i = 0; i < 16; i++)
     track(sim, failing, axi_write(sim, uint8_t(0x20 + i % 4), port_mem_base(f) + 0x40000 + 0x100 * i, 4, 6, 1.0));
   for (int i = 0; i < 300; i++) bench.write(f, 10 * i);
+
+  // a configuration read waiting for its CRS retry interval
+  ep.crs_remaining = 3;
+  track(sim, failing, axi_read(sim, 0x70, ecam_addr(sim, sim.ref->bridge[f].sec, 0, 0, 0), 1, 2));
   for (int i = 0; i < 16; i++) {
     DmaAttr attr;
     ep.dma_read(INB_PCIE_BASE + uint64_t(f) * INB_PORT_STRIDE + 0x800000 + 0x200 * i, 256, attr);
@@ -420,7 +424,7 @@ static void hp_surprise(Sim &sim) {
   }
 
   // presence and link drop together while all of it is in flight
-  sim.run_until([&] { return bench.reads_seen[f] >= 32; }, 20000, "held reads on the failing link");
+  sim.run_until([&] { return bench.reads_seen[f] >= 32 && ep.crs_remaining < 3; }, 20000, "held reads and a CRS on the failing link");
   sim.run_until([&] { return bench.writes[f][first_write[f] + 100]->delivered_cycle >= 0; }, 20000, "inbound stream under way");
   size_t open_at_loss = 0;
   for (auto &a : failing) open_at_loss += a->count == 0;
