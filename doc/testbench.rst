@@ -287,8 +287,9 @@ stream and fence check of the containment tests.
 * A slot model in the test holds Presence Detect Changed, Data Link Layer
   State Changed, their enables and Hot-Plug Interrupt Enable, and predicts
   Slot Status, one root port MSI for each rise of the enabled condition while
-  MSI Enable is set, and the port's own INTA otherwise. The test itself
-  holds back the MSI owed while the vector is masked. The test tells it
+  MSI Enable is set, and the port's own INTA otherwise. An MSI owed while
+  the vector is masked waits in its Pending bit until unmask, and clearing
+  MSI Enable discards it. The test tells it
   each event once it has made it happen.
 * The root port MSIs on the managers are taken out of the inbound model's
   stream and checked against the Message Address, Message Data and the root
@@ -659,12 +660,14 @@ tick every 4 cycles instead of every 320, and the table says where.
      - port 2: presence toggled and the link taken down and up with Link
        Disable, each with its event enable and Hot-Plug Interrupt Enable off
        and on, a second event while the bit is set, the missing enable set
-       afterwards, W1C clears with and without byte enables, a link event
-       with the MSI masked; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
+       afterwards, W1C clears with and without byte enables, link events
+       with the MSI masked, MSI Enable cleared while an MSI is pending and
+       set again; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
        event is pending; Slot Capabilities written with all ones, with the
        power fields, with byte 3 only and while the link is down
      - Slot Capabilities, Slot Control and Slot Status against the slot
-       model, root port MSIs and pin A of ``o_intx`` as predicted, nothing on
+       model, root port MSIs, the Pending bit and pin A of ``o_intx`` as
+       predicted, nothing on
        RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
        per write on a link that is up with the programmed value, the other
        ports untouched; in the reduced build fixed slot registers and no
@@ -785,7 +788,7 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
-``hp_events``               passes     port 2: 11 root port MSIs, 6 INTA rises and 8 Set_Slot_Power_Limit
+``hp_events``               passes     port 2: 12 root port MSIs, 7 INTA rises and 9 Set_Slot_Power_Limit
                                        messages in the full build, none in the reduced build
 ``hp_surprise``             passes     33 of 49 requests of port 1 open at the removal, the last answered
                                        73 cycles after the loss; 99 of the 101 inbound writes taken

@@ -41,8 +41,16 @@ class SlotModel {
   }
   void msi_enable(int port, bool on) {
     port_[port].msi = on;
+    if (!on) port_[port].pending = false;
     update(port);
   }
+  void mask(int port, bool on) {
+    Port &s = port_[port];
+    s.masked = on;
+    if (!on && s.pending) s.msis++;
+    if (!on) s.pending = false;
+  }
+  bool pending(int port) const { return port_[port].pending; }
   void interrupt_disable(int port, bool on) { port_[port].intx_disable = on; }
 
   bool condition(int port) const {
@@ -60,16 +68,22 @@ class SlotModel {
   uint64_t msis(int port) const { return port_[port].msis; }
 
  private:
-  // One MSI each time the condition ANDed with MSI Enable rises
+  // One MSI each time the condition ANDed with MSI Enable rises, held in
+  // Pending while the vector is masked
   void update(int port) {
     Port &s = port_[port];
     bool now = s.msi && condition(port);
-    if (now && !s.last) s.msis++;
+    if (now && !s.last) {
+      if (s.masked)
+        s.pending = true;
+      else
+        s.msis++;
+    }
     s.last = now;
   }
 
   struct Port {
-    bool present = true, msi = false, intx_disable = false, last = false;
+    bool present = true, msi = false, intx_disable = false, last = false, masked = false, pending = false;
     uint32_t status = 0, control = 0;
     uint64_t msis = 0;
   };
@@ -213,6 +227,8 @@ static void hp_events(Sim &sim) {
     check_slot(sim, hp, model, p, what);
     check_no_ras(sim, what);
     check_power_messages(sim, hp, p, messages, power, what);
+    bool pending = cfg_read(sim, bus, p, 0, TDY_RC_CFG_MSI_PENDING).data & 1;
+    sim.check(pending == model.pending(p), strf("%s: Pending bit %d, expected %d", what.c_str(), pending, model.pending(p)));
   };
   auto bit_of = [](SlotEvent event) { return event == SlotEvent::PRESENCE ? SLOT_STS_PDC : SLOT_STS_DLLSC; };
   auto enable_of = [](SlotEvent event) { return event == SlotEvent::PRESENCE ? SLOT_CTL_PDC_ENABLE : SLOT_CTL_DLLSC_ENABLE; };
@@ -251,19 +267,32 @@ static void hp_events(Sim &sim) {
       settle(what + ", cleared");
     }
   }
-  // A masked MSI waits in the Pending bit and goes at unmask.
-  auto pending = [&] { return bool(cfg_read(sim, bus, p, 0, TDY_RC_CFG_MSI_PENDING).data & 1); };
+  // A masked MSI waits in the Pending bit and goes at unmask. Clearing MSI
+  // Enable discards it, and setting it again while the event holds owes a
+  // new one.
+  auto mask = [&](bool on, const std::string &what) {
+    cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, on, 0x1);
+    model.mask(p, on);
+    settle(what);
+  };
   hp.write_slot_control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
   model.control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
-  cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, 1, 0x1);
+  mask(true, "MSI masked");
   cause(SlotEvent::LINK, "DLL State Changed with the MSI masked");
-  sim.step(SETTLE);
-  sim.check(hp.root_msis(p) + (sim.full_build ? 1 : 0) == model.msis(p) && pending() == sim.full_build,
-            strf("DLL State Changed with the MSI masked: %llu MSIs (%llu owed), Pending %d", (unsigned long long)hp.root_msis(p),
-                 (unsigned long long)model.msis(p), pending()));
-  cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, 0, 0x1);
-  settle("DLL State Changed, MSI unmasked");
-  sim.check(!pending(), "DLL State Changed, MSI unmasked: Pending bit still set");
+  settle("DLL State Changed with the MSI masked");
+  mask(false, "DLL State Changed, MSI unmasked");
+  hp.clear_slot_status(p, SLOT_STS_DLLSC);
+  model.clear(p, SLOT_STS_DLLSC);
+  mask(true, "MSI masked again");
+  cause(SlotEvent::LINK, "DLL State Changed with the MSI masked again");
+  settle("DLL State Changed with the MSI masked again");
+  hp.root_msi_enable(p, false);
+  model.msi_enable(p, false);
+  settle("MSI Enable cleared with an MSI pending");
+  hp.root_msi_enable(p, true);
+  model.msi_enable(p, true);
+  settle("MSI Enable set again while the event holds");
+  mask(false, "MSI unmasked after MSI Enable was set again");
   hp.clear_slot_status(p, SLOT_STS_DLLSC);
   model.clear(p, SLOT_STS_DLLSC);
   settle("DLL State Changed with the MSI masked, cleared");
