@@ -312,7 +312,9 @@ stream and fence check of the containment tests.
 * A slot model in the test holds Presence Detect Changed, Data Link Layer
   State Changed, their enables and Hot-Plug Interrupt Enable, and predicts
   Slot Status, one root port MSI for each rise of the enabled condition while
-  MSI Enable is set, and the port's own INTA otherwise. The test tells it
+  MSI Enable is set, and the port's own INTA otherwise. An MSI owed while
+  the vector is masked waits in its Pending bit until unmask, and clearing
+  MSI Enable discards it. The test tells it
   each event once it has made it happen.
 * The root port MSIs on the managers are taken out of the inbound model's
   stream and checked against the Message Address, Message Data and the root
@@ -711,40 +713,62 @@ tick every 4 cycles instead of every 320, and the table says where.
      - port 2: presence toggled and the link taken down and up with Link
        Disable, each with its event enable and Hot-Plug Interrupt Enable off
        and on, a second event while the bit is set, the missing enable set
-       afterwards, W1C clears with and without byte enables; then with MSI
-       Enable clear, Interrupt Disable toggled and MSI Enable set while the
+       afterwards, W1C clears with and without byte enables, link events
+       with the MSI masked, MSI Enable cleared while an MSI is pending and
+       set again; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
        event is pending; Slot Capabilities written with all ones, with the
        power fields, with byte 3 only and while the link is down
      - Slot Capabilities, Slot Control and Slot Status against the slot
-       model, root port MSIs and pin A of ``o_intx`` as predicted, nothing on
+       model, root port MSIs, the Pending bit and pin A of ``o_intx`` as
+       predicted, nothing on
        RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
        per write on a link that is up with the programmed value, the other
        ports untouched; in the reduced build fixed slot registers and no
        event, MSI, INTA or message
      - slot events and the hot-plug interrupt
    * - ``hp_surprise``
-     - port 1 removed (presence and link drop in one cycle) while 32 reads
-       held at the device, 16 writes, an inbound write stream and 16 inbound
-       reads are in flight, with traffic on the other ports; then a link
-       loss on port 3 with its slot still present
+     - port 1 removed (presence and link drop in one cycle) while 32
+       one-line reads held at the device, a configuration read waiting for
+       its CRS retry, 16 writes, an inbound write stream and 16 inbound
+       reads are in flight, with traffic on the other ports before and after
+       it; containment enabled for fatal errors on port 1 in the full build;
+       then a link loss on port 3 with its slot still present, and a removal
+       of port 2 with presence first and the link lost after a middle beat
+       of an inbound write
      - every request of port 1 answered once within 4,000 cycles, no new
        manager request of the port 8 cycles after the loss, the inbound
        writes in memory a prefix of the stream, PDC and DLL State Changed
        with one MSI, no error logged for the removal in the full build and
        a surprise down in the reduced build, no containment, UR at once for
-       new requests, the other ports complete with their data; port 3 logs a
-       surprise down in both builds
+       new requests, the other ports complete with their data and take
+       inbound writes after the removal; port 3 logs a surprise down in both
+       builds; the cut write of port 2 never reaches AXI and its stream
+       lands as a prefix
      - surprise removal
+   * - ``hp_edges``
+     - port 1 with containment for fatal errors: Secondary Bus Reset,
+       software containment and release, presence lost one cycle before
+       the link, and one cycle after it, the link back after each
+     - DLL State Changed at every link loss and return with its MSI, one
+       Set_Slot_Power_Limit per link up, no error for the requested losses,
+       a removal without error or containment when presence went first (a
+       surprise down in the reduced build), a surprise down with containment
+       (REASON 3) when presence followed
+     - the cycle that tells a removal from a surprise down
    * - ``hp_reinsert``
-     - ports 2 and 3 empty; the device behind port 1 used and removed, a
-       device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+     - ports 2 and 3 emptied during the block reset; the device behind
+       port 1 used and removed
+       (presence first, the link 50 cycles later), a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
        inserted, its link released later; the slot power fields written
-       beforehand
-     - PDC at removal and insertion and DLL State Changed at link loss and
-       link up, each with its MSI; UR for configuration requests before
+       beforehand; port 0 carries an inbound write stream and CPU reads and
+       writes throughout
+     - no PDC for the slots emptied in reset; PDC at removal and insertion
+       and DLL State Changed at link loss and link up, each with its MSI; UR for configuration requests before
        DL_Active; one Set_Slot_Power_Limit with the programmed value at link
        up; bus numbers, windows and BARs from the enumeration equal to the
-       test's computation; reads and writes through the new BAR0
+       test's computation; reads and writes through the new BAR0; every
+       request and inbound write of port 0 completes, also during the
+       exchange
      - re-insertion and enumeration of a new device
 
 Results
@@ -824,6 +848,17 @@ Test                        State      Notes
                                        the reduced build; read throughput with digests 99.3 to 99.6 %
                                        of link capacity; 51 flips under traffic gave 5,367 TLPs with
                                        a digest and 7,252 without
+``hp_events``               passes     port 2: 12 root port MSIs, 7 INTA rises and 9 Set_Slot_Power_Limit
+                                       messages in the full build, none in the reduced build
+``hp_surprise``             passes     33 of 49 requests of port 1 open at the removal, the last answered
+                                       73 cycles after the loss; 99 of the 101 inbound writes taken
+                                       before it reached memory as a prefix; the port's last manager
+                                       request 3 cycles before the loss
+``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
+                                       build
+``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
+                                       windows and BARs in both builds; port 0 took 1,043 of its 1,200
+                                       inbound writes between the removal and the end of the enumeration
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -863,6 +898,13 @@ limit and gets SLVERR there, as the interface specification states under
 meeting points. In the first part the other ports paused at most 726 cycles
 against the limit of 800, and in the third part 695 cycles.
 
+The hot-plug tests first failed on the full build in the checks of the
+error log: a link loss with the slot already empty was logged as a surprise
+down. The configuration space specification now counts it as a removal,
+and the RTL follows it. The packet traces of the hot-plug tests pass the
+trace re-check on both builds, and seeds 2 to 4 of ``hp_events``,
+``hp_surprise`` and ``hp_reinsert`` pass on both builds.
+
 In ``link_err`` the traffic runs on ports 0 and 1 only, because four loaded
 ports would ask for more than the AXI W and R channels carry and the links
 would no longer set the pace. The error-free run moves 16.2 bytes of payload
@@ -886,11 +928,13 @@ Not covered yet
 
 * MSIs that fail on B, MSI writes of a length other than one DW, poisoned
   MSIs, and MSIs or INTx messages held at a link loss or a containment
-  trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
-  and Set_Slot_Power_Limit.
+  trigger. PM_PME and PME_Turn_Off across a link loss, and
+  PM_Active_State_Nak.
 * Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8) and hot-plug. Containment with CPL_CA set.
+  R8). Containment with CPL_CA set.
 * Peer-forwarded TLPs keeping their digest, because ``tdy_p2p`` is not built.
+* Hot-plug: a slot event and its W1C in the same cycle, and a device
+  inserted behind a switch.
 * A change of MAX_BURST or of an inbound window under traffic, which the
   specification leaves to software to avoid.
 * Hot reset and retrain requested by software through the bridge header, and

@@ -41,8 +41,16 @@ class SlotModel {
   }
   void msi_enable(int port, bool on) {
     port_[port].msi = on;
+    if (!on) port_[port].pending = false;
     update(port);
   }
+  void mask(int port, bool on) {
+    Port &s = port_[port];
+    s.masked = on;
+    if (!on && s.pending) s.msis++;
+    if (!on) s.pending = false;
+  }
+  bool pending(int port) const { return port_[port].pending; }
   void interrupt_disable(int port, bool on) { port_[port].intx_disable = on; }
 
   bool condition(int port) const {
@@ -60,16 +68,22 @@ class SlotModel {
   uint64_t msis(int port) const { return port_[port].msis; }
 
  private:
-  // One MSI each time the condition ANDed with MSI Enable rises
+  // One MSI each time the condition ANDed with MSI Enable rises, held in
+  // Pending while the vector is masked
   void update(int port) {
     Port &s = port_[port];
     bool now = s.msi && condition(port);
-    if (now && !s.last) s.msis++;
+    if (now && !s.last) {
+      if (s.masked)
+        s.pending = true;
+      else
+        s.msis++;
+    }
     s.last = now;
   }
 
   struct Port {
-    bool present = true, msi = false, intx_disable = false, last = false;
+    bool present = true, msi = false, intx_disable = false, last = false, masked = false, pending = false;
     uint32_t status = 0, control = 0;
     uint64_t msis = 0;
   };
@@ -213,6 +227,8 @@ static void hp_events(Sim &sim) {
     check_slot(sim, hp, model, p, what);
     check_no_ras(sim, what);
     check_power_messages(sim, hp, p, messages, power, what);
+    bool pending = cfg_read(sim, bus, p, 0, TDY_RC_CFG_MSI_PENDING).data & 1;
+    sim.check(pending == model.pending(p), strf("%s: Pending bit %d, expected %d", what.c_str(), pending, model.pending(p)));
   };
   auto bit_of = [](SlotEvent event) { return event == SlotEvent::PRESENCE ? SLOT_STS_PDC : SLOT_STS_DLLSC; };
   auto enable_of = [](SlotEvent event) { return event == SlotEvent::PRESENCE ? SLOT_CTL_PDC_ENABLE : SLOT_CTL_DLLSC_ENABLE; };
@@ -251,6 +267,35 @@ static void hp_events(Sim &sim) {
       settle(what + ", cleared");
     }
   }
+  // A masked MSI waits in the Pending bit and goes at unmask. Clearing MSI
+  // Enable discards it, and setting it again while the event holds owes a
+  // new one.
+  auto mask = [&](bool on, const std::string &what) {
+    cfg_write(sim, bus, p, 0, TDY_RC_CFG_MSI_MASK, on, 0x1);
+    model.mask(p, on);
+    settle(what);
+  };
+  hp.write_slot_control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
+  model.control(p, SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE);
+  mask(true, "MSI masked");
+  cause(SlotEvent::LINK, "DLL State Changed with the MSI masked");
+  settle("DLL State Changed with the MSI masked");
+  mask(false, "DLL State Changed, MSI unmasked");
+  hp.clear_slot_status(p, SLOT_STS_DLLSC);
+  model.clear(p, SLOT_STS_DLLSC);
+  mask(true, "MSI masked again");
+  cause(SlotEvent::LINK, "DLL State Changed with the MSI masked again");
+  settle("DLL State Changed with the MSI masked again");
+  hp.root_msi_enable(p, false);
+  model.msi_enable(p, false);
+  settle("MSI Enable cleared with an MSI pending");
+  hp.root_msi_enable(p, true);
+  model.msi_enable(p, true);
+  settle("MSI Enable set again while the event holds");
+  mask(false, "MSI unmasked after MSI Enable was set again");
+  hp.clear_slot_status(p, SLOT_STS_DLLSC);
+  model.clear(p, SLOT_STS_DLLSC);
+  settle("DLL State Changed with the MSI masked, cleared");
   hp.write_slot_control(p, 0);
   model.control(p, 0);
 
@@ -372,6 +417,12 @@ static void hp_surprise(Sim &sim) {
   model.control(f, control);
   check_slot(sim, hp, model, f, "before the removal");
 
+  // A removal triggers no containment, so the full build enables it for
+  // fatal errors. In the reduced build the same loss is a surprise down,
+  // which dpc_linkdown covers with containment on.
+  uint32_t trigger_en = sim.full_build ? TDY_RC_DPC_TRIGGER_FATAL : 0;
+  sim.apb->write(port_reg_addr(f, TDY_RC_PORT_DPC_CTL), trigger_en << TDY_RC_PORT_DPC_CTL_TRIGGER_EN_SHIFT);
+
   // traffic on every port: CPU reads held at the device, CPU writes and an
   // inbound write stream; inbound reads of the failing device
   Endpoint &ep = *sim.eps[f];
@@ -379,10 +430,14 @@ static void hp_surprise(Sim &sim) {
   std::vector<std::unique_ptr<Answer>> failing, others;
   size_t first_write[NUM_PORTS];
   for (int q = 0; q < NUM_PORTS; q++) first_write[q] = bench.writes[q].size();
-  for (int i = 0; i < 32; i++) track(sim, failing, axi_read(sim, uint8_t(0x10 + i % 8), port_mem_base(f) + 0x20000 + 0x80 * i, 2, 6));
+  for (int i = 0; i < 32; i++) track(sim, failing, axi_read(sim, uint8_t(0x10 + i % 8), port_mem_base(f) + 0x20000 + 0x80 * i, 1, 6));
   for (int i = 0; i < 16; i++)
     track(sim, failing, axi_write(sim, uint8_t(0x20 + i % 4), port_mem_base(f) + 0x40000 + 0x100 * i, 4, 6, 1.0));
   for (int i = 0; i < 300; i++) bench.write(f, 10 * i);
+
+  // a configuration read waiting for its CRS retry interval
+  ep.crs_remaining = 3;
+  track(sim, failing, axi_read(sim, 0x70, ecam_addr(sim, sim.ref->bridge[f].sec, 0, 0, 0), 1, 2));
   for (int i = 0; i < 16; i++) {
     DmaAttr attr;
     ep.dma_read(INB_PCIE_BASE + uint64_t(f) * INB_PORT_STRIDE + 0x800000 + 0x200 * i, 256, attr);
@@ -394,11 +449,11 @@ static void hp_surprise(Sim &sim) {
       track(sim, others, axi_write(sim, uint8_t(0x30 + q), base, 4, 6, 1.0));
       if (i % 2) track(sim, others, axi_read(sim, uint8_t(0x38 + q), base + 0x80000, 8, 6));
     }
-    for (int i = 0; i < 150; i++) bench.write(q, 15 * i);
+    for (int i = 0; i < 400; i++) bench.write(q, 15 * i);
   }
 
   // presence and link drop together while all of it is in flight
-  sim.run_until([&] { return bench.reads_seen[f] >= 32; }, 20000, "held reads on the failing link");
+  sim.run_until([&] { return bench.reads_seen[f] >= 32 && ep.crs_remaining < 3; }, 20000, "held reads and a CRS on the failing link");
   sim.run_until([&] { return bench.writes[f][first_write[f] + 100]->delivered_cycle >= 0; }, 20000, "inbound stream under way");
   size_t open_at_loss = 0;
   for (auto &a : failing) open_at_loss += a->count == 0;
@@ -410,6 +465,14 @@ static void hp_surprise(Sim &sim) {
   sim.dma->forget_port(f);
   sim.dma->lenient[f] = true;
   model.present(f, false);
+  for (int q = 0; q < NUM_PORTS; q++) {
+    if (q == f) continue;
+    for (int i = 0; i < 16; i++) {
+      uint64_t base = port_mem_base(q) + 0x10000 + 0x200 * i;
+      track(sim, others, axi_write(sim, uint8_t(0x30 + q), base, 4, 6, 1.0));
+      if (i % 2) track(sim, others, axi_read(sim, uint8_t(0x38 + q), base + 0x80000, 8, 6));
+    }
+  }
 
   // every request of the removed port answered once, within the limit
   sim.run_until([&] {
@@ -454,9 +517,15 @@ static void hp_surprise(Sim &sim) {
   wait_dma_idle(sim, 100000);
   for (int q = 0; q < NUM_PORTS; q++) {
     if (q == f) continue;
-    size_t missing = 0;
-    for (size_t i = first_write[q]; i < bench.writes[q].size(); i++) missing += !bench.landed_whole(*bench.writes[q][i]);
+    size_t missing = 0, later = 0;
+    for (size_t i = first_write[q]; i < bench.writes[q].size(); i++) {
+      const InboundWrite &w = *bench.writes[q][i];
+      missing += !bench.landed_whole(w);
+      later += bench.landed_whole(w) && w.delivered_cycle > int64_t(loss);
+    }
     sim.check(missing == 0, strf("port %d: %zu inbound writes never reached memory", q, missing));
+    sim.check(later > 0, strf("port %d: no inbound write taken after the removal, the run shows nothing of the other ports", q));
+    sim.note(strf("port %d: %zu inbound writes taken after the removal reached memory", q, later));
     uint32_t unc = regs_unc_status(sim, q);
     sim.check(unc == 0, strf("port %d: UNC_STATUS %08x", q, unc));
   }
@@ -498,9 +567,160 @@ static void hp_surprise(Sim &sim) {
   uint32_t status = hp.slot_status(g);
   uint32_t want_status = sim.full_build ? (SLOT_STS_PDS | SLOT_STS_DLLSC) : SLOT_STS_WITHOUT_SLOT;
   sim.check(status == want_status, strf("port %d: Slot Status %04x after a link loss, expected %04x", g, status, want_status));
+
+  // Port 2 is removed with presence going first and the link lost after a
+  // middle beat of an inbound write: the cut write never reaches memory.
+  const int h = 2;
+  regs_clear_status(sim, h);
+  size_t first = bench.writes[h].size();
+  for (int i = 0; i < 200; i++) bench.write(h, 12 * i);
+  sim.run_until([&] { return bench.writes[h][first + 60]->delivered_cycle >= 0; }, 20000, "port 2 inbound stream under way");
+  hp.set_present(h, false);
+  sim.step(20);
+  sim.macs[h]->drop_mid_rx_packet(UINT64_MAX / 2);
+  sim.run_until([&] { return !sim.macs[h]->up(); }, 4000, "port 2 link loss inside a received TLP");
+  sim.step(1);
+  uint64_t cut = bench.link_down_at[h];
+  sim.ref->forget_port(h);
+  sim.dma->forget_port(h);
+  sim.dma->lenient[h] = true;
+  sim.step(SETTLE);
+  sim.run_until([&] { return bench.writes_open[h] == 0; }, 20000, "port 2 write bursts to end");
+  size_t partial = 0;
+  for (size_t i = first; i < bench.writes[h].size(); i++)
+    if (bench.writes[h][i]->delivered_cycle < 0 && bench.landed_bytes(*bench.writes[h][i])) partial++;
+  sim.check(partial == 0, strf("port 2: %zu inbound writes never fully received reached memory", partial));
+  bench.check_fence(h, first, [cut](const InboundWrite &w) { return w.delivered_cycle >= 0 && uint64_t(w.delivered_cycle) < cut; },
+                    cut - FENCE_SETTLE, "removal mid-TLP");
+  sim.check(hp.last_request[h] <= cut + REQUEST_STOP,
+            strf("port 2: a new manager request %llu cycles after the link loss", (unsigned long long)(hp.last_request[h] - cut)));
+  unc = regs_unc_status(sim, h);
+  want = sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN;
+  sim.check(unc == want, strf("port 2: UNC_STATUS %08x after the removal mid-TLP, expected %08x", unc, want));
 }
 
 static RegisterTest reg_hp_surprise("hp_surprise", hp_surprise);
+
+// LINK LOSS AT THE EDGES OF A REMOVAL
+// Presence one cycle before the link loss makes a removal, one cycle after it
+// a surprise down. Link losses that software or containment ask for set Data
+// Link Layer State Changed and log nothing.
+
+static void hp_edges(Sim &sim) {
+  const int p = 1;
+  HpBench hp(sim);
+  SlotModel model(sim.full_build);
+  DpcModel dpc(sim);
+  setup_fabric(sim);
+  const uint8_t bus = sim.ref->root_bus;
+  for (int q = 0; q < NUM_PORTS; q++) {
+    regs_clear_status(sim, q);
+    hp.clear_slot_status(q, SLOT_STS_DLLSC | SLOT_STS_PDC);
+  }
+  hp.root_msi_setup(p, 0x7300);
+  hp.root_msi_enable(p, true);
+  model.msi_enable(p, true);
+  uint32_t control = SLOT_CTL_PDC_ENABLE | SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE;
+  hp.write_slot_control(p, control);
+  model.control(p, control);
+  size_t messages = hp.power_messages[p].size();
+  bool present = true;
+
+  auto settle = [&](const std::string &what, uint32_t unc_want) {
+    sim.step(SETTLE);
+    check_slot(sim, hp, model, p, what);
+    check_power_messages(sim, hp, p, messages, 0, what);
+    uint32_t unc = regs_unc_status(sim, p);
+    sim.check(unc == unc_want, strf("%s: port %d UNC_STATUS %08x, expected %08x", what.c_str(), p, unc, unc_want));
+    dpc.check_status(p, what);
+  };
+  auto clear = [&] {
+    hp.clear_slot_status(p, SLOT_STS_DLLSC | SLOT_STS_PDC);
+    model.clear(p, SLOT_STS_DLLSC | SLOT_STS_PDC);
+    regs_clear_status(sim, p);
+  };
+  auto link_back = [&](const std::string &what) {
+    if (!present) {
+      hp.set_present(p, true);
+      present = true;
+      sim.step(4);
+      model.present(p, true);
+    }
+    if (!sim.macs[p]->up()) sim.macs[p]->release_at(sim.cycle + 20);
+    wait_link_active(sim, p, 20000);
+    wait_dl(sim, p, true, what);
+    model.link(p);
+    if (sim.full_build) messages++;
+    settle(what, 0);
+    clear();
+  };
+
+  // Secondary Bus Reset
+  cfg_write(sim, bus, p, 0, 0x3C, 1u << 22, 0x4);
+  wait_dl(sim, p, false, "Secondary Bus Reset");
+  model.link(p);
+  settle("Secondary Bus Reset", 0);
+  clear();
+  cfg_write(sim, bus, p, 0, 0x3C, 0, 0x4);
+  link_back("link back after Secondary Bus Reset");
+
+  // software containment, then release
+  dpc.set_ctl(p, TDY_RC_DPC_TRIGGER_FATAL);
+  dpc.sw_trigger(p);
+  wait_dl(sim, p, false, "software containment");
+  model.link(p);
+  dpc.wait_not_busy(p, 20000);
+  settle("software containment", 0);
+  clear();
+  sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the release");
+
+  // presence one cycle before the link loss: a removal in the full build
+  hp.set_present(p, false);
+  present = false;
+  sim.step(1);
+  sim.macs[p]->drop_link(UINT64_MAX / 2);
+  sim.step(2);
+  model.present(p, false);
+  if (!sim.full_build) dpc.event(p, DpcEvent::SURPRISE_DOWN);
+  wait_dl(sim, p, false, "presence one cycle before the link loss");
+  model.link(p);
+  if (!sim.full_build) dpc.wait_not_busy(p, 20000);
+  settle("presence one cycle before the link loss", sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN);
+  clear();
+  if (!sim.full_build) sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the removal");
+
+  // presence one cycle after the link loss: a surprise down in every build
+  sim.macs[p]->drop_link(UINT64_MAX / 2);
+  sim.step(1);
+  hp.set_present(p, false);
+  present = false;
+  sim.step(2);
+  dpc.event(p, DpcEvent::SURPRISE_DOWN);
+  model.present(p, false);
+  wait_dl(sim, p, false, "presence one cycle after the link loss");
+  model.link(p);
+  dpc.wait_not_busy(p, 20000);
+  settle("presence one cycle after the link loss", TDY_RC_UNC_SURPRISE_DOWN);
+  clear();
+  sim.check(dpc.release(p), "containment BUSY at the release");
+  link_back("link back after the surprise down");
+
+  CfgResult id = cfg_read(sim, sim.ref->bridge[p].sec, 0, 0, 0);
+  uint32_t want = sim.eps[p]->vendor_id | (uint32_t(sim.eps[p]->device_id) << 16);
+  sim.check(id.resp == OKAY && id.data == want, strf("configuration read at the end: resp %d data %08x", id.resp, id.data));
+  for (int q = 0; q < NUM_PORTS; q++) {
+    if (q == p) continue;
+    uint32_t unc = regs_unc_status(sim, q);
+    sim.check(unc == 0 && hp.root_msis(q) == 0, strf("port %d: UNC_STATUS %08x, %llu root port MSIs", q, unc,
+                                                     (unsigned long long)hp.root_msis(q)));
+  }
+  sim.note(strf("port %d: %llu root port MSIs, %zu Set_Slot_Power_Limit messages", p, (unsigned long long)hp.root_msis(p),
+                hp.power_messages[p].size()));
+}
+
+static RegisterTest reg_hp_edges("hp_edges", hp_edges);
 
 // RE-INSERTION OF ANOTHER DEVICE
 
@@ -597,19 +817,23 @@ static std::shared_ptr<AxiTxn> device_access(Sim &sim, bool write, uint64_t addr
 
 static void hp_reinsert(Sim &sim) {
   const int f = 1;
+  DpcBench bench(sim);
   HpBench hp(sim);
   SlotModel model(sim.full_build);
 
-  // ports 2 and 3 are empty slots; the old device sits behind port 1
+  // Ports 2 and 3 are empty slots, emptied during the reset, which must not
+  // count as a change. The old device sits behind port 1.
+  sim.reset(8);
   for (int q : {2, 3}) {
     hp.set_present(q, false);
     model.present(q, false);
     model.clear(q, SLOT_STS_PDC);
   }
-  sim.reset();
+  sim.reset(8);
   for (int q : {0, 1}) sim.macs[q]->release_at(sim.cycle + 20);
   for (int q : {0, 1}) wait_link_active(sim, q);
   program_fabric(sim);
+  bench.setup_inbound();
   const uint8_t bus = sim.ref->root_bus;
   for (int q : {0, 1}) model.link(q);
   for (int q = 0; q < NUM_PORTS; q++) check_slot(sim, hp, model, q, strf("port %d after reset", q));
@@ -631,6 +855,19 @@ static void hp_reinsert(Sim &sim) {
   hp.write_slot_control(f, control);
   model.control(f, control);
 
+  // Port 0 carries an inbound stream through the whole exchange and CPU
+  // traffic at each step of it.
+  std::vector<std::unique_ptr<Answer>> steady;
+  auto cpu_batch = [&](int round) {
+    for (int i = 0; i < 8; i++) {
+      uint64_t base = port_mem_base(0) + 0x4000 * round + 0x200 * i;
+      track(sim, steady, axi_write(sim, 0x24, base, 4, 6, 1.0));
+      if (i % 2) track(sim, steady, axi_read(sim, 0x25, base + 0x80000, 8, 6));
+    }
+  };
+  for (int i = 0; i < 1200; i++) bench.write(0, 15 * i);
+  cpu_batch(0);
+
   // old device in use, then removed
   for (int i = 0; i < 8; i++) {
     axi_write(sim, 0x21, port_mem_base(f) + 0x100 * i, 4, 6, 1.0);
@@ -638,8 +875,14 @@ static void hp_reinsert(Sim &sim) {
   }
   wait_idle(sim, 20000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 20000, "writes to the old device");
-  hp.remove(f);
+
+  // presence goes first here, the link follows
+  hp.set_present(f, false);
+  sim.step(50);
   model.present(f, false);
+  hp.remove(f);
+  uint64_t removed = sim.cycle;
+  cpu_batch(1);
   sim.ref->forget_port(f);
   wait_dl(sim, f, false, "removal");
   model.link(f);
@@ -656,12 +899,13 @@ static void hp_reinsert(Sim &sim) {
   model.present(f, true);
   sim.step(SETTLE);
   check_slot(sim, hp, model, f, "new device present, link down");
-  CfgResult early = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0);
+  CfgResult early = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0, UR_ANSWER_LIMIT);
   sim.check(early.resp == OKAY && early.data == 0xFFFFFFFFu,
             strf("configuration read before the link is up: resp %d data %08x, expected UR", early.resp, early.data));
   check_power_messages(sim, hp, f, before, power, "new device present, link down");
   hp.clear_slot_status(f, SLOT_STS_PDC);
   model.clear(f, SLOT_STS_PDC);
+  cpu_batch(2);
   hp.release_link(f);
   wait_link_active(sim, f, 20000);
   wait_dl(sim, f, true, "new device");
@@ -676,7 +920,9 @@ static void hp_reinsert(Sim &sim) {
   sim.check(unc == (sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN), strf("port %d: UNC_STATUS %08x after the exchange", f, unc));
 
   // software enumerates the new device
+  cpu_batch(3);
   std::vector<std::string> seen = enumerate_through_block(sim, ENUM_IO, ENUM_MEM, ENUM_PREF);
+  uint64_t enumerated = sim.cycle;
   std::map<int, std::pair<uint32_t, std::vector<BarPlan>>> plan;
   plan[f] = {uint32_t(device.vendor_id) | (uint32_t(device_id) << 16), bars};
   std::vector<std::string> want = expected_enumeration(plan);
@@ -702,9 +948,23 @@ static void hp_reinsert(Sim &sim) {
     same = std::equal(back->rdata[beat].begin(), back->rdata[beat].end(), data.begin() + AXI_BYTES * beat);
   sim.check(same, "read back of the new device's BAR0 differs from what was written");
 
-  // the port that stayed keeps working
-  for (int i = 0; i < 4; i++) axi_read(sim, 0x23, port_mem_base(0) + 0x200 * i, 8, 6);
-  wait_idle(sim, 20000);
+  // the port that stayed kept working through the exchange
+  wait_idle(sim, 40000);
+  wait_dma_idle(sim, 40000);
+  size_t open = 0, missing = 0, during = 0;
+  for (auto &a : steady) open += a->count != 1;
+  for (auto &w : bench.writes[0]) {
+    bool whole = bench.landed_whole(*w);
+    missing += !whole;
+    during += whole && w->delivered_cycle > int64_t(removed) && w->delivered_cycle < int64_t(enumerated);
+  }
+  sim.check(open == 0, strf("port 0: %zu CPU requests not answered exactly once", open));
+  sim.check(missing == 0, strf("port 0: %zu inbound writes never reached memory", missing));
+  sim.check(during > 0, "port 0: no inbound write taken between the removal and the end of the enumeration");
+  sim.note(strf("port 0: %zu of %zu inbound writes taken between the removal and the end of the enumeration, %zu CPU requests",
+                during, bench.writes[0].size(), steady.size()));
+  uint32_t unc0 = regs_unc_status(sim, 0);
+  sim.check(unc0 == 0, strf("port 0: UNC_STATUS %08x", unc0));
   check_slot(sim, hp, model, 0, "port 0 at the end");
 }
 
