@@ -40,6 +40,7 @@ tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv
 tdy_ord_tx_ser.sv
+tdy_p2p.sv
 tdy_port.sv
 tdy_ram_1p.sv
 tdy_ram_1r1w.sv
