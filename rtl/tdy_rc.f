@@ -40,6 +40,9 @@ tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv
 tdy_ord_tx_ser.sv
+tdy_p2p_conv.sv
+tdy_p2p_merge.sv
+tdy_p2p_ans.sv
 tdy_p2p.sv
 tdy_port.sv
 tdy_ram_1p.sv

@@ -1,0 +1,128 @@
+// Round-robin merge of peer TLP streams into one target queue, discarding lines while the target is down.
+module tdy_p2p_merge
+  import tdy_pkg::*;
+#(
+    parameter  int unsigned NUM_IN = 4,
+    localparam int unsigned IDX_W  = $clog2(NUM_IN)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_live,   // target in DL_Active and not contained
+    input logic i_block,  // start no new TLP
+
+    input  logic         [NUM_IN-1:0] i_valid,
+    input  tdy_tx_line_t [NUM_IN-1:0] i_line,
+    output logic         [NUM_IN-1:0] o_ready,
+
+    output logic                     o_valid,
+    output tdy_tx_line_t             o_line,
+    input  logic                     i_ready,
+    output logic         [IDX_W-1:0] o_src,            // input the output line came from
+    output logic                     o_discard,        // output line offered to the discard side
+    input  logic                     i_discard_ready,
+    output logic                     o_done            // output line handed or discarded
+);
+
+  // STATE
+  logic                      out_valid_r;
+  tdy_tx_line_t              out_r;
+  logic         [ IDX_W-1:0] out_src_r;
+  logic                      dropping_r;  // rest of the TLP is discarded
+  logic                      locked_r;
+  logic         [ IDX_W-1:0] owner_r;
+  logic         [ IDX_W-1:0] next_r;  // first input of the next round
+
+  logic                      out_free;
+  logic         [NUM_IN-1:0] cand;
+  logic                      pick_valid;
+  logic         [ IDX_W-1:0] pick;
+  logic                      load;
+
+  // OUTPUT
+  assign o_valid   = out_valid_r && i_live && !dropping_r;
+  assign o_line    = out_r;
+  assign o_src     = out_src_r;
+  assign o_discard = out_valid_r && (!i_live || dropping_r);
+  assign o_done    = (o_valid && i_ready) || (o_discard && i_discard_ready);
+  assign out_free  = !out_valid_r || o_done;
+
+  // ARBITRATION
+  // A grant holds from the first line of a TLP to its last.
+  always_comb begin
+    cand = '0;
+    if (locked_r) begin
+      cand[owner_r] = i_valid[owner_r];
+    end else if (!i_block) begin
+      cand = i_valid;
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int k = NUM_IN - 1; k >= 0; k--) begin
+      if (cand[(int'(next_r)+k)%NUM_IN]) begin
+        pick_valid = 1'b1;
+        pick       = IDX_W'((int'(next_r) + k) % NUM_IN);
+      end
+    end
+  end
+
+  assign load = out_free && pick_valid;
+
+  always_comb begin
+    o_ready = '0;
+    o_ready[pick] = load;
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_r       <= '0;
+      out_src_r   <= '0;
+      dropping_r  <= 1'b0;
+      locked_r    <= 1'b0;
+      owner_r     <= '0;
+      next_r      <= '0;
+    end else begin
+      if (load) begin
+        out_valid_r <= 1'b1;
+        out_r       <= i_line[pick];
+        out_src_r   <= pick;
+        locked_r    <= !i_line[pick].eop;
+        owner_r     <= pick;
+        if (i_line[pick].sop) begin
+          next_r <= (32'(pick) == NUM_IN - 1) ? '0 : pick + 1'b1;
+        end
+      end else if (o_done) begin
+        out_valid_r <= 1'b0;
+      end
+      if (o_done) begin
+        dropping_r <= o_discard && !out_r.eop;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_first_line_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (load && !locked_r) |-> i_line[pick].sop);
+
+  a_locked_continues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load && locked_r) |-> (!i_line[pick].sop && pick == owner_r));
+
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !i_ready) |=> ((o_valid && $stable(
+      o_line
+  ) && $stable(
+      o_src
+  )) || !i_live));
+
+  a_not_live_no_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_live);
+`endif
+
+endmodule
