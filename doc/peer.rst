@@ -1,20 +1,65 @@
 Peer-to-peer routing
 ====================
 
-.. note:: ``tdy_p2p`` is specified here and is not built in this release.
-
 ``tdy_p2p`` moves TLPs from one root port to another, as a switch would
-between its downstream ports. It exists only with ``P2P_EN``, has one
-instance for the block, and holds one slice per port. A slice takes the peer
-posted writes and peer reads that its port's ``tdy_ord_rx`` dispatches, and
-the completions of its port that answer a peer, and delivers them to the
-transmit queues of the target port. It also answers the peer reads that can
-no longer reach their target.
+between its downstream ports. It exists only with ``P2P_EN`` and has one
+instance for the block. Each port is a source of peer posted writes and peer
+reads (from its ``tdy_ord_rx``) and of completions whose requester sits behind
+another port, and each port is a target whose three transmit queues take the
+peer lines. ``tdy_p2p`` also answers the peer reads that can no longer reach
+their target.
 
 The check stage makes every routing decision that depends on the request
-address and the ACS controls (Inbound receive path, Route class). ``tdy_p2p``
-routes completions by ID, keeps the PCI Express ordering rules between one
-source and one target, and watches the link state of the target.
+address and the ACS controls (Inbound receive path, Route class), and routes
+completions by Requester ID. ``tdy_p2p`` keeps the PCI Express ordering rules
+between one source and one target, and watches the link state of the target.
+
+Structure
+---------
+
+The unit is split into four files:
+
+- ``tdy_p2p`` holds the input FIFOs, the posted-write counts and the
+  assertions, and connects the parts below,
+- ``tdy_p2p_conv``, one per source and stream (P, NP, CPL), turns
+  receive-buffer lines into transmit-queue lines and holds reads and
+  completions behind earlier posted writes,
+- ``tdy_p2p_merge``, one per target and queue, serves the sources round robin
+  at TLP boundaries and discards lines for a target that is down,
+- ``tdy_p2p_ans``, one per target, builds the completions for refused and
+  reported reads.
+
+Every input stream enters a FIFO of two lines, so the ready outputs depend on
+the FIFO counts only. A line then passes the converter register and the merge
+register: a line taken on an input in cycle n is offered on the output from
+cycle n + 3. Each source stream takes, and each target queue receives, one
+line per cycle.
+
+Line formats
+------------
+
+An input line is a receive-buffer line (``tdy_rx_line_t``): STP token in DW0
+of the first line, header from DW1, payload after the header, the digest DW
+after the payload when TD is set, and the LCRC last. ``desc`` is valid on
+every line, and ``desc.route`` = ``ROUTE_PEERn`` names the target port n.
+
+An output line is a transmit-queue line (``tdy_tx_line_t``) with ``peer``
+set. ``hdr`` carries the received header on every line of the TLP. The payload
+starts at byte 0 of the first line, and when TD is set the received digest DW
+follows the last payload DW unchanged, so the digest is forwarded end to end
+as a switch does. DWs after the last payload or digest DW are zero. A TLP
+without payload or digest is one line of zeros.
+
+Output line k takes the top 12 (3 DW header) or 11 (4 DW header) DWs of input
+line k and the bottom DWs of input line k + 1, so the converter selects
+between two fixed arrangements and needs no shifter. The first input line of a
+TLP longer than one line gives no output. When the last input line holds the
+start of the last two output lines, the converter sends the last one in the
+following cycle and takes no input in that cycle.
+
+A completion that the check stage marked poisoned (``desc.poisoned``) leaves
+with EP set. EP is an ECRC variant bit, so a forwarded digest stays valid. The
+header otherwise keeps every field, the requester's ID and tag included.
 
 Normal operation
 ----------------
@@ -23,12 +68,10 @@ Requests
 ~~~~~~~~
 
 A posted write with route ``ROUTE_PEERn`` arrives on ``o_peer_p`` of the
-receiving port and goes unchanged to ``i_txp`` of port n. A memory read with
-that route arrives on ``o_peer_np`` and goes unchanged to ``i_txn`` of port n.
-The header keeps the requester's own ID and tag. Every line handed to a
-transmit queue has ``peer`` set. I/O, configuration, locked and AtomicOp
-requests never reach ``tdy_p2p``, because the check stage answers them with
-UR.
+receiving port and goes to ``i_txp`` of port n. A memory read with that route
+arrives on ``o_peer_np`` and goes to ``i_txn`` of port n. A peer read is
+always one line. I/O, configuration, locked and AtomicOp requests never reach
+``tdy_p2p``, because the check stage answers them with UR.
 
 The receive ordering rules still apply at the source. In particular a peer
 posted write without RO leaves ``tdy_ord_rx`` only when every earlier host
@@ -38,19 +81,22 @@ retires when ``tdy_p2p`` takes its last line.
 Completions
 ~~~~~~~~~~~
 
-A completion is routed by its Requester ID. When the requester bus lies in
-the secondary to subordinate range of another port, the completion goes
-unchanged to ``i_txc`` of that port. A completion that the check stage
-marked poisoned for an ECRC error is sent on with EP set. ``tdy_cpl`` hands
-such completions to ``tdy_p2p`` (``o_peer_cpl``) before its tag lookup, so it
-looks up only completions whose Requester ID is the root port's own. A
-completion that matches neither is an unexpected completion, as it is today
-(``UNC_UNEXPECTED_CPL``, advisory, dropped).
+The check stage routes a completion by its Requester ID. When the requester
+bus lies in the secondary to subordinate range of another port, it gives the
+completion ``ROUTE_PEERn``, and a split in ``tdy_port`` in front of
+``tdy_cpl`` hands it to ``o_peer_cpl``. ``tdy_cpl`` itself sees only
+completions whose Requester ID is the root port's own. A completion that
+matches neither is an unexpected completion, as before
+(``UNC_UNEXPECTED_CPL``, advisory, dropped). ``tdy_p2p`` sends the completion
+on to ``i_txc`` of port n.
 
 Merging into the target queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each target queue has more than one writer:
+Within ``tdy_p2p`` the sources of one target queue are served round robin at
+TLP boundaries. The completion merge of a port also serves the four answer
+units, whose completions are one line each. In front of the target's queues,
+``tdy_port`` merges ``tdy_p2p`` with the other writers:
 
 ==========  ==================================================================
 Queue       Writers, merged round robin at TLP boundaries
@@ -59,10 +105,6 @@ Queue       Writers, merged round robin at TLP boundaries
 ``i_txn``   ``tdy_tag``, ``tdy_p2p``
 ``i_txc``   ``tdy_inb``, ``tdy_p2p``
 ==========  ==================================================================
-
-Within ``tdy_p2p`` the three possible sources of one target are served round
-robin at TLP boundaries. A line moves through a slice in two cycles, and each
-target takes one line per cycle.
 
 Ordering
 --------
@@ -74,18 +116,31 @@ a switch keeps:
   them.
 * A peer read is not handed to the target NP queue until every peer posted
   write that the same source handed to ``tdy_p2p`` before it has been taken
-  by its target P queue. A peer completion without RO waits in the same way.
-  ``tdy_ord_tx`` then keeps P ahead of NP and CPL on the link.
+  by its target P queue, or discarded because that target is down. This holds
+  for the writes to every target, not only to the read's own. A peer
+  completion without RO waits in the same way. ``tdy_ord_tx`` then keeps P
+  ahead of NP and CPL on the link.
 * A peer posted write may pass a peer read or completion that waits.
 
-The slice counts, per source, the peer posted writes it has taken and not
-yet delivered, so the rule needs no search. The order between different
-source ports, and between peer traffic and the other writers of a queue, is
-free.
+Reads and completions of one source and one target stay in order, and so do
+the streams of one source, because each passes one converter.
+
+We count, per source and target, the peer posted writes from the first line
+taken to the last line handed on or discarded. When the first line of a read
+or of a completion without RO enters its converter, the converter copies the
+four counts of its source, and from then on counts each of them down as the
+writes leave. Writes of one source leave one target in order, so the oldest
+leave first, and the first line waits until every copy is zero. The copy may
+include writes that arrived after the read while it sat in its input FIFO,
+which only lengthens the wait. The rule needs no search and no stamp compare.
+The order between different source ports, and between peer traffic and the
+other writers of a queue, is free.
 
 A target P queue that stops draining holds the source's peer posted writes,
-and through them the P head of the source port. The target's transmit stall
-timer bounds this wait (Transmit queues and arbitration, Stall timer).
+and through them the P head of the source port, and the reads and
+completions of the source that wait behind those writes. The target's
+transmit stall timer bounds this wait (Transmit queues and arbitration, Stall
+timer).
 
 Access control
 --------------
@@ -115,44 +170,61 @@ answers a read with UR (Inbound receive path, Errors and outcome).
 Target down or contained
 ------------------------
 
-A target that is not in DL_Active, or is contained, cannot take the request.
-Its transmit queues accept and discard every line while it is down
-(Transmit queues and arbitration, Flush, link down and reset), so
-``tdy_p2p`` does not need to hold anything back. What it must do is answer
-every peer read that will not be sent:
+A target is live while ``i_port_up`` is set and ``i_contained`` is clear.
+The valid outputs towards a port are gated with its live state, so no line is
+ever handed to a port that is down or contained. While a target is not live,
+its merges take lines as usual and discard them instead of offering them:
 
-* a peer read that ``tdy_p2p`` would hand to a target that is down or
-  contained,
-* a peer read that the target's ``tdy_ord_tx`` discards from its NP queue on
-  a link-down or containment flush, or on a transmit stall flush. For this
-  ``tdy_ord_tx`` reports the header of every discarded NP entry with
-  ``peer`` set on ``o_peer_np_drop``, one per cycle.
+* Peer posted writes and peer completions are discarded without an error. A
+  TLP that was cut by the target going down loses the rest of its lines, even
+  if the target is live again before they arrive, so a target queue never
+  sees a TLP without its first line.
+* A peer read is refused and gets a synthesized completion.
 
-Each such read gets one completion, built by ``tdy_p2p`` and sent to the port
-whose secondary to subordinate range holds its requester bus:
+``tdy_ord_tx`` of the target discards its queues on a link-down or
+containment flush, and on a transmit stall flush. It reports the header of
+every discarded NP entry with ``peer`` set on ``i_np_drop``, one per cycle,
+and each of them also gets a synthesized completion. Peer reads that the
+target queue has already sent to the link are left to the requester's own
+completion timeout, as behind any switch.
+
+Each refused or reported read gets exactly one completion, built by the
+answer unit of its target and sent to ``o_txc`` of the port whose secondary
+to subordinate range holds its requester bus:
 
 =====================  ===================================================
 Field                  Value
 =====================  ===================================================
-Type                   Cpl
-Status                 CA when the target is contained and its DPC_CTL
-                       CPL_CA is set, otherwise UR
-Completer ID           {ROOT_BUS, device = target port number, function 0}
-Requester ID, Tag      from the request
+Type                   Cpl, 3 DW header, no data
+Status                 CA when the target is contained and its CPL_CA is
+                       set, otherwise UR, sampled when the completion is
+                       built
+Completer ID           {``i_root_bus``, device = target port number,
+                       function 0}
+Requester ID, Tag      from the request, including Tag bits 9:8
+TC, Attr               TC, RO and NS from the request, IDO 0
 Byte Count,            as for a UR completion of a memory read (Inbound
 Lower Address          writes and reads, UR completions)
 =====================  ===================================================
 
-This is the fix of design review R8. A slice keeps up to eight such headers
-per target, matching the eight entries of an NP queue, and stops taking
-``o_peer_np`` for that target while its FIFO is full. When the requester's
-own port is down or contained, the completion is discarded by that port's
-queue.
+When the ranges of several ports hold the bus, the lowest port is taken. When
+no port holds it, the completion is dropped. When the requester's port is
+down or contained, its completion merge discards the completion.
 
-Peer posted writes and peer completions for a target that is down are
-discarded without an error. Peer reads already sent to a device that then
-fails are left to the requester's own completion timeout, as behind any
-switch.
+Reports go into a FIFO of eight headers per target (``HELD``), matching the
+eight entries of an NP queue. The NP merge of a target starts no new read
+while that FIFO holds a header, so the target's NP queue never holds more
+peer reads than the FIFO has room for, and the source's reads back up into
+its input FIFO. A refused read waits in the NP merge register until the answer
+unit takes it, after the held headers. ``o_busy[t]`` is set while the FIFO
+holds a header, while a completion for target t waits in the answer unit, or
+while a refused read waits for it, which keeps containment of port t BUSY
+until every answer has left.
+
+A read that was already in the NP merge register when the first report
+arrived may still be handed to the target. The FIFO bound then relies on the
+reports of one flush coming from NP queue entries that were queued before the
+flush.
 
 Errors
 ------
@@ -174,30 +246,97 @@ is an unexpected completion.
 Ports
 -----
 
-Per port ``p``:
+Arrays are packed and indexed by port number.
 
 ====================================  =====  ============================================
 Signal                                Dir    Meaning
 ====================================  =====  ============================================
-``i_peer_p[p]``                       in     ``o_peer_p`` of ``tdy_ord_rx``
-``i_peer_np[p]``                      in     ``o_peer_np`` of ``tdy_ord_rx``
-``i_peer_cpl[p]``                     in     ``o_peer_cpl`` of ``tdy_cpl``
-``o_txp[p]``, ``o_txn[p]``            out    to the merges in front of ``i_txp`` and
-                                             ``i_txn``
-``o_txc[p]``                          out    to ``i_peer_cpl`` of ``tdy_inb``
-``i_np_drop[p]``                      in     ``o_peer_np_drop`` of ``tdy_ord_tx``
-``i_port_up[p]``, ``i_contained[p]``  in     DL_Active and containment state
-``i_cpl_ca[p]``                       in     DPC_CTL CPL_CA
-``i_bridge[p]``                       in     secondary and subordinate bus
+``i_root_bus``                        in     bus of the Completer ID of answers
+``i_bridge``                          in     secondary and subordinate bus per port
+``i_port_up``, ``i_contained``        in     DL_Active and containment state
+``i_cpl_ca``                          in     DPC_CTL CPL_CA
+``i_peer_p``                          in     ``o_peer_p`` of ``tdy_ord_rx``
+``i_peer_np``                         in     ``o_peer_np`` of ``tdy_ord_rx``
+``i_peer_cpl``                        in     completions split off in ``tdy_port``
+``o_txp``, ``o_txn``, ``o_txc``       out    to the merges in front of ``i_txp``,
+                                             ``i_txn`` and ``i_txc``
+``i_np_drop``                         in     ``o_peer_np_drop`` of ``tdy_ord_tx``, no
+                                             ready
+``o_busy``                            out    answers held per target, to ``tdy_dpc``
+                                             ``i_p2p_busy``
 ====================================  =====  ============================================
 
-Every line stream has its own valid and ready.
+Every line stream has its own valid and ready. The ready outputs are
+registered. A valid output is held with its line until it is taken, except
+that it falls when its port stops being live.
 
 Assertions
 ----------
 
-* A peer read never reaches a target NP queue while an earlier peer posted
-  write of its source is still in ``tdy_p2p``.
-* A peer read gets a synthesized completion only when it was refused by
-  ``tdy_p2p`` or reported on ``o_peer_np_drop``, and then exactly one.
-* No line is handed to a port that is down or contained.
+* A peer read, or a peer completion without RO, never reaches a target queue
+  while an earlier peer posted write of its source is still in ``tdy_p2p``
+  (``a_read_after_posted``, ``a_cpl_after_posted``, checked against wide
+  counts of writes in and out per source and target).
+* A synthesized completion leaves only for a read that was refused or
+  reported, one per read (``a_answer_owed``), and while any is owed the
+  target's ``o_busy`` is set (``a_owed_held``).
+* No line is handed to a port that is down or contained
+  (``a_no_line_to_dead_port``).
+* Valid and line hold on every output until taken or until the port goes down
+  (``a_txp_hold``, ``a_txn_hold``, ``a_txc_hold``, and in each part).
+* A report never meets a full held FIFO (``a_held_no_overflow``).
+
+Verification
+------------
+
+The testbench in ``dv/unit/p2p`` drives the three streams of every source with
+its own TLP model and checks every output against it. It builds receive-buffer
+lines from a header and payload, and expects each TLP header for header and
+DW for DW, with zeros after the end. It checks the order per source, target
+and stream, the posted-write rule against its own counts of writes taken and
+handed, and each synthesized completion field by field from its own Byte
+Count and Lower Address rules. A TLP may be missing only when its target was
+down at some time while it was inside, and an answer only when its
+requester's port was down too. At the end of every test the model must be
+empty.
+
+==========================  ====================================================
+Test                        Stimulus
+==========================  ====================================================
+``first_cycle``             a line of each stream offered in the first cycle
+                            after reset
+``lengths_and_alignments``  writes of 1 to 48 DWs and up to 256 DWs, 3 and 4 DW
+                            headers, with and without digest; completions of 0
+                            to 128 DWs; reads of every length step
+``throughput``              180 reads from three sources to one target in at
+                            most 192 cycles; 30 writes of 256 bytes in at most
+                            162 cycles
+``all_to_one``              three sources to one target, every stream, random
+                            backpressure; no source starves
+``ordering``                slow P queues; at least one write passes a waiting
+                            read and one RO completion passes a write
+``target_down``             random traffic while targets go down and back, with
+                            queued reads reported
+``containment``             two targets contained with and without CPL_CA, a
+                            third down; released when ``o_busy`` falls
+``stall_flush_reports``     reports from live targets
+``held_full``               eight reports with the requester's completion queue
+                            stopped; reads stop and resume
+``reset_mid_traffic``       reset during random traffic, then fresh traffic
+``random``                  twenty rounds of random traffic, backpressure, down
+                            targets and reports
+==========================  ====================================================
+
+.. code-block:: sh
+
+   make unit-p2p
+
+The run builds one model and prints ``N passed, N failed`` for seeds 1 to 3.
+
+Not covered
+-----------
+
+- ``tdy_p2p`` is tested on its own. The port side (the completion split, the
+  queue merges and the drop reports) belongs to ``tdy_port``.
+- A read handed in the cycles after the first report of a flush is only safe
+  under the reporting bound above, which the unit test does not exercise.

@@ -98,8 +98,12 @@ module tdy_p2p_merge
       end else if (o_done) begin
         out_valid_r <= 1'b0;
       end
-      if (o_done) begin
-        dropping_r <= o_discard && !out_r.eop;
+      // A TLP cut by a target going down loses the rest of its lines, also
+      // those that arrive after the target is back.
+      if (o_done && out_r.eop) begin
+        dropping_r <= 1'b0;
+      end else if ((o_done && o_discard) || (!i_live && locked_r)) begin
+        dropping_r <= 1'b1;
       end
     end
   end
