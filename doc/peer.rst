@@ -43,8 +43,8 @@ of the first line, header from DW1, payload after the header, the digest DW
 after the payload when TD is set, and the LCRC last. ``desc`` is valid on
 every line, and ``desc.route`` = ``ROUTE_PEERn`` names the target port n.
 
-An output line is a transmit-queue line (``tdy_tx_line_t``) with ``peer``
-set. ``hdr`` carries the received header on every line of the TLP. The payload
+A forwarded TLP leaves as transmit-queue lines (``tdy_tx_line_t``) with
+``peer`` set. ``hdr`` carries the received header on every line of the TLP. The payload
 starts at byte 0 of the first line, and when TD is set the received digest DW
 follows the last payload DW unchanged, so the digest is forwarded end to end
 as a switch does. DWs after the last payload or digest DW are zero. A TLP
@@ -206,6 +206,9 @@ TC, Attr               TC, RO and NS from the request, IDO 0
 Byte Count,            as for a UR completion of a memory read (Inbound
 Lower Address          writes and reads, UR completions)
 =====================  ===================================================
+
+The completion leaves with ``peer`` clear, because it is the root port's
+own TLP and gets a digest where ECRC generation is on.
 
 When the ranges of several ports hold the bus, the lowest port is taken. When
 no port holds it, the completion is dropped. When the requester's port is

@@ -151,7 +151,7 @@ module tdy_p2p_ans
       out_valid_r <= 1'b1;
       out_r.sop   <= 1'b1;
       out_r.eop   <= 1'b1;
-      out_r.peer  <= 1'b1;
+      out_r.peer  <= 1'b0;  // the root port's own TLP, which gets a digest
       out_r.hdr   <= cpl_hdr(req, completer_id, status);
       out_r.data  <= '0;
       out_dest_r  <= dest;

@@ -467,7 +467,8 @@ module tb_p2p;
       return;
     end
     if (!(out_valid[cls][tgt] && out_ready[cls][tgt])) return;
-    if (!l.peer) error("line without peer");
+    // answers are the root port's own completions, everything else is forwarded
+    if (l.peer != !(cls == C && l.hdr.dw1[31:24] == ROOT_BUS)) error("peer flag wrong");
     if (l.sop) begin
       if (asm_open[cls][tgt]) error($sformatf("class %0d port %0d: first line inside a TLP", cls, tgt));
       asm_open[cls][tgt] = 1'b1;
