@@ -695,6 +695,7 @@ module tb_p2p;
   // TESTS
   initial begin
     int unsigned e;
+    int unsigned answers_start;
     serial[P] = 1;
     serial[NP] = 1;
     serial[C] = 256;
@@ -868,6 +869,40 @@ module tb_p2p;
     end
     cpl_ca = '0;
     finish_test("containment", e);
+
+    // Answer fields: every byte enable pattern, lengths up to 1024 DWs, and
+    // requesters behind another port or behind none
+    e = errors;
+    answers_start = answers;
+    set_ready(100);
+    valid_pct = 100;
+    up_nxt[2] = 1'b0;
+    wait_cycles(2);
+    for (int first = 0; first < 16; first++) begin
+      automatic tlp_c t = make_tlp(NP, 0, 2, 1'(first % 2), 1'b0, 1);
+      t.hdr.dw1[7:0] = {4'h0, 4'(first)};
+      send(t);
+      for (int last = 1; last < 16; last++) begin
+        if (first != 0) begin
+          t = make_tlp(NP, 1, 2, 1'(last % 2), 1'(first % 3 == 0), (last % 3 == 0) ? 2 : 1 + last * 37);
+          t.hdr.dw1[7:0] = {4'(last), 4'(first)};
+          send(t);
+        end
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      automatic tlp_c t = make_tlp(NP, 0, 2, 1'($urandom), 1'b0, (i < 4) ? 0 : $urandom_range(1023));
+      t.hdr.dw1[31:24] = (i % 2) ? 8'h48 : 8'hF3;  // behind port 3, behind no port
+      t.req_port = (i % 2) ? 3 : -1;
+      send(t);
+    end
+    while (!inputs_idle()) @(negedge clk);
+    wait_cycles(40);
+    up_nxt[2] = 1'b1;
+    drain_and_check();
+    // 16 + 15 x 15 reads from ports 0 and 1, and 8 of the last 16
+    if (answers - answers_start != 249) error($sformatf("%0d answers, expected 249", answers - answers_start));
+    finish_test("answer_fields", e);
 
     // Stall flushes of a live target queue report reads
     e = errors;
