@@ -250,8 +250,10 @@ module tdy_p2p_conv
       o_target
   )));
 
-  a_snap_waits_only_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && i_line.sop) |-> out_free);
+  for (genvar t = 0; t < NUM_PORTS; t++) begin : g_assert
+    a_snap_within_pend :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r[t] <= i_pend[t]);
+  end
 `endif
 
 endmodule

@@ -61,9 +61,14 @@ module tdy_p2p_merge
     pick_valid = 1'b0;
     pick       = '0;
     for (int k = NUM_IN - 1; k >= 0; k--) begin
-      if (cand[(int'(next_r)+k)%NUM_IN]) begin
+      int index;
+      index = int'(next_r) + k;
+      if (index >= NUM_IN) begin
+        index = index - NUM_IN;
+      end
+      if (cand[index]) begin
         pick_valid = 1'b1;
-        pick       = IDX_W'((int'(next_r) + k) % NUM_IN);
+        pick       = IDX_W'(index);
       end
     end
   end

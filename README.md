@@ -175,7 +175,7 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- Peer-to-peer routing and ACS (`tdy_p2p`): peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
+- Peer-to-peer routing and ACS: `tdy_p2p` is built and passes its unit test (`make unit-p2p`), but `tdy_rc` does not connect it yet, so peer-routed TLPs are consumed and dropped, and ACS_CTL and ACS_EGRESS have no routing to act on. The holds for peer writes (review case S1) exist in `tdy_ord_rx` without traffic, and queued peer reads of a contained port get no completion (review case R8).
 - ECRC generation on transmit (checking on receive is built).
 - Hot-plug beyond the slot registers and the root port's interrupt for slot events: surprise removal and re-insertion under traffic are not tested at the top level.
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
@@ -203,6 +203,8 @@ Weaknesses:
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
+- `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
+- `tdy_p2p` holds eight reported peer reads per target. A read already in the NP merge register when the first report of a flush arrives is still handed to the target. If that target is flushed again while eight answers still wait for a stopped completion queue of the requester's port, a ninth report would find the held FIFO full (`a_held_no_overflow`); found by reading the design, not tested.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
@@ -225,6 +227,6 @@ Weaknesses:
 | `doc/messages.rst` | message unit |
 | `doc/errors.rst`, `doc/config_space.rst`, `doc/registers.rst` | errors, root port header, register map |
 | `doc/memories.rst` | RAM wrappers and their ASAP7 macros |
-| `doc/peer.rst` | peer-to-peer unit, specified and not built |
+| `doc/peer.rst` | peer-to-peer unit |
 | `doc/testbench.rst` | test plan and test states |
 | `doc/design_review.rst` | design review findings and the tests that cover them |
