@@ -29,6 +29,8 @@ The unit is split into four files:
 - ``tdy_p2p_ans``, one per target, builds the completions for refused and
   reported reads.
 
+``tdy_p2p_pkg`` holds the record of a held read.
+
 Every input stream enters a FIFO of two lines, so the ready outputs depend on
 the FIFO counts only. A line then passes the converter register and the merge
 register: a line taken on an input in cycle n is offered on the output from
@@ -210,24 +212,25 @@ Lower Address          writes and reads, UR completions)
 The completion leaves with ``peer`` clear, because it is the root port's
 own TLP and gets a digest where ECRC generation is on.
 
-When the ranges of several ports hold the bus, the lowest port is taken. When
-no port holds it, the completion is dropped. When the requester's port is
-down or contained, its completion merge discards the completion.
+When the ranges of several ports hold the bus, the lowest port is taken. A
+requester on the root bus belongs to no port, as in the check stage, so
+bridges whose bus numbers are still zero claim nothing. When no port holds the
+bus, the completion is dropped. When the requester's port is down or
+contained, its completion merge discards the completion.
 
-Reports go into a FIFO of eight headers per target (``HELD``), matching the
-eight entries of an NP queue. The NP merge of a target starts no new read
-while that FIFO holds a header, so the target's NP queue never holds more
-peer reads than the FIFO has room for, and the source's reads back up into
-its input FIFO. A refused read waits in the NP merge register until the answer
-unit takes it, after the held headers. ``o_busy[t]`` is set while the FIFO
-holds a header, while a completion for target t waits in the answer unit, or
-while a refused read waits for it, which keeps containment of port t BUSY
-until every answer has left.
-
-A read that was already in the NP merge register when the first report
-arrived may still be handed to the target. The FIFO bound then relies on the
-reports of one flush coming from NP queue entries that were queued before the
-flush.
+Reports go into a FIFO of sixteen reads per target (``HELD``), which keeps
+only the fields a completion needs. A flush reports the target's queued peer
+reads (eight at most) and, on a link-down or containment flush, the granted
+ones not yet sent (three at most). The NP merge of a target starts no new read
+while that FIFO holds one, and the source's reads back up into its input FIFO.
+Reads handed in the cycles before the first report of a flush arrives add at
+most two more, so one flush never reports more than thirteen. A refused read
+waits in the NP merge register until the answer unit takes it, after the held
+reads. ``o_busy[t]`` is set while the FIFO
+holds a read, while a refused read waits for the answer unit, and while a
+completion for target t waits in the answer unit or in the completion merge
+of the requester's port. This keeps containment of port t BUSY until every
+answer has left.
 
 Errors
 ------
@@ -287,7 +290,8 @@ Assertions
   (``a_no_line_to_dead_port``).
 * Valid and line hold on every output until taken or until the port goes down
   (``a_txp_hold``, ``a_txn_hold``, ``a_txc_hold``, and in each part).
-* A report never meets a full held FIFO (``a_held_no_overflow``).
+* A report never meets a full held FIFO (``a_held_no_overflow``), which
+  checks the reporting bound above.
 
 Verification
 ------------
@@ -323,8 +327,12 @@ Test                        Stimulus
 ``containment``             two targets contained with and without CPL_CA, a
                             third down; released when ``o_busy`` falls
 ``stall_flush_reports``     reports from live targets
-``held_full``               eight reports with the requester's completion queue
-                            stopped; reads stop and resume
+``answer_fields``           every byte enable pattern, lengths up to 1024 DWs,
+                            requesters behind another port, behind none and on
+                            the root bus; 249 answers
+``held_full``               eleven reports from a link-down flush with the
+                            requester's completion queue stopped; reads stop
+                            and resume
 ``reset_mid_traffic``       reset during random traffic, then fresh traffic
 ``random``                  twenty rounds of random traffic, backpressure, down
                             targets and reports
@@ -341,5 +349,5 @@ Not covered
 
 - ``tdy_p2p`` is tested on its own. The port side (the completion split, the
   queue merges and the drop reports) belongs to ``tdy_port``.
-- A read handed in the cycles after the first report of a flush is only safe
-  under the reporting bound above, which the unit test does not exercise.
+- The testbench's target queue reports at most eleven reads per flush, so the
+  bound of thirteen is not reached.

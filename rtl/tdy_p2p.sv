@@ -40,7 +40,7 @@ module tdy_p2p
 // verilog_format: on
 
   localparam int unsigned CNT_W = 4;  // peer posted writes of one source to one target inside
-  localparam int unsigned HELD = 8;
+  localparam int unsigned HELD = 16;
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned LINE_IN_W = $bits(tdy_rx_line_t);
   localparam int unsigned SRC_W = $clog2(NUM_PORTS);
@@ -231,6 +231,7 @@ module tdy_p2p
   logic         [NUM_PORTS-1:0]             refuse_ready;
   logic         [NUM_PORTS-1:0]             np_discard;
   logic         [NUM_PORTS-1:0]             ans_done;
+  logic         [NUM_PORTS-1:0]             ans_busy;
 
   for (genvar t = 0; t < NUM_PORTS; t++) begin : g_ans
     assign refuse_valid[t] = np_discard[t] && o_txn[t].sop;
@@ -257,7 +258,7 @@ module tdy_p2p
         .i_ready       (ans_ready[t]),
         .o_done        (ans_done[t]),
         .o_held_empty  (held_empty[t]),
-        .o_busy        (o_busy[t])
+        .o_busy        (ans_busy[t])
     );
   end
 
@@ -270,6 +271,7 @@ module tdy_p2p
   logic [NUM_PORTS-1:0][CPL_SRC_W-1:0] cpl_src;
   logic [NUM_PORTS-1:0]                np_done;
   logic [NUM_PORTS-1:0]                cpl_done;
+  logic [NUM_PORTS-1:0]                cpl_discard;
 
   for (genvar t = 0; t < NUM_PORTS; t++) begin : g_merge
     logic         [NUM_PORTS-1:0] p_valid;
@@ -342,13 +344,24 @@ module tdy_p2p
         .o_line         (o_txc[t]),
         .i_ready        (i_txc_ready[t]),
         .o_src          (cpl_src[t]),
-        .o_discard      (),
+        .o_discard      (cpl_discard[t]),
         .i_discard_ready(1'b1),
         .o_done         (cpl_done[t])
     );
   end
 
   // verilator lint_on PINCONNECTEMPTY
+
+  // BUSY PER TARGET
+  // An answer counts until the requester's port takes it or discards it.
+  always_comb begin
+    for (int t = 0; t < NUM_PORTS; t++) begin
+      o_busy[t] = ans_busy[t];
+      for (int r = 0; r < NUM_PORTS; r++) begin
+        o_busy[t] |= (o_txc_valid[r] || cpl_discard[r]) && (32'(cpl_src[r]) == NUM_PORTS + t);
+      end
+    end
+  end
 
   // READY BACK TO THE CONVERTERS AND ANSWERS
   always_comb begin

@@ -1,11 +1,11 @@
 // Completions that answer the peer reads a target port can no longer take.
 module tdy_p2p_ans
   import tdy_pkg::*;
-  import tdy_inb_rd_pkg::*;
+  import tdy_p2p_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned TARGET = 0,
-    parameter int unsigned HELD = 8  // reported headers held per target
+    parameter int unsigned HELD = 16  // reported reads held per target
 ) (
     input logic                            i_clk,
     input logic                            i_rst_n,
@@ -35,56 +35,94 @@ module tdy_p2p_ans
   localparam int unsigned COUNT_W = $clog2(HELD + 1);
 
   // verilator lint_off UNUSEDSIGNAL
-  // The request header is wider than the fields a completion takes.
-  function automatic tdy_tlp_hdr_t cpl_hdr(input tdy_tlp_hdr_t req, input logic [15:0] cid,
-                                           input tdy_cpl_status_e status);
-    tdy_tlp_hdr_t hdr;
-    tdy_req_dw1_t req_dw1;
-    tdy_cpl_dw1_t dw1;
-    tdy_cpl_dw2_t dw2;
-    tdy_rd_span_t span;
-    logic [END_W-1:0] byte_count;
-    req_dw1 = tdy_req_dw1_t'(req.dw1);
-    span = tdy_rd_span(req);
-    byte_count = span.stop - END_W'(span.start);
-    hdr = '0;
-    hdr.dw0.fmt = FMT_3DW;
-    hdr.dw0.typ = TYPE_CPL;
-    hdr.dw0.tc = req.dw0.tc;
-    hdr.dw0.tag9 = req.dw0.tag9;
-    hdr.dw0.tag8 = req.dw0.tag8;
-    hdr.dw0.ro = req.dw0.ro;
-    hdr.dw0.ns = req.dw0.ns;
-    dw1.completer_id = cid;
-    dw1.status = status;
-    dw1.bcm = 1'b0;
-    dw1.byte_count = byte_count[BCNT_W-1:0];
-    dw2.requester_id = req_dw1.requester_id;
-    dw2.tag = req_dw1.tag;
-    dw2.rsvd = 1'b0;
-    dw2.lower_addr = span.start[6:0];
-    hdr.dw1 = dw1;
-    hdr.dw2 = dw2;
-    return hdr;
+  // A read keeps only the fields its completion needs.
+  function automatic tdy_p2p_read_t read_fields(input tdy_tlp_hdr_t hdr);
+    tdy_p2p_read_t read;
+    tdy_req_dw1_t  dw1;
+    dw1               = tdy_req_dw1_t'(hdr.dw1);
+    read.requester_id = dw1.requester_id;
+    read.tag          = dw1.tag;
+    read.tag9         = hdr.dw0.tag9;
+    read.tag8         = hdr.dw0.tag8;
+    read.tc           = hdr.dw0.tc;
+    read.ro           = hdr.dw0.ro;
+    read.ns           = hdr.dw0.ns;
+    read.length       = hdr.dw0.length;
+    read.last_be      = dw1.last_be;
+    read.first_be     = dw1.first_be;
+    read.addr         = tdy_fmt_is_4dw(hdr.dw0.fmt) ? hdr.dw3[6:2] : hdr.dw2[6:2];
+    return read;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Byte Count and Lower Address of the first completion of a memory read,
+  // so the whole request counts and the address of its first byte
+  function automatic tdy_tlp_hdr_t cpl_hdr(input tdy_p2p_read_t read, input logic [15:0] cid,
+                                           input tdy_cpl_status_e status);
+    tdy_tlp_hdr_t              hdr;
+    tdy_cpl_dw1_t              dw1;
+    tdy_cpl_dw2_t              dw2;
+    logic         [       3:0] tail_be;
+    logic         [       1:0] head_skip;
+    logic         [       1:0] tail_skip;
+    logic                      zero;
+    logic         [BCNT_W-1:0] len_bytes;  // 4096 wraps to 0
+    logic         [BCNT_W-1:0] byte_count;
+
+    tail_be = (read.length == LEN_W'(1)) ? read.first_be : read.last_be;
+    casez (read.first_be)
+      4'b???1: head_skip = 2'd0;
+      4'b??10: head_skip = 2'd1;
+      4'b?100: head_skip = 2'd2;
+      default: head_skip = 2'd3;
+    endcase
+    casez (tail_be)
+      4'b1???: tail_skip = 2'd0;
+      4'b01??: tail_skip = 2'd1;
+      4'b001?: tail_skip = 2'd2;
+      default: tail_skip = 2'd3;
+    endcase
+    zero             = (read.length == LEN_W'(1)) && (read.first_be == 4'b0000);
+    len_bytes        = {read.length, 2'b00};
+    byte_count       = zero ? BCNT_W'(1) : (len_bytes - BCNT_W'(head_skip) - BCNT_W'(tail_skip));
+
+    hdr              = '0;
+    hdr.dw0.fmt      = FMT_3DW;
+    hdr.dw0.typ      = TYPE_CPL;
+    hdr.dw0.tc       = read.tc;
+    hdr.dw0.tag9     = read.tag9;
+    hdr.dw0.tag8     = read.tag8;
+    hdr.dw0.ro       = read.ro;
+    hdr.dw0.ns       = read.ns;
+    dw1.completer_id = cid;
+    dw1.status       = status;
+    dw1.bcm          = 1'b0;
+    dw1.byte_count   = byte_count;
+    dw2.requester_id = read.requester_id;
+    dw2.tag          = read.tag;
+    dw2.rsvd         = 1'b0;
+    dw2.lower_addr   = {read.addr, zero ? 2'b00 : head_skip};
+    hdr.dw1          = dw1;
+    hdr.dw2          = dw2;
+    return hdr;
+  endfunction
+
   // HELD HEADERS
-  logic                       held_valid;
-  tdy_tlp_hdr_t               held_head;
-  logic                       held_pop;
-  logic                       held_push_ready;
-  logic         [COUNT_W-1:0] held_count;
+  logic                        held_valid;
+  tdy_p2p_read_t               held_head;
+  logic                        held_pop;
+  logic                        held_push_ready;
+  logic          [COUNT_W-1:0] held_count;
 
   tdy_fifo #(
-      .WIDTH(HDR_W),
+      .WIDTH($bits(tdy_p2p_read_t)),
       .DEPTH(HELD)
   ) u_held (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(i_drop_valid),
-      .i_push_data (i_drop),
+      .i_push_data (read_fields(i_drop)),
       .o_push_ready(held_push_ready),
       .o_pop_valid (held_valid),
       .o_pop_data  (held_head),
@@ -93,8 +131,9 @@ module tdy_p2p_ans
   );
 
   // COMPLETION BUILD
-  // Held headers go first: no new read is handed to the target while any
-  // is held, so the refused reads wait only for those.
+  // Held reads go first: no new read is handed to the target while any is
+  // held, so the refused reads wait only for those. A requester on the root
+  // bus is the root port itself, which unconfigured bridges must not claim.
   logic                            out_valid_r;
   tdy_tx_line_t                    out_r;
   logic            [   PORT_W-1:0] out_dest_r;
@@ -102,7 +141,7 @@ module tdy_p2p_ans
 
   logic                            out_free;
   logic                            load;
-  tdy_tlp_hdr_t                    req;
+  tdy_p2p_read_t                   req;
   logic            [          7:0] req_bus;
   logic            [NUM_PORTS-1:0] holds_bus;
   logic                            dest_found;
@@ -118,14 +157,15 @@ module tdy_p2p_ans
   assign o_refuse_ready = out_free && !held_valid;
   assign load           = held_pop || (i_refuse_valid && o_refuse_ready);
 
-  assign req            = held_valid ? held_head : i_refuse;
-  assign req_bus        = req.dw1[31:24];  // bus of the Requester ID
+  assign req            = held_valid ? held_head : read_fields(i_refuse);
+  assign req_bus        = req.requester_id[15:8];
   assign status         = (i_contained && i_cpl_ca) ? CPL_CA : CPL_UR;
   assign completer_id   = {i_root_bus, 5'(TARGET), 3'd0};
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      holds_bus[p] = (req_bus >= i_bridge[p].sec_bus) && (req_bus <= i_bridge[p].sub_bus);
+      holds_bus[p] = (req_bus != i_root_bus) && (req_bus >= i_bridge[p].sec_bus)
+          && (req_bus <= i_bridge[p].sub_bus);
     end
   end
 

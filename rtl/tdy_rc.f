@@ -4,6 +4,7 @@ tdy_ord_tx_pkg.sv
 tdy_regs_pkg.sv
 tdy_tag_pkg.sv
 tdy_inb_rd_pkg.sv
+tdy_p2p_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv

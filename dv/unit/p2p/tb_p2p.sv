@@ -114,8 +114,13 @@ module tb_p2p;
   longint down_cnt[N];
 
   // Target NP queue model
+  // Queued reads are granted after a delay; granted reads leave for the link
+  // three cycles later, and a link-down or containment flush reports both.
   tlp_c tq[N][$];
   longint tq_grant[N][$];
+  tlp_c granted_q[N][$];
+  longint granted_at[N][$];
+  bit sent_hold = 1'b0;
   tlp_c report_q[N][$];
   int grant_min = 1;
   int grant_max = 20;
@@ -514,10 +519,16 @@ module tb_p2p;
       end
       for (int t = 0; t < N; t++) begin
         if (!live(t)) down_cnt[t]++;
-        while (tq[t].size() != 0 && !grant_hold && tq_grant[t][0] <= cycle) begin
-          automatic tlp_c g = tq[t].pop_front();
-          void'(tq_grant[t].pop_front());
+        while (granted_q[t].size() != 0 && !sent_hold && granted_at[t][0] + 3 <= cycle) begin
+          automatic tlp_c g = granted_q[t].pop_front();
+          void'(granted_at[t].pop_front());
           g.state = ST_SENT;
+        end
+        while (tq[t].size() != 0 && !grant_hold && granted_q[t].size() < 3
+               && tq_grant[t][0] <= cycle) begin
+          granted_q[t].push_back(tq[t].pop_front());
+          void'(tq_grant[t].pop_front());
+          granted_at[t].push_back(cycle);
         end
       end
     end
@@ -571,6 +582,12 @@ module tb_p2p;
           report_q[t].push_back(tq[t].pop_front());
           void'(tq_grant[t].pop_front());
         end
+        if (!(up_nxt[t] && !contained_nxt[t])) begin
+          while (granted_q[t].size() != 0) begin
+            report_q[t].push_back(granted_q[t].pop_front());
+            void'(granted_at[t].pop_front());
+          end
+        end
         flush_req[t] = 1'b0;
       end
       port_up[t]   <= up_nxt[t];
@@ -602,13 +619,16 @@ module tb_p2p;
   task automatic drain_and_check();
     int quiet = 0;
     grant_hold = 1'b0;
+    sent_hold = 1'b0;
     while (!inputs_idle()) @(negedge clk);
     while (quiet < 60) begin
       @(negedge clk);
       if (busy != 0 || out_valid != 0 || in_valid != 0 || drop_valid != 0) quiet = 0;
       else begin
         quiet++;
-        for (int t = 0; t < N; t++) if (report_q[t].size() != 0 || tq[t].size() != 0) quiet = 0;
+        for (int t = 0; t < N; t++) begin
+          if (report_q[t].size() != 0 || tq[t].size() != 0 || granted_q[t].size() != 0) quiet = 0;
+        end
       end
     end
     for (int cls = 0; cls < 3; cls++) begin
@@ -688,6 +708,8 @@ module tb_p2p;
       p_low[s] = p_taken[s];
       tq[s].delete();
       tq_grant[s].delete();
+      granted_q[s].delete();
+      granted_at[s].delete();
       report_q[s].delete();
     end
   endtask
@@ -892,7 +914,8 @@ module tb_p2p;
     end
     for (int i = 0; i < 16; i++) begin
       automatic tlp_c t = make_tlp(NP, 0, 2, 1'($urandom), 1'b0, (i < 4) ? 0 : $urandom_range(1023));
-      t.hdr.dw1[31:24] = (i % 2) ? 8'h48 : 8'hF3;  // behind port 3, behind no port
+      // behind port 3, behind no port, on the root bus
+      t.hdr.dw1[31:24] = (i % 2) ? 8'h48 : (i % 4 == 0) ? ROOT_BUS : 8'hF3;
       t.req_port = (i % 2) ? 3 : -1;
       send(t);
     end
@@ -919,20 +942,27 @@ module tb_p2p;
     drain_and_check();
     finish_test("stall_flush_reports", e);
 
-    // Held FIFO full: reads for the target stop while answers wait
+    // Held reads: a link-down flush reports eight queued and three granted
+    // reads while the requester's completion queue is stopped; reads for the
+    // target stop until the answers have left
     e = errors;
     begin
       automatic int unsigned handed_before;
+      automatic int unsigned answers_before = answers;
       automatic int low_ready = 0;
       set_ready(100);
       valid_pct = 100;
-      grant_hold = 1'b1;
-      for (int i = 0; i < 8; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
-      while (tq[1].size() < 8) @(negedge clk);
+      grant_min = 1;
+      grant_max = 1;
+      sent_hold = 1'b1;
+      for (int i = 0; i < 11; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
+      while (tq[1].size() < 8 || granted_q[1].size() < 3) @(negedge clk);
       ready_pct[C][0] = 0;
-      flush_req[1] = 1'b1;
-      wait_cycles(12);
-      if (!busy[1]) error("nothing held after eight reports");
+      up_nxt[1] = 1'b0;
+      wait_cycles(20);
+      if (!busy[1]) error("nothing held after eleven reports");
+      up_nxt[1] = 1'b1;
+      wait_cycles(2);
       for (int i = 0; i < 12; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
       handed_before = delivered[NP][0];
       for (int i = 0; i < 100; i++) begin
@@ -942,9 +972,9 @@ module tb_p2p;
       if (delivered[NP][0] != handed_before) error("a read was handed while answers were held");
       if (low_ready < 90) error($sformatf("reads still taken while answers were held (%0d)", low_ready));
       ready_pct[C][0] = 100;
-      grant_hold = 1'b0;
       drain_and_check();
       if (delivered[NP][0] != handed_before + 12) error("held reads not handed after the answers");
+      if (answers - answers_before != 11) error($sformatf("%0d answers, expected 11", answers - answers_before));
     end
     finish_test("held_full", e);
 

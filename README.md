@@ -204,7 +204,7 @@ Weaknesses:
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
-- `tdy_p2p` holds eight reported peer reads per target. A read already in the NP merge register when the first report of a flush arrives is still handed to the target. If that target is flushed again while eight answers still wait for a stopped completion queue of the requester's port, a ninth report would find the held FIFO full (`a_held_no_overflow`); found by reading the design, not tested.
+- `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
