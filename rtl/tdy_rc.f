@@ -4,6 +4,7 @@ tdy_ord_tx_pkg.sv
 tdy_regs_pkg.sv
 tdy_tag_pkg.sv
 tdy_inb_rd_pkg.sv
+tdy_p2p_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
@@ -42,6 +43,10 @@ tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_queue.sv
 tdy_ord_tx_ser.sv
+tdy_p2p_conv.sv
+tdy_p2p_merge.sv
+tdy_p2p_ans.sv
+tdy_p2p.sv
 tdy_port.sv
 tdy_ram_1p.sv
 tdy_ram_1r1w.sv
