@@ -117,7 +117,10 @@ The other classes do not depend on the address:
 =================================================  ====================
 TLP                                                Route
 =================================================  ====================
-Cpl, CplD, CplLk, CplDLk                           ``ROUTE_CPL``
+Cpl, CplD, CplLk, CplDLk                           ``ROUTE_CPL``, or
+                                                   ``ROUTE_PEER0`` to
+                                                   ``ROUTE_PEER3`` by
+                                                   requester bus
 INTx, PM_PME, PME_TO_Ack, ERR_COR/NONFATAL/FATAL,  ``ROUTE_LOCAL_MSG``
 Set_Slot_Power_Limit, Unlock, PM_AS_Nak,
 PME_Turn_Off
@@ -127,6 +130,16 @@ MRdLk, I/O, configuration, AtomicOp requests       UR
 Memory request with AT other than 0                UR
 Memory request with Bus Master Enable clear        UR
 =================================================  ====================
+
+A completion is routed by the bus of its Requester ID (DW2). With ``P2P_EN``,
+a bus that lies in the secondary to subordinate range of another port gives
+``ROUTE_PEERn`` for the lowest such port n, and ``tdy_port`` hands the
+completion to ``tdy_p2p`` instead of ``tdy_cpl``. The root bus itself never
+lies below a port, so a completion for the root port's own ID, or for any ID
+on the root bus, stays ``ROUTE_CPL``. This also keeps a bridge that still
+has bus numbers 0 from claiming completions at root bus 0. Every other
+completion stays ``ROUTE_CPL``, and ``tdy_cpl`` treats one that matches no
+request as an unexpected completion. ACS does not apply to completions.
 
 With ACS Source Validation, a request whose requester bus lies outside the
 port's secondary to subordinate range is an ACS violation. With ACS
@@ -151,9 +164,10 @@ Receiver overflow   ``UNC_RX_OVERFLOW``   dropped (reported by ``tdy_rxq``)
 ==================  ====================  =============================================
 
 "NP as UR" means the request is stored with ``ROUTE_UR`` so that a UR
-completion can be sent for it. "CPL poisoned" means the completion goes to
-``tdy_cpl`` with ``desc.poisoned`` set, and ``tdy_cpl`` ends its request with
-an error without logging it again. Every event carries ``hdr_valid`` and the
+completion can be sent for it. "CPL poisoned" means the completion keeps its
+route with ``desc.poisoned`` set. ``tdy_cpl`` ends its request with an error
+without logging it again, and ``tdy_p2p`` sends a peer completion on with EP
+set. Every event carries ``hdr_valid`` and the
 header in ``o_err_evt``, one cycle after the end beat left cycle 3.
 
 An ERR_COR, ERR_NONFATAL or ERR_FATAL message also raises ``o_err_msg_valid``
@@ -350,10 +364,13 @@ CPL                        ``o_cpl``                     ``tdy_cpl``
 
 Every output is registered, and a TLP that has started on an output finishes
 there. Posted outputs carry ``o_*_seq``, the posted sequence number of the
-TLP. ``tdy_p2p`` is not built, so the peer outputs are tied ready at
-``tdy_port`` and their TLPs are consumed. ``tdy_port`` builds ``tdy_ord_rx``
-with ``HOST_RETIRE_EXT`` and ``MSI_ISSUE_EXT`` set, so host writes retire at
-their last B and held MSIs end when ``tdy_msg`` reports them issued.
+TLP. ``tdy_port`` builds ``tdy_ord_rx`` with ``HOST_RETIRE_EXT`` and
+``MSI_ISSUE_EXT`` set, so host writes retire at their last B and held MSIs
+end when ``tdy_msg`` reports them issued. The peer outputs go to
+``tdy_p2p``, and without ``P2P_EN`` ``tdy_rc`` ties their ready high (no TLP
+gets a peer route then). ``o_cpl`` carries every completion, and a split in
+``tdy_port`` sends those with a peer route to ``tdy_p2p`` and the rest to
+``tdy_cpl``.
 
 Posted scoreboard
 ~~~~~~~~~~~~~~~~~
@@ -365,7 +382,8 @@ the P head waits while it is full. A slot is done:
 
 * for a host write, when ``tdy_inb`` reports its B on ``i_p_retire`` (with
   ``HOST_RETIRE_EXT``), otherwise when it leaves;
-* for every other posted TLP (MSI, message, peer, dropped), when it leaves.
+* for a peer write, when ``tdy_p2p`` takes its last line from ``o_peer_p``;
+* for every other posted TLP (MSI, message, dropped), when it leaves.
 
 The retirement pointer advances by one slot per cycle while the slot at the
 pointer is done. ``o_retire_seq`` gives the pointer to ``tdy_msg``.
@@ -453,10 +471,12 @@ Open points
 
 * The CPL bound relies on the outbound side holding at most four non-posted
   writes per port and reserving completion-buffer lines for reads. Peer
-  requests forwarded to a port, once ``tdy_p2p`` exists, bring completions
-  that this bound does not count.
-* Completions for peer requests are routed to ``tdy_cpl`` like every
-  completion.
+  reads forwarded to a port bring completions that this bound does not
+  count, so a device that answers many peer reads at once can overflow the
+  region.
+* A peer write without RO waits until every earlier posted TLP of the port
+  has retired, peer writes included, so back-to-back peer writes leave a gap
+  of about two cycles between them at the P head.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with
   4 KB buffers needs smaller advertised credits and completion buffer, or the
   elaboration check stops it.

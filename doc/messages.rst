@@ -12,7 +12,8 @@ enter ``i_txp`` of the port's ``tdy_ord_tx``.
 
 The unit is split into ``tdy_msg`` (queue, MSI delivery, INTx, PME status),
 ``tdy_msg_tx`` (messages sent and PM_CTL), ``tdy_msg_irq`` (root-port
-interrupt) and ``tdy_msg_merge`` (the merge in front of ``i_txp``).
+interrupt). The merge in front of ``i_txp`` is ``tdy_tx_merge`` in
+``tdy_port``.
 
 Input and ordering
 ------------------
@@ -199,11 +200,10 @@ then PM_Active_State_Nak, then PME_Turn_Off. Every owed message is discarded
 while the link is down, and the output withdraws its valid then, because
 ``tdy_ord_tx`` is flushed as well.
 
-``tdy_msg_merge`` in ``tdy_port`` merges the messages with the posted writes
-of ``tdy_axi_out`` in front of ``i_txp``. It is round robin at TLP
-boundaries: a grant holds from the first line of a TLP to its last, and the
-other input is preferred at the next boundary. ``tdy_p2p`` will join the
-same merge.
+``tdy_tx_merge`` in ``tdy_port`` merges the messages with the posted writes
+of ``tdy_axi_out`` and ``tdy_p2p`` in front of ``i_txp``. It is round robin
+at TLP boundaries: a grant holds from the first line of a TLP to its last,
+and the next boundary starts the search after the input that sent last.
 
 Other received messages
 -----------------------

@@ -12,7 +12,15 @@ The unit is split into three files:
 - ``tdy_ord_tx_queue`` holds one queue (input framing, entry FIFO, head
   register and data RAM),
 - ``tdy_ord_tx_ser`` turns granted TLPs into beats,
-- ``tdy_ord_tx`` keeps the ordering barriers, credits, arbiter and stall timer.
+- ``tdy_ord_tx`` keeps the ordering barriers, credits, arbiter and stall timer,
+- ``tdy_ord_tx_drop`` reports the peer reads that a flush discards, with two
+  ``tdy_ord_tx_owe`` records.
+
+Each queue input has more than one writer. ``tdy_port`` merges them in front
+of ``tdy_ord_tx`` with ``tdy_tx_merge``, round robin at TLP boundaries at one
+line per cycle: ``tdy_axi_out``, ``tdy_msg`` and ``tdy_p2p`` for P,
+``tdy_tag`` and ``tdy_p2p`` for NP, ``tdy_inb`` and ``tdy_p2p`` for CPL. A
+grant holds from the first line of a TLP to its last.
 
 Ports
 -----
@@ -25,10 +33,11 @@ Ports
      - Meaning
    * - ``i_txp_valid``, ``i_txp``, ``o_txp_ready``
      - in, in, out
-     - posted TLPs (``tdy_axi_out``, later messages and peer posted writes)
+     - posted TLPs (``tdy_axi_out``, messages and peer posted writes)
    * - ``i_txn_valid``, ``i_txn``, ``o_txn_ready``
      - in, in, out
-     - non-posted requests from ``tdy_tag``, tag already in the header
+     - non-posted requests from ``tdy_tag`` with the tag in the header, and
+       peer reads
    * - ``i_txc_valid``, ``i_txc``, ``o_txc_ready``
      - in, in, out
      - completions (inbound reads, UR completions, peer completions)
@@ -54,6 +63,10 @@ Ports
    * - ``o_err_evt``
      - out
      - ``UNC_TX_STALL`` with the header of the stalled head
+   * - ``o_peer_np_drop_valid``, ``o_peer_np_drop``
+     - out, out
+     - header of a discarded NP request with ``peer`` set, one per cycle, no
+       ready
 
 Every output is a register. The ready outputs are computed from the state of
 the next cycle, so they never depend on the valid inputs in the same cycle.
@@ -237,6 +250,37 @@ In reset every ready output and ``o_tx_valid`` are low from the first clock
 edge with ``i_rst_n`` low. The data RAMs are not reset, and every control
 register is.
 
+Discarded peer reads
+--------------------
+
+``tdy_p2p`` answers a peer read that a flush keeps from the link, so
+``o_peer_np_drop`` reports the header of every NP TLP with ``peer`` set that
+the unit takes and then discards instead of sending. A TLP counts as sent
+when its end beat is taken by ``tdy_dll``. The reported TLPs are:
+
+- NP entries emptied by a link-down, containment or transmit stall flush,
+- NP TLPs already granted but not yet sent when a link-down or containment
+  flush empties the serialiser (a stall flush leaves them),
+- NP lines that the input takes and drops during a flush and in the cycle
+  after it.
+
+Each of them is reported exactly once, in arrival order within each of the
+two records, one header per cycle from the cycle after the flush. Eight
+queued and eight granted reports take at most 16 cycles.
+
+The first record follows the NP queue. It takes an entry with every first
+line the NP input takes, marked owed when ``peer`` is set, and gives the
+entry up at the grant. The second record takes the granted NP entries and
+gives each up at its end beat. Which end beat belongs to a NP TLP is kept in
+a FIFO of one bit per grant, so the serialiser is not touched. A flush turns
+the live entries of a record into a walked region, and a walk pointer steps
+through it one entry per cycle and reports the owed ones. Records are small
+rings of flip-flops (8 and 16 entries): the NP queue holds eight TLPs, and at
+most eight granted TLPs are between the arbiter and ``o_tx`` (two in the job
+FIFO, one being serialised, four in the beat FIFO and one in the output
+register). When both records report in one cycle, the first one goes and the
+second waits.
+
 Assertions
 ----------
 
@@ -261,6 +305,11 @@ Assertions
      - ``tdy_ord_tx_queue``, ``tdy_ord_tx_ser``, ``tdy_fifo``
    * - line framing on every input, line count equals the header Length
      - ``tdy_ord_tx_queue``
+   * - discard records never overflow, an end beat always has a grant
+     - ``tdy_ord_tx_owe``, ``tdy_ord_tx_drop``
+   * - ``tdy_tx_merge`` starts a grant only on a first line and never inside
+       a TLP
+     - ``tdy_tx_merge``
 
 Verification
 ------------
@@ -282,11 +331,19 @@ event, and that a TLP flushed by the stall timer is never sent. It also counts
 how many NP and CPL TLPs had P TLPs queued ahead of them and how many RO
 completions passed one, and fails if either count is too small.
 
+Every NP TLP carries a random ``peer`` flag. The testbench keeps each peer
+read that the unit took until it is seen on ``o_tx`` or reported on
+``o_peer_np_drop``, and fails on a report of a TLP that was not owed, a
+report with a wrong header, a second report, a TLP sent after its report, or
+an owed peer read left after draining. It fails as well when fewer than 50
+reports, or fewer than 5 reports of granted reads, were seen.
+
 .. code-block:: sh
 
    verilator --binary --assert -j 8 --top-module tb_ord_tx -Mdir /tmp/build_tx/ordtx \
      rtl/tdy_pkg.sv rtl/tdy_ord_tx_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.sv \
-     rtl/tdy_ord_tx_queue.sv rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv \
+     rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv \
+     rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv \
      dv/unit/ord_tx/tb_ord_tx.sv && /tmp/build_tx/ordtx/Vtb_ord_tx +verilator+seed+1
 
 The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
@@ -297,7 +354,6 @@ starts every register from a random value.
 Not covered
 -----------
 
-- A flush does not yet answer queued peer non-posted requests with a UR
-  completion. That needs an output for discarded peer headers once
-  ``tdy_p2p`` exists.
+- A peer read that ``tdy_dll`` took but lost with the link (partial TLP or
+  replay buffer) is not reported, and its requester times out.
 - ECRC is not generated, so ``td`` must be 0 in every queued header.

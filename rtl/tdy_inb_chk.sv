@@ -305,6 +305,8 @@ module tdy_inb_chk
   logic msi_hit2;
   logic [NUM_IN_WINDOWS-1:0] in_hit2;
   logic [NUM_PORTS-1:0] bridge_hit2;
+  logic [NUM_PORTS-1:0] cpl_hit2;
+  logic [7:0] cpl_bus2;
   logic len_bad2;
 
   for (genvar b = 0; b < 64; b++) begin : g_msi_mask
@@ -332,6 +334,15 @@ module tdy_inb_chk
     assign bridge_hit2[p] = i_bridge[p].mem_en && (mem_hit || pref_hit);
   end
 
+  // Completions by requester bus. The root bus never lies below a port, so an
+  // unconfigured bridge (bus numbers 0) claims nothing at root bus 0.
+  assign cpl_bus2 = h2_hdr_r.dw2[31:24];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cpl_bus
+    assign cpl_hit2[p] = (p != PORT) && (cpl_bus2 != i_glb_ctl.root_bus)
+        && (cpl_bus2 >= i_bridge[p].sec_bus) && (cpl_bus2 <= i_bridge[p].sub_bus);
+  end
+
   assign len_bad2 = (b2_rcv_dws_r != h2_exp_dws_r) || (b2_rcv_dws_r != DW_CNT_W'(h2_stp_len_r));
 
   // STAGE 2 REGISTERS
@@ -355,6 +366,7 @@ module tdy_inb_chk
   logic                               h3_msi_hit_r;
   logic          [NUM_IN_WINDOWS-1:0] h3_in_hit_r;
   logic          [     NUM_PORTS-1:0] h3_bridge_hit_r;
+  logic          [     NUM_PORTS-1:0] h3_cpl_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_dl_up) begin
@@ -387,6 +399,7 @@ module tdy_inb_chk
       h3_msi_hit_r <= msi_hit2;
       h3_in_hit_r <= in_hit2;
       h3_bridge_hit_r <= bridge_hit2;
+      h3_cpl_hit_r <= cpl_hit2;
     end
   end
 
@@ -397,6 +410,8 @@ module tdy_inb_chk
   logic [NUM_PORTS-1:0] peer_hit;
   logic [PORT_W-1:0] peer_port;
   logic peer_any;
+  logic [PORT_W-1:0] cpl_port;
+  tdy_route_e cpl_route;
   logic route_acs;
   tdy_route_e mem_route;
   tdy_route_e route_base;
@@ -425,6 +440,18 @@ module tdy_inb_chk
   end
 
   always_comb begin
+    cpl_port = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (h3_cpl_hit_r[p]) begin
+        cpl_port = PORT_W'(p);
+      end
+    end
+  end
+
+  assign cpl_route = (P2P_EN && |h3_cpl_hit_r) ? tdy_route_e'(4'(ROUTE_PEER0) + 4'(cpl_port))
+      : ROUTE_CPL;
+
+  always_comb begin
     route_acs = 1'b0;
     if (h3_msi_hit_r) begin
       mem_route = h3_is_wr_r ? ROUTE_MSI : ROUTE_UR;
@@ -448,7 +475,7 @@ module tdy_inb_chk
 
   always_comb begin
     if (h3_is_cpl_r) begin
-      route_base = ROUTE_CPL;
+      route_base = cpl_route;
     end else if (h3_is_msg_r) begin
       route_base = h3_msg_route_r;
     end else if (h3_type_ur_r || h3_bme_ur_r || h3_at_bad_r) begin
@@ -524,7 +551,7 @@ module tdy_inb_chk
       case (h3_fc_type_r)
         FC_P: drop = 1'b1;
         FC_NP: route_final = ROUTE_UR;
-        default: route_final = ROUTE_CPL;
+        default: route_final = route_base;
       endcase
     end
   end
@@ -663,6 +690,11 @@ module tdy_inb_chk
   a_release_opens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fence_release && !(trigger || i_fence_close || i_ovf_fence) |=> !fence_r);
+
+  a_cpl_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b3_valid_r && h3_is_cpl_r |-> route_base == ROUTE_CPL
+        || route_base != tdy_route_e'(4'(ROUTE_PEER0) + 4'(PORT)) && P2P_EN != 1'b0);
 
   a_one_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_err_evt.unc));

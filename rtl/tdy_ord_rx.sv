@@ -164,7 +164,7 @@ module tdy_ord_rx
   assign o_p_ready = (p_start ? p_gate : 1'b1) && ((p_tgt == TGT_DISCARD) || p_out_free);
   assign p_take = i_p_valid && o_p_ready;
   assign p_seq = p_start ? issue_seq_r : p_seq_r;
-  assign p_retire_now = !(HOST_RETIRE_EXT && p_tgt == TGT_A);
+  assign p_retire_now = !(HOST_RETIRE_EXT && p_tgt == TGT_A) && (p_tgt != TGT_C);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,6 +209,11 @@ module tdy_ord_rx
   assign o_msg_seq = p_out_seq_r;
   assign o_peer_p_seq = p_out_seq_r;
 
+  // A peer write retires when tdy_p2p takes its last line
+  logic peer_p_last;
+
+  assign peer_p_last = o_peer_p_valid && i_peer_p_ready && o_peer_p.eop;
+
   // SCOREBOARD UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,6 +234,9 @@ module tdy_ord_rx
       end
       if (HOST_RETIRE_EXT && i_p_retire_valid) begin
         done_r[i_p_retire_slot] <= 1'b1;
+      end
+      if (peer_p_last) begin
+        done_r[p_out_seq_r[SLOT_W-1:0]] <= 1'b1;
       end
       if (MSI_ISSUE_EXT) begin
         msi_held_r <= msi_held_r + HELD_W'(p_take && p_start && p_msi && p_tgt == TGT_B)
@@ -455,7 +463,7 @@ module tdy_ord_rx
           host_r[retire_slot] <= 1'b0;
         end
         if (p_take && p_start) begin
-          host_r[issue_seq_r[SLOT_W-1:0]] <= !p_retire_now;
+          host_r[issue_seq_r[SLOT_W-1:0]] <= (p_tgt == TGT_A);
         end
       end
     end

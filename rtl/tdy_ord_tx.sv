@@ -32,7 +32,10 @@ module tdy_ord_tx
 
     input  logic         [TIMER_US_W-1:0] i_tx_stall_us,
     output logic                          o_stall,        // pulse, a head waited past the limit
-    output tdy_err_evt_t                  o_err_evt
+    output tdy_err_evt_t                  o_err_evt,
+
+    output logic         o_peer_np_drop_valid,  // discarded NP entry with peer set
+    output tdy_tlp_hdr_t o_peer_np_drop
 );
 
   localparam int unsigned NUM_Q = NUM_FC_TYPES;
@@ -339,6 +342,24 @@ module tdy_ord_tx
       .o_tx_valid   (o_tx_valid),
       .o_tx         (o_tx),
       .i_tx_ready   (i_tx_ready)
+  );
+
+  // DISCARDED PEER READS
+  tdy_ord_tx_drop #(
+      .NP_HDRS(NP_HDRS)
+  ) u_np_drop (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_hard_flush (hard_flush),
+      .i_drop_queued(drop_queued),
+      .i_accept     (i_txn_valid && o_txn_ready),
+      .i_line       (i_txn),
+      .i_enq        (enq[Q_NP]),
+      .i_grant      (grant_any),
+      .i_grant_np   (grant[Q_NP]),
+      .i_tx_end     (o_tx_valid && i_tx_ready && o_tx.eop),
+      .o_drop_valid (o_peer_np_drop_valid),
+      .o_drop       (o_peer_np_drop)
   );
 
   // STALL TIMER

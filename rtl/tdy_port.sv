@@ -83,7 +83,30 @@ module tdy_port
     output tdy_axi_req_t   o_ar,
     input  logic           i_ar_ready,
     input  logic           i_r_valid,
-    input  tdy_axi_rbeat_t i_r
+    input  tdy_axi_rbeat_t i_r,
+
+    // PEER TRAFFIC, to and from tdy_p2p (tied off in tdy_rc without P2P_EN)
+    output logic         o_peer_p_valid,
+    output tdy_rx_line_t o_peer_p,
+    input  logic         i_peer_p_ready,
+    output logic         o_peer_np_valid,
+    output tdy_rx_line_t o_peer_np,
+    input  logic         i_peer_np_ready,
+    output logic         o_peer_cpl_valid,
+    output tdy_rx_line_t o_peer_cpl,
+    input  logic         i_peer_cpl_ready,
+    input  logic         i_peer_txp_valid,
+    input  tdy_tx_line_t i_peer_txp,
+    output logic         o_peer_txp_ready,
+    input  logic         i_peer_txn_valid,
+    input  tdy_tx_line_t i_peer_txn,
+    output logic         o_peer_txn_ready,
+    input  logic         i_peer_txc_valid,
+    input  tdy_tx_line_t i_peer_txc,
+    output logic         o_peer_txc_ready,
+    output logic         o_peer_np_drop_valid,
+    output tdy_tlp_hdr_t o_peer_np_drop,
+    input  logic         i_p2p_busy
 );
 
   localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (MAC_W / 8);
@@ -279,11 +302,9 @@ module tdy_port
   );
 
   // RECEIVE ORDERING
-  // Peer traffic has no target unit in this build, so its outputs are taken
-  // and dropped here.
-  logic                       cpl_valid;
-  tdy_rx_line_t               cpl_line;
-  logic                       cpl_ready;
+  logic                       rx_cpl_valid;
+  tdy_rx_line_t               rx_cpl;
+  logic                       rx_cpl_ready;
   logic                       host_wr_valid;
   tdy_rx_line_t               host_wr;
   logic         [STAMP_W-1:0] host_wr_seq;
@@ -304,7 +325,7 @@ module tdy_port
   logic         [STAMP_W-1:0] retire_seq;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Outputs towards the peer unit stay open until it exists
+  // tdy_p2p keeps its own order and takes no sequence number
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
       .HOST_RETIRE_EXT(1'b1),
@@ -332,22 +353,22 @@ module tdy_port
       .o_msg           (msg_line),
       .o_msg_seq       (msg_seq),
       .i_msg_ready     (msg_ready),
-      .o_peer_p_valid  (),
-      .o_peer_p        (),
+      .o_peer_p_valid  (o_peer_p_valid),
+      .o_peer_p        (o_peer_p),
       .o_peer_p_seq    (),
-      .i_peer_p_ready  (1'b1),
+      .i_peer_p_ready  (i_peer_p_ready),
       .o_host_rd_valid (host_rd_valid),
       .o_host_rd       (host_rd),
       .i_host_rd_ready (host_rd_ready),
-      .o_peer_np_valid (),
-      .o_peer_np       (),
-      .i_peer_np_ready (1'b1),
+      .o_peer_np_valid (o_peer_np_valid),
+      .o_peer_np       (o_peer_np),
+      .i_peer_np_ready (i_peer_np_ready),
       .o_ur_valid      (ur_valid),
       .o_ur            (ur_line),
       .i_ur_ready      (ur_ready),
-      .o_cpl_valid     (cpl_valid),
-      .o_cpl           (cpl_line),
-      .i_cpl_ready     (cpl_ready),
+      .o_cpl_valid     (rx_cpl_valid),
+      .o_cpl           (rx_cpl),
+      .i_cpl_ready     (rx_cpl_ready),
       .i_p_retire_valid(p_retire_valid),
       .i_p_retire_slot (p_retire_slot),
       .i_msi_issued    (msi_issued),
@@ -355,39 +376,132 @@ module tdy_port
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // POSTED TRANSMIT MERGE
-  logic         txp_valid;
-  tdy_tx_line_t txp_line;
-  logic         txp_ready;
-  logic         msg_txp_valid;
-  tdy_tx_line_t msg_txp;
-  logic         msg_txp_ready;
+  // COMPLETION SPLIT
+  // The check stage gives a completion for a requester behind another port a
+  // peer route, the same on every line.
+  logic         rx_cpl_peer;
+  logic         cpl_valid;
+  tdy_rx_line_t cpl_line;
+  logic         cpl_ready;
 
-  tdy_msg_merge u_txp_merge (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_a_valid(i_txp_valid),
-      .i_a      (i_txp),
-      .o_a_ready(o_txp_ready),
-      .i_b_valid(msg_txp_valid),
-      .i_b      (msg_txp),
-      .o_b_ready(msg_txp_ready),
-      .o_valid  (txp_valid),
-      .o_line   (txp_line),
-      .i_ready  (txp_ready)
+  assign rx_cpl_peer = rx_cpl.desc.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3};
+  assign cpl_valid = rx_cpl_valid && !rx_cpl_peer;
+  assign cpl_line = rx_cpl;
+  assign o_peer_cpl_valid = rx_cpl_valid && rx_cpl_peer;
+  assign o_peer_cpl = rx_cpl;
+  assign rx_cpl_ready = rx_cpl_peer ? i_peer_cpl_ready : cpl_ready;
+
+  // TRANSMIT MERGES
+  // Each queue input is shared round robin at TLP boundaries: posted by
+  // tdy_axi_out, tdy_msg and tdy_p2p, non-posted by tdy_tag and tdy_p2p, and
+  // completions by tdy_inb and tdy_p2p.
+  localparam int unsigned TXP_AXI = 0;
+  localparam int unsigned TXP_MSG = 1;
+  localparam int unsigned TXP_PEER = 2;
+  localparam int unsigned TX_OWN = 0;
+  localparam int unsigned TX_PEER = 1;
+
+  logic         [2:0] txp_in_valid;
+  tdy_tx_line_t [2:0] txp_in;
+  logic         [2:0] txp_in_ready;
+  logic               txp_valid;
+  tdy_tx_line_t       txp_line;
+  logic               txp_ready;
+  logic               msg_txp_valid;
+  tdy_tx_line_t       msg_txp;
+  logic               msg_txp_ready;
+
+  assign txp_in_valid[TXP_AXI] = i_txp_valid;
+  assign txp_in[TXP_AXI] = i_txp;
+  assign txp_in_valid[TXP_MSG] = msg_txp_valid;
+  assign txp_in[TXP_MSG] = msg_txp;
+  assign txp_in_valid[TXP_PEER] = i_peer_txp_valid;
+  assign txp_in[TXP_PEER] = i_peer_txp;
+  assign o_txp_ready = txp_in_ready[TXP_AXI];
+  assign msg_txp_ready = txp_in_ready[TXP_MSG];
+  assign o_peer_txp_ready = txp_in_ready[TXP_PEER];
+
+  tdy_tx_merge #(
+      .INPUTS(3)
+  ) u_txp_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(txp_in_valid),
+      .i_line (txp_in),
+      .o_ready(txp_in_ready),
+      .o_valid(txp_valid),
+      .o_line (txp_line),
+      .i_ready(txp_ready)
   );
 
-  // INBOUND DMA
+  logic         [1:0] txn_in_valid;
+  tdy_tx_line_t [1:0] txn_in;
+  logic         [1:0] txn_in_ready;
+  logic               tag_txn_valid;
+  tdy_tx_line_t       tag_txn;
+  logic               tag_txn_ready;
+  logic               txn_valid;
+  tdy_tx_line_t       txn_line;
+  logic               txn_ready;
+
+  assign txn_in_valid[TX_OWN] = tag_txn_valid;
+  assign txn_in[TX_OWN] = tag_txn;
+  assign txn_in_valid[TX_PEER] = i_peer_txn_valid;
+  assign txn_in[TX_PEER] = i_peer_txn;
+  assign tag_txn_ready = txn_in_ready[TX_OWN];
+  assign o_peer_txn_ready = txn_in_ready[TX_PEER];
+
+  tdy_tx_merge #(
+      .INPUTS(2)
+  ) u_txn_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(txn_in_valid),
+      .i_line (txn_in),
+      .o_ready(txn_in_ready),
+      .o_valid(txn_valid),
+      .o_line (txn_line),
+      .i_ready(txn_ready)
+  );
+
+  logic         [1:0] txc_in_valid;
+  tdy_tx_line_t [1:0] txc_in;
+  logic         [1:0] txc_in_ready;
+  logic               inb_txc_valid;
+  tdy_tx_line_t       inb_txc;
+  logic               inb_txc_ready;
   logic               txc_valid;
   tdy_tx_line_t       txc_line;
   logic               txc_ready;
-  logic               inb_idle;
-  logic               msi_wr_valid;
-  tdy_msi_wr_t        msi_wr;
-  logic               msi_wr_ready;
-  logic               msi_aw_done;
-  logic               msi_b_done;
-  logic         [1:0] msi_bresp;
+
+  assign txc_in_valid[TX_OWN] = inb_txc_valid;
+  assign txc_in[TX_OWN] = inb_txc;
+  assign txc_in_valid[TX_PEER] = i_peer_txc_valid;
+  assign txc_in[TX_PEER] = i_peer_txc;
+  assign inb_txc_ready = txc_in_ready[TX_OWN];
+  assign o_peer_txc_ready = txc_in_ready[TX_PEER];
+
+  tdy_tx_merge #(
+      .INPUTS(2)
+  ) u_txc_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(txc_in_valid),
+      .i_line (txc_in),
+      .o_ready(txc_in_ready),
+      .o_valid(txc_valid),
+      .o_line (txc_line),
+      .i_ready(txc_ready)
+  );
+
+  // INBOUND DMA
+  logic              inb_idle;
+  logic              msi_wr_valid;
+  tdy_msi_wr_t       msi_wr;
+  logic              msi_wr_ready;
+  logic              msi_aw_done;
+  logic              msi_b_done;
+  logic        [1:0] msi_bresp;
 
   tdy_inb #(
       .PORT       (PORT),
@@ -432,43 +546,42 @@ module tdy_port
       .i_ar_ready      (i_ar_ready),
       .i_r_valid       (i_r_valid),
       .i_r             (i_r),
-      .o_txc_valid     (txc_valid),
-      .o_txc           (txc_line),
-      .i_txc_ready     (txc_ready),
+      .o_txc_valid     (inb_txc_valid),
+      .o_txc           (inb_txc),
+      .i_txc_ready     (inb_txc_ready),
       .o_idle          (inb_idle),
       .o_err_evt       (err_evt[SRC_INB])
   );
 
   // TRANSMIT QUEUES
-  logic         txn_valid;
-  tdy_tx_line_t txn_line;
-  logic         txn_ready;
-  logic         tx_stall;
+  logic tx_stall;
 
   tdy_ord_tx #(
       .PFIFO_LINES(PFIFO_LINES)
   ) u_ord_tx (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_tick_1us   (i_tick_1us),
-      .i_dl_up      (dl_up),
-      .i_flush      (~dl_up | o_contained),
-      .i_txp_valid  (txp_valid),
-      .i_txp        (txp_line),
-      .o_txp_ready  (txp_ready),
-      .i_txn_valid  (txn_valid),
-      .i_txn        (txn_line),
-      .o_txn_ready  (txn_ready),
-      .i_txc_valid  (txc_valid),
-      .i_txc        (txc_line),
-      .o_txc_ready  (txc_ready),
-      .o_tx_valid   (tx_valid),
-      .o_tx         (tx_beat),
-      .i_tx_ready   (tx_ready),
-      .i_fc_limit   (fc_limit),
-      .i_tx_stall_us(i_port_ctl.tx_stall_us),
-      .o_stall      (tx_stall),
-      .o_err_evt    (err_evt[SRC_ORD])
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_tick_1us          (i_tick_1us),
+      .i_dl_up             (dl_up),
+      .i_flush             (~dl_up | o_contained),
+      .i_txp_valid         (txp_valid),
+      .i_txp               (txp_line),
+      .o_txp_ready         (txp_ready),
+      .i_txn_valid         (txn_valid),
+      .i_txn               (txn_line),
+      .o_txn_ready         (txn_ready),
+      .i_txc_valid         (txc_valid),
+      .i_txc               (txc_line),
+      .o_txc_ready         (txc_ready),
+      .o_tx_valid          (tx_valid),
+      .o_tx                (tx_beat),
+      .i_tx_ready          (tx_ready),
+      .i_fc_limit          (fc_limit),
+      .i_tx_stall_us       (i_port_ctl.tx_stall_us),
+      .o_stall             (tx_stall),
+      .o_err_evt           (err_evt[SRC_ORD]),
+      .o_peer_np_drop_valid(o_peer_np_drop_valid),
+      .o_peer_np_drop      (o_peer_np_drop)
   );
 
   // OUTSTANDING REQUESTS
@@ -526,9 +639,9 @@ module tdy_port
       .i_np              (i_np),
       .o_np_ready        (tag_np_ready),
       .o_tag_free        (tag_free),
-      .o_txn_valid       (txn_valid),
-      .o_txn             (txn_line),
-      .i_txn_ready       (txn_ready),
+      .o_txn_valid       (tag_txn_valid),
+      .o_txn             (tag_txn),
+      .i_txn_ready       (tag_txn_ready),
       .o_rsp_valid       (o_rsp_valid),
       .o_rsp             (o_rsp),
       .i_line_free_valid (i_line_free_valid),
@@ -663,7 +776,7 @@ module tdy_port
       .i_link_up      (i_link_up),
       .i_walk_busy    (walk_busy),
       .i_inb_idle     (inb_idle),
-      .i_p2p_busy     (1'b0),               // no peer router, so no synthesized completions
+      .i_p2p_busy     (i_p2p_busy),
       .o_contained    (o_contained),
       .o_flush        (dpc_flush),
       .o_flush_status (dpc_flush_status),

@@ -33,11 +33,13 @@ tdy_inb_wr_ret.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
 tdy_msg_irq.sv
-tdy_msg_merge.sv
+tdy_tx_merge.sv
 tdy_msg_tx.sv
 tdy_msg.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
+tdy_ord_tx_drop.sv
+tdy_ord_tx_owe.sv
 tdy_ord_tx_queue.sv
 tdy_ord_tx_ser.sv
 tdy_p2p.sv

@@ -301,6 +301,32 @@ module tdy_rc
   logic           [NUM_MGRS*2-1:0] mgr_r_valid;
   tdy_axi_rbeat_t [  NUM_MGRS-1:0] mgr_r;
 
+  // PEER TRAFFIC
+  // verilator lint_off UNUSEDSIGNAL
+  // Without P2P_EN nothing reads the peer outputs of the ports.
+  logic           [ NUM_PORTS-1:0] peer_p_valid;
+  tdy_rx_line_t   [ NUM_PORTS-1:0] peer_p;
+  logic           [ NUM_PORTS-1:0] peer_np_valid;
+  tdy_rx_line_t   [ NUM_PORTS-1:0] peer_np;
+  logic           [ NUM_PORTS-1:0] peer_cpl_valid;
+  tdy_rx_line_t   [ NUM_PORTS-1:0] peer_cpl;
+  logic           [ NUM_PORTS-1:0] peer_txp_ready;
+  logic           [ NUM_PORTS-1:0] peer_txn_ready;
+  logic           [ NUM_PORTS-1:0] peer_txc_ready;
+  logic           [ NUM_PORTS-1:0] np_drop_valid;
+  tdy_tlp_hdr_t   [ NUM_PORTS-1:0] np_drop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [ NUM_PORTS-1:0] peer_p_ready;
+  logic           [ NUM_PORTS-1:0] peer_np_ready;
+  logic           [ NUM_PORTS-1:0] peer_cpl_ready;
+  logic           [ NUM_PORTS-1:0] peer_txp_valid;
+  tdy_tx_line_t   [ NUM_PORTS-1:0] peer_txp;
+  logic           [ NUM_PORTS-1:0] peer_txn_valid;
+  tdy_tx_line_t   [ NUM_PORTS-1:0] peer_txn;
+  logic           [ NUM_PORTS-1:0] peer_txc_valid;
+  tdy_tx_line_t   [ NUM_PORTS-1:0] peer_txc;
+  logic           [ NUM_PORTS-1:0] p2p_busy;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tdy_mac_beat_t mac_rx;
     tdy_mac_beat_t mac_tx;
@@ -331,70 +357,146 @@ module tdy_rc
         .RDBUF_BYTES (RDBUF_BYTES),
         .STAGE_BYTES (STAGE_BYTES)
     ) u_port (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_tick_1us       (i_tick_1us),
-        .i_mac_rx_valid   (i_mac_rx_valid[p]),
-        .i_mac_rx         (mac_rx),
-        .o_mac_tx_valid   (o_mac_tx_valid[p]),
-        .o_mac_tx         (mac_tx),
-        .i_mac_tx_ready   (i_mac_tx_ready[p]),
-        .i_link_up        (i_link_up[p]),
-        .i_link_width     (i_link_width[p]),
-        .i_link_speed     (i_link_speed[p]),
-        .o_link_retrain   (o_link_retrain[p]),
-        .o_link_hot_reset (o_link_hot_reset[p]),
-        .o_link_disable   (o_link_disable[p]),
-        .i_slot_present   (i_slot_present[p]),
-        .o_intx           (o_intx[p]),
-        .i_glb_ctl        (glb_ctl),
-        .i_port_ctl       (port_ctl[p]),
-        .i_reg_wr         (reg_wr[p]),
-        .o_err_sts        (err_sts[p]),
-        .o_irq            (port_irq[p]),
-        .o_msg_sts        (msg_sts[p]),
-        .i_bridge         (bridge),
-        .i_port_up        (port_up),
-        .o_bridge         (bridge[p]),
-        .o_dl_up          (port_up[p]),
-        .o_dl_state       (dl_state[p]),
-        .o_fence          (fence[p]),
-        .o_contained      (contained[p]),
-        .o_dpc_status     (dpc_sts[p]),
-        .i_txp_valid      (txp_valid[p]),
-        .i_txp            (txp[p]),
-        .o_txp_ready      (txp_ready[p]),
-        .i_np_valid       (np_valid[p]),
-        .i_np             (np[p]),
-        .o_np_ready       (np_ready[p]),
-        .o_tag_free       (tag_free[p]),
-        .o_rsp_valid      (rsp_valid[p]),
-        .o_rsp            (rsp[p]),
-        .i_line_free_valid(line_free_valid[p]),
-        .i_line_free_base (line_free_base[p]),
-        .i_line_free_count(line_free_count[p]),
-        .i_cbuf_rd        (cbuf_rd[p]),
-        .i_cbuf_addr      (cbuf_addr[p]),
-        .o_cbuf_data      (cbuf_data[p]),
-        .i_lcfg_valid     (lcfg_valid[p]),
-        .i_lcfg           (lcfg[p]),
-        .o_lcfg_ready     (lcfg_ready[p]),
-        .o_lcfg_rsp_valid (lcfg_rsp_valid[p]),
-        .o_lcfg_rdata     (lcfg_rdata[p]),
-        .o_aw_valid       (mgr_aw_valid[p]),
-        .o_aw             (mgr_aw[p]),
-        .i_aw_ready       (mgr_aw_ready[p]),
-        .o_w_valid        (mgr_w_valid[p]),
-        .o_w              (mgr_w[p]),
-        .i_w_ready        (mgr_w_ready[p]),
-        .i_b_valid        (mgr_b_valid[p]),
-        .i_b              (mgr_b[p/2]),
-        .o_ar_valid       (mgr_ar_valid[p]),
-        .o_ar             (mgr_ar[p]),
-        .i_ar_ready       (mgr_ar_ready[p]),
-        .i_r_valid        (mgr_r_valid[p]),
-        .i_r              (mgr_r[p/2])
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_tick_1us          (i_tick_1us),
+        .i_mac_rx_valid      (i_mac_rx_valid[p]),
+        .i_mac_rx            (mac_rx),
+        .o_mac_tx_valid      (o_mac_tx_valid[p]),
+        .o_mac_tx            (mac_tx),
+        .i_mac_tx_ready      (i_mac_tx_ready[p]),
+        .i_link_up           (i_link_up[p]),
+        .i_link_width        (i_link_width[p]),
+        .i_link_speed        (i_link_speed[p]),
+        .o_link_retrain      (o_link_retrain[p]),
+        .o_link_hot_reset    (o_link_hot_reset[p]),
+        .o_link_disable      (o_link_disable[p]),
+        .i_slot_present      (i_slot_present[p]),
+        .o_intx              (o_intx[p]),
+        .i_glb_ctl           (glb_ctl),
+        .i_port_ctl          (port_ctl[p]),
+        .i_reg_wr            (reg_wr[p]),
+        .o_err_sts           (err_sts[p]),
+        .o_irq               (port_irq[p]),
+        .o_msg_sts           (msg_sts[p]),
+        .i_bridge            (bridge),
+        .i_port_up           (port_up),
+        .o_bridge            (bridge[p]),
+        .o_dl_up             (port_up[p]),
+        .o_dl_state          (dl_state[p]),
+        .o_fence             (fence[p]),
+        .o_contained         (contained[p]),
+        .o_dpc_status        (dpc_sts[p]),
+        .i_txp_valid         (txp_valid[p]),
+        .i_txp               (txp[p]),
+        .o_txp_ready         (txp_ready[p]),
+        .i_np_valid          (np_valid[p]),
+        .i_np                (np[p]),
+        .o_np_ready          (np_ready[p]),
+        .o_tag_free          (tag_free[p]),
+        .o_rsp_valid         (rsp_valid[p]),
+        .o_rsp               (rsp[p]),
+        .i_line_free_valid   (line_free_valid[p]),
+        .i_line_free_base    (line_free_base[p]),
+        .i_line_free_count   (line_free_count[p]),
+        .i_cbuf_rd           (cbuf_rd[p]),
+        .i_cbuf_addr         (cbuf_addr[p]),
+        .o_cbuf_data         (cbuf_data[p]),
+        .i_lcfg_valid        (lcfg_valid[p]),
+        .i_lcfg              (lcfg[p]),
+        .o_lcfg_ready        (lcfg_ready[p]),
+        .o_lcfg_rsp_valid    (lcfg_rsp_valid[p]),
+        .o_lcfg_rdata        (lcfg_rdata[p]),
+        .o_aw_valid          (mgr_aw_valid[p]),
+        .o_aw                (mgr_aw[p]),
+        .i_aw_ready          (mgr_aw_ready[p]),
+        .o_w_valid           (mgr_w_valid[p]),
+        .o_w                 (mgr_w[p]),
+        .i_w_ready           (mgr_w_ready[p]),
+        .i_b_valid           (mgr_b_valid[p]),
+        .i_b                 (mgr_b[p/2]),
+        .o_ar_valid          (mgr_ar_valid[p]),
+        .o_ar                (mgr_ar[p]),
+        .i_ar_ready          (mgr_ar_ready[p]),
+        .i_r_valid           (mgr_r_valid[p]),
+        .i_r                 (mgr_r[p/2]),
+        .o_peer_p_valid      (peer_p_valid[p]),
+        .o_peer_p            (peer_p[p]),
+        .i_peer_p_ready      (peer_p_ready[p]),
+        .o_peer_np_valid     (peer_np_valid[p]),
+        .o_peer_np           (peer_np[p]),
+        .i_peer_np_ready     (peer_np_ready[p]),
+        .o_peer_cpl_valid    (peer_cpl_valid[p]),
+        .o_peer_cpl          (peer_cpl[p]),
+        .i_peer_cpl_ready    (peer_cpl_ready[p]),
+        .i_peer_txp_valid    (peer_txp_valid[p]),
+        .i_peer_txp          (peer_txp[p]),
+        .o_peer_txp_ready    (peer_txp_ready[p]),
+        .i_peer_txn_valid    (peer_txn_valid[p]),
+        .i_peer_txn          (peer_txn[p]),
+        .o_peer_txn_ready    (peer_txn_ready[p]),
+        .i_peer_txc_valid    (peer_txc_valid[p]),
+        .i_peer_txc          (peer_txc[p]),
+        .o_peer_txc_ready    (peer_txc_ready[p]),
+        .o_peer_np_drop_valid(np_drop_valid[p]),
+        .o_peer_np_drop      (np_drop[p]),
+        .i_p2p_busy          (p2p_busy[p])
     );
+  end
+
+  // PEER ROUTER
+  if (P2P_EN) begin : g_p2p
+    logic [NUM_PORTS-1:0] cpl_ca;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cpl_ca
+      assign cpl_ca[p] = port_ctl[p].dpc_cpl_ca;
+    end
+
+    tdy_p2p #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_p2p (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_root_bus      (glb_ctl.root_bus),
+        .i_bridge        (bridge),
+        .i_port_up       (port_up),
+        .i_contained     (contained),
+        .i_cpl_ca        (cpl_ca),
+        .i_peer_p_valid  (peer_p_valid),
+        .i_peer_p        (peer_p),
+        .o_peer_p_ready  (peer_p_ready),
+        .i_peer_np_valid (peer_np_valid),
+        .i_peer_np       (peer_np),
+        .o_peer_np_ready (peer_np_ready),
+        .i_peer_cpl_valid(peer_cpl_valid),
+        .i_peer_cpl      (peer_cpl),
+        .o_peer_cpl_ready(peer_cpl_ready),
+        .o_txp_valid     (peer_txp_valid),
+        .o_txp           (peer_txp),
+        .i_txp_ready     (peer_txp_ready),
+        .o_txn_valid     (peer_txn_valid),
+        .o_txn           (peer_txn),
+        .i_txn_ready     (peer_txn_ready),
+        .o_txc_valid     (peer_txc_valid),
+        .o_txc           (peer_txc),
+        .i_txc_ready     (peer_txc_ready),
+        .i_np_drop_valid (np_drop_valid),
+        .i_np_drop       (np_drop),
+        .o_busy          (p2p_busy)
+    );
+  end else begin : g_no_p2p
+    // No TLP gets a peer route in this build, so peer streams are taken and
+    // nothing is sent to the ports.
+    assign peer_p_ready   = '1;
+    assign peer_np_ready  = '1;
+    assign peer_cpl_ready = '1;
+    assign peer_txp_valid = '0;
+    assign peer_txp       = '0;
+    assign peer_txn_valid = '0;
+    assign peer_txn       = '0;
+    assign peer_txc_valid = '0;
+    assign peer_txc       = '0;
+    assign p2p_busy       = '0;
   end
 
   // A build with fewer ports leaves the unused manager inputs idle

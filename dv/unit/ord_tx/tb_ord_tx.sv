@@ -168,6 +168,8 @@ module tb_ord_tx;
   logic [TIMER_US_W-1:0] stall_us = '0;
   logic stall;
   tdy_err_evt_t err_evt;
+  logic np_drop_valid;
+  tdy_tlp_hdr_t np_drop;
 
   always #5 clk = ~clk;
 
@@ -192,7 +194,9 @@ module tb_ord_tx;
       .i_fc_limit   (fc_limit),
       .i_tx_stall_us(stall_us),
       .o_stall      (stall),
-      .o_err_evt    (err_evt)
+      .o_err_evt    (err_evt),
+      .o_peer_np_drop_valid(np_drop_valid),
+      .o_peer_np_drop      (np_drop)
   );
 
   // TEST KNOBS
@@ -261,6 +265,13 @@ module tb_ord_tx;
   int unsigned dropped_count = 0;
   int unsigned ordered_waits = 0;  // NP or CPL sent after P TLPs that were queued ahead of it
   int unsigned ro_passed = 0;  // RO completions sent ahead of earlier P TLPs
+
+  // Peer reads taken and neither sent nor reported, and those reported
+  tdy_tlp_hdr_t peer_owed[int unsigned];
+  bit peer_reported[int unsigned];
+  int unsigned peer_sent = 0;
+  int unsigned peer_drops = 0;
+  int unsigned granted_drops = 0;  // coverage only: reports of granted requests
 
   // Stall bookkeeping
   longint unsigned head_since[NUM_Q];
@@ -378,6 +389,11 @@ module tb_ord_tx;
             return_data.push_back(t.data_credits());
           end
           check(t.id != stall_forbidden_id, "a TLP flushed by the stall timer was sent");
+          check(!peer_reported.exists(t.id), $sformatf("TLP %h sent after its drop report", t.id));
+          if (peer_owed.exists(t.id)) begin
+            peer_owed.delete(t.id);
+            peer_sent++;
+          end
           sent_count[q]++;
         end
       end
@@ -412,6 +428,10 @@ module tb_ord_tx;
           end
         end
         taken[q] = 1'b1;
+        if (q == Q_NP && line_index[q] == 0) begin
+          peer_reported.delete(t.id);
+          if (in_line[q].peer) peer_owed[t.id] = t.hdr;
+        end
         line_index[q]++;
         if (flush_event) in_kept[q] = 1'b0;
         if (line_index[q] == t.lines.size()) begin
@@ -424,6 +444,23 @@ module tb_ord_tx;
       if (flush_event && line_index[q] != 0) in_kept[q] = 1'b0;
     end
     if (p_first) p_taken[epoch]++;
+  endtask
+
+  // Every peer read taken is either sent or reported once on o_peer_np_drop
+  task automatic monitor_drops();
+    if (u_dut.u_np_drop.granted_report) granted_drops++;
+    if (np_drop_valid) begin
+      int unsigned id;
+      id = 32'(np_drop.dw1[31:16]);
+      peer_drops++;
+      check(!peer_reported.exists(id), $sformatf("peer read %h reported twice", id));
+      check(peer_owed.exists(id), $sformatf("drop report of %h, not an owed peer read", id));
+      if (peer_owed.exists(id)) begin
+        check(peer_owed[id] == np_drop, $sformatf("drop report header of %h", id));
+        peer_owed.delete(id);
+      end
+      peer_reported[id] = 1'b1;
+    end
   endtask
 
   // FLUSH AND STALL MODEL
@@ -467,6 +504,7 @@ module tb_ord_tx;
   // A reset empties the design like a link down, and the upstream units,
   // reset with it, give up a TLP they were in the middle of.
   task automatic model_reset();
+    peer_owed.delete();
     for (int q = 0; q < NUM_Q; q++) begin
       expected[q].delete();
       if (line_index[q] != 0) begin
@@ -492,6 +530,7 @@ module tb_ord_tx;
     taken = '0;
     if (rst_n) begin
       monitor_output();
+      monitor_drops();
       accept_inputs(flush || !dl_up || stall);
       model_flush();
       return_credits();
@@ -518,7 +557,7 @@ module tb_ord_tx;
     while (n < limit_cycles) begin
       bit busy;
       @(posedge clk);
-      busy = tx_valid;
+      busy = tx_valid || (peer_owed.size() != 0);
       for (int q = 0; q < NUM_Q; q++) begin
         if (pending[q].size() != 0) busy = 1'b1;
         foreach (expected[q][i]) if (!expected[q][i].optional) busy = 1'b1;
@@ -534,6 +573,9 @@ module tb_ord_tx;
             "queue %0d not drained: %0d left", q, left));
       expected[q].delete();
     end
+    check(peer_owed.size() == 0, $sformatf("%0d peer reads neither sent nor reported",
+                                           peer_owed.size()));
+    peer_owed.delete();
   endtask
 
   task automatic set_infinite(input bit on);
@@ -765,6 +807,9 @@ module tb_ord_tx;
     check(ordered_waits > 100, "too few NP or CPL TLPs behind queued P TLPs");
     check(ro_passed > 10, "too few RO completions passing P TLPs");
     check(stalls_seen >= 2, "stall timer not exercised");
+    $display("peer reads: %0d sent, %0d reported dropped, %0d of them after their grant",
+             peer_sent, peer_drops, granted_drops);
+    check(peer_drops > 50 && granted_drops > 5, "too few dropped peer reads reported");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ord_tx failed");
     $finish;

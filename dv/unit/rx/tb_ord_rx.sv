@@ -36,6 +36,7 @@ module tb_ord_rx;
   logic [7:0] host_wr_seq;
   logic [7:0] msg_seq;
   logic [7:0] peer_p_seq;
+  logic peer_p_ready = 1'b1;
   logic out_valid[NUM_TARGETS];
   tdy_rx_line_t out_line[NUM_TARGETS];
 
@@ -69,7 +70,7 @@ module tb_ord_rx;
       .o_peer_p_valid  (out_valid[T_PEER_P]),
       .o_peer_p        (out_line[T_PEER_P]),
       .o_peer_p_seq    (peer_p_seq),
-      .i_peer_p_ready  (1'b1),
+      .i_peer_p_ready  (peer_p_ready),
       .o_host_rd_valid (out_valid[T_HOST_RD]),
       .o_host_rd       (out_line[T_HOST_RD]),
       .i_host_rd_ready (1'b1),
@@ -105,7 +106,7 @@ module tb_ord_rx;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < NUM_TARGETS; t++) begin
-        if (out_valid[t] && out_line[t].sop) begin
+        if (out_valid[t] && out_line[t].sop && (t != T_PEER_P || peer_p_ready)) begin
           seen[t]++;
           last_id[t] = out_line[t].desc.hdr.dw1[31:16];
         end
@@ -283,6 +284,24 @@ module tb_ord_rx;
     wait_cycles(8);
     check(seen[T_PEER_P] == 1 && peer_p_seq == 8'd1, "peer write not released");
     finish("peer_write");
+
+    // A peer write retires when tdy_p2p takes its last line
+    start("peer_retire");
+    @(negedge clk);
+    peer_p_ready = 1'b0;
+    put_p(ROUTE_PEER2, 1'b1, 16'h0200);
+    offer_np(ROUTE_HOST_READ, 1'b0, 16'h0700, 8'd1);
+    wait_cycles(12);
+    check(seen[T_PEER_P] == 0, "peer write taken while tdy_p2p was not ready");
+    check(retire_seq == 8'd0, "peer write retired before tdy_p2p took it");
+    check(seen[T_HOST_RD] == 0, "read passed a peer write that tdy_p2p had not taken");
+    @(negedge clk);
+    peer_p_ready = 1'b1;
+    wait_cycles(8);
+    check(seen[T_PEER_P] == 1, "peer write not taken");
+    check(retire_seq == 8'd1, "peer write did not retire");
+    check(seen[T_HOST_RD] == 1, "read not released after the peer write retired");
+    finish("peer_retire");
 
     // The scoreboard holds 64 writes
     start("scoreboard_full");

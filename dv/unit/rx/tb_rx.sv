@@ -25,6 +25,9 @@ module tb_rx;
   localparam logic [31:0] PEER2_MEM_LIMIT = 32'hA0FF_FFFF;
   localparam logic [7:0] OWN_SEC_BUS = 8'd1;
   localparam logic [7:0] OWN_SUB_BUS = 8'd1;
+  localparam logic [7:0] PEER_SEC_BUS = 8'd2;  // port 1
+  localparam logic [7:0] PEER_SUB_BUS = 8'd3;
+  localparam logic [7:0] PEER2_BUS = 8'd4;  // port 2
 
   // ACS_CTL BITS
   localparam int ACS_SOURCE = 0;
@@ -438,8 +441,13 @@ module tb_rx;
 
     // Route
     ur = mrdlk || io || cfg || atomic || (mem && t.at != 0);
-    if (cpl) route = ROUTE_CPL;
-    else if (msg) begin
+    if (cpl) begin
+      // By requester bus: below port 1 or port 2, otherwise the root port
+      bus = t.rid[15:8];
+      if (bus >= PEER_SEC_BUS && bus <= PEER_SUB_BUS) route = ROUTE_PEER1;
+      else if (bus == PEER2_BUS) route = ROUTE_PEER2;
+      else route = ROUTE_CPL;
+    end else if (msg) begin
       // set above
     end else if (ur) route = ROUTE_UR;
     else if ((t.addr >> 20) == (MSI_BASE >> 20)) route = mwr ? ROUTE_MSI : ROUTE_UR;
@@ -460,8 +468,9 @@ module tb_rx;
     acs = port_ctl.acs_ctl[ACS_SOURCE] && valid_type && !cpl
         && (bus < OWN_SEC_BUS || bus > OWN_SUB_BUS);
     if (port_ctl.acs_ctl[ACS_BLOCKING] && mem && t.at != 0) acs = 1'b1;
-    if (port_ctl.acs_ctl[ACS_EGRESS] && route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2,
-                                                      ROUTE_PEER3}
+    // Egress control applies to requests, never to completions routed by ID
+    if (port_ctl.acs_ctl[ACS_EGRESS] && !cpl && route inside {ROUTE_PEER0, ROUTE_PEER1,
+                                                              ROUTE_PEER2, ROUTE_PEER3}
         && port_ctl.acs_egress[int'(route) - int'(ROUTE_PEER0)])
       acs = 1'b1;
 
@@ -481,7 +490,6 @@ module tb_rx;
     else if (kind_bit != -1) begin
       if (t.fc == 0) t.drop = 1'b1;
       else if (t.fc == 1) route = ROUTE_UR;
-      else route = ROUTE_CPL;
     end
     t.route   = route;
     t.credits = has_data ? (ldw + 3) / 4 : 0;
@@ -599,7 +607,16 @@ module tb_rx;
     t.fmt  = (dws == 0) ? 3'b000 : 3'b010;
     t.typ  = 5'b01010;
     t.len  = 10'(dws);
-    t.rid  = 16'h0000;
+    // Mostly the root port's own ID, sometimes a requester below a peer port,
+    // below the own port, another root port or an unassigned bus
+    case ($urandom_range(0, 9))
+      0, 1: t.rid = {8'($urandom_range(PEER_SEC_BUS, PEER_SUB_BUS)), 8'($urandom)};
+      2: t.rid = {PEER2_BUS, 8'($urandom)};
+      3: t.rid = {OWN_SEC_BUS, 8'($urandom)};
+      4: t.rid = 16'h0008;
+      5: t.rid = {8'd9, 8'($urandom)};
+      default: t.rid = 16'h0000;
+    endcase
     t.cid  = 16'h0100 | 16'($urandom_range(0, 7));
     t.ro   = ($urandom_range(0, 3) == 0);
     t.ido  = ($urandom_range(0, 3) == 0);
@@ -830,6 +847,8 @@ module tb_rx;
     end
   endfunction
 
+  int unsigned cpl_peer_seen = 0;
+
   function automatic void check_tlp(input int target);
     Tlp t;
     int beats;
@@ -841,6 +860,7 @@ module tb_rx;
       return;
     end
     t = expect_q[target].pop_front();
+    if (t.fc == 2 && t.route != ROUTE_CPL) cpl_peer_seen++;
     beats = (t.bytes.size() + 31) / 32;
     check(got_lines[target].size() == (beats + 1) / 2, $sformatf(
           "tlp %0d: %0d lines, expected %0d", t.id, got_lines[target].size(), (beats + 1) / 2));
@@ -1399,6 +1419,10 @@ module tb_rx;
     bridge[0].mem_limit = OWN_MEM_LIMIT;
     bridge[0].sec_bus   = OWN_SEC_BUS;
     bridge[0].sub_bus   = OWN_SUB_BUS;
+    bridge[1].sec_bus   = PEER_SEC_BUS;
+    bridge[1].sub_bus   = PEER_SUB_BUS;
+    bridge[2].sec_bus   = PEER2_BUS;
+    bridge[2].sub_bus   = PEER2_BUS;
     bridge[1].mem_base  = PEER_MEM_BASE;
     bridge[1].mem_limit = PEER_MEM_LIMIT;
     bridge[2].mem_base  = PEER2_MEM_BASE;
@@ -1424,6 +1448,8 @@ module tb_rx;
     test_fence(2, 2'd2);
     test_reset_mid();
     test_acs();
+    $display("completions routed to a peer port: %0d", cpl_peer_seen);
+    check(cpl_peer_seen > 20, "too few completions routed by requester bus");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "receive path tests failed");
     $finish;
