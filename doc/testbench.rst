@@ -272,6 +272,63 @@ The containment tests add three parts of their own (``dv/tb/tb_dpc.cpp``).
   The monitor also counts the bursts of each port from AW to B and from AR
   to the last R, and BUSY must not read 0 while any of them is open.
 
+Peer-to-peer model
+~~~~~~~~~~~~~~~~~~
+
+The peer-to-peer tests add a model of their own (``dv/tb/tb_p2p.cpp``). It
+takes part in the routing of the inbound model, so it decides every memory
+request an endpoint sends in the order of the receive check stage: an ACS
+violation (source validation against the receiving port's secondary to
+subordinate range, translation blocking, egress control towards the target
+port), then UR (AT, Bus Master Enable, a target port that is down, the
+port's own window, no inbound window), then poisoned. A request for another
+port's bridge window is a peer request unless Request Redirect sends it on
+to the inbound windows. In the reduced build no request is a peer request.
+
+The model keeps, per source port and target port, the peer writes in send
+order, and, per requester ID and tag, the peer reads with the data their
+bytes must hold. That data comes from a shadow of each target function's
+BAR, updated when a peer write is sent. Where a peer request reaches an
+endpoint (the endpoint of a port, or a function below a switch), the model
+checks:
+
+* the TLP is the one sent, unchanged, and reached the port its address names;
+* a peer write is the oldest outstanding write of its source to that port;
+* a peer read comes after every earlier peer write of its source to that
+  port;
+* a peer write without RO, and a peer read, come after the B of every earlier
+  host write of their source port (design review S1, and the stamp rule of
+  ``tdy_ord_rx``).
+
+Every completion an endpoint sends for a peer read must reach the
+requester's port unchanged and in order, after every earlier peer write of
+the completer's port to that port (without RO), and after the B of earlier
+host writes of the completer's port. Its data must equal the shadow. A
+completion for a requester bus in another port's range and no open read must
+be forwarded to that port. Any other completion whose Requester ID is not
+the root port's own is an unexpected completion.
+
+A test tells the model when a target goes down (containment or link loss)
+and when it is back in DL_Active. A monitor on the MAC transmit interface
+marks the peer reads whose first beat has left for the target. At the
+event, every read that has neither left nor reached the target must get
+exactly one completion from the root complex: Completer ID {ROOT_BUS, target
+port, 0}, UR, or CA when the target is contained with CPL_CA set, and the
+Byte Count and Lower Address of a UR completion. A read that had left may
+get its completion or none. A read sent less than 200 cycles before the
+event may instead get UR from its own root port, and its port may then log
+UNC_UR. The writes that reach a target across the event must be a prefix
+of each source's stream, and a write from before the event that reaches
+the returned link is an error. The tests send no peer request to a target
+in the 300 cycles around its return to DL_Active, because that race is not
+modelled.
+
+The switch model on port 3 carries two functions. Their own requests are
+sent on the switch's link with their requester IDs, and peer requests for
+their BARs are routed to them by the switch. Each source endpoint draws its
+tags from its own quarter of the 256, because the endpoint's tag check does
+not tell requesters apart.
+
 Tests
 -----
 
@@ -625,6 +682,76 @@ tick every 4 cycles instead of every 320, and the table says where.
        Status follow the condition with MSI off, pin A gated by Interrupt
        Disable
      - root port interrupt
+   * - ``p2p_wr``
+     - MPS 256; the switch on port 3; 40 rounds of one to three peer writes
+       of 1 to 256 bytes at any alignment, 30 % with RO, in both directions
+       between ports 0 and 1 and between port 2 and both functions below the
+       switch
+     - order per source and target, unchanged TLPs, S1 hold, target memory,
+       no error logged; in the reduced build UR for every peer address
+     - peer posted writes
+   * - ``p2p_rd``
+     - as ``p2p_wr``, each round writing a 512-byte block and reading it
+       back, and reading bytes never written; ports 0 and 1 answer half of
+       the reads from each other behind a peer write of their own to the
+       requester
+     - read data against the shadow, reads after earlier writes of their
+       source, completions routed by ID and unchanged, completions after
+       the completer's earlier peer writes
+     - peer reads, completions
+   * - ``p2p_mix``
+     - 60 rounds in which every requester sends a random peer write, write
+       and read-back, host write or host read, to any other port
+     - both models together, host memory image
+     - peer traffic with host DMA
+   * - ``p2p_tput``
+     - MPS 256; port p sends 256-byte peer writes to port p xor 1 with at most
+       8 waiting in its endpoint, 1,500 cycles of warm-up, 4,000 measured
+     - the TLP rate reaching each target (figure only, no target given),
+       order and data
+     - peer write throughput
+   * - ``p2p_acs``
+     - ACS_CTL and ACS_EGRESS written with every field and read back; each
+       control on and off: source validation (requester buses 55h and 15h
+       on port 0, peer and host), translation blocking (AT 10b), Request
+       Redirect with and without an inbound window over the bridge windows,
+       egress control with and without its vector and on the completer's
+       port; the three stored fields with every egress bit set
+     - the route, UNC_ACS or UNC_UR with the first header in the receiving
+       port, one UR completion per refused read, dropped writes; reads as 0
+       and no effect in the reduced build
+     - ACS
+   * - ``p2p_cpl``
+     - a peer read from port 1 to port 2; then port 2 sends completions for
+       a requester in port 0's range, for bus 77h, for its own range and
+       for its root port with an unknown tag
+     - the first forwarded unchanged to port 0, the others dropped with
+       UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in the reduced build
+       all four unexpected
+     - completion routing by ID
+   * - ``p2p_s1``
+     - host write latency 1,500 cycles; eight rounds of a 256-byte host write
+       and a 64-byte peer write from port 0 to port 1, four without RO and
+       four with it; a host write followed by a peer read
+     - the peer write without RO and the peer read reach the target after
+       the host write's B; the gap is reported for RO
+     - review case S1
+   * - ``p2p_r8``
+     - the switch on port 3; containment enabled on port 1; port 1 stops
+       returning credits while port 0 and both functions below the switch
+       send 24 peer writes and 24 peer reads each and port 0 runs host DMA;
+       a software trigger after 5,000 cycles, release and retrain; then the
+       same with CPL_CA
+     - one UR (then CA) completion from the root complex for every queued
+       read, none for reads that had left, a prefix of the writes and none
+       on the new link, host DMA of port 0 and new peer traffic work
+     - review case R8
+   * - ``p2p_linkdown``
+     - as ``p2p_r8`` on port 2, whose endpoint stops returning NP credits
+       only, while port 0 streams 128-byte peer writes to it; the link is
+       lost for 3,000 cycles
+     - as ``p2p_r8``, with UR, and only SURPRISE_DOWN logged in port 2
+     - R8 with a link loss
 
 Results
 -------

@@ -215,6 +215,7 @@ struct Endpoint {
   // modes
   bool send_acks = true;
   bool return_credits = true;
+  bool hold_np_credits = false;  // NP credits are not returned, P credits still are
   bool finite_credits = false;
   FcCredits advertise[3];
   double nullify_rate = 0;
@@ -488,6 +489,7 @@ class RefModel {
   int ur_resp(bool config) const { return config ? (ur_cfg_slverr ? SLVERR : OKAY) : (ur_mem_slverr ? SLVERR : OKAY); }
   void forget_port(int port);
   void contain_port(int port, Outcome reads);  // containment answers what is outstanding
+  std::function<bool(int, const Tlp &)> peer_request;  // takes a request from another port's device
 
   Window windows[8];
   uint8_t root_bus = 0, ecam_last = 255;
@@ -575,6 +577,8 @@ class DmaModel {
   void check_errors(int port); // UNC_STATUS and the first header logged
   uint64_t expect_host(uint64_t pcie_addr, int port = 0) const;  // translated address, or ~0
   bool writes_retired(int port, uint64_t before_seq, int requester_id = -1) const;
+  std::function<bool(int, const Tlp &, Route *, uint32_t *)> memory_route;  // peer windows and ACS, true when it decides
+  std::function<bool(int, const Tlp &)> peer_completion;                    // takes a completion of a peer read
   uint64_t posted_sent(int port) const { return stream_[port].posted; }
 
   InWindow windows[4];

@@ -92,6 +92,8 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
     return Route::MALFORMED;
   }
   Route ur = kind == K_MWR ? Route::DROP : Route::UR;
+  Route decided;
+  if ((kind == K_MWR || kind == K_MRD) && memory_route && memory_route(port, t, &decided, error)) return decided;
   if (kind != K_MWR && kind != K_MRD) {
     *error = TDY_RC_UNC_UR;
     return ur;
@@ -295,6 +297,7 @@ void DmaModel::add_ur(int port, const Tlp &t) {
 // COMPLETIONS AT THE ENDPOINTS
 
 void DmaModel::on_completion(int port, const Tlp &c) {
+  if (peer_completion && peer_completion(port, c)) return;
   std::string what = strf("port %d: %s", port, c.str().c_str());
   auto key = std::make_pair(port, (uint32_t(c.requester_id) << 10) | c.tag);
   auto found = reads_.find(key);

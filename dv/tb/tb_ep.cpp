@@ -158,6 +158,7 @@ void Endpoint::tick() {
     update_timer = 0;
     bool refresh = ++update_count % 8 == 0;
     for (int t = 0; t < 2; t++) {
+      if (t == FC_NP && hold_np_credits) continue;
       uint32_t hdr = advertise[t].hdr + hdr_used[t], data = advertise[t].data + data_used[t];
       if (hdr == hdr_alloc[t] && data == data_alloc[t] && !refresh) continue;
       hdr_alloc[t] = hdr;

@@ -396,6 +396,7 @@ static bool contiguous_high(uint8_t be) { return be == 0xF || be == 0xE || be ==
 static bool contiguous_low(uint8_t be) { return be == 0xF || be == 0x7 || be == 0x3 || be == 0x1; }
 
 void RefModel::on_request(int port, const Tlp &tlp) {
+  if (peer_request && peer_request(port, tlp)) return;
   if (quiet[port]) return;
   checked_tlps++;
   std::string what = strf("port %d: %s", port, tlp.str().c_str());

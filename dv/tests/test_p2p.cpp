@@ -1,0 +1,767 @@
+#include "tb_dpc.h"
+#include "tb_p2p.h"
+#include "tb_switch.h"
+#include "tdy_rc_regs.h"
+
+namespace tdy {
+
+constexpr double LINK_CAPACITY = 24.6;        // TLP bytes per cycle of a x4 Gen4 link
+constexpr int SWITCH_PORT = 3;
+constexpr uint64_t PEER_AREA = 0x80000;       // BAR offset of the peer areas
+constexpr uint64_t REQUESTER_AREA = 0x10000;  // one per requester in every target
+constexpr uint64_t WRITE_AREA = 0x8000;       // written only; the blocks above it are written, then read
+constexpr uint64_t BLOCK = 512;
+constexpr int BLOCKS = int((REQUESTER_AREA - WRITE_AREA) / BLOCK);
+constexpr int SPARE_BLOCKS = 8;  // at the top of each area, never written
+constexpr uint64_t FUNCTION_OFFSET = 0x400000;  // BAR of the first function below the switch
+constexpr uint64_t HOST_READ_AREA = 0x800000;
+constexpr uint64_t SETTLE = 60000;
+
+// BENCH
+// Ports 0 to 2 have their endpoint. With the switch, port 3 has two
+// functions below a switch, and their requests go out on the switch's link
+// with their own requester IDs.
+
+struct Requester {
+  int port;
+  int id;     // requester ID, -1 for the endpoint's own
+  int index;  // area in every target
+};
+
+struct Target {
+  int port;
+  uint64_t bar;
+  Endpoint *ep;
+};
+
+struct P2pBench {
+  P2pBench(Sim &sim, bool with_switch, int limited_port = -1);
+  void config_below(bool write, int bus, int dev, int reg, uint32_t data);
+  uint64_t area(const Target &to, const Requester &from) const { return to.bar + PEER_AREA + REQUESTER_AREA * from.index; }
+  uint16_t requester_id(const Requester &r) const;
+  void write(const Requester &from, uint64_t addr, int bytes, bool ro = false, uint8_t at = 0);
+  int read(const Requester &from, uint64_t addr, int bytes, uint8_t at = 0);
+  void settle();
+  void check_errors(int port, bool ur_optional = false);
+  void finish();
+
+  Sim &sim;
+  int sec = 0;  // secondary bus of the switch port
+  std::unique_ptr<PcieSwitch> sw;
+  std::unique_ptr<Endpoint> below[2];
+  std::unique_ptr<PeerModel> peer;
+  std::vector<Requester> requesters;
+  std::vector<Target> targets;
+  uint64_t serial = 1ull << 52;
+};
+
+static uint32_t bridge_window(uint64_t base, uint64_t limit) {
+  return uint32_t(((base >> 16) & 0xFFF0) | (((limit >> 16) & 0xFFF0) << 16));
+}
+
+// Each source endpoint draws tags from its own quarter, so that the tag check
+// of a target endpoint does not mix up requests of different sources.
+static void split_tags(Sim &sim) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    for (int tag = 0; tag < 256; tag++)
+      if (tag / 64 != p) ep.dma_tag_busy[tag] = true;
+    ep.dma_tag_limit = 256;
+  }
+}
+
+// A limited port's endpoint advertises few credits, so that a test can stop
+// its queues by holding the credit returns.
+P2pBench::P2pBench(Sim &s, bool with_switch, int limited_port) : sim(s) {
+  if (limited_port >= 0) {
+    Endpoint &ep = *sim.eps[limited_port];
+    ep.finite_credits = true;
+    ep.advertise[FC_P] = {8, 128};
+    ep.advertise[FC_NP] = {4, 4};
+  }
+  setup_dma(sim);
+  for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, 256);
+  for (int p = 0; p < NUM_PORTS; p++) sim.eps[p]->completion_id = sim.ref->bridge[p].sec << 8;
+
+  if (with_switch) {
+    int port = SWITCH_PORT;
+    uint64_t base = port_mem_base(port);
+    sw.reset(new PcieSwitch(sim, 0x1D5C, 0x8000));
+    for (int d = 0; d < 2; d++) {
+      below[d].reset(new Endpoint(sim, port));
+      below[d]->device_id = uint16_t(0x7100 + 0x100 * d);
+      sw->add_downstream(d, 0x1D5C, uint16_t(0x8001 + d));
+      sw->attach(d, *below[d]);
+    }
+    sw->connect(*sim.eps[port]);
+    PcieSwitch *model = sw.get();
+    sim.monitors.push_back([model] { model->tick(); });
+
+    // The reference model of the CPU path knows one endpoint per port, so
+    // the configuration below the switch is told as local accesses.
+    sec = sim.ref->bridge[port].sec;
+    int sub = sim.ref->bridge[port].sub;
+    sim.ref->bridge[port].sec = sim.ref->bridge[port].sub = 0;
+    config_below(true, sec, 0, 0x18, uint32_t(sec | ((sec + 1) << 8) | ((sec + 3) << 16)));
+    config_below(true, sec, 0, 0x20, bridge_window(base, base + PORT_MEM_STRIDE - 1));
+    config_below(true, sec, 0, 0x04, 0x6);
+    for (int d = 0; d < 2; d++) {
+      int bus = sec + 2 + d;
+      uint64_t bar = base + FUNCTION_OFFSET + 0x100000 * uint64_t(d);
+      config_below(true, sec + 1, d, 0x18, uint32_t((sec + 1) | (bus << 8) | (bus << 16)));
+      config_below(true, sec + 1, d, 0x20, bridge_window(bar, bar + 0xFFFFF));
+      config_below(true, sec + 1, d, 0x04, 0x6);
+      config_below(true, bus, 0, 0x10, uint32_t(bar));
+      config_below(true, bus, 0, 0x04, 0x6);
+      below[d]->completion_id = bus << 8;
+    }
+    wait_idle(sim, 20000);
+    sim.ref->bridge[port].sec = uint8_t(sec);
+    sim.ref->bridge[port].sub = uint8_t(sub);
+    for (int d = 0; d < 2; d++)
+      sim.check(below[d]->bar0() == base + FUNCTION_OFFSET + 0x100000 * uint64_t(d) && (below[d]->config[0x04] & 2),
+                strf("function %d below the switch not set up", d));
+  }
+
+  peer.reset(new PeerModel(sim));
+  split_tags(sim);
+  int index = 0;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (with_switch && p == SWITCH_PORT) {
+      for (int d = 0; d < 2; d++) {
+        peer->add_function(p, *below[d]);
+        requesters.push_back({p, (sec + 2 + d) << 8, index++});
+        targets.push_back({p, port_mem_base(p) + FUNCTION_OFFSET + 0x100000 * uint64_t(d), below[d].get()});
+      }
+    } else {
+      requesters.push_back({p, -1, index++});
+      targets.push_back({p, port_mem_base(p), sim.eps[p].get()});
+    }
+  }
+}
+
+void P2pBench::config_below(bool write, int bus, int dev, int reg, uint32_t data) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = write;
+  txn->id = 0xD0;
+  txn->addr = ecam_addr(sim, bus, dev, 0, reg);
+  txn->size = 2;
+  txn->serial = serial++;
+  txn->forced = int(Outcome::LOCAL);
+  if (write) {
+    int lane = txn->addr % AXI_BYTES;
+    txn->wdata.assign(1, Bytes(AXI_BYTES, 0));
+    for (int i = 0; i < 4; i++) txn->wdata[0][lane + i] = uint8_t(data >> (8 * i));
+    txn->wstrb.assign(1, 0xFull << lane);
+  }
+  sim.cpu->submit(txn);
+  wait_idle(sim, 20000);  // a port holds at most four configuration writes
+}
+
+uint16_t P2pBench::requester_id(const Requester &r) const {
+  return r.id >= 0 ? uint16_t(r.id) : uint16_t(sim.eps[r.port]->captured_bus << 8);
+}
+
+void P2pBench::write(const Requester &from, uint64_t addr, int bytes, bool ro, uint8_t at) {
+  DmaAttr attr;
+  attr.requester_id = from.id;
+  attr.ro = ro;
+  attr.at = at;
+  sim.eps[from.port]->dma_write(addr, random_bytes(sim, size_t(bytes)), attr);
+}
+
+int P2pBench::read(const Requester &from, uint64_t addr, int bytes, uint8_t at) {
+  DmaAttr attr;
+  attr.requester_id = from.id;
+  attr.at = at;
+  Endpoint &ep = *sim.eps[from.port];
+  int tag = ep.dma_read(addr, bytes, attr);
+  if (tag >= 0) return tag;
+  sim.run_until([&] { return (tag = ep.dma_read(addr, bytes, attr)) >= 0; }, SETTLE, "a free tag");
+  return tag;
+}
+
+void P2pBench::settle() {
+  peer->wait_idle(SETTLE);
+  wait_dma_idle(sim, SETTLE);
+  peer->wait_idle(SETTLE);
+}
+
+// UNC_STATUS and the header log against the inbound model, then cleared for
+// the next step. UNC_UR is left out where a request met a target going down.
+// The peer addresses lie below 4 GB, and HDR_LOG3 of a 3-DW header is not
+// compared, because the register specification names header DWs only.
+void P2pBench::check_errors(int port, bool ur_optional) {
+  uint32_t unc = regs_unc_status(sim, port);
+  uint32_t want = sim.dma->unc_expected[port];
+  const Bytes &header = sim.dma->first_header[port];
+  if (ur_optional) {
+    sim.check((unc & ~TDY_RC_UNC_UR) == (want & ~TDY_RC_UNC_UR),
+              strf("port %d: UNC_STATUS %08x, expected %08x with UR optional", port, unc, want));
+  } else {
+    sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
+    for (size_t i = 0; unc == want && want && i < header.size() / 4; i++) {
+      uint32_t dw = uint32_t(header[4 * i] << 24 | header[4 * i + 1] << 16 | header[4 * i + 2] << 8 | header[4 * i + 3]);
+      uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(int(i)))));
+      sim.check(seen == dw, strf("port %d: HDR_LOG%zu %08x, expected %08x", port, i, seen, dw));
+    }
+  }
+  regs_clear_status(sim, port);
+  sim.dma->unc_expected[port] = 0;
+  sim.dma->first_header[port].clear();
+  peer->ur_allowed[port] = false;
+}
+
+void P2pBench::finish() {
+  settle();
+  for (int p = 0; p < NUM_PORTS; p++) check_errors(p);
+  peer->check_end();
+  peer->check_memory();
+  sim.dma->check_memory();
+  sim.note(peer->summary());
+  sim.note(strf("inbound: %llu bursts and %llu completions checked", (unsigned long long)sim.dma->bursts_checked,
+                (unsigned long long)sim.dma->completions_checked));
+}
+
+// TRAFFIC
+// A write lies inside one 4 KB page and one MPS. Reads go to blocks that
+// their requester wrote just before and never writes again, so the data is
+// known whatever the order between requesters.
+
+static void random_write(P2pBench &b, const Requester &from, const Target &to, int mps, double ro_rate) {
+  uint64_t page = b.area(to, from) + 4096 * b.sim.rand_range(0, WRITE_AREA / 4096 - 1);
+  int bytes = int(b.sim.rand_range(1, uint64_t(mps)));
+  uint64_t start = page + b.sim.rand_range(0, 4096 - uint64_t(bytes));
+  b.write(from, start, bytes, b.sim.chance(ro_rate));
+}
+
+struct BlockCursor {
+  int next[16][16] = {};
+};
+
+static void write_then_read(P2pBench &b, BlockCursor &cursor, const Requester &from, const Target &to, size_t target_index) {
+  int &n = cursor.next[from.index][target_index];
+  if (n >= BLOCKS - SPARE_BLOCKS) fail("test uses more read blocks than an area holds");
+  uint64_t block = b.area(to, from) + WRITE_AREA + BLOCK * uint64_t(n++);
+  int pieces = int(b.sim.rand_range(1, 2));
+  for (int i = 0; i < pieces; i++) {
+    uint64_t start = block + b.sim.rand_range(0, BLOCK - 8);
+    int bytes = int(b.sim.rand_range(1, std::min<uint64_t>(256, block + BLOCK - start)));
+    b.write(from, start, bytes, false);
+  }
+  int reads = int(b.sim.rand_range(1, 2));
+  for (int i = 0; i < reads; i++) {
+    uint64_t start = block + b.sim.rand_range(0, BLOCK - 1);
+    int bytes = int(b.sim.rand_range(1, block + BLOCK - start));
+    b.read(from, start, bytes);
+  }
+}
+
+static size_t target_of_port(const P2pBench &b, int port, int which = 0) {
+  for (size_t i = 0; i < b.targets.size(); i++)
+    if (b.targets[i].port == port && which-- == 0) return i;
+  fail(strf("no target on port %d", port));
+}
+
+static const Requester &requester_on(const P2pBench &b, int port, int which = 0) {
+  for (const Requester &r : b.requesters)
+    if (r.port == port && which-- == 0) return r;
+  fail(strf("no requester on port %d", port));
+}
+
+// Both directions between ports 0 and 1, and between port 2 and the
+// functions below the switch on port 3.
+static std::vector<std::pair<int, size_t>> standard_pairs(const P2pBench &b) {
+  std::vector<std::pair<int, size_t>> pairs;
+  auto add = [&](const Requester &from, size_t to) {
+    int index = 0;
+    for (size_t i = 0; i < b.requesters.size(); i++)
+      if (&b.requesters[i] == &from) index = int(i);
+    pairs.push_back({index, to});
+  };
+  add(requester_on(b, 0), target_of_port(b, 1));
+  add(requester_on(b, 1), target_of_port(b, 0));
+  add(requester_on(b, 2), target_of_port(b, 3, 0));
+  add(requester_on(b, 2), target_of_port(b, 3, 1));
+  add(requester_on(b, 3, 0), target_of_port(b, 2));
+  add(requester_on(b, 3, 1), target_of_port(b, 2));
+  return pairs;
+}
+
+// PEER WRITES
+
+static void p2p_wr(Sim &sim) {
+  P2pBench b(sim, true);
+  auto pairs = standard_pairs(b);
+  for (int round = 0; round < 40; round++) {
+    for (auto &pair : pairs) {
+      int writes = int(sim.rand_range(1, 3));
+      for (int i = 0; i < writes; i++) random_write(b, b.requesters[pair.first], b.targets[pair.second], 256, 0.3);
+    }
+    sim.step(sim.rand_range(0, 150));
+  }
+  b.finish();
+}
+
+static RegisterTest reg_p2p_wr("p2p_wr", p2p_wr);
+
+// PEER READS
+// Reads follow writes of their own requester to the same bytes. Ports 0 and
+// 1 answer some peer reads only after a peer write of their own to the
+// requester, which the completion must not pass.
+
+static void p2p_rd(Sim &sim) {
+  P2pBench b(sim, true);
+  auto pairs = standard_pairs(b);
+  BlockCursor cursor;
+  uint64_t producer_writes = 0;
+  for (int p = 0; p < 2; p++) {
+    sim.eps[p]->on_memory_read = [&, p](const Tlp &req) {
+      int from = req.requester_id >> 8;
+      int q = 1 - p;
+      if (from != sim.ref->bridge[q].sec || !sim.chance(0.5)) return true;
+      const Requester &me = requester_on(b, p);
+      const Target &them = b.targets[target_of_port(b, q)];
+      uint64_t flag = b.area(them, me) + 4096 * sim.rand_range(0, WRITE_AREA / 4096 - 1) + 64 * sim.rand_range(0, 63);
+      b.write(me, flag, 64);
+      producer_writes++;
+      return true;
+    };
+  }
+  for (int round = 0; round < 24; round++) {
+    for (auto &pair : pairs) {
+      const Requester &from = b.requesters[pair.first];
+      const Target &to = b.targets[pair.second];
+      write_then_read(b, cursor, from, to, pair.second);
+      if (sim.chance(0.5)) {
+        uint64_t spare = b.area(to, from) + WRITE_AREA + BLOCK * (BLOCKS - SPARE_BLOCKS);
+        b.read(from, spare + sim.rand_range(0, BLOCK * (SPARE_BLOCKS - 1)), int(sim.rand_range(1, 512)));
+      }
+    }
+    sim.step(sim.rand_range(0, 300));
+  }
+  b.settle();
+  for (int p = 0; p < 2; p++) sim.eps[p]->on_memory_read = nullptr;
+  sim.note(strf("%llu completions sent behind a peer write to their requester", (unsigned long long)producer_writes));
+  b.finish();
+  sim.check(b.peer->reads_completed > 0 || !sim.full_build, "no peer read completed");
+}
+
+static RegisterTest reg_p2p_rd("p2p_rd", p2p_rd);
+
+// PEER TRAFFIC WITH HOST DMA
+
+static void p2p_mix(Sim &sim) {
+  P2pBench b(sim, true);
+  BlockCursor cursor;
+  uint64_t next_host[NUM_PORTS] = {};
+  for (int round = 0; round < 60; round++) {
+    for (size_t r = 0; r < b.requesters.size(); r++) {
+      const Requester &from = b.requesters[r];
+      size_t t = size_t(sim.rand_range(0, b.targets.size() - 1));
+      if (b.targets[t].port == from.port) t = (t + 2) % b.targets.size();
+      if (b.targets[t].port == from.port) continue;
+      const Target &to = b.targets[t];
+      switch (sim.rand_range(0, 4)) {
+        case 0:
+          random_write(b, from, to, 256, 0.3);
+          break;
+        case 1:
+          write_then_read(b, cursor, from, to, t);
+          break;
+        case 2: {
+          DmaAttr attr;
+          attr.requester_id = from.id;
+          attr.ro = sim.chance(0.3);
+          int bytes = int(sim.rand_range(4, 256));
+          uint64_t start = host_pcie(from.port, (next_host[from.port] += 0x200) % 0x400000);
+          sim.eps[from.port]->dma_write(start, random_bytes(sim, size_t(bytes)), attr);
+          break;
+        }
+        case 3: {
+          uint64_t start = host_pcie(from.port, HOST_READ_AREA + 0x200 * sim.rand_range(0, 1023));
+          b.read(from, start, int(sim.rand_range(4, 512)));
+          break;
+        }
+        default:
+          random_write(b, from, to, 64, 0);
+      }
+    }
+    sim.step(sim.rand_range(0, 120));
+  }
+  b.finish();
+}
+
+static RegisterTest reg_p2p_mix("p2p_mix", p2p_mix);
+
+// THROUGHPUT OF PEER POSTED WRITES
+// Port p writes 256-byte MemWr to port p xor 1, as fast as its link and
+// credits take them. The figure is the TLP rate that reaches each target
+// endpoint; no target is set for it.
+
+static void p2p_tput(Sim &sim) {
+  P2pBench b(sim, false);
+  sim.mem->set_latency(200, 300);
+  uint64_t next[NUM_PORTS] = {};
+  bool feeding = true;
+  sim.monitors.push_back([&] {
+    if (!feeding) return;
+    for (int p = 0; p < NUM_PORTS; p++) {
+      if (sim.eps[p]->tl_out.size() >= 8) continue;
+      const Target &to = b.targets[target_of_port(b, p ^ 1)];
+      b.write(b.requesters[size_t(p)], b.area(to, b.requesters[size_t(p)]) + next[p] % WRITE_AREA, 256);
+      next[p] += 256;
+    }
+  });
+  const uint64_t warmup = 1500, window = 4000;
+  sim.step(warmup);
+  uint64_t start[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) start[p] = b.peer->payload_arrived[p];
+  sim.step(window);
+  feeding = false;
+  if (!sim.full_build) sim.note("no peer route in the reduced build, every peer write is dropped as UR");
+  for (int p = 0; p < NUM_PORTS && sim.full_build; p++) {
+    double tlps = double(b.peer->payload_arrived[p] - start[p]) / 256.0;
+    double rate = tlps * 280.0 / double(window);
+    sim.note(strf("256-byte peer MemWr from port %d to port %d: %.2f TLP bytes per cycle, %.1f %% of link capacity", p ^ 1, p,
+                  rate, 100.0 * rate / LINK_CAPACITY));
+  }
+  b.finish();
+  if (sim.full_build) sim.check(b.peer->writes_arrived == b.peer->writes_sent, "peer writes lost");
+}
+
+static RegisterTest reg_p2p_tput("p2p_tput", p2p_tput);
+
+// ACCESS CONTROL
+
+static void acs_pair(P2pBench &b, const Requester &from, const Target &to, int id, uint8_t at = 0) {
+  Requester as = from;
+  as.id = id;
+  uint64_t area = b.area(to, from);
+  b.write(as, area + 0x100 * b.sim.rand_range(0, 15), 64, false, at);
+  b.read(as, area + WRITE_AREA + BLOCK * b.sim.rand_range(BLOCKS - SPARE_BLOCKS, BLOCKS - 1), 64, at);
+}
+
+static void p2p_acs(Sim &sim) {
+  P2pBench b(sim, false);
+  PeerModel &peer = *b.peer;
+  const Requester &r0 = b.requesters[0], &r1 = b.requesters[1], &r2 = b.requesters[2];
+  const Target &t0 = b.targets[0], &t1 = b.targets[1], &t2 = b.targets[2], &t3 = b.targets[3];
+  int own0 = b.requester_id(r0);
+  auto step_done = [&](const char *what) {
+    b.settle();
+    sim.note(strf("%s: UNC_STATUS of ports 0 to 3 %08x %08x %08x %08x", what, sim.dma->unc_expected[0],
+                  sim.dma->unc_expected[1], sim.dma->unc_expected[2], sim.dma->unc_expected[3]));
+    for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
+  };
+
+  // registers: every field stored in the full build, zero in the reduced one
+  for (int p = 0; p < NUM_PORTS; p++) {
+    peer.set_acs(p, TDY_RC_PORT_ACS_CTL_MASK, TDY_RC_PORT_ACS_EGRESS_PORT_MASK);
+    peer.set_acs(p, 0, 0);
+  }
+
+  // source validation: bus 55h lies outside port 0's range, 15h inside
+  peer.set_acs(0, TDY_RC_ACS_SOURCE_VALIDATION, 0);
+  acs_pair(b, r0, t1, 0x5500);
+  acs_pair(b, r0, t1, 0x1500);
+  acs_pair(b, r0, t1, own0);
+  DmaAttr outside;
+  outside.requester_id = 0x5500;
+  sim.eps[0]->dma_write(host_pcie(0, 0x1000), random_bytes(sim, 128), outside);
+  sim.eps[0]->dma_read(host_pcie(0, HOST_READ_AREA), 128, outside);
+  step_done("source validation on");
+  peer.set_acs(0, 0, 0);
+  Requester stray = r0;
+  stray.id = 0x5500;
+  b.write(stray, b.area(t1, r0) + 0x800, 64);
+  sim.eps[0]->dma_write(host_pcie(0, 0x2000), random_bytes(sim, 128), outside);
+  step_done("source validation off");
+
+  // translation blocking: AT 10b is UR without it and an ACS violation with it
+  for (bool blocking : {false, true}) {
+    peer.set_acs(1, blocking ? TDY_RC_ACS_TRANSLATION_BLOCKING : 0, 0);
+    acs_pair(b, r1, t0, -1, 2);
+    DmaAttr translated;
+    translated.at = 2;
+    sim.eps[1]->dma_write(host_pcie(1, 0x1000), random_bytes(sim, 64), translated);
+    acs_pair(b, r1, t0, -1, 0);
+    step_done(blocking ? "translation blocking on" : "translation blocking off");
+  }
+  peer.set_acs(1, 0, 0);
+
+  // request redirect: peer addresses go to the inbound windows, where window
+  // 1 maps the bridge windows of every port to host memory
+  InWindow bridges;
+  bridges.enable = true;
+  bridges.base = MEM_BASE;
+  bridges.size_log2 = 26;
+  bridges.translation = 0x0300000000ull;
+  regs_set_inbound_window(sim, 1, bridges);
+  for (bool redirect : {true, false}) {
+    peer.set_acs(2, redirect ? TDY_RC_ACS_REQ_REDIRECT : 0, 0);
+    acs_pair(b, r2, t3, -1);
+    acs_pair(b, r2, t0, -1);
+    b.write(r2, t2.bar + PEER_AREA, 32);  // own window, UR either way
+    step_done(redirect ? "request redirect on" : "request redirect off");
+  }
+  bridges.enable = false;
+  regs_set_inbound_window(sim, 1, bridges);
+  peer.set_acs(2, TDY_RC_ACS_REQ_REDIRECT, 0);
+  acs_pair(b, r2, t3, -1);
+  step_done("request redirect without an inbound window");
+  peer.set_acs(2, 0, 0);
+
+  // egress control: port 0 may not reach port 1, still reaches port 2; the
+  // vector alone does nothing; completions routed by ID are never blocked
+  peer.set_acs(0, TDY_RC_ACS_EGRESS_CONTROL, 1u << 1);
+  acs_pair(b, r0, t1, -1);
+  acs_pair(b, r0, t2, -1);
+  step_done("egress control on, port 1 blocked");
+  peer.set_acs(0, 0, 1u << 1);
+  acs_pair(b, r0, t1, -1);
+  step_done("egress vector without egress control");
+  peer.set_acs(0, 0, 0);
+  peer.set_acs(1, TDY_RC_ACS_EGRESS_CONTROL, 1u << 0);
+  acs_pair(b, r0, t1, -1);
+  acs_pair(b, r1, t0, -1);
+  step_done("egress control on port 1, port 0 blocked");
+  peer.set_acs(1, 0, 0);
+
+  // the stored-only fields change nothing
+  uint32_t stored = TDY_RC_ACS_CPL_REDIRECT | TDY_RC_ACS_UPSTREAM_FORWARDING | TDY_RC_ACS_DIRECT_TRANSLATED;
+  for (int p = 0; p < NUM_PORTS; p++) peer.set_acs(p, stored, TDY_RC_PORT_ACS_EGRESS_PORT_MASK);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    const Target &to = b.targets[size_t((p + 1) % NUM_PORTS)];
+    acs_pair(b, b.requesters[size_t(p)], to, -1);
+    acs_pair(b, b.requesters[size_t(p)], to, -1, 2);
+  }
+  step_done("completion redirect, upstream forwarding and direct translated set");
+  for (int p = 0; p < NUM_PORTS; p++) peer.set_acs(p, 0, 0);
+  b.finish();
+}
+
+static RegisterTest reg_p2p_acs("p2p_acs", p2p_acs);
+
+// COMPLETIONS ROUTED BY ID
+
+static void p2p_cpl(Sim &sim) {
+  P2pBench b(sim, false);
+  const int from = 2;
+  auto completion = [&](uint16_t requester, uint16_t tag) {
+    Tlp c;
+    c.fmt = 2;
+    c.type = 0x0A;
+    c.length = 1;
+    c.completer_id = uint16_t(sim.ref->bridge[from].sec << 8);
+    c.requester_id = requester;
+    c.tag = tag;
+    c.byte_count = 4;
+    c.payload = random_bytes(sim, 4);
+    sim.eps[from]->queue_tlp(c);
+  };
+
+  // a peer read and its completion, then completions nobody asked for:
+  // for port 0's range, for no port's range, for port 2's own range and for
+  // the root port itself
+  b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA, 256);
+  b.settle();
+  completion(uint16_t(sim.ref->bridge[0].sec << 8 | 0x08), 0x21);
+  b.settle();
+  sim.step(2000);
+  if (sim.full_build)
+    for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
+  completion(0x7700, 0x22);
+  completion(uint16_t(sim.ref->bridge[from].sec << 8 | 0x10), 0x23);
+  completion(b.peer->root_id(from), 0x3F);
+  sim.step(3000);
+  b.settle();
+  uint32_t unc = regs_unc_status(sim, from);
+  uint32_t cor = regs_cor_status(sim, from);
+  sim.note(strf("port %d after completions for no requester: UNC_STATUS %08x, COR_STATUS %08x, %llu sent", from, unc, cor,
+                (unsigned long long)b.peer->unexpected_sent[from]));
+  sim.check(unc == TDY_RC_UNC_UNEXPECTED_CPL, strf("port %d: UNC_STATUS %08x, expected UNEXPECTED_CPL only", from, unc));
+  sim.check(cor & TDY_RC_COR_ADVISORY_NF, strf("port %d: COR_STATUS %08x lacks ADVISORY_NF", from, cor));
+  regs_clear_status(sim, from);
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != from) b.check_errors(p);
+  b.finish();
+  if (sim.full_build)
+    sim.check(b.peer->strays_forwarded == 1, strf("%llu completions forwarded to port 0, expected 1",
+                                                 (unsigned long long)b.peer->strays_forwarded));
+}
+
+static RegisterTest reg_p2p_cpl("p2p_cpl", p2p_cpl);
+
+// DESIGN REVIEW S1: PEER WRITE BEHIND A HOST WRITE WAITING FOR ITS B
+
+static void p2p_s1(Sim &sim) {
+  P2pBench b(sim, false);
+  const Requester &from = b.requesters[0];
+  const Target &to = b.targets[1];
+  sim.mem->set_latency(1500, 200);
+  for (int round = 0; round < 8; round++) {
+    bool ro = round >= 4;
+    uint64_t b_before = sim.mem->b_count, arrived_before = b.peer->writes_arrived;
+    uint64_t host_b = 0, peer_seen = 0;
+    sim.eps[0]->dma_write(host_pcie(0, 0x1000 * uint64_t(round)), random_bytes(sim, 256));
+    b.write(from, b.area(to, from) + 0x100 * uint64_t(round), 64, ro);
+    sim.run_until(
+        [&] {
+          if (!host_b && sim.mem->b_count > b_before) host_b = sim.cycle;
+          if (!peer_seen && b.peer->writes_arrived > arrived_before) peer_seen = sim.cycle;
+          return (host_b && peer_seen) || (!sim.full_build && host_b);
+        },
+        SETTLE, "host write B and peer write");
+    if (!sim.full_build) continue;
+    long long gap = (long long)peer_seen - (long long)host_b;
+    sim.note(strf("peer write %s RO reached the target %lld cycles %s the host write's B", ro ? "with" : "without",
+                  gap < 0 ? -gap : gap, gap < 0 ? "before" : "after"));
+    if (!ro) sim.check(gap > 0, "peer write without RO reached the target before the host write's B");
+  }
+
+  // a peer read waits for the B in the same way
+  sim.eps[0]->dma_write(host_pcie(0, 0x9000), random_bytes(sim, 256));
+  b.read(from, b.area(to, from) + WRITE_AREA, 64);
+  b.settle();
+  sim.note(strf("%llu peer writes with RO passed a host write waiting for its B", (unsigned long long)b.peer->writes_before_b));
+  sim.mem->set_latency(20, 200);
+  b.finish();
+}
+
+static RegisterTest reg_p2p_s1("p2p_s1", p2p_s1);
+
+// DESIGN REVIEW R8: PEER READS QUEUED AT A TARGET THAT GOES DOWN
+// Ports 0 and 3 send peer writes and reads to the target port, which stops
+// returning credits, so reads wait in its NP queue and writes in its P queue.
+// Containment (p2p_r8) or a link loss (p2p_linkdown) then takes the target
+// down. Every read that never left for the target gets one completion, the
+// writes that arrived form a prefix of each source's stream, none arrives
+// on the returned link, and the sources keep working.
+
+static void queue_for_target(P2pBench &b, int target, int writes, int reads) {
+  const Target &to = b.targets[target_of_port(b, target)];
+  for (const Requester &from : b.requesters) {
+    if (from.port == target || from.port == 1 || from.port == 2) continue;
+    for (int i = 0; i < std::max(writes, reads); i++) {
+      if (i < writes) b.write(from, b.area(to, from) + 0x100 * uint64_t(i % 64), 128);
+      if (i < reads) {
+        DmaAttr attr;
+        attr.requester_id = from.id;
+        if (b.sim.eps[from.port]->dma_read(b.area(to, from) + WRITE_AREA + BLOCK * uint64_t(i % BLOCKS), 64, attr) < 0)
+          fail("no free tag for a queued peer read");
+      }
+    }
+  }
+}
+
+static void host_traffic(P2pBench &b, int port, int count) {
+  for (int i = 0; i < count; i++) {
+    b.sim.eps[port]->dma_write(host_pcie(port, 0x100000 + 0x200 * b.sim.rand_range(0, 2047)), random_bytes(b.sim, 128));
+    b.read(b.requesters[size_t(port)], host_pcie(port, HOST_READ_AREA + 0x200 * b.sim.rand_range(0, 1023)), 128);
+  }
+}
+
+static void wait_back(P2pBench &b, int port) {
+  Sim &sim = b.sim;
+  sim.run_until([&] { return sim.macs[port]->up() && sim.eps[port]->dl_state == 3; }, 40000, "target link back");
+  sim.run_until([&] { return block_dl_active(sim, port); }, 20000, "target in DL_Active");
+  sim.step(300);
+  b.peer->target_up(port);
+}
+
+static void after_outage(P2pBench &b, int target, const char *what) {
+  Sim &sim = b.sim;
+  PeerModel &peer = *b.peer;
+  sim.note(strf("%s: %s", what, peer.summary().c_str()));
+  queue_for_target(b, target, 8, 8);
+  host_traffic(b, 0, 8);
+  b.settle();
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != target) b.check_errors(p, true);
+
+  // a link loss of the target logs a surprise down there, containment nothing
+  uint32_t unc = regs_unc_status(sim, target);
+  sim.note(strf("%s: UNC_STATUS of the target port %08x", what, unc));
+  sim.check(!(unc & ~TDY_RC_UNC_SURPRISE_DOWN), strf("port %d: UNC_STATUS %08x after the %s", target, unc, what));
+  regs_clear_status(sim, target);
+}
+
+static void p2p_r8(Sim &sim) {
+  P2pBench b(sim, true, 1);
+  DpcModel dpc(sim);
+  PeerModel &peer = *b.peer;
+  const int target = 1;
+  Endpoint &ep = *sim.eps[target];
+  for (bool cpl_ca : {false, true}) {
+    dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_FATAL, cpl_ca);
+    queue_for_target(b, target, 4, 4);
+    b.settle();
+
+    // the target stops returning credits while the sources keep sending
+    ep.return_credits = false;
+    queue_for_target(b, target, 24, 24);
+    host_traffic(b, 0, 12);
+    sim.step(5000);
+    uint64_t completed = peer.reads_completed, refused = peer.reads_refused;
+    uint64_t trigger = sim.cycle;
+    dpc.sw_trigger(target);
+    peer.target_down(target, true, cpl_ca);
+    sim.ref->contained[target] = true;
+    peer.wait_idle(SETTLE);
+    sim.note(strf("CPL_CA %d: %llu peer reads answered %s within %llu cycles of the trigger, %llu completed before", cpl_ca,
+                  (unsigned long long)(peer.reads_refused - refused), cpl_ca ? "CA" : "UR",
+                  (unsigned long long)(sim.cycle - trigger), (unsigned long long)completed));
+    sim.check(sim.full_build ? peer.reads_refused > refused : true, "no queued peer read was answered by the root complex");
+    wait_dma_idle(sim, SETTLE);
+    dpc.wait_not_busy(target, SETTLE);
+    dpc.check_status(target, "after the trigger");
+
+    ep.return_credits = true;
+    sim.check(dpc.release(target), "BUSY at the release");
+    sim.ref->contained[target] = false;
+    wait_back(b, target);
+    after_outage(b, target, cpl_ca ? "containment with CPL_CA" : "containment");
+  }
+  dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
+  b.finish();
+}
+
+static RegisterTest reg_p2p_r8("p2p_r8", p2p_r8);
+
+static void p2p_linkdown(Sim &sim) {
+  P2pBench b(sim, true, 2);
+  PeerModel &peer = *b.peer;
+  const int target = 2;
+  Endpoint &ep = *sim.eps[target];
+
+  // writes keep flowing, reads stay queued
+  ep.hold_np_credits = true;
+  const Target &to = b.targets[target_of_port(b, target)];
+  bool feeding = true;
+  uint64_t next = 0;
+  sim.monitors.push_back([&] {
+    if (!feeding || sim.eps[0]->tl_out.size() >= 4) return;
+    b.write(b.requesters[0], b.area(to, b.requesters[0]) + (next += 0x80) % WRITE_AREA, 128);
+  });
+  queue_for_target(b, target, 0, 20);
+  host_traffic(b, 0, 12);
+  sim.step(4000);
+  uint64_t arrived = peer.writes_arrived;
+  feeding = false;
+  sim.macs[target]->drop_link(3000);
+  peer.target_down(target, false, false);
+  uint64_t dropped = sim.cycle;
+  peer.wait_idle(SETTLE);
+  sim.note(strf("%llu peer writes arrived before the link loss, %llu peer reads answered UR within %llu cycles",
+                (unsigned long long)arrived, (unsigned long long)peer.reads_refused, (unsigned long long)(sim.cycle - dropped)));
+  wait_dma_idle(sim, SETTLE);
+  ep.hold_np_credits = false;
+  wait_back(b, target);
+  after_outage(b, target, "link loss");
+  b.finish();
+}
+
+static RegisterTest reg_p2p_linkdown("p2p_linkdown", p2p_linkdown);
+
+}  // namespace tdy
