@@ -470,7 +470,15 @@ bool PeerModel::idle() const {
 }
 
 void PeerModel::wait_idle(uint64_t timeout) {
-  sim_.run_until([&] { return idle(); }, timeout, "peer requests to be delivered and answered");
+  uint64_t start = sim_.cycle;
+  while (!idle()) {
+    if (sim_.cycle - start > timeout) {
+      check_end();
+      fail(strf("timeout after %llu cycles: peer requests to be delivered and answered (%s)", (unsigned long long)timeout,
+                summary().c_str()));
+    }
+    sim_.step();
+  }
 }
 
 void PeerModel::check_end() {
