@@ -682,6 +682,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        Status follow the condition with MSI off, pin A gated by Interrupt
        Disable
      - root port interrupt
+   * - ``p2p_model_selftest``
+     - faults handed straight to the peer model's hooks: a write nobody
+       sent, writes out of order, a read passing a write, wrong completion
+       data, a second completion, UR in place of CA, a write from before a
+       flush on the returned link
+     - each fault reported once (one in the reduced build, where peer
+       addresses are UR)
+     - the peer model
    * - ``p2p_wr``
      - MPS 256; the switch on port 3; 40 rounds of one to three peer writes
        of 1 to 256 bytes at any alignment, 30 % with RO, in both directions

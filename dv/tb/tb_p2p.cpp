@@ -234,7 +234,7 @@ bool PeerModel::on_request(int port, Endpoint *ep, const Tlp &t) {
 
 void PeerModel::on_write_arrival(int port, Function &f, const Tlp &t) {
   Bytes bytes = t.pack();
-  std::string what = strf("port %d: peer %s addr %llx", port, t.str().c_str(), (unsigned long long)t.addr);
+  std::string what = strf("port %d: peer %s", port, t.str().c_str());
   if (std::find(forbidden_[port].begin(), forbidden_[port].end(), bytes) != forbidden_[port].end()) {
     sim_.check(false, strf("%s: discarded by the flush of its target, yet it reached the link", what.c_str()));
     return;
@@ -282,7 +282,7 @@ void PeerModel::on_write_arrival(int port, Function &f, const Tlp &t) {
 }
 
 void PeerModel::on_read_arrival(int port, Function &f, const Tlp &t) {
-  std::string what = strf("port %d: peer %s addr %llx", port, t.str().c_str(), (unsigned long long)t.addr);
+  std::string what = strf("port %d: peer %s", port, t.str().c_str());
   auto it = reads_.find(read_key(t.requester_id, t.tag));
   if (it == reads_.end()) {
     sim_.check(false, strf("%s: no source sent this peer read", what.c_str()));

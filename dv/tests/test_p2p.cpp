@@ -764,4 +764,96 @@ static void p2p_linkdown(Sim &sim) {
 
 static RegisterTest reg_p2p_linkdown("p2p_linkdown", p2p_linkdown);
 
+
+// MODEL SELF-TEST
+// Faults handed straight to the model's hooks, without the block, must each
+// be reported. Runs on both builds; peer routing faults need the full build.
+
+static void p2p_model_selftest(Sim &sim) {
+  P2pBench b(sim, false);
+  PeerModel &peer = *b.peer;
+  Endpoint &source = *sim.eps[0];
+  uint16_t requester = uint16_t(sim.ref->bridge[0].sec << 8);
+  uint64_t area = b.area(b.targets[1], b.requesters[0]);
+  auto request = [&](bool write, uint64_t addr, uint16_t tag) {
+    Tlp t;
+    t.fmt = write ? 2 : 0;
+    t.length = 16;
+    t.first_be = t.last_be = 0xF;
+    t.addr = addr;
+    t.requester_id = requester;
+    t.tag = tag;
+    if (write) t.payload = random_bytes(sim, 64);
+    return t;
+  };
+  int expected = 0;
+  auto expect_errors = [&](int count, const char *what) {
+    expected += count;
+    sim.check(int(sim.errors) == expected, strf("model self-test, %s: %llu errors, expected %d", what,
+                                                (unsigned long long)sim.errors, expected));
+    if (int(sim.errors) != expected) fail("model self-test failed");
+  };
+
+  // a peer write that nobody sent
+  sim.ref->on_request(1, request(true, area, 0));
+  expect_errors(1, "unsent write");
+  if (!sim.full_build) {
+    // the reduced build classifies every peer address as UR
+    sim.check(peer.classify(0, request(true, area, 0)).route == Route::DROP, "peer address not dropped in the reduced build");
+    if (sim.errors == 1) sim.errors = 0;
+    return;
+  }
+
+  // two writes delivered out of order, then a read that passes a write
+  Tlp first = request(true, area, 0), second = request(true, area + 64, 0);
+  source.on_sent(0, first.pack());
+  source.on_sent(0, second.pack());
+  sim.ref->on_request(1, second);
+  expect_errors(1, "writes out of order");
+  Tlp read = request(false, area + WRITE_AREA, 0x11);
+  source.on_sent(0, read.pack());
+  sim.ref->on_request(1, read);
+  expect_errors(1, "read passing a write");
+
+  // a completion with the wrong data, then a second one for the same read
+  Tlp cpl;
+  cpl.fmt = 2;
+  cpl.type = 0x0A;
+  cpl.length = 16;
+  cpl.byte_count = 64;
+  cpl.requester_id = requester;
+  cpl.tag = 0x11;
+  cpl.completer_id = uint16_t(sim.ref->bridge[1].sec << 8);
+  cpl.payload = Bytes(64, 0);
+  for (size_t i = 0; i < 64; i++) cpl.payload[i] = uint8_t(~b.targets[1].ep->memory[PEER_AREA + WRITE_AREA + i]);
+  sim.eps[1]->on_sent(1, cpl.pack());
+  sim.dma->on_completion(0, cpl);
+  expect_errors(1, "completion data");
+  sim.dma->on_completion(0, cpl);
+  expect_errors(1, "second completion");
+
+  // a refused read answered with the wrong status and Completer ID
+  Tlp refused = request(false, area + WRITE_AREA + BLOCK, 0x12);
+  source.on_sent(0, refused.pack());
+  peer.target_down(1, true, true);
+  Tlp ur;
+  ur.type = 0x0A;
+  ur.requester_id = requester;
+  ur.tag = 0x12;
+  ur.status = CPL_UR;
+  ur.byte_count = 64;
+  ur.completer_id = peer.root_id(1);
+  sim.dma->on_completion(0, ur);
+  expect_errors(1, "UR in place of CA");
+  sim.ref->on_request(1, first);
+  peer.target_up(1);
+  sim.ref->on_request(1, second);
+  expect_errors(1, "write from before the flush on the new link");
+
+  sim.note(strf("%d faults reported as expected", expected));
+  sim.errors = 0;
+}
+
+static RegisterTest reg_p2p_model_selftest("p2p_model_selftest", p2p_model_selftest);
+
 }  // namespace tdy
