@@ -360,9 +360,10 @@ bool PeerModel::on_completion(int port, const Tlp &c) {
       return true;
     }
     int status = synthesized ? r.refuse_status : CPL_UR;
+    uint8_t attr = r.tlp.attr & 3;  // RO and NS of the request, IDO 0
     sim_.check(c.kind() == K_CPL && c.status == status && c.byte_count == byte_count && c.lower_addr == lower && !c.ep &&
-                   c.tc == 0,
-               strf("%s: expected Cpl status %d bc %d la %02x", what.c_str(), status, byte_count, lower));
+                   c.tc == r.tlp.tc && c.attr == attr,
+               strf("%s: expected Cpl status %d bc %d la %02x attr %x", what.c_str(), status, byte_count, lower, attr));
     if (synthesized)
       reads_refused++;
     else
