@@ -313,8 +313,9 @@ and when it is back in DL_Active. A monitor on the MAC transmit interface
 marks the peer reads whose first beat has left for the target. At the
 event, every read that has neither left nor reached the target must get
 exactly one completion from the root complex: Completer ID {ROOT_BUS, target
-port, 0}, UR, or CA when the target is contained with CPL_CA set, and the
-Byte Count and Lower Address of a UR completion. A read that had left may
+port, 0}, UR, or CA when the target is contained with CPL_CA set, TC and
+the RO and NS attributes of the request, and the Byte Count and Lower
+Address of a UR completion. A read that had left may
 get its completion or none. A read sent less than 200 cycles before the
 event may instead get UR from its own root port, and its port may then log
 UNC_UR. The writes that reach a target across the event must be a prefix
