@@ -47,7 +47,10 @@ PeerModel::~PeerModel() {
   sim_.ref->peer_request = nullptr;
   sim_.dma->memory_route = nullptr;
   sim_.dma->peer_completion = nullptr;
-  for (int p = 0; p < NUM_PORTS; p++) sim_.eps[p]->on_sent = prior_sent_[p];
+  for (int p = 0; p < NUM_PORTS; p++) {
+    sim_.eps[p]->on_sent = prior_sent_[p];
+    if (switched_[p]) sim_.eps[p]->on_request = prior_request_[p];
+  }
   for (auto &f : functions_)
     if (f->ep != sim_.eps[f->port].get()) f->ep->on_request = nullptr;
 }
@@ -220,19 +223,47 @@ void PeerModel::on_sent(int port, const Bytes &bytes) {
 
 // PEER REQUESTS AT THE TARGETS
 
+// Below a switch the order is judged where the TLP leaves the link, because
+// the switch delays requests to its functions but not completions.
+void PeerModel::add_switch(int port, Endpoint &link) {
+  switched_[port] = true;
+  auto forward = link.on_request;
+  prior_request_[port] = forward;
+  link.on_request = [this, port, forward](int at, const Tlp &t) {
+    TlpKind kind = t.kind();
+    if ((kind == K_MWR || kind == K_MRD) && t.requester_id != root_id(port)) {
+      if (kind == K_MWR)
+        on_write_arrival(port, t);
+      else
+        on_read_arrival(port, t);
+    }
+    if (forward) forward(at, t);
+  };
+}
+
 bool PeerModel::on_request(int port, Endpoint *ep, const Tlp &t) {
   TlpKind kind = t.kind();
   if ((kind != K_MWR && kind != K_MRD) || t.requester_id == root_id(port)) return false;
   Function *f = function_of(ep);
   if (!f) return false;
-  if (kind == K_MWR)
-    on_write_arrival(port, *f, t);
-  else
-    on_read_arrival(port, *f, t);
+  std::string what = strf("port %d: peer %s", port, t.str().c_str());
+  if (kind == K_MWR) {
+    if (!switched_[port]) on_write_arrival(port, t);
+    uint64_t bar = f->ep->bar0();
+    for (uint64_t i = 0; i < request_bytes(t); i++)
+      if (byte_enabled(t, i) && t.addr + i >= bar && t.addr + i - bar < f->ep->bar_size[0])
+        f->landed[t.addr + i - bar] = t.payload[i];
+  } else {
+    if (!switched_[port]) on_read_arrival(port, t);
+    auto it = reads_.find(read_key(t.requester_id, t.tag));
+    if (it != reads_.end())
+      sim_.check(!it->second.function || it->second.function == f,
+                 strf("%s: reached another function than its address names", what.c_str()));
+  }
   return true;
 }
 
-void PeerModel::on_write_arrival(int port, Function &f, const Tlp &t) {
+void PeerModel::on_write_arrival(int port, const Tlp &t) {
   Bytes bytes = t.pack();
   std::string what = strf("port %d: peer %s", port, t.str().c_str());
   if (std::find(forbidden_[port].begin(), forbidden_[port].end(), bytes) != forbidden_[port].end()) {
@@ -273,15 +304,12 @@ void PeerModel::on_write_arrival(int port, Function &f, const Tlp &t) {
                              source));
   else if (!retired)
     writes_before_b++;
-  uint64_t bar = f.ep->bar0();
-  for (uint64_t i = 0; i < request_bytes(t); i++)
-    if (byte_enabled(t, i) && t.addr + i >= bar && t.addr + i - bar < f.ep->bar_size[0]) f.landed[t.addr + i - bar] = t.payload[i];
   payload_arrived[port] += request_bytes(t);
   if (!first_arrival[port]) first_arrival[port] = sim_.cycle;
   last_arrival[port] = sim_.cycle;
 }
 
-void PeerModel::on_read_arrival(int port, Function &f, const Tlp &t) {
+void PeerModel::on_read_arrival(int port, const Tlp &t) {
   std::string what = strf("port %d: peer %s", port, t.str().c_str());
   auto it = reads_.find(read_key(t.requester_id, t.tag));
   if (it == reads_.end()) {
@@ -292,7 +320,6 @@ void PeerModel::on_read_arrival(int port, Function &f, const Tlp &t) {
   sim_.check(r.target == port, strf("%s: sent for port %d", what.c_str(), r.target));
   sim_.check(t.pack() == r.bytes, strf("%s: changed on its way, sent as %s", what.c_str(), hex(r.bytes).c_str()));
   sim_.check(!r.arrived, strf("%s: arrived twice", what.c_str()));
-  sim_.check(!r.function || r.function == &f, strf("%s: reached another function than its address names", what.c_str()));
   r.arrived = true;
   sim_.check(resolved(r.source, port) >= r.writes_before,
              strf("%s: passed %llu earlier peer writes of port %d to this port", what.c_str(),
@@ -491,9 +518,10 @@ void PeerModel::check_end() {
   for (auto &entry : reads_) {
     const Read &r = entry.second;
     if (r.vanish_ok || reported++ >= 4) continue;
-    sim_.check(false, strf("peer read %04x tag %03x from port %d to port %d: %s, %zu completions waiting", r.tlp.requester_id,
-                           r.tlp.tag, r.source, r.target, r.arrived ? "reached the target" : "never reached the target",
-                           r.completions.size()));
+    sim_.check(false, strf("peer read %04x tag %03x from port %d to port %d, sent at %llu: %s, %zu completions waiting%s",
+                           r.tlp.requester_id, r.tlp.tag, r.source, r.target, (unsigned long long)r.sent,
+                           r.arrived ? "reached the target" : r.left ? "left for the target" : "never left for the target",
+                           r.completions.size(), r.refuse_status >= 0 ? ", owed an answer since its target went down" : ""));
   }
   for (int p = 0; p < NUM_PORTS; p++)
     if (!strays_[p].empty()) sim_.check(false, strf("%zu completions never forwarded to port %d", strays_[p].size(), p));

@@ -16,6 +16,7 @@ class PeerModel {
   // target functions: the endpoint of every port is one, functions below a
   // switch are added with the port they sit behind
   void add_function(int port, Endpoint &function);
+  void add_switch(int port, Endpoint &link);  // the endpoint that carries a switch's link
   void set_acs(int port, uint32_t ctl, uint32_t egress);
 
   // link or containment events of a port, told by the test when they happen
@@ -89,8 +90,8 @@ class PeerModel {
   void on_sent(int port, const Bytes &bytes);
   bool on_request(int port, Endpoint *ep, const Tlp &tlp);
   bool on_completion(int port, const Tlp &tlp);
-  void on_write_arrival(int port, Function &function, const Tlp &tlp);
-  void on_read_arrival(int port, Function &function, const Tlp &tlp);
+  void on_write_arrival(int port, const Tlp &tlp);
+  void on_read_arrival(int port, const Tlp &tlp);
   void finish_read(std::map<uint32_t, Read>::iterator it);
   void monitor();
   Function *function_at(int port, uint64_t addr);
@@ -100,13 +101,14 @@ class PeerModel {
   Sim &sim_;
   std::vector<std::unique_ptr<Function>> functions_;
   std::function<void(int, const Bytes &)> prior_sent_[NUM_PORTS];
+  std::function<void(int, const Tlp &)> prior_request_[NUM_PORTS];
   std::deque<Write> writes_[NUM_PORTS][NUM_PORTS];  // source, target: sent, not yet arrived
   uint64_t sent_count_[NUM_PORTS][NUM_PORTS] = {};
   uint64_t resolved_[NUM_PORTS][NUM_PORTS] = {};    // arrived or lost, in send order
   std::vector<Bytes> forbidden_[NUM_PORTS];         // writes discarded by a flush of the target
   std::map<uint32_t, Read> reads_;                  // requester ID << 10 | tag
   std::deque<Bytes> strays_[NUM_PORTS];             // completions forwarded without a peer read
-  bool down_[NUM_PORTS] = {}, lossy_[NUM_PORTS] = {};
+  bool down_[NUM_PORTS] = {}, lossy_[NUM_PORTS] = {}, switched_[NUM_PORTS] = {};
   uint64_t down_cycle_[NUM_PORTS] = {};
   Bytes tx_packet_[NUM_PORTS];
   bool tx_open_[NUM_PORTS] = {};

@@ -128,6 +128,7 @@ P2pBench::P2pBench(Sim &s, bool with_switch, int limited_port) : sim(s) {
   int index = 0;
   for (int p = 0; p < NUM_PORTS; p++) {
     if (with_switch && p == SWITCH_PORT) {
+      peer->add_switch(p, *sim.eps[p]);
       for (int d = 0; d < 2; d++) {
         peer->add_function(p, *below[d]);
         requesters.push_back({p, (sec + 2 + d) << 8, index++});
@@ -741,7 +742,7 @@ static void p2p_linkdown(Sim &sim) {
   bool feeding = true;
   uint64_t next = 0;
   sim.monitors.push_back([&] {
-    if (!feeding || sim.eps[0]->tl_out.size() >= 4) return;
+    if (!feeding || peer.writes_sent - peer.writes_arrived - peer.writes_lost >= 6 || next >= 0x80 * 400) return;
     b.write(b.requesters[0], b.area(to, b.requesters[0]) + (next += 0x80) % WRITE_AREA, 128);
   });
   queue_for_target(b, target, 0, 20);
@@ -752,6 +753,7 @@ static void p2p_linkdown(Sim &sim) {
   sim.macs[target]->drop_link(3000);
   peer.target_down(target, false, false);
   uint64_t dropped = sim.cycle;
+  sim.note(strf("link of port %d lost", target));
   peer.wait_idle(SETTLE);
   sim.note(strf("%llu peer writes arrived before the link loss, %llu peer reads answered UR within %llu cycles",
                 (unsigned long long)arrived, (unsigned long long)peer.reads_refused, (unsigned long long)(sim.cycle - dropped)));
