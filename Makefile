@@ -38,17 +38,19 @@ elab:
 	yosys -q -l $(BUILD)/elab/min.log -c syn/elab.tcl -- $(RTL_MIN_F) $(BUILD)/elab/min.il
 
 # SYNTHESIS AND TIMING (release step, outside CI)
-# Full build at full buffer sizes, ASAP7 slow corner, report in $(SYNTH_DIR)/report.txt
-SYNTH_DIR = $(abspath $(BUILD))/synth
+# Full build at full buffer sizes, ASAP7 slow corner, report in $(SYNTH_DIR)/report.txt.
+# SYNTH_TOP names one unit for a run of that unit alone at its default parameters.
+SYNTH_TOP ?= tdy_rc
+SYNTH_DIR ?= $(abspath $(BUILD))/synth
 .PHONY: synth
 synth:
 	test -d "$(FLOW_HOME)/platforms/asap7"
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- \
-	  $(CURDIR)/$(RTL_F) $(FLOW_HOME)/platforms/asap7
-	cd $(SYNTH_DIR) && sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
-	python3 syn/report.py $(SYNTH_DIR)
+	  $(CURDIR)/$(RTL_F) $(FLOW_HOME)/platforms/asap7 $(SYNTH_TOP)
+	cd $(SYNTH_DIR) && SYNTH_TOP=$(SYNTH_TOP) sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
+	python3 syn/report.py $(SYNTH_DIR) $(SYNTH_TOP)
 
 # PYTHON TOOLS
 venv: $(VENV)/.done

@@ -1,5 +1,6 @@
 set flist [lindex $argv 0]
 set platform [lindex $argv 1]
+set top [lindex $argv 2]
 
 # LIBRARIES
 # RVT cells at the slow corner, and the macros named in macros.f as black boxes
@@ -24,15 +25,18 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 yosys read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 
 # READ
-yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top tdy_rc
-yosys hierarchy -check -top tdy_rc
+yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top $top
+yosys hierarchy -check -top $top
 yosys setattr -unset init
 
 # Module names carry their instance path, which the report uses to group endpoints.
 yosys tee -q -o modules.txt ls
 
 # GENERIC SYNTHESIS
-yosys synth -top tdy_rc -flatten -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+# The hierarchy is kept through mapping, so ABC optimises one unit instance at
+# a time. Its run time grows much faster than the size of the logic it is
+# given, and the flattened block did not map in two hours.
+yosys synth -top $top -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys chformal -remove
 yosys delete t:\$print
 yosys rename -wire
@@ -52,6 +56,6 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # RESULTS
-yosys tee -q -o stat.txt stat {*}$lib_args
+yosys tee -q -o stat.txt stat -top $top {*}$lib_args
 yosys check -assert -mapped
 yosys write_verilog -noattr -noexpr -nohex -nodec netlist.v
