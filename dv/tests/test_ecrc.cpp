@@ -453,4 +453,73 @@ static void ecrc_gen(Sim &sim) {
 
 static RegisterTest reg_ecrc_gen("ecrc_gen", ecrc_gen);
 
+// DIGESTS ACROSS REPLAYS
+
+// GEN_EN is set on every port and every endpoint TLP carries a digest, while
+// the links corrupt TLPs both ways, drop DLLPs and nullify endpoint TLPs. A
+// replayed TLP must carry the digest of its first transmission, and a TLP
+// replayed by the endpoint must pass the block's check.
+static void ecrc_replay(Sim &sim) {
+  setup_dma(sim);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    regs_clear_status(sim, p);
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_ECRC_CTL)), GEN_EN);
+    sim.eps[p]->ecrc_send = true;
+    sim.macs[p]->cfg.tx_corrupt_rate = 1.0 / 100;
+    sim.macs[p]->cfg.rx_corrupt_rate = 1.0 / 100;
+    sim.macs[p]->cfg.dllp_drop_rate = 0.02;
+    sim.eps[p]->nullify_rate = 1.0 / 200;
+  }
+  expect_digests(sim, sim.full_build ? 1 : 0);
+
+  uint64_t serial = 0;
+  std::deque<std::shared_ptr<AxiTxn>> open;
+  auto answered = [](const std::shared_ptr<AxiTxn> &t) {
+    return !t->resp.empty() && (t->write || t->rdata.size() == size_t(t->len) + 1);
+  };
+  sim.monitors.push_back([&] {
+    int p = int(serial % NUM_PORTS);
+    while (!open.empty() && answered(open.front())) open.pop_front();
+    if (open.size() < 16) {
+      uint64_t slot = (serial / NUM_PORTS) % 128;
+      if (serial % 2)
+        open.push_back(axi_write(sim, uint8_t(0x20 + p), port_mem_base(p) + 0x20000 + 0x200 * slot, 2, 6, 0.9));
+      else
+        open.push_back(axi_read(sim, uint8_t(0x28 + p), port_mem_base(p) + 0x40000 + 0x200 * slot, 2, 6));
+      serial++;
+    }
+    Endpoint &ep = *sim.eps[p];
+    if (ep.tl_out.size() < 4) {
+      uint64_t offset = 0x200 * (serial % 64);
+      if (serial % 3)
+        ep.dma_write(host_pcie(p, 0x10000 + offset + sim.rand_range(0, 3)), random_bytes(sim, int(sim.rand_range(1, 250))));
+      else if (ep.dma_reads_open() < 16)
+        ep.dma_read(host_pcie(p, READ_AREA + offset + sim.rand_range(0, 7)), int(sim.rand_range(1, 500)));
+    }
+  });
+  sim.step(15000);
+  sim.monitors.clear();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    sim.macs[p]->cfg.tx_corrupt_rate = sim.macs[p]->cfg.rx_corrupt_rate = sim.macs[p]->cfg.dllp_drop_rate = 0;
+    sim.eps[p]->nullify_rate = 0;
+  }
+  finish(sim);
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
+
+  uint64_t to_endpoints = 0, to_block = 0, endpoint_replays = 0;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    to_endpoints += sim.macs[p]->tx_corrupted;
+    to_block += sim.macs[p]->rx_corrupted;
+    endpoint_replays += sim.eps[p]->replays;
+  }
+  sim.note(strf("%llu TLPs corrupted towards the endpoints, %llu towards the block, %llu endpoint replays, "
+                "%llu TLPs from the block with a digest",
+                (unsigned long long)to_endpoints, (unsigned long long)to_block, (unsigned long long)endpoint_replays,
+                (unsigned long long)digests_seen(sim)));
+  sim.check(to_endpoints > 0 && to_block > 0, "no TLP was corrupted, the run proves nothing");
+  if (sim.full_build) sim.check(digests_seen(sim) > 0, "no TLP with a digest while GEN_EN is 1");
+}
+
+static RegisterTest reg_ecrc_replay("ecrc_replay", ecrc_replay);
+
 }  // namespace tdy
