@@ -707,6 +707,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        link capacity, digests included; while GEN_EN flips, each TLP whole in
        one form, and both forms seen
      - ECRC generation
+   * - ``ecrc_replay``
+     - GEN_EN set and a digest on every endpoint TLP; CPU and inbound traffic
+       for 15,000 cycles while the links corrupt one TLP in 100 each way,
+       drop 2 % of DLLPs and nullify one endpoint TLP in 200
+     - every TLP at the endpoints with TD as GEN_EN says and a good digest,
+       replays included; no UNC_STATUS bit; host memory byte by byte; TLPs
+       corrupted both ways
+     - digests across replays
    * - ``hp_events``
      - port 2: presence toggled and the link taken down and up with Link
        Disable, each with its event enable and Hot-Plug Interrupt Enable off
@@ -817,12 +825,14 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
-``ecrc_rx``                 fails      full build: a completion with a bad digest also sets
-                                       UNC_POISONED; passes on the reduced build
+``ecrc_rx``                 passes     first failed on the full build, where a completion with a bad
+                                       digest also set UNC_POISONED; fixed in the RTL
 ``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
                                        the reduced build; read throughput with digests 99.3 to 99.6 %
                                        of link capacity; 51 flips under traffic gave 5,367 TLPs with
                                        a digest and 7,252 without
+``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
+                                       20 endpoint replays, 6,774 TLPs from the block with a digest
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
