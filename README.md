@@ -214,7 +214,6 @@ Weaknesses:
 - A completion poisoned for a bad digest is filtered out of `tdy_cpl`'s error report in `tdy_port`, because `tdy_cpl` would log it again as UNC_POISONED; the filter recognises it by EP clear in the logged header.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
-- The ECRC tests send no peer TLPs, because `tdy_p2p` is not in the top yet, so forwarded digests are not tested at the top level.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
