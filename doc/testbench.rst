@@ -767,6 +767,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        link capacity, digests included; while GEN_EN flips, each TLP whole in
        one form, and both forms seen
      - ECRC generation
+   * - ``ecrc_replay``
+     - GEN_EN set and a digest on every endpoint TLP; CPU and inbound traffic
+       for 15,000 cycles while the links corrupt one TLP in 100 each way,
+       drop 2 % of DLLPs and nullify one endpoint TLP in 200
+     - every TLP at the endpoints with TD as GEN_EN says and a good digest,
+       replays included; no UNC_STATUS bit; host memory byte by byte; TLPs
+       corrupted both ways
+     - digests across replays
    * - ``hp_events``
      - port 2: presence toggled and the link taken down and up with Link
        Disable, each with its event enable and Hot-Plug Interrupt Enable off
@@ -982,8 +990,8 @@ Test                        State      Notes
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
-``ecrc_rx``                 fails      full build: a completion with a bad digest also sets
-                                       UNC_POISONED; passes on the reduced build
+``ecrc_rx``                 passes     first failed on the full build, where a completion with a bad
+                                       digest also set UNC_POISONED; fixed in the RTL
 ``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
                                        the reduced build; read throughput with digests 99.3 to 99.6 %
                                        of link capacity; 51 flips under traffic gave 5,367 TLPs with
@@ -999,6 +1007,9 @@ Test                        State      Notes
 ``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
                                        windows and BARs in both builds; port 0 took 1,043 of its 1,200
                                        inbound writes between the removal and the end of the enumeration
+``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
+                                       20 endpoint replays, 6,774 TLPs from the block with a digest
+
 
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
 ``p2p_wr``                  see below

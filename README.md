@@ -220,7 +220,6 @@ Weaknesses:
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
 - `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
-- The ECRC tests send no peer TLPs, because `tdy_p2p` is not in the top yet, so forwarded digests are not tested at the top level. ECRC generation with link errors and replays is not run at the top level either.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
