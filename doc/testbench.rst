@@ -707,16 +707,16 @@ tick every 4 cycles instead of every 320, and the table says where.
        and on, a second event while the bit is set, the missing enable set
        afterwards, W1C clears with and without byte enables, link events
        with the MSI masked, MSI Enable cleared while an MSI is pending and
-       set again; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
-       event is pending; Slot Capabilities written with all ones, with the
-       power fields, with byte 3 only and while the link is down
+       set again; then with MSI Enable clear, Interrupt Disable toggled and
+       MSI Enable set while the event is pending; Slot Capabilities written
+       with all ones, with the power fields, with byte 3 only and while the
+       link is down
      - Slot Capabilities, Slot Control and Slot Status against the slot
        model, root port MSIs, the Pending bit and pin A of ``o_intx`` as
-       predicted, nothing on
-       RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
-       per write on a link that is up with the programmed value, the other
-       ports untouched; in the reduced build fixed slot registers and no
-       event, MSI, INTA or message
+       predicted, nothing on RAS_PENDING or ``o_ras_irq``, one
+       Set_Slot_Power_Limit per link up and per write on a link that is up
+       with the programmed value, the other ports untouched; in the reduced
+       build fixed slot registers and no event, MSI, INTA or message
      - slot events and the hot-plug interrupt
    * - ``hp_surprise``
      - port 1 removed (presence and link drop in one cycle) while 32
@@ -749,18 +749,19 @@ tick every 4 cycles instead of every 320, and the table says where.
      - the cycle that tells a removal from a surprise down
    * - ``hp_reinsert``
      - ports 2 and 3 emptied during the block reset; the device behind
-       port 1 used and removed
-       (presence first, the link 50 cycles later), a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+       port 1 used and removed (presence first, the link 50 cycles later),
+       a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
        inserted, its link released later; the slot power fields written
        beforehand; port 0 carries an inbound write stream and CPU reads and
        writes throughout
      - no PDC for the slots emptied in reset; PDC at removal and insertion
-       and DLL State Changed at link loss and link up, each with its MSI; UR for configuration requests before
-       DL_Active; one Set_Slot_Power_Limit with the programmed value at link
-       up; bus numbers, windows and BARs from the enumeration equal to the
-       test's computation; reads and writes through the new BAR0; every
-       request and inbound write of port 0 completes, also during the
-       exchange
+       and DLL State Changed at link loss and link up, each with its MSI;
+       UR at once for configuration requests while the link is down and in
+       the cycle it comes up; one Set_Slot_Power_Limit with the programmed
+       value at link up; bus numbers, windows and BARs from the enumeration
+       equal to the test's computation; reads and writes through the new
+       BAR0; every request and inbound write of port 0 completes, also
+       during the exchange
      - re-insertion and enumeration of a new device
 
 Results

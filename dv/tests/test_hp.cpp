@@ -905,8 +905,13 @@ static void hp_reinsert(Sim &sim) {
   check_power_messages(sim, hp, f, before, power, "new device present, link down");
   hp.clear_slot_status(f, SLOT_STS_PDC);
   model.clear(f, SLOT_STS_PDC);
-  cpu_batch(2);
   hp.release_link(f);
+  sim.run_until([&] { return sim.macs[f]->up(); }, 2000, "new device's link up");
+  sim.cpu->valid_gap = 0;
+  CfgResult training = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0, UR_ANSWER_LIMIT);
+  sim.check(training.resp == OKAY && training.data == 0xFFFFFFFFu,
+            strf("configuration read in the cycle the link comes up: resp %d data %08x, expected UR", training.resp, training.data));
+  cpu_batch(2);
   wait_link_active(sim, f, 20000);
   wait_dl(sim, f, true, "new device");
   model.link(f);
