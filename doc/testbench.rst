@@ -321,7 +321,9 @@ stream and fence check of the containment tests.
 * Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
   value and scale, and its header fields are checked.
 * A monitor records, per port, the cycle in which each new AW or AR valid is
-  presented on a manager.
+  presented on a manager. The inbound specification stops new requests when
+  DL_Active falls but gives no cycle count, so the surprise removal test
+  allows 8 cycles of register stages after the link loss.
 * The enumeration of a new device runs the enum test's enumerator through the
   block from the root bus. The expected bus numbers, windows and BARs are
   computed by the test with the same allocation rules for one endpoint
