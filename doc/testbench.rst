@@ -850,7 +850,7 @@ Test                        State      Notes
 ``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
                                        build
 ``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
-                                       windows and BARs in both builds; port 0 took 1,043 of its 1,200
+                                       windows and BARs in both builds; port 0 took 1,042 of its 1,200
                                        inbound writes between the removal and the end of the enumeration
 ==========================  =========  ================================================================
 
@@ -895,8 +895,8 @@ The hot-plug tests first failed on the full build in the checks of the
 error log: a link loss with the slot already empty was logged as a surprise
 down. The configuration space specification now counts it as a removal,
 and the RTL follows it. The packet traces of the hot-plug tests pass the
-trace re-check on both builds, and seeds 2 to 4 of ``hp_events``,
-``hp_surprise`` and ``hp_reinsert`` pass on both builds.
+trace re-check on both builds, and seeds 2 and 3 of the four hot-plug
+tests pass on both builds.
 
 In ``link_err`` the traffic runs on ports 0 and 1 only, because four loaded
 ports would ask for more than the AXI W and R channels carry and the links
