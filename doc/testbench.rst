@@ -322,7 +322,9 @@ stream and fence check of the containment tests.
 * Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
   value and scale, and its header fields are checked.
 * A monitor records, per port, the cycle in which each new AW or AR valid is
-  presented on a manager.
+  presented on a manager. The inbound specification stops new requests when
+  DL_Active falls but gives no cycle count, so the surprise removal test
+  allows 8 cycles of register stages after the link loss.
 * The enumeration of a new device runs the enum test's enumerator through the
   block from the root bus. The expected bus numbers, windows and BARs are
   computed by the test with the same allocation rules for one endpoint
@@ -781,16 +783,16 @@ tick every 4 cycles instead of every 320, and the table says where.
        and on, a second event while the bit is set, the missing enable set
        afterwards, W1C clears with and without byte enables, link events
        with the MSI masked, MSI Enable cleared while an MSI is pending and
-       set again; then with MSI Enable clear, Interrupt Disable toggled and MSI Enable set while the
-       event is pending; Slot Capabilities written with all ones, with the
-       power fields, with byte 3 only and while the link is down
+       set again; then with MSI Enable clear, Interrupt Disable toggled and
+       MSI Enable set while the event is pending; Slot Capabilities written
+       with all ones, with the power fields, with byte 3 only and while the
+       link is down
      - Slot Capabilities, Slot Control and Slot Status against the slot
        model, root port MSIs, the Pending bit and pin A of ``o_intx`` as
-       predicted, nothing on
-       RAS_PENDING or ``o_ras_irq``, one Set_Slot_Power_Limit per link up and
-       per write on a link that is up with the programmed value, the other
-       ports untouched; in the reduced build fixed slot registers and no
-       event, MSI, INTA or message
+       predicted, nothing on RAS_PENDING or ``o_ras_irq``, one
+       Set_Slot_Power_Limit per link up and per write on a link that is up
+       with the programmed value, the other ports untouched; in the reduced
+       build fixed slot registers and no event, MSI, INTA or message
      - slot events and the hot-plug interrupt
    * - ``hp_surprise``
      - port 1 removed (presence and link drop in one cycle) while 32
@@ -823,18 +825,19 @@ tick every 4 cycles instead of every 320, and the table says where.
      - the cycle that tells a removal from a surprise down
    * - ``hp_reinsert``
      - ports 2 and 3 emptied during the block reset; the device behind
-       port 1 used and removed
-       (presence first, the link 50 cycles later), a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
+       port 1 used and removed (presence first, the link 50 cycles later),
+       a device with other BARs (256 KB, 1 MB prefetchable 64-bit, 8 KB)
        inserted, its link released later; the slot power fields written
        beforehand; port 0 carries an inbound write stream and CPU reads and
        writes throughout
      - no PDC for the slots emptied in reset; PDC at removal and insertion
-       and DLL State Changed at link loss and link up, each with its MSI; UR for configuration requests before
-       DL_Active; one Set_Slot_Power_Limit with the programmed value at link
-       up; bus numbers, windows and BARs from the enumeration equal to the
-       test's computation; reads and writes through the new BAR0; every
-       request and inbound write of port 0 completes, also during the
-       exchange
+       and DLL State Changed at link loss and link up, each with its MSI;
+       UR at once for configuration requests while the link is down and in
+       the cycle it comes up; one Set_Slot_Power_Limit with the programmed
+       value at link up; bus numbers, windows and BARs from the enumeration
+       equal to the test's computation; reads and writes through the new
+       BAR0; every request and inbound write of port 0 completes, also
+       during the exchange
      - re-insertion and enumeration of a new device
 
    * - ``p2p_model_selftest``
@@ -1005,7 +1008,7 @@ Test                        State      Notes
 ``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
                                        build
 ``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
-                                       windows and BARs in both builds; port 0 took 1,043 of its 1,200
+                                       windows and BARs in both builds; port 0 took 1,042 of its 1,200
                                        inbound writes between the removal and the end of the enumeration
 ``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
                                        20 endpoint replays, 6,774 TLPs from the block with a digest
@@ -1064,8 +1067,8 @@ The hot-plug tests first failed on the full build in the checks of the
 error log: a link loss with the slot already empty was logged as a surprise
 down. The configuration space specification now counts it as a removal,
 and the RTL follows it. The packet traces of the hot-plug tests pass the
-trace re-check on both builds, and seeds 2 to 4 of ``hp_events``,
-``hp_surprise`` and ``hp_reinsert`` pass on both builds.
+trace re-check on both builds, and seeds 2 and 3 of the four hot-plug
+tests pass on both builds.
 
 In ``link_err`` the traffic runs on ports 0 and 1 only, because four loaded
 ports would ask for more than the AXI W and R channels carry and the links
