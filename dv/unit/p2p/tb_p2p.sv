@@ -978,6 +978,33 @@ module tb_p2p;
     end
     finish_test("held_full", e);
 
+    // A target whose NP queue stops granting loses its link for a long time
+    // while one source streams writes to it and two sources have reads queued
+    e = errors;
+    begin
+      set_ready(100);
+      ready_pct[C][0] = 60;
+      valid_pct = 100;
+      grant_min = 1;
+      grant_max = 4;
+      grant_hold = 1'b1;
+      for (int i = 0; i < 150; i++) send(make_tlp(P, 0, 2, 1'b0, 1'b0, 32));
+      for (int i = 0; i < 20; i++) send(make_tlp(NP, 0, 2, 1'b0, 1'b0, 16));
+      for (int i = 0; i < 40; i++) send(make_tlp(NP, 3, 2, 1'b0, 1'b0, 16));
+      for (int i = 0; i < 10; i++) begin
+        send(make_tlp(C, 2, 0, 1'b0, 1'b0, 16));
+        send(make_tlp(C, 2, 3, 1'b0, 1'b0, 16));
+      end
+      wait_cycles(300);
+      up_nxt[2] = 1'b0;
+      wait_cycles(3000);
+      up_nxt[2] = 1'b1;
+      grant_hold = 1'b0;
+      for (int i = 0; i < 4; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 16));
+      drain_and_check();
+    end
+    finish_test("long_loss_with_queued_reads", e);
+
     // Reset in the middle of traffic
     e = errors;
     set_ready(60);
