@@ -17,7 +17,7 @@ between one source and one target, and watches the link state of the target.
 Structure
 ---------
 
-The unit is split into four files:
+The unit is split into four modules:
 
 - ``tdy_p2p`` holds the input FIFOs, the posted-write counts and the
   assertions, and connects the parts below,
@@ -46,10 +46,10 @@ after the payload when TD is set, and the LCRC last. ``desc`` is valid on
 every line, and ``desc.route`` = ``ROUTE_PEERn`` names the target port n.
 
 A forwarded TLP leaves as transmit-queue lines (``tdy_tx_line_t``) with
-``peer`` set. ``hdr`` carries the received header on every line of the TLP. The payload
-starts at byte 0 of the first line, and when TD is set the received digest DW
-follows the last payload DW unchanged, so the digest is forwarded end to end
-as a switch does. DWs after the last payload or digest DW are zero. A TLP
+``peer`` set. ``hdr`` carries the received header on every line of the TLP.
+The payload starts at byte 0 of the first line, and when TD is set the
+received digest DW follows the last payload DW unchanged, so the digest is
+forwarded end to end as a switch does. DWs after the last payload or digest DW are zero. A TLP
 without payload or digest is one line of zeros.
 
 Output line k takes the top 12 (3 DW header) or 11 (4 DW header) DWs of input
@@ -183,6 +183,10 @@ its merges take lines as usual and discard them instead of offering them:
   sees a TLP without its first line.
 * A peer read is refused and gets a synthesized completion.
 
+A valid output can therefore fall in the middle of a TLP. The merges in
+``tdy_port`` in front of the target queues must release a TLP of ``tdy_p2p``
+when the port is flushed, as ``tdy_ord_tx`` drops the partial TLP itself.
+
 ``tdy_ord_tx`` of the target discards its queues on a link-down or
 containment flush, and on a transmit stall flush. It reports the header of
 every discarded NP entry with ``peer`` set on ``i_np_drop``, one per cycle,
@@ -226,10 +230,11 @@ while that FIFO holds one, and the source's reads back up into its input FIFO.
 Reads handed in the cycles before the first report of a flush arrives add at
 most two more, so one flush never reports more than thirteen. A refused read
 waits in the NP merge register until the answer unit takes it, after the held
-reads. ``o_busy[t]`` is set while the FIFO
-holds a read, while a refused read waits for the answer unit, and while a
-completion for target t waits in the answer unit or in the completion merge
-of the requester's port. This keeps containment of port t BUSY until every
+reads.
+
+``o_busy[t]`` is set while the FIFO holds a read, while a refused read waits
+for the answer unit, and while a completion for target t waits in the answer
+unit or in the completion merge of the requester's port. This keeps containment of port t BUSY until every
 answer has left.
 
 Errors
@@ -314,7 +319,7 @@ Test                        Stimulus
                             after reset
 ``lengths_and_alignments``  writes of 1 to 48 DWs and up to 256 DWs, 3 and 4 DW
                             headers, with and without digest; completions of 0
-                            to 128 DWs; reads of every length step
+                            to 128 DWs; reads of 1 to 1024 DWs in steps of 37
 ``throughput``              180 reads from three sources to one target in at
                             most 192 cycles; 30 writes of 256 bytes in at most
                             162 cycles
