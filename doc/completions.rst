@@ -82,8 +82,8 @@ Accepting requests
 ``tdy_axi_out`` offers one ``tdy_np_req_t`` at a time on ``i_np_valid`` and
 ``i_np``. The request passes through a two-deep input register, so
 ``o_np_ready`` is a register and the unit accepts one request per cycle.
-``o_tag_free`` is high when a free entry exists and neither input register
-holds a request, so a request offered on the next cycle is allocated without
+``o_tag_free`` is high when a free entry exists, neither input register
+holds a request and no flush walk runs, so a request offered on the next cycle is allocated without
 waiting. ``tdy_axi_out`` hands over a non-posted write only on it, which keeps
 writes from waiting for a tag outside their wait limit. The request at the
 head is allocated when all of the following hold:
@@ -229,23 +229,31 @@ The header and data DW of every configuration request are kept in a 64 x 128
 Flush
 -----
 
-``i_flush`` starts a walk over the entries, one entry per cycle whenever the
-update port is not taken by ``tdy_cpl``. Every Pending and CRS-wait entry is
-answered with the ``i_flush_status`` sampled when the walk starts, and every
-entry, quarantined ones included, becomes free. If ``i_flush`` is still high
-when a walk ends, another walk starts one cycle later. The walk takes 64
-cycles plus one per completion event that arrives during it. ``o_flush_active``
-is high while a walk runs, and the containment unit waits for it to fall
-before it clears its busy bit.
+A rise of ``i_flush`` starts a walk over the entries as soon as no walk
+runs, unless ``i_flush`` has fallen again by then. The walk visits one entry per cycle whenever the update port is not
+taken by ``tdy_cpl``. Every Pending and CRS-wait entry is answered with the
+``i_flush_status`` sampled when the walk starts, and every entry, quarantined
+ones included, becomes free. A walk takes 64 cycles plus one per completion
+event that arrives during it. While ``i_flush`` stays high, a further walk
+starts only if some entry is not free when the previous one has ended.
+Nothing is allocated while ``i_flush`` is high, so a flush held through a
+long link-down walks once. ``o_flush_active`` is high while a walk runs, and
+the containment unit waits for it to fall before it clears its busy bit.
 
-No request is allocated while ``i_flush`` is high or a walk runs. A request
-that reaches the head of the input register in that time is answered at once,
-in the next cycle in which the update port gives no answer, with the flush
-status, ``line_base`` 0 and ``lines`` 0. It never gets a tag or lines, so
-nothing is to be freed for it. We answer rather than hold, because the port
-may be held in flush for as long as its link is down, and a held request
-would hang its AXI read. Requests keep being accepted during a flush and are
-answered this way, at most one per cycle.
+No request is allocated while ``i_flush`` is high or a walk runs, and
+``o_tag_free`` is low while a walk runs. A request that reaches the head of
+the input register while ``i_flush`` is high is answered at once, in the next
+cycle in which the update port gives no answer, with the flush status,
+``line_base`` 0 and ``lines`` 0. It never gets a tag or lines, so nothing is
+to be freed for it. We answer rather than hold, because the port may be held
+in flush for as long as its link is down, and a held request would hang its
+AXI read. Requests keep being accepted during a flush and are answered this
+way, at most one per cycle.
+
+A walk can outlast its flush request, for example after the one-cycle flush
+of a transmit stall or a link that returns within a walk. A request that
+reaches the head while such a walk runs with ``i_flush`` low waits at the
+head and is allocated when the walk ends, so at most one walk.
 
 Completion checks
 -----------------

@@ -159,7 +159,7 @@ The last condition makes the endpoint see the link go down, for the same
 reason as the hold after a block reset (Tody-RC interface, Resets and
 link-down). BUSY does not wait for the CPU to take its AXI responses. While
 the link is held disabled, ``tdy_tag`` sees its flush request the whole time
-and walks again and again, answering every request that reaches it.
+and answers every request that reaches it.
 
 In this release ``tdy_p2p`` is not built, so ``i_p2p_busy`` is tied low.
 
@@ -172,13 +172,12 @@ from DL_Active on configuration requests work again. Between the release and
 DL_Active, requests for the port are answered as UR, as for any port that is
 down.
 
-While the link is down, ``tdy_tag`` sees its flush request all the time and
-walks again and again, so the last walk can still run for up to 64 cycles
-after DL_Active. The port holds new requests at the input of ``tdy_tag``
-(``o_np_ready`` and ``o_tag_free`` low) while the link is up and a walk runs,
-so the first requests of the returned link wait for that walk instead of
-being refused. A request that was already offered to a full input of
-``tdy_tag`` stays offered and may still be refused.
+While the link is down, ``tdy_tag`` sees its flush request all the time, but
+it walks once for the request and again only while some entry is taken, so
+only the walk that starts at the trigger or at the link loss runs. A walk that
+still runs when the flush request falls holds the first request at the input
+of ``tdy_tag`` until it ends (Outstanding requests and completions, Flush), so
+no request of the returned link is refused.
 
 Timing
 ------

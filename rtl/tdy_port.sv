@@ -490,28 +490,6 @@ module tdy_port
   logic                                             dpc_flush;
   tdy_rsp_status_e                                  dpc_flush_status;
   logic                                             walk_busy;
-  logic                                             np_hold;
-  logic                                             np_offered_r;
-  logic                                             tag_np_valid;
-  logic                                             tag_np_ready;
-  logic                                             tag_free;
-
-  // A walk that outlasts the link-down flush into DL_Active would refuse the
-  // first requests of the returned link. They wait for its end instead, at
-  // most one walk, and are refused only while the link is really down. A
-  // request already offered to a full input stays offered.
-  assign np_hold      = dl_up & walk_busy & ~np_offered_r;
-  assign tag_np_valid = i_np_valid & ~np_hold;
-  assign o_np_ready   = tag_np_ready & ~np_hold;
-  assign o_tag_free   = tag_free & ~np_hold;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      np_offered_r <= 1'b0;
-    end else begin
-      np_offered_r <= tag_np_valid & ~tag_np_ready;
-    end
-  end
 
   // A transmit stall also flushes the tag table through tdy_dpc, so the
   // requests the queues held are answered now, not at their timeout.
@@ -522,10 +500,10 @@ module tdy_port
       .i_flush           (~dl_up | dpc_flush),
       .i_flush_status    (dpc_flush_status),
       .o_flush_active    (walk_busy),
-      .i_np_valid        (tag_np_valid),
+      .i_np_valid        (i_np_valid),
       .i_np              (i_np),
-      .o_np_ready        (tag_np_ready),
-      .o_tag_free        (tag_free),
+      .o_np_ready        (o_np_ready),
+      .o_tag_free        (o_tag_free),
       .o_txn_valid       (txn_valid),
       .o_txn             (txn_line),
       .i_txn_ready       (txn_ready),

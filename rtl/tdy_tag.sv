@@ -151,14 +151,16 @@ module tdy_tag
   end
 
   // A non-posted write is handed over only on this, so it never waits here
-  // for a tag outside the wait limit of tdy_axi_out.
+  // for a tag outside the wait limit of tdy_axi_out. No tag is free while a
+  // flush walk runs.
   logic tag_free_r;
+  logic flush_active_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_free_r <= 1'b0;
     end else begin
-      tag_free_r <= free_any_nxt && !head_held_nxt;
+      tag_free_r <= free_any_nxt && !head_held_nxt && !flush_active_nxt;
     end
   end
 
@@ -243,31 +245,51 @@ module tdy_tag
   end
 
   // FLUSH WALK
-  logic                          flush_active_r;
-  logic            [ENTRY_W-1:0] flush_ptr_r;
-  tdy_rsp_status_e               flush_status_r;
-  logic                          flush_busy;
-  logic                          flush_step;
+  // A flush request gets one walk, and further walks only while some entry
+  // is taken, so a flush held through a long link-down leaves no walk to run
+  // into the returned link.
+  logic                              flush_active_r;
+  logic            [    ENTRY_W-1:0] flush_ptr_r;
+  tdy_rsp_status_e                   flush_status_r;
+  logic                              flush_busy;
+  logic                              flush_step;
+  logic                              flush_start;
+  logic                              flush_req_r;  // i_flush one cycle ago
+  logic                              flush_new;  // request without its walk yet
+  logic                              flush_new_r;
+  logic                              flush_end;
+  logic            [NUM_ENTRIES-1:0] entry_taken;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      entry_taken[e] = (state_r[e] != ST_FREE);
+    end
+  end
 
   assign flush_busy = flush_active_r || i_flush;
   assign o_flush_active = flush_active_r;
+  assign flush_new = (i_flush && !flush_req_r) || flush_new_r;
+  assign flush_start = !flush_active_r && i_flush && (flush_new || (entry_taken != '0));
   assign flush_step = flush_active_r && !i_upd_valid;
+  assign flush_end = flush_step && (flush_ptr_r == ENTRY_W'(NUM_ENTRIES - 1));
+  assign flush_active_nxt = flush_start || (flush_active_r && !flush_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_active_r <= 1'b0;
       flush_ptr_r <= '0;
       flush_status_r <= RSP_UR;
-    end else if (!flush_active_r) begin
-      if (i_flush) begin
-        flush_active_r <= 1'b1;
+      flush_req_r <= 1'b0;
+      flush_new_r <= 1'b0;
+    end else begin
+      flush_active_r <= flush_active_nxt;
+      flush_req_r <= i_flush;
+      flush_new_r <= i_flush && flush_new && !flush_start;
+      if (flush_start) begin
         flush_ptr_r <= '0;
         flush_status_r <= i_flush_status;
-      end
-    end else if (flush_step) begin
-      flush_ptr_r <= flush_ptr_r + ENTRY_W'(1);
-      if (flush_ptr_r == ENTRY_W'(NUM_ENTRIES - 1)) begin
-        flush_active_r <= 1'b0;
+      end else if (flush_step) begin
+        flush_ptr_r <= flush_ptr_r + ENTRY_W'(1);
       end
     end
   end
@@ -385,9 +407,10 @@ module tdy_tag
   assign alloc = head_valid_r && free_any_r && entry_ok && lines_ok && out_free && !rs_send &&
       !flush_busy;
 
-  // A request that meets a flush is answered at once, in a cycle without
-  // another answer, because the link it waits for may never come back.
-  assign refuse = head_valid_r && flush_busy && !answer;
+  // A request that meets a flush request is answered at once, in a cycle
+  // without another answer, because the link it waits for may never come
+  // back. A walk that outlasts its request only holds the head.
+  assign refuse = head_valid_r && i_flush && !answer;
 
   // ENTRY UPDATE
   always_comb begin
@@ -587,6 +610,14 @@ module tdy_tag
 
   a_flush_holds_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_busy |-> !alloc);
+
+  // A held flush request with every entry free starts no further walk
+  a_walk_needs_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !flush_active_r && !flush_new && (entry_taken == '0) |=> !flush_active_r);
+
+  a_no_tag_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> !o_tag_free);
 
   a_one_answer_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(answer && refuse) && !(alloc && refuse));
