@@ -369,6 +369,8 @@ Channels
   AW is not granted while that FIFO is full. The beats of a burst go back to
   back, because the burst was staged whole.
 * AR: work-conserving round robin between the two ports, one AR per cycle.
+  AW and AR are two instances of one arbiter, ``tdy_axi_mst_arb``, which
+  also holds the channel's output register.
 * B and R: routed to the port named by bit 7 of BID or RID. ``bready`` and
   ``rready`` are high except in reset.
 

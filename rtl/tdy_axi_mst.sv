@@ -77,45 +77,28 @@ module tdy_axi_mst
   assign o_m_arprot  = PROT_DATA;
 
   // AW ARBITRATION
-  // The pointer names the port preferred next and passes to the other port
-  // after every grant.
-  logic aw_prio_r;
-  logic aw_load;
-  logic aw_pick;
   logic aw_room;
   logic aw_take;
   logic [ORDER_COUNT_W-1:0] order_count;
 
   assign aw_take = o_m_awvalid && i_m_awready;
   assign aw_room = (32'(order_count) + 32'(o_m_awvalid)) < ORDER_DEPTH;
-  assign aw_load = (!o_m_awvalid || i_m_awready) && aw_room && (i_aw_valid != 2'b00);
-  assign aw_pick = i_aw_valid[aw_prio_r] ? aw_prio_r : !aw_prio_r;
-  assign o_aw_ready[0] = aw_load && !aw_pick;
-  assign o_aw_ready[1] = aw_load && aw_pick;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_m_awvalid <= 1'b0;
-      aw_prio_r   <= 1'b0;
-    end else begin
-      if (aw_load) begin
-        o_m_awvalid <= 1'b1;
-        aw_prio_r   <= !aw_pick;
-      end else if (i_m_awready) begin
-        o_m_awvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_load) begin
-      o_m_awid    <= {aw_pick, i_aw[aw_pick].slot};
-      o_m_awaddr  <= i_aw[aw_pick].addr;
-      o_m_awlen   <= i_aw[aw_pick].len;
-      o_m_awcache <= i_aw[aw_pick].cache;
-      o_m_awuser  <= i_aw[aw_pick].user;
-    end
-  end
+  tdy_axi_mst_arb u_aw_arb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_aw_valid),
+      .i_req  (i_aw),
+      .o_ready(o_aw_ready),
+      .i_room (aw_room),
+      .o_id   (o_m_awid),
+      .o_addr (o_m_awaddr),
+      .o_len  (o_m_awlen),
+      .o_cache(o_m_awcache),
+      .o_user (o_m_awuser),
+      .o_valid(o_m_awvalid),
+      .i_ready(i_m_awready)
+  );
 
   // W ORDER
   // A burst's beats follow its AW handshake, in AW order.
@@ -165,38 +148,21 @@ module tdy_axi_mst
   end
 
   // AR ARBITRATION
-  logic ar_prio_r;
-  logic ar_load;
-  logic ar_pick;
-
-  assign ar_load = (!o_m_arvalid || i_m_arready) && (i_ar_valid != 2'b00);
-  assign ar_pick = i_ar_valid[ar_prio_r] ? ar_prio_r : !ar_prio_r;
-  assign o_ar_ready[0] = ar_load && !ar_pick;
-  assign o_ar_ready[1] = ar_load && ar_pick;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_m_arvalid <= 1'b0;
-      ar_prio_r   <= 1'b0;
-    end else begin
-      if (ar_load) begin
-        o_m_arvalid <= 1'b1;
-        ar_prio_r   <= !ar_pick;
-      end else if (i_m_arready) begin
-        o_m_arvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      o_m_arid    <= {ar_pick, i_ar[ar_pick].slot};
-      o_m_araddr  <= i_ar[ar_pick].addr;
-      o_m_arlen   <= i_ar[ar_pick].len;
-      o_m_arcache <= i_ar[ar_pick].cache;
-      o_m_aruser  <= i_ar[ar_pick].user;
-    end
-  end
+  tdy_axi_mst_arb u_ar_arb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ar_valid),
+      .i_req  (i_ar),
+      .o_ready(o_ar_ready),
+      .i_room (1'b1),
+      .o_id   (o_m_arid),
+      .o_addr (o_m_araddr),
+      .o_len  (o_m_arlen),
+      .o_cache(o_m_arcache),
+      .o_user (o_m_aruser),
+      .o_valid(o_m_arvalid),
+      .i_ready(i_m_arready)
+  );
 
   // B AND R ROUTING
   logic b_take;
@@ -234,22 +200,10 @@ module tdy_axi_mst
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
-      {o_m_awid, o_m_awaddr, o_m_awlen, o_m_awcache, o_m_awuser}
-  ));
-
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
       {o_m_wdata, o_m_wstrb, o_m_wlast}
-  ));
-
-  a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
-      {o_m_arid, o_m_araddr, o_m_arlen, o_m_arcache, o_m_aruser}
   ));
 
   a_order_room :
@@ -264,10 +218,6 @@ module tdy_axi_mst
     w_load && !i_w[order_port].last |=> order_valid && $stable(
       order_port
   ));
-
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_aw_ready[0] && o_aw_ready[1]) && !(o_ar_ready[0] && o_ar_ready[1]));
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_m_bready && !o_m_rready);

@@ -14,6 +14,7 @@ tdy_axi_out_rret.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr.sv
 tdy_axi_mst.sv
+tdy_axi_mst_arb.sv
 tdy_cfg.sv
 tdy_cpl.sv
 tdy_crc16.sv
