@@ -654,7 +654,6 @@ module tdy_port
 
   assign o_irq = err_irq | dpc_irq;
 
-
   // MESSAGES
   tdy_msg #(
       .PORT      (PORT),
