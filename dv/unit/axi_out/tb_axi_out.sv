@@ -1260,6 +1260,40 @@ module tb_axi_out;
       $display("latency: 16 single-beat reads returned in %0d cycles", last_r - first_r + 1);
       check(last_r - first_r + 1 <= 31, "single-beat reads slower than one every other cycle");
     end
+    // Complete single-beat splits of different IDs, held back by RREADY, then
+    // streamed without a gap
+    begin
+      longint first_r, last_r;
+      int beats;
+      int waited;
+      first_r = -1;
+      beats = 0;
+      waited = 0;
+      p_rready = 0;
+      @(negedge clk);
+      for (int i = 0; i < 16; i++) begin
+        r = mem_read(40 + i, 0, i);
+        r.addr = 64'h10;
+        issue_ar(r);
+      end
+      repeat (200) @(negedge clk);
+      p_rready = 100;
+      // Sampled at the rising edge, as the R checker does, because RREADY
+      // changes at the falling edge here
+      while (beats < 16 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+        if (rvalid && rready) begin
+          if (first_r < 0) first_r = cycle;
+          last_r = cycle;
+          beats++;
+        end
+      end
+      drain(2000);
+      $display("latency: 16 complete single-beat reads streamed in %0d cycles", last_r - first_r + 1);
+      check(beats == 16 && last_r - first_r + 1 <= 16,
+            "complete single-beat splits of different IDs not streamed back to back");
+    end
     check(t_txp - t_aw <= 10 && t_b - t_txp <= 2, "write latency above its documented bound");
     lat_on = 0;
   endtask
