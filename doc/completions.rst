@@ -229,16 +229,17 @@ The header and data DW of every configuration request are kept in a 64 x 128
 Flush
 -----
 
-``i_flush`` starts a walk over the entries when at least one entry is not
-free. The walk visits one entry per cycle whenever the update port is not
+A rise of ``i_flush`` starts a walk over the entries as soon as no walk
+runs, unless ``i_flush`` has fallen again by then. The walk visits one entry
+per cycle whenever the update port is not
 taken by ``tdy_cpl``. Every Pending and CRS-wait entry is answered with the
 ``i_flush_status`` sampled when the walk starts, and every entry, quarantined
 ones included, becomes free. A walk takes 64 cycles plus one per completion
-event that arrives during it. Nothing is allocated while ``i_flush`` is high,
-so a walk leaves every entry free and ``i_flush`` held high starts no second
-walk. ``o_flush_active`` is high while a walk runs, and the containment unit
-waits for it to fall before it clears its busy bit. A flush request that
-finds every entry free starts no walk, and ``o_flush_active`` stays low.
+event that arrives during it. While ``i_flush`` stays high, a further walk
+starts only if some entry is not free when the previous one has ended.
+Nothing is allocated while ``i_flush`` is high, so a flush held through a
+long link-down walks once. ``o_flush_active`` is high while a walk runs, and
+the containment unit waits for it to fall before it clears its busy bit.
 
 No request is allocated while ``i_flush`` is high or a walk runs, and
 ``o_tag_free`` is low while a walk runs. A request that reaches the head of

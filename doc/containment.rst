@@ -173,11 +173,11 @@ DL_Active, requests for the port are answered as UR, as for any port that is
 down.
 
 While the link is down, ``tdy_tag`` sees its flush request all the time, but
-it walks only while some entry is taken, so only the walk that starts at the
-trigger or at the link loss runs. A walk that still runs when the flush
-request falls holds the first request at the input of ``tdy_tag`` until it
-ends (Outstanding requests and completions, Flush), so no request of the
-returned link is refused.
+it walks once for the request and again only while some entry is taken, so
+only the walk that starts at the trigger or at the link loss runs. A walk that
+still runs when the flush request falls holds the first request at the input
+of ``tdy_tag`` until it ends (Outstanding requests and completions, Flush), so
+no request of the returned link is refused.
 
 Timing
 ------

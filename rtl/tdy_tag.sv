@@ -245,14 +245,18 @@ module tdy_tag
   end
 
   // FLUSH WALK
-  // A walk starts only while some entry is taken, so a flush held for a long
-  // link-down walks once and leaves no walk to run into the returned link.
+  // A flush request gets one walk, and further walks only while some entry
+  // is taken, so a flush held through a long link-down leaves no walk to run
+  // into the returned link.
   logic                              flush_active_r;
   logic            [    ENTRY_W-1:0] flush_ptr_r;
   tdy_rsp_status_e                   flush_status_r;
   logic                              flush_busy;
   logic                              flush_step;
   logic                              flush_start;
+  logic                              flush_req_r;  // i_flush one cycle ago
+  logic                              flush_new;  // request without its walk yet
+  logic                              flush_new_r;
   logic                              flush_end;
   logic            [NUM_ENTRIES-1:0] entry_taken;
 
@@ -264,7 +268,8 @@ module tdy_tag
 
   assign flush_busy = flush_active_r || i_flush;
   assign o_flush_active = flush_active_r;
-  assign flush_start = !flush_active_r && i_flush && (entry_taken != '0);
+  assign flush_new = (i_flush && !flush_req_r) || flush_new_r;
+  assign flush_start = !flush_active_r && i_flush && (flush_new || (entry_taken != '0));
   assign flush_step = flush_active_r && !i_upd_valid;
   assign flush_end = flush_step && (flush_ptr_r == ENTRY_W'(NUM_ENTRIES - 1));
   assign flush_active_nxt = flush_start || (flush_active_r && !flush_end);
@@ -274,8 +279,12 @@ module tdy_tag
       flush_active_r <= 1'b0;
       flush_ptr_r <= '0;
       flush_status_r <= RSP_UR;
+      flush_req_r <= 1'b0;
+      flush_new_r <= 1'b0;
     end else begin
       flush_active_r <= flush_active_nxt;
+      flush_req_r <= i_flush;
+      flush_new_r <= i_flush && flush_new && !flush_start;
       if (flush_start) begin
         flush_ptr_r <= '0;
         flush_status_r <= i_flush_status;
@@ -602,10 +611,10 @@ module tdy_tag
   a_flush_holds_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_busy |-> !alloc);
 
-  // A flush request with every entry free answers without a walk
+  // A held flush request with every entry free starts no further walk
   a_walk_needs_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flush && !flush_active_r && (entry_taken == '0) |=> !flush_active_r);
+    !flush_active_r && !flush_new && (entry_taken == '0) |=> !flush_active_r);
 
   a_no_tag_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> !o_tag_free);
