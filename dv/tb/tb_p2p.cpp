@@ -194,6 +194,7 @@ void PeerModel::on_sent(int port, const Bytes &bytes) {
       r.writes_before = sent_count_[port][target];
       r.function = whole ? f : nullptr;
       r.next_addr = t.addr;
+      if (lossy_[target] && !down_[target]) r.refuse_status = CPL_UR;
       if (whole)
         for (uint64_t i = 0; i < bytes_of; i++) {
           if (!byte_enabled(t, i)) continue;
@@ -441,6 +442,17 @@ void PeerModel::target_down(int port, bool contained, bool cpl_ca) {
       if (w.sent + RACE_CYCLES >= sim_.cycle) ur_allowed[s] = true;
 }
 
+// A transmit stall flush of a live target discards its queues: writes may
+// be lost from the middle of a stream, and a queued read is answered UR or,
+// if it was not in the NP queue, still sent later.
+void PeerModel::target_flush(int port) {
+  lossy_[port] = true;
+  for (auto &entry : reads_) {
+    Read &r = entry.second;
+    if (r.target == port && !r.arrived && !r.left) r.refuse_status = CPL_UR;
+  }
+}
+
 void PeerModel::target_up(int port) {
   for (int s = 0; s < NUM_PORTS; s++) {
     for (const Write &w : writes_[s][port]) forbidden_[port].push_back(w.bytes);
@@ -489,7 +501,7 @@ void PeerModel::monitor() {
 bool PeerModel::idle() const {
   for (int s = 0; s < NUM_PORTS; s++)
     for (int t = 0; t < NUM_PORTS; t++)
-      if (!writes_[s][t].empty() && !down_[t]) return false;
+      if (!writes_[s][t].empty() && !lossy_[t]) return false;
   for (auto &entry : reads_)
     if (!entry.second.vanish_ok) return false;
   for (auto &strays : strays_)
@@ -512,7 +524,7 @@ void PeerModel::wait_idle(uint64_t timeout) {
 void PeerModel::check_end() {
   for (int s = 0; s < NUM_PORTS; s++)
     for (int t = 0; t < NUM_PORTS; t++)
-      if (!writes_[s][t].empty() && !down_[t])
+      if (!writes_[s][t].empty() && !lossy_[t])
         sim_.check(false, strf("%zu peer writes from port %d never reached port %d", writes_[s][t].size(), s, t));
   int reported = 0;
   for (auto &entry : reads_) {

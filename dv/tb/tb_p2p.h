@@ -21,7 +21,8 @@ class PeerModel {
 
   // link or containment events of a port, told by the test when they happen
   void target_down(int port, bool contained, bool cpl_ca);
-  void target_up(int port);
+  void target_up(int port);      // also ends a transmit stall flush
+  void target_flush(int port);   // a transmit stall flush may come while the target stays up
   bool down(int port) const { return down_[port]; }
 
   struct Decision {

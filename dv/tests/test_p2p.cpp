@@ -767,6 +767,53 @@ static void p2p_linkdown(Sim &sim) {
 static RegisterTest reg_p2p_linkdown("p2p_linkdown", p2p_linkdown);
 
 
+// A TRANSMIT STALL OF THE TARGET WITHOUT CONTAINMENT
+// Port 1 stops returning credits with its link up and containment off. The
+// stall timer flushes its queues: queued peer reads are answered UR, the
+// link stays up, and traffic flows again once credits return.
+
+static void p2p_stall(Sim &sim) {
+  P2pBench b(sim, true, 1);
+  PeerModel &peer = *b.peer;
+  const int target = 1;
+  Endpoint &ep = *sim.eps[target];
+  sim.tick_period = 4;
+  regs_set_tx_stall(sim, target, 500);  // 2,000 cycles
+  queue_for_target(b, target, 4, 4);
+  b.settle();
+
+  ep.return_credits = false;
+  uint64_t refused = peer.reads_refused, stopped = sim.cycle;
+  queue_for_target(b, target, 24, 24);
+  host_traffic(b, 0, 12);
+  peer.target_flush(target);
+  uint64_t stall = 0;
+  if (!sim.full_build) stall = stopped;  // nothing reaches the target in the reduced build
+  while (!stall) {
+    if (sim.cycle - stopped > 20000)
+      fail(strf("no transmit stall logged by the target (UNC_STATUS %08x %08x %08x %08x)", regs_unc_status(sim, 0),
+                regs_unc_status(sim, 1), regs_unc_status(sim, 2), regs_unc_status(sim, 3)));
+    sim.step(50);
+    if (regs_unc_status(sim, target) & TDY_RC_UNC_TX_STALL) stall = sim.cycle;
+  }
+  sim.step(2000);
+  ep.return_credits = true;
+  b.settle();
+  sim.note(strf("transmit stall logged %llu cycles after the credits stopped; %llu peer reads answered UR by the root "
+                "complex, %llu writes lost", (unsigned long long)(stall - stopped),
+                (unsigned long long)(peer.reads_refused - refused), (unsigned long long)peer.writes_lost));
+  if (sim.full_build) sim.check(peer.reads_refused > refused, "no queued peer read was answered by the root complex");
+  sim.check(sim.macs[target]->up() && block_dl_active(sim, target), "the target's link went down");
+  peer.target_up(target);
+  uint32_t unc = regs_unc_status(sim, target);
+  sim.check(!(unc & ~TDY_RC_UNC_TX_STALL), strf("port %d: UNC_STATUS %08x after the stall", target, unc));
+  regs_clear_status(sim, target);
+  after_outage(b, target, "transmit stall");
+  b.finish();
+}
+
+static RegisterTest reg_p2p_stall("p2p_stall", p2p_stall);
+
 // MODEL SELF-TEST
 // Faults handed straight to the model's hooks, without the block, must each
 // be reported. Runs on both builds; peer routing faults need the full build.
