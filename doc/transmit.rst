@@ -20,7 +20,9 @@ Each queue input has more than one writer. ``tdy_port`` merges them in front
 of ``tdy_ord_tx`` with ``tdy_tx_merge``, round robin at TLP boundaries at one
 line per cycle: ``tdy_axi_out``, ``tdy_msg`` and ``tdy_p2p`` for P,
 ``tdy_tag`` and ``tdy_p2p`` for NP, ``tdy_inb`` and ``tdy_p2p`` for CPL. A
-grant holds from the first line of a TLP to its last.
+grant holds from the first line of a TLP to its last. ``tdy_p2p`` gives up
+the rest of a TLP when the port goes down or is contained, so a flush ends a
+grant that ``tdy_p2p`` holds. The other writers always finish their TLPs.
 
 Ports
 -----
@@ -345,6 +347,13 @@ reports, or fewer than 5 reports of granted reads, were seen.
      rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv \
      rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv \
      dv/unit/ord_tx/tb_ord_tx.sv && /tmp/build_tx/ordtx/Vtb_ord_tx +verilator+seed+1
+
+``dv/unit/ord_tx/tb_tx_merge.sv`` drives ``tdy_tx_merge`` from three writers
+with random TLPs of one to four lines, random gaps, random ``i_ready`` and
+random flushes, during which the writer marked in ``CUT`` drops the rest of
+its TLP. It checks that every line leaves unchanged and in order, that TLPs
+never interleave, and that a boundary with every writer waiting goes to the
+writer after the last one served. ``make unit-ord_tx`` runs both testbenches.
 
 The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
 ``-DTDY_RAM_MACROS rtl/macros/*.sv`` runs the same test on the macro models,

@@ -395,11 +395,16 @@ module tdy_port
   // Each queue input is shared round robin at TLP boundaries: posted by
   // tdy_axi_out, tdy_msg and tdy_p2p, non-posted by tdy_tag and tdy_p2p, and
   // completions by tdy_inb and tdy_p2p.
+  // tdy_p2p drops the rest of a TLP that a flush of this port cut.
   localparam int unsigned TXP_AXI = 0;
   localparam int unsigned TXP_MSG = 1;
   localparam int unsigned TXP_PEER = 2;
   localparam int unsigned TX_OWN = 0;
   localparam int unsigned TX_PEER = 1;
+
+  logic tx_flush;
+
+  assign tx_flush = ~dl_up | o_contained;
 
   logic         [2:0] txp_in_valid;
   tdy_tx_line_t [2:0] txp_in;
@@ -422,10 +427,12 @@ module tdy_port
   assign o_peer_txp_ready = txp_in_ready[TXP_PEER];
 
   tdy_tx_merge #(
-      .INPUTS(3)
+      .INPUTS(3),
+      .CUT   (3'(1) << TXP_PEER)
   ) u_txp_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(tx_flush),
       .i_valid(txp_in_valid),
       .i_line (txp_in),
       .o_ready(txp_in_ready),
@@ -452,10 +459,12 @@ module tdy_port
   assign o_peer_txn_ready = txn_in_ready[TX_PEER];
 
   tdy_tx_merge #(
-      .INPUTS(2)
+      .INPUTS(2),
+      .CUT   (2'(1) << TX_PEER)
   ) u_txn_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(tx_flush),
       .i_valid(txn_in_valid),
       .i_line (txn_in),
       .o_ready(txn_in_ready),
@@ -482,10 +491,12 @@ module tdy_port
   assign o_peer_txc_ready = txc_in_ready[TX_PEER];
 
   tdy_tx_merge #(
-      .INPUTS(2)
+      .INPUTS(2),
+      .CUT   (2'(1) << TX_PEER)
   ) u_txc_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(tx_flush),
       .i_valid(txc_in_valid),
       .i_line (txc_in),
       .o_ready(txc_in_ready),
@@ -563,7 +574,7 @@ module tdy_port
       .i_rst_n             (i_rst_n),
       .i_tick_1us          (i_tick_1us),
       .i_dl_up             (dl_up),
-      .i_flush             (~dl_up | o_contained),
+      .i_flush             (tx_flush),
       .i_txp_valid         (txp_valid),
       .i_txp               (txp_line),
       .o_txp_ready         (txp_ready),

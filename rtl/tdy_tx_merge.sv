@@ -2,10 +2,12 @@
 module tdy_tx_merge
   import tdy_pkg::*;
 #(
-    parameter int unsigned INPUTS = 2
+    parameter int unsigned INPUTS = 2,
+    parameter logic [INPUTS-1:0] CUT = '0  // inputs that give up the rest of a TLP on a flush
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,  // the queue discards every line
 
     input  logic         [INPUTS-1:0] i_valid,
     input  tdy_tx_line_t [INPUTS-1:0] i_line,
@@ -20,7 +22,8 @@ module tdy_tx_merge
 
   // ARBITRATION
   // A grant holds from the first line of a TLP to its last. At a boundary the
-  // search starts after the input that sent the last TLP.
+  // search starts after the input that sent the last TLP. An input in CUT
+  // never sends the rest of a TLP that a flush cut, so a flush ends its grant.
   logic locked_r;
   logic [SEL_W-1:0] owner_r;
   logic [SEL_W-1:0] last_r;
@@ -61,6 +64,9 @@ module tdy_tx_merge
       if (o_line.eop) begin
         last_r <= sel;
       end
+    end else if (i_flush && locked_r && CUT[owner_r]) begin
+      locked_r <= 1'b0;
+      last_r   <= owner_r;
     end
   end
 
@@ -71,6 +77,9 @@ module tdy_tx_merge
 
   a_locked_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && locked_r) |-> !o_line.sop);
+
+  a_cut_input_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && transfer |-> !CUT[sel]);
 
   a_owner_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sel) < INPUTS);

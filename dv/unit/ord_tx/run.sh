@@ -27,4 +27,13 @@ for variant in ${VARIANTS:-flops macros}; do
     grep -v '^-' "$BUILD/$variant.$seed.run" | tail -2 || true
   done
 done
+# Merge in front of the queue inputs
+verilator --binary --assert ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_tx_merge \
+  --Mdir "$BUILD/merge" rtl/tdy_pkg.sv rtl/tdy_tx_merge.sv dv/unit/ord_tx/tb_tx_merge.sv \
+  > "$BUILD/merge.log" 2>&1 || { tail -30 "$BUILD/merge.log"; exit 2; }
+for seed in ${SEEDS:-1 2 3}; do
+  echo "tx_merge seed $seed:"
+  "$BUILD/merge/Vtb_tx_merge" +verilator+seed+$seed > "$BUILD/merge.$seed.run" 2>&1 || status=1
+  grep -v '^-' "$BUILD/merge.$seed.run" | tail -2 || true
+done
 exit $status
