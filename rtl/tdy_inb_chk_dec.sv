@@ -174,8 +174,12 @@ module tdy_inb_chk_dec
       end
       MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL: begin
         msg_route_bad = msg_routing != 3'b000;
-        o_err_msg_sev = (msg_code == MSG_ERR_COR) ? SEV_COR
-                     : (msg_code == MSG_ERR_NONFATAL) ? SEV_NONFATAL : SEV_FATAL;
+        // Only a message has a code in this byte. A completion has its Byte
+        // Count there and a request its byte enables.
+        if (o_is_msg) begin
+          o_err_msg_sev = (msg_code == MSG_ERR_COR) ? SEV_COR
+                       : (msg_code == MSG_ERR_NONFATAL) ? SEV_NONFATAL : SEV_FATAL;
+        end
       end
       MSG_SET_SPL: begin
         msg_route_bad = msg_routing != 3'b100;

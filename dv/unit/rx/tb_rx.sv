@@ -65,6 +65,7 @@ module tb_rx;
     bit [63:0] addr;
     bit [7:0] code;
     bit [15:0] cid;
+    bit [11:0] byte_count;
     int len_adjust;
     bit stp_bad;
     bit ecrc_bad;
@@ -314,7 +315,7 @@ module tb_rx;
     t.bytes.delete();
     dw0 = {t.fmt, t.typ, 1'b0, t.tc, 1'b0, t.ido, 2'b00, t.td, t.ep, t.ro, 1'b0, t.at, t.len};
     if (t.typ inside {5'b01010, 5'b01011}) begin
-      dw1 = {t.cid, 3'b000, 1'b0, 12'd4};
+      dw1 = {t.cid, 3'b000, 1'b0, t.byte_count};
       dw2 = {t.rid, t.tag, 1'b0, t.addr[6:0]};
       dw3 = 32'h0;
     end else if (t.typ[4:3] == 2'b10) begin
@@ -618,6 +619,14 @@ module tb_rx;
       default: t.rid = 16'h0000;
     endcase
     t.cid  = 16'h0100 | 16'($urandom_range(0, 7));
+    // Byte counts whose low byte is an ERR message code must not look like one
+    case ($urandom_range(0, 5))
+      0: t.byte_count = 12'h030;
+      1: t.byte_count = 12'h131;
+      2: t.byte_count = 12'h033;
+      3: t.byte_count = 12'($urandom);
+      default: t.byte_count = 12'd4;
+    endcase
     t.ro   = ($urandom_range(0, 3) == 0);
     t.ido  = ($urandom_range(0, 3) == 0);
     t.addr = 64'($urandom_range(0, 31) * 4);
