@@ -761,6 +761,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        lost for 3,000 cycles
      - as ``p2p_r8``, with UR, and only SURPRISE_DOWN logged in port 2
      - R8 with a link loss
+   * - ``p2p_stall``
+     - fast tick, stall limit 500 µs on port 1 with containment off; port 1
+       stops returning credits while the sources of ``p2p_r8`` send to it;
+       credits return 2,000 cycles after the stall is logged
+     - queued reads answered UR by the root complex, other reads completed,
+       writes lost only from the flushed queues and in order otherwise, the
+       link stays up, only TX_STALL logged in port 1, traffic flows again
+     - a transmit stall flush with peer reads queued
 
 Results
 -------
@@ -834,15 +842,22 @@ Test                        State      Notes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
-``p2p_wr``                  see below
-``p2p_rd``                  see below
-``p2p_mix``                 see below
-``p2p_tput``                see below
-``p2p_acs``                 see below
-``p2p_cpl``                 see below
-``p2p_s1``                  see below
-``p2p_r8``                  see below
-``p2p_linkdown``            see below
+``p2p_wr``                  passes     489 peer writes checked
+``p2p_rd``                  passes     306 peer reads and 663 completions checked, 51 completions
+                                       sent behind a peer write to their requester
+``p2p_mix``                 passes     193 peer writes, 78 peer reads, 129 bursts and 96 host
+                                       completions checked
+``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
+                                       only)
+``p2p_acs``                 passes
+``p2p_cpl``                 passes
+``p2p_s1``                  passes     peer writes without RO 63 to 65 cycles after the host
+                                       write's B, with RO about 1,450 cycles before it
+``p2p_r8``                  passes     45 queued reads answered UR and 46 answered CA, within 170
+                                       and 342 cycles of the trigger
+``p2p_linkdown``            fails      12 peer reads of port 0 never answered, port 0's reads
+                                       stuck afterwards
+``p2p_stall``               passes     16 queued reads answered UR, link stays up
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -894,10 +909,28 @@ From then on they are on, also through the reset in mid-traffic of
 ``block_reset``.
 
 The peer-to-peer tests pass on the reduced build, where every peer address
-is answered as UR by the receiving port and nothing reaches another port. On
-the full build of this release they fail, because ``tdy_p2p`` is not
-connected: peer requests are consumed, so no peer write arrives and no peer
-read is answered, and each test stops at its 60,000-cycle wait.
+is answered as UR by the receiving port and nothing reaches another port.
+The figures in the table are from the full build. Seeds 2 to 5 of every
+peer-to-peer test were also run on the full build: each passes except
+``p2p_linkdown``, which fails with every seed, and ``p2p_tput`` gives 99.3
+to 100.4 %. ``p2p_tput`` measures the 256-byte peer writes that reach each
+target endpoint over 4,000 cycles (``make tb-test``); the requirements give
+no target for it.
+
+``p2p_linkdown`` fails on the full build. Port 2's link is lost while port 0
+streams peer writes to it and peer reads of ports 0 and 3 wait in its queues.
+The reads of port 3 are answered UR, but twelve reads of port 0 get no
+completion and never reach port 2 after its link is back, and port 0's
+later peer and host reads never complete while its posted writes still go.
+Without the write stream the same reads are answered.
+
+``p2p_rd`` and ``p2p_mix`` first failed on the testbench itself. The switch
+model delays requests to its functions by eight cycles and completions not
+at all, so a completion seemed to pass a write below the switch. The order
+below the switch is now judged where a request leaves the link. The first
+``p2p_linkdown`` passed without testing its case, because it fed its write
+stream only while the endpoint's transmit queue was short, which reads
+waiting for credits kept long, so no write was in flight at the link loss.
 
 The switch model (``dv/tb/tb_switch.cpp``) and the enumeration tests are
 built into the same models and run with the other tests. The expected bus

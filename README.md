@@ -190,7 +190,7 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short`, `dpc_linkdown_short`: the other ports keep 94.1 % of their baseline throughput against 95 % (see above).
-- `p2p_wr`, `p2p_rd`, `p2p_mix`, `p2p_tput`, `p2p_acs`, `p2p_cpl`, `p2p_s1`, `p2p_r8`, `p2p_linkdown`: fail on the full build because the peer router is not connected, so peer writes never arrive and peer reads get no completion; they pass on the reduced build.
+- `p2p_linkdown` (full build): when a target's link is lost while a source streams peer writes to it and has peer reads queued for it, some of that source's peer reads are never answered, and the source's later peer and host reads never complete (its posted writes still go). It passes on the reduced build.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
