@@ -699,6 +699,13 @@ tick every 4 cycles instead of every 320, and the table says where.
      - order per source and target, unchanged TLPs, S1 hold, target memory,
        no error logged; in the reduced build UR for every peer address
      - peer posted writes
+   * - ``p2p_wr64``
+     - a 64-bit prefetchable window on every port; 30 rounds of a peer write
+       of 1 to 256 bytes and half as many reads of 1 to 512 bytes above 4 GB
+       between the pairs of ``p2p_wr``
+     - 4-DW headers and payload unchanged at the target, order, the
+       endpoints' and the switch's UR completions forwarded unchanged
+     - peer requests with 4-DW headers
    * - ``p2p_rd``
      - as ``p2p_wr``, each round writing a 512-byte block and reading it
        back, and reading bytes never written; ports 0 and 1 answer half of
@@ -843,6 +850,7 @@ Test                        State      Notes
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
 ``p2p_wr``                  passes     489 peer writes checked
+``p2p_wr64``                passes     180 peer writes and 101 peer reads checked
 ``p2p_rd``                  passes     306 peer reads and 663 completions checked, 51 completions
                                        sent behind a peer write to their requester
 ``p2p_mix``                 passes     193 peer writes, 78 peer reads, 129 bursts and 96 host

@@ -119,7 +119,8 @@ PeerModel::Decision PeerModel::classify(int port, const Tlp &t) const {
   int target = -1;
   for (int q = 0; q < NUM_PORTS && sim_.full_build; q++) {
     const Bridge &other = sim_.ref->bridge[q];
-    if (q != port && other.mem_en && t.addr >= other.mem_base && t.addr <= other.mem_limit) target = q;
+    bool hit = (t.addr >= other.mem_base && t.addr <= other.mem_limit) || (t.addr >= pref_base[q] && t.addr <= pref_limit[q]);
+    if (q != port && other.mem_en && hit) target = q;
   }
   bool redirect = target >= 0 && (acs & TDY_RC_ACS_REQ_REDIRECT);
   bool violation = ((acs & TDY_RC_ACS_SOURCE_VALIDATION) && (bus < own.sec || bus > own.sub)) ||
@@ -145,6 +146,7 @@ PeerModel::Decision PeerModel::classify(int port, const Tlp &t) const {
     return d;
   }
   if (t.addr >= own.mem_base && t.addr <= own.mem_limit) unsupported = true;
+  if (t.addr >= pref_base[port] && t.addr <= pref_limit[port]) unsupported = true;
   if (!unsupported && sim_.dma->expect_host(t.addr) == ~0ull) unsupported = true;
   if (unsupported) {
     d.route = refused;

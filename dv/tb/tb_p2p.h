@@ -41,6 +41,7 @@ class PeerModel {
   std::string summary() const;
 
   uint32_t acs_ctl[NUM_PORTS] = {}, acs_egress[NUM_PORTS] = {};
+  uint64_t pref_base[NUM_PORTS] = {1, 1, 1, 1}, pref_limit[NUM_PORTS] = {};  // prefetchable windows, closed by default
   bool ur_allowed[NUM_PORTS] = {};  // UNC_UR may be logged by a request met by a target going down
 
   // statistics

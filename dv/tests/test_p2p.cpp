@@ -306,6 +306,46 @@ static void p2p_wr(Sim &sim) {
 
 static RegisterTest reg_p2p_wr("p2p_wr", p2p_wr);
 
+// PEER REQUESTS ABOVE 4 GB
+// Every port gets a 64-bit prefetchable window, so peer requests carry 4-DW
+// headers. No BAR lies there: the endpoints drop the writes and answer the
+// reads UR, and the switch answers UR for its port, so the checks are on the
+// TLPs and completions as they arrive.
+
+constexpr uint64_t PREF_BASE = 0x1000000000ull;
+
+static void p2p_wr64(Sim &sim) {
+  P2pBench b(sim, true);
+  PeerModel &peer = *b.peer;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint64_t base = PREF_BASE + PORT_MEM_STRIDE * uint64_t(p), limit = base + PORT_MEM_STRIDE - 1;
+    cfg_write(sim, 0, p, 0, 0x24, bridge_window(base, limit));
+    cfg_write(sim, 0, p, 0, 0x28, uint32_t(base >> 32));
+    cfg_write(sim, 0, p, 0, 0x2C, uint32_t(limit >> 32));
+    peer.pref_base[p] = base;
+    peer.pref_limit[p] = limit;
+  }
+  auto pairs = standard_pairs(b);
+  for (int round = 0; round < 30; round++) {
+    for (auto &pair : pairs) {
+      const Requester &from = b.requesters[pair.first];
+      uint64_t area = PREF_BASE + PORT_MEM_STRIDE * uint64_t(b.targets[pair.second].port) + REQUESTER_AREA * from.index;
+      uint64_t page = area + 4096 * sim.rand_range(0, 3);
+      int bytes = int(sim.rand_range(1, 256));
+      b.write(from, page + sim.rand_range(0, 4096 - uint64_t(bytes)), bytes, sim.chance(0.3));
+      if (sim.chance(0.5)) {
+        int length = int(sim.rand_range(1, 512));
+        b.read(from, page + sim.rand_range(0, 4096 - uint64_t(length)), length);
+      }
+    }
+    sim.step(sim.rand_range(0, 150));
+  }
+  b.finish();
+  if (sim.full_build) sim.check(peer.writes_arrived > 0 && peer.completions_forwarded > 0, "no 4-DW peer request forwarded");
+}
+
+static RegisterTest reg_p2p_wr64("p2p_wr64", p2p_wr64);
+
 // PEER READS
 // Reads follow writes of their own requester to the same bytes. Ports 0 and
 // 1 answer some peer reads only after a peer write of their own to the
