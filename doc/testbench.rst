@@ -738,12 +738,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        and no effect in the reduced build
      - ACS
    * - ``p2p_cpl``
-     - a peer read from port 1 to port 2; then port 2 sends completions for
-       a requester in port 0's range, for bus 77h, for its own range and
-       for its root port with an unknown tag
-     - the first forwarded unchanged to port 0, the others dropped with
-       UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in the reduced build
-       all four unexpected
+     - peer reads from port 1 to port 2, one answered normally, one CA and
+       one poisoned by the endpoint; then port 2 sends completions for a
+       requester in port 0's range, for bus 77h, for its own range and for
+       its root port with an unknown tag
+     - the CA and poisoned completions forwarded unchanged, UNC_POISONED in
+       port 2; the first unsolicited one forwarded unchanged to port 0, the
+       others dropped with UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in
+       the reduced build all four unexpected
      - completion routing by ID
    * - ``p2p_s1``
      - host write latency 1,500 cycles; eight rounds of a 256-byte host write

@@ -607,6 +607,23 @@ static void p2p_cpl(Sim &sim) {
   // the root port itself
   b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA, 256);
   b.settle();
+
+  // completions with CA and with EP from the completer go on unchanged; the
+  // poisoned one logs UNC_POISONED in the completer's port
+  uint64_t spare = b.area(b.targets[from], b.requesters[1]) + WRITE_AREA + BLOCK * (BLOCKS - SPARE_BLOCKS);
+  uint64_t offset = spare - b.targets[from].bar;
+  sim.eps[from]->regions = {{offset, offset + BLOCK, Behaviour::CA, 0}, {offset + BLOCK, offset + 2 * BLOCK, Behaviour::POISON, 0}};
+  b.read(b.requesters[1], spare + 0x40, 128);
+  b.read(b.requesters[1], spare + BLOCK + 0x40, 128);
+  b.settle();
+  sim.eps[from]->regions.clear();
+  uint32_t poisoned = regs_unc_status(sim, from);
+  uint32_t want = sim.full_build ? TDY_RC_UNC_POISONED : 0;
+  sim.check(poisoned == want, strf("port %d: UNC_STATUS %08x after a poisoned peer completion, expected %08x", from, poisoned, want));
+  regs_clear_status(sim, from);
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != from) b.check_errors(p);
+
   completion(uint16_t(sim.ref->bridge[0].sec << 8 | 0x08), 0x21);
   b.settle();
   sim.step(2000);
