@@ -280,7 +280,7 @@ void PeerModel::on_write_arrival(int port, const Tlp &t) {
     auto &queue = writes_[s][port];
     auto it = std::find_if(queue.begin(), queue.end(), [&](const Write &w) { return w.bytes == bytes; });
     if (it == queue.end()) continue;
-    if (!lossy_[port]) {
+    if (!lossy_[port] && !source_lossy_[s]) {
       sim_.check(false, strf("%s: passed %lld earlier peer writes of port %d", what.c_str(), (long long)(it - queue.begin()), s));
     } else {
       // a flush of the target may discard writes, the rest keep their order
@@ -455,6 +455,33 @@ void PeerModel::target_flush(int port) {
   }
 }
 
+// A source that goes down loses the requests it has not yet handed on, and
+// the completions of its reads can no longer reach its endpoint.
+void PeerModel::source_down(int port) {
+  source_lossy_[port] = true;
+  for (auto &entry : reads_)
+    if (entry.second.source == port) entry.second.vanish_ok = true;
+}
+
+void PeerModel::source_up(int port) {
+  for (int t = 0; t < NUM_PORTS; t++) {
+    for (const Write &w : writes_[port][t]) forbidden_[t].push_back(w.bytes);
+    writes_lost += writes_[port][t].size();
+    resolved_[port][t] += writes_[port][t].size();
+    writes_[port][t].clear();
+  }
+  for (auto it = reads_.begin(); it != reads_.end();) {
+    if (it->second.source != port) {
+      ++it;
+      continue;
+    }
+    reads_vanished++;
+    auto done = it++;
+    finish_read(done);
+  }
+  source_lossy_[port] = false;
+}
+
 void PeerModel::target_up(int port) {
   for (int s = 0; s < NUM_PORTS; s++) {
     for (const Write &w : writes_[s][port]) forbidden_[port].push_back(w.bytes);
@@ -503,7 +530,7 @@ void PeerModel::monitor() {
 bool PeerModel::idle() const {
   for (int s = 0; s < NUM_PORTS; s++)
     for (int t = 0; t < NUM_PORTS; t++)
-      if (!writes_[s][t].empty() && !lossy_[t]) return false;
+      if (!writes_[s][t].empty() && !lossy_[t] && !source_lossy_[s]) return false;
   for (auto &entry : reads_)
     if (!entry.second.vanish_ok) return false;
   for (auto &strays : strays_)
@@ -526,7 +553,7 @@ void PeerModel::wait_idle(uint64_t timeout) {
 void PeerModel::check_end() {
   for (int s = 0; s < NUM_PORTS; s++)
     for (int t = 0; t < NUM_PORTS; t++)
-      if (!writes_[s][t].empty() && !lossy_[t])
+      if (!writes_[s][t].empty() && !lossy_[t] && !source_lossy_[s])
         sim_.check(false, strf("%zu peer writes from port %d never reached port %d", writes_[s][t].size(), s, t));
   int reported = 0;
   for (auto &entry : reads_) {

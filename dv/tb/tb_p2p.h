@@ -23,6 +23,8 @@ class PeerModel {
   void target_down(int port, bool contained, bool cpl_ca);
   void target_up(int port);      // also ends a transmit stall flush
   void target_flush(int port);   // a transmit stall flush may come while the target stays up
+  void source_down(int port);    // the port's own requests may be cut short, its reads go unanswered
+  void source_up(int port);
   bool down(int port) const { return down_[port]; }
 
   struct Decision {
@@ -110,7 +112,7 @@ class PeerModel {
   std::vector<Bytes> forbidden_[NUM_PORTS];         // writes discarded by a flush of the target
   std::map<uint32_t, Read> reads_;                  // requester ID << 10 | tag
   std::deque<Bytes> strays_[NUM_PORTS];             // completions forwarded without a peer read
-  bool down_[NUM_PORTS] = {}, lossy_[NUM_PORTS] = {}, switched_[NUM_PORTS] = {};
+  bool down_[NUM_PORTS] = {}, lossy_[NUM_PORTS] = {}, switched_[NUM_PORTS] = {}, source_lossy_[NUM_PORTS] = {};
   uint64_t down_cycle_[NUM_PORTS] = {};
   Bytes tx_packet_[NUM_PORTS];
   bool tx_open_[NUM_PORTS] = {};

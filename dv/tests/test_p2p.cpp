@@ -602,11 +602,17 @@ static void p2p_cpl(Sim &sim) {
     sim.eps[from]->queue_tlp(c);
   };
 
-  // a peer read and its completion, then completions nobody asked for:
-  // for port 0's range, for no port's range, for port 2's own range and for
-  // the root port itself
+  // peer reads and their completions, one with Byte Count 51 (33h, the
+  // code of ERR_FATAL where a message has it), then completions nobody asked
+  // for: for port 0's range, for no port's range, for port 2's own range and
+  // for the root port itself
   b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA, 256);
+  b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA + BLOCK, 51);
   b.settle();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t root = sim.apb->read(port_reg_addr(p, TDY_RC_PORT_ROOT_ERR_STATUS));
+    sim.check(root == 0, strf("port %d: ROOT_ERR_STATUS %08x after peer reads and their completions", p, root));
+  }
 
   // completions with CA and with EP from the completer go on unchanged; the
   // poisoned one logs UNC_POISONED in the completer's port
@@ -870,6 +876,64 @@ static void p2p_stall(Sim &sim) {
 }
 
 static RegisterTest reg_p2p_stall("p2p_stall", p2p_stall);
+
+// A SOURCE THAT IS CONTAINED
+// Port 0 sends peer writes and reads to ports 1 and 2 and is itself the
+// target of the requesters below the switch on port 3 when software
+// contains it. The other ports keep working, the writes of port 0 that
+// arrive form a prefix of its streams, and none arrives after the release.
+
+static void p2p_source_dpc(Sim &sim) {
+  P2pBench b(sim, true);
+  DpcModel dpc(sim);
+  PeerModel &peer = *b.peer;
+  const int source = 0;
+  BlockCursor cursor;
+  const Requester &r0 = b.requesters[0], &r1 = b.requesters[1];
+  const Requester &below = requester_on(b, SWITCH_PORT);
+  size_t t0 = target_of_port(b, 0), t1 = target_of_port(b, 1), t2 = target_of_port(b, 2);
+  dpc.set_ctl(source, TDY_RC_DPC_TRIGGER_FATAL);
+  for (bool released : {false, true}) {
+    bool contained = false;
+    for (int round = 0; round < 24; round++) {
+      if (!contained) {
+        random_write(b, r0, b.targets[t1], 256, 0.3);
+        write_then_read(b, cursor, r0, b.targets[t2], t2);
+      }
+      random_write(b, r1, b.targets[t0], 128, 0);
+      write_then_read(b, cursor, below, b.targets[t0], t0);
+      write_then_read(b, cursor, r1, b.targets[t2], t2);
+      host_traffic(b, 3, 1);
+      sim.step(sim.rand_range(0, 60));
+      if (round == 12 && !released) {
+        dpc.sw_trigger(source);
+        sim.dma->lenient[source] = true;  // UR completions of port 0 may be lost with its link
+        sim.dma->forget_port(source);
+        split_tags(sim);
+        peer.target_down(source, true, false);
+        peer.source_down(source);
+        sim.ref->contained[source] = true;
+        contained = true;
+        sim.note(strf("port %d contained: %s", source, peer.summary().c_str()));
+      }
+    }
+    if (released) break;
+    peer.wait_idle(SETTLE);
+    wait_dma_idle(sim, SETTLE);
+    dpc.wait_not_busy(source, SETTLE);
+    dpc.check_status(source, "after the trigger");
+    sim.check(dpc.release(source), "BUSY at the release");
+    sim.ref->contained[source] = false;
+    wait_back(b, source);
+    peer.source_up(source);
+    sim.dma->lenient[source] = false;
+    sim.note(strf("port %d released: %s", source, peer.summary().c_str()));
+    for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p, true);
+  }
+  b.finish();
+}
+
+static RegisterTest reg_p2p_source_dpc("p2p_source_dpc", p2p_source_dpc);
 
 // MODEL SELF-TEST
 // Faults handed straight to the model's hooks, without the block, must each
