@@ -738,15 +738,25 @@ tick every 4 cycles instead of every 320, and the table says where.
        and no effect in the reduced build
      - ACS
    * - ``p2p_cpl``
-     - peer reads from port 1 to port 2, one answered normally, one CA and
-       one poisoned by the endpoint; then port 2 sends completions for a
+     - peer reads from port 1 to port 2, two answered normally (one with
+       Byte Count 51), one CA and one poisoned by the endpoint; then port 2
+       sends completions for a
        requester in port 0's range, for bus 77h, for its own range and for
        its root port with an unknown tag
-     - the CA and poisoned completions forwarded unchanged, UNC_POISONED in
-       port 2; the first unsolicited one forwarded unchanged to port 0, the
+     - no root error status after the normal reads; the CA and poisoned
+       completions forwarded unchanged, UNC_POISONED in port 2; the first unsolicited one forwarded unchanged to port 0, the
        others dropped with UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in
        the reduced build all four unexpected
      - completion routing by ID
+   * - ``p2p_source_dpc``
+     - the switch on port 3; containment enabled on port 0; port 0 sends peer
+       writes and reads to ports 1 and 2, ports 1 and 3 send to port 0, port
+       3 runs host DMA; software contains port 0 halfway, then releases it
+       and the traffic runs again
+     - reads to port 0 answered UR, reads of port 0 may go unanswered, the
+       writes of port 0 that arrive are a prefix and none arrives after the
+       release, the other ports' traffic and host DMA are checked throughout
+     - a contained source
    * - ``p2p_s1``
      - host write latency 1,500 cycles; eight rounds of a 256-byte host write
        and a 64-byte peer write from port 0 to port 1, four without RO and
@@ -860,7 +870,10 @@ Test                        State      Notes
 ``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
                                        only)
 ``p2p_acs``                 passes
-``p2p_cpl``                 passes
+``p2p_cpl``                 fails      the completion with Byte Count 51 sets ROOT_ERR_STATUS 54h
+                                       (ERR_FATAL received) in port 2
+``p2p_source_dpc``          passes     21 writes of port 0 lost, 8 reads to it answered UR, 17 of
+                                       its reads unanswered; fails with seeds 2, 3 and 5
 ``p2p_s1``                  passes     peer writes without RO 63 to 65 cycles after the host
                                        write's B, with RO about 1,450 cycles before it
 ``p2p_r8``                  passes     45 queued reads answered UR and 46 answered CA, within 170
@@ -922,8 +935,17 @@ The peer-to-peer tests pass on the reduced build, where every peer address
 is answered as UR by the receiving port and nothing reaches another port.
 The figures in the table are from the full build. Seeds 2 to 5 of every
 peer-to-peer test were also run on the full build: each passes except
-``p2p_linkdown``, which fails with every seed, and ``p2p_tput`` gives 99.3
-to 100.4 %. ``p2p_tput`` measures the 256-byte peer writes that reach each
+``p2p_linkdown`` and ``p2p_cpl``, which fail with every seed, and
+``p2p_source_dpc``, which fails with seeds 2, 3 and 5. ``p2p_tput`` gives
+99.3 to 100.4 %.
+
+``p2p_cpl`` fails on the full build. A peer completion whose Byte Count
+ends in 33h is taken by the completer's port as an ERR_FATAL message from
+its Completer ID: ROOT_ERR_STATUS reads 54h. The other tests check only
+UNC_STATUS, so this passed them unseen. With containment enabled on that
+port, the same completion contains it with REASON ERR_FATAL, which is why
+``p2p_source_dpc`` fails with seeds 2, 3 and 5 (port 0 is contained again
+after its release, and later reads to it are answered UR). ``p2p_tput`` measures the 256-byte peer writes that reach each
 target endpoint over 4,000 cycles (``make tb-test``); the requirements give
 no target for it.
 
