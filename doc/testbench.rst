@@ -282,8 +282,9 @@ violation (source validation against the receiving port's secondary to
 subordinate range, translation blocking, egress control towards the target
 port), then UR (AT, Bus Master Enable, a target port that is down, the
 port's own window, no inbound window), then poisoned. A request for another
-port's bridge window is a peer request unless Request Redirect sends it on
-to the inbound windows. In the reduced build no request is a peer request.
+port's bridge memory or prefetchable window is a peer request unless
+Request Redirect sends it on to the inbound windows. In the reduced build
+no request is a peer request.
 
 The model keeps, per source port and target port, the peer writes in send
 order, and, per requester ID and tag, the peer reads with the data their
@@ -315,18 +316,26 @@ event, every read that has neither left nor reached the target must get
 exactly one completion from the root complex: Completer ID {ROOT_BUS, target
 port, 0}, UR, or CA when the target is contained with CPL_CA set, TC and
 the RO and NS attributes of the request, and the Byte Count and Lower
-Address of a UR completion. A read that had left may
-get its completion or none. A read sent less than 200 cycles before the
-event may instead get UR from its own root port, and its port may then log
-UNC_UR. The writes that reach a target across the event must be a prefix
-of each source's stream, and a write from before the event that reaches
-the returned link is an error. The tests send no peer request to a target
-in the 300 cycles around its return to DL_Active, because that race is not
-modelled.
+Address of a UR completion. A read that had left may get its completion or
+none. A read sent less than 200 cycles before the event may instead get UR
+from its own root port, and its port may then log UNC_UR. The writes that
+reach a target across the event must be a prefix of each source's stream,
+and a write from before the event that reaches the returned link is an
+error. The tests send no peer request to a target in the 300 cycles around
+its return to DL_Active, because that race is not modelled.
+
+A transmit stall flush of a target that stays up is told the same way, but
+writes may then be lost from the middle of a stream, the rest in order, and
+a queued read gets either one UR from the root complex or, if it was not
+yet in the NP queue, its normal completions. When a source port goes down,
+its writes that arrive must be a prefix, its reads may go unanswered, and
+none of them may arrive after it is back.
 
 The switch model on port 3 carries two functions. Their own requests are
 sent on the switch's link with their requester IDs, and peer requests for
-their BARs are routed to them by the switch. Each source endpoint draws its
+their BARs are routed to them by the switch. The order of requests below
+the switch is judged where they leave the link, because the switch model
+delays requests to its functions but not completions. Each source endpoint draws its
 tags from its own quarter of the 256, because the endpoint's tag check does
 not tell requesters apart.
 
