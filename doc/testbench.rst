@@ -946,7 +946,8 @@ The figures in the table are from the full build. Seeds 2 to 5 of every
 peer-to-peer test were also run on the full build: each passes except
 ``p2p_linkdown`` and ``p2p_cpl``, which fail with every seed, and
 ``p2p_source_dpc``, which fails with seeds 2, 3 and 5. ``p2p_tput`` gives
-99.3 to 100.4 %.
+99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
+re-check on both builds.
 
 ``p2p_cpl`` fails on the full build. A peer completion whose Byte Count
 ends in 33h is taken by the completer's port as an ERR_FATAL message from
