@@ -282,8 +282,9 @@ violation (source validation against the receiving port's secondary to
 subordinate range, translation blocking, egress control towards the target
 port), then UR (AT, Bus Master Enable, a target port that is down, the
 port's own window, no inbound window), then poisoned. A request for another
-port's bridge window is a peer request unless Request Redirect sends it on
-to the inbound windows. In the reduced build no request is a peer request.
+port's bridge memory or prefetchable window is a peer request unless
+Request Redirect sends it on to the inbound windows. In the reduced build
+no request is a peer request.
 
 The model keeps, per source port and target port, the peer writes in send
 order, and, per requester ID and tag, the peer reads with the data their
@@ -315,18 +316,26 @@ event, every read that has neither left nor reached the target must get
 exactly one completion from the root complex: Completer ID {ROOT_BUS, target
 port, 0}, UR, or CA when the target is contained with CPL_CA set, TC and
 the RO and NS attributes of the request, and the Byte Count and Lower
-Address of a UR completion. A read that had left may
-get its completion or none. A read sent less than 200 cycles before the
-event may instead get UR from its own root port, and its port may then log
-UNC_UR. The writes that reach a target across the event must be a prefix
-of each source's stream, and a write from before the event that reaches
-the returned link is an error. The tests send no peer request to a target
-in the 300 cycles around its return to DL_Active, because that race is not
-modelled.
+Address of a UR completion. A read that had left may get its completion or
+none. A read sent less than 200 cycles before the event may instead get UR
+from its own root port, and its port may then log UNC_UR. The writes that
+reach a target across the event must be a prefix of each source's stream,
+and a write from before the event that reaches the returned link is an
+error. The tests send no peer request to a target in the 300 cycles around
+its return to DL_Active, because that race is not modelled.
+
+A transmit stall flush of a target that stays up is told the same way, but
+writes may then be lost from the middle of a stream, the rest in order, and
+a queued read gets either one UR from the root complex or, if it was not
+yet in the NP queue, its normal completions. When a source port goes down,
+its writes that arrive must be a prefix, its reads may go unanswered, and
+none of them may arrive after it is back.
 
 The switch model on port 3 carries two functions. Their own requests are
 sent on the switch's link with their requester IDs, and peer requests for
-their BARs are routed to them by the switch. Each source endpoint draws its
+their BARs are routed to them by the switch. The order of requests below
+the switch is judged where they leave the link, because the switch model
+delays requests to its functions but not completions. Each source endpoint draws its
 tags from its own quarter of the 256, because the endpoint's tag check does
 not tell requesters apart.
 
@@ -699,6 +708,13 @@ tick every 4 cycles instead of every 320, and the table says where.
      - order per source and target, unchanged TLPs, S1 hold, target memory,
        no error logged; in the reduced build UR for every peer address
      - peer posted writes
+   * - ``p2p_wr64``
+     - a 64-bit prefetchable window on every port; 30 rounds of a peer write
+       of 1 to 256 bytes and half as many reads of 1 to 512 bytes above 4 GB
+       between the pairs of ``p2p_wr``
+     - 4-DW headers and payload unchanged at the target, order, the
+       endpoints' and the switch's UR completions forwarded unchanged
+     - peer requests with 4-DW headers
    * - ``p2p_rd``
      - as ``p2p_wr``, each round writing a 512-byte block and reading it
        back, and reading bytes never written; ports 0 and 1 answer half of
@@ -731,13 +747,25 @@ tick every 4 cycles instead of every 320, and the table says where.
        and no effect in the reduced build
      - ACS
    * - ``p2p_cpl``
-     - a peer read from port 1 to port 2; then port 2 sends completions for
-       a requester in port 0's range, for bus 77h, for its own range and
-       for its root port with an unknown tag
-     - the first forwarded unchanged to port 0, the others dropped with
-       UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in the reduced build
-       all four unexpected
+     - peer reads from port 1 to port 2, two answered normally (one with
+       Byte Count 51), one CA and one poisoned by the endpoint; then port 2
+       sends completions for a
+       requester in port 0's range, for bus 77h, for its own range and for
+       its root port with an unknown tag
+     - no root error status after the normal reads; the CA and poisoned
+       completions forwarded unchanged, UNC_POISONED in port 2; the first unsolicited one forwarded unchanged to port 0, the
+       others dropped with UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in
+       the reduced build all four unexpected
      - completion routing by ID
+   * - ``p2p_source_dpc``
+     - the switch on port 3; containment enabled on port 0; port 0 sends peer
+       writes and reads to ports 1 and 2, ports 1 and 3 send to port 0, port
+       3 runs host DMA; software contains port 0 halfway, then releases it
+       and the traffic runs again
+     - reads to port 0 answered UR, reads of port 0 may go unanswered, the
+       writes of port 0 that arrive are a prefix and none arrives after the
+       release, the other ports' traffic and host DMA are checked throughout
+     - a contained source
    * - ``p2p_s1``
      - host write latency 1,500 cycles; eight rounds of a 256-byte host write
        and a 64-byte peer write from port 0 to port 1, four without RO and
@@ -761,6 +789,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        lost for 3,000 cycles
      - as ``p2p_r8``, with UR, and only SURPRISE_DOWN logged in port 2
      - R8 with a link loss
+   * - ``p2p_stall``
+     - fast tick, stall limit 500 µs on port 1 with containment off; port 1
+       stops returning credits while the sources of ``p2p_r8`` send to it;
+       credits return 2,000 cycles after the stall is logged
+     - queued reads answered UR by the root complex, other reads completed,
+       writes lost only from the flushed queues and in order otherwise, the
+       link stays up, only TX_STALL logged in port 1, traffic flows again
+     - a transmit stall flush with peer reads queued
 
 Results
 -------
@@ -834,15 +870,26 @@ Test                        State      Notes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
-``p2p_wr``                  see below
-``p2p_rd``                  see below
-``p2p_mix``                 see below
-``p2p_tput``                see below
-``p2p_acs``                 see below
-``p2p_cpl``                 see below
-``p2p_s1``                  see below
-``p2p_r8``                  see below
-``p2p_linkdown``            see below
+``p2p_wr``                  passes     489 peer writes checked
+``p2p_wr64``                passes     180 peer writes and 101 peer reads checked
+``p2p_rd``                  passes     306 peer reads and 663 completions checked, 51 completions
+                                       sent behind a peer write to their requester
+``p2p_mix``                 passes     193 peer writes, 78 peer reads, 129 bursts and 96 host
+                                       completions checked
+``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
+                                       only)
+``p2p_acs``                 passes
+``p2p_cpl``                 fails      the completion with Byte Count 51 sets ROOT_ERR_STATUS 54h
+                                       (ERR_FATAL received) in port 2
+``p2p_source_dpc``          passes     21 writes of port 0 lost, 8 reads to it answered UR, 17 of
+                                       its reads unanswered; fails with seeds 2, 3 and 5
+``p2p_s1``                  passes     peer writes without RO 63 to 65 cycles after the host
+                                       write's B, with RO about 1,450 cycles before it
+``p2p_r8``                  passes     45 queued reads answered UR and 46 answered CA, within 170
+                                       and 342 cycles of the trigger
+``p2p_linkdown``            fails      12 peer reads of port 0 never answered, port 0's reads
+                                       stuck afterwards
+``p2p_stall``               passes     16 queued reads answered UR, link stays up
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -894,10 +941,38 @@ From then on they are on, also through the reset in mid-traffic of
 ``block_reset``.
 
 The peer-to-peer tests pass on the reduced build, where every peer address
-is answered as UR by the receiving port and nothing reaches another port. On
-the full build of this release they fail, because ``tdy_p2p`` is not
-connected: peer requests are consumed, so no peer write arrives and no peer
-read is answered, and each test stops at its 60,000-cycle wait.
+is answered as UR by the receiving port and nothing reaches another port.
+The figures in the table are from the full build. Seeds 2 to 5 of every
+peer-to-peer test were also run on the full build: each passes except
+``p2p_linkdown`` and ``p2p_cpl``, which fail with every seed, and
+``p2p_source_dpc``, which fails with seeds 2, 3 and 5. ``p2p_tput`` gives
+99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
+re-check on both builds.
+
+``p2p_cpl`` fails on the full build. A peer completion whose Byte Count
+ends in 33h is taken by the completer's port as an ERR_FATAL message from
+its Completer ID: ROOT_ERR_STATUS reads 54h. The other tests check only
+UNC_STATUS, so this passed them unseen. With containment enabled on that
+port, the same completion contains it with REASON ERR_FATAL, which is why
+``p2p_source_dpc`` fails with seeds 2, 3 and 5 (port 0 is contained again
+after its release, and later reads to it are answered UR). ``p2p_tput`` measures the 256-byte peer writes that reach each
+target endpoint over 4,000 cycles (``make tb-test``); the requirements give
+no target for it.
+
+``p2p_linkdown`` fails on the full build. Port 2's link is lost while port 0
+streams peer writes to it and peer reads of ports 0 and 3 wait in its queues.
+The reads of port 3 are answered UR, but twelve reads of port 0 get no
+completion and never reach port 2 after its link is back, and port 0's
+later peer and host reads never complete while its posted writes still go.
+Without the write stream the same reads are answered.
+
+``p2p_rd`` and ``p2p_mix`` first failed on the testbench itself. The switch
+model delays requests to its functions by eight cycles and completions not
+at all, so a completion seemed to pass a write below the switch. The order
+below the switch is now judged where a request leaves the link. The first
+``p2p_linkdown`` passed without testing its case, because it fed its write
+stream only while the endpoint's transmit queue was short, which reads
+waiting for credits kept long, so no write was in flight at the link loss.
 
 The switch model (``dv/tb/tb_switch.cpp``) and the enumeration tests are
 built into the same models and run with the other tests. The expected bus
