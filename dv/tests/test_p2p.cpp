@@ -306,6 +306,46 @@ static void p2p_wr(Sim &sim) {
 
 static RegisterTest reg_p2p_wr("p2p_wr", p2p_wr);
 
+// PEER REQUESTS ABOVE 4 GB
+// Every port gets a 64-bit prefetchable window, so peer requests carry 4-DW
+// headers. No BAR lies there: the endpoints drop the writes and answer the
+// reads UR, and the switch answers UR for its port, so the checks are on the
+// TLPs and completions as they arrive.
+
+constexpr uint64_t PREF_BASE = 0x1000000000ull;
+
+static void p2p_wr64(Sim &sim) {
+  P2pBench b(sim, true);
+  PeerModel &peer = *b.peer;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint64_t base = PREF_BASE + PORT_MEM_STRIDE * uint64_t(p), limit = base + PORT_MEM_STRIDE - 1;
+    cfg_write(sim, 0, p, 0, 0x24, bridge_window(base, limit));
+    cfg_write(sim, 0, p, 0, 0x28, uint32_t(base >> 32));
+    cfg_write(sim, 0, p, 0, 0x2C, uint32_t(limit >> 32));
+    peer.pref_base[p] = base;
+    peer.pref_limit[p] = limit;
+  }
+  auto pairs = standard_pairs(b);
+  for (int round = 0; round < 30; round++) {
+    for (auto &pair : pairs) {
+      const Requester &from = b.requesters[pair.first];
+      uint64_t area = PREF_BASE + PORT_MEM_STRIDE * uint64_t(b.targets[pair.second].port) + REQUESTER_AREA * from.index;
+      uint64_t page = area + 4096 * sim.rand_range(0, 3);
+      int bytes = int(sim.rand_range(1, 256));
+      b.write(from, page + sim.rand_range(0, 4096 - uint64_t(bytes)), bytes, sim.chance(0.3));
+      if (sim.chance(0.5)) {
+        int length = int(sim.rand_range(1, 512));
+        b.read(from, page + sim.rand_range(0, 4096 - uint64_t(length)), length);
+      }
+    }
+    sim.step(sim.rand_range(0, 150));
+  }
+  b.finish();
+  if (sim.full_build) sim.check(peer.writes_arrived > 0 && peer.completions_forwarded > 0, "no 4-DW peer request forwarded");
+}
+
+static RegisterTest reg_p2p_wr64("p2p_wr64", p2p_wr64);
+
 // PEER READS
 // Reads follow writes of their own requester to the same bytes. Ports 0 and
 // 1 answer some peer reads only after a peer write of their own to the
@@ -562,11 +602,34 @@ static void p2p_cpl(Sim &sim) {
     sim.eps[from]->queue_tlp(c);
   };
 
-  // a peer read and its completion, then completions nobody asked for:
-  // for port 0's range, for no port's range, for port 2's own range and for
-  // the root port itself
+  // peer reads and their completions, one with Byte Count 51 (33h, the
+  // code of ERR_FATAL where a message has it), then completions nobody asked
+  // for: for port 0's range, for no port's range, for port 2's own range and
+  // for the root port itself
   b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA, 256);
+  b.read(b.requesters[1], b.area(b.targets[from], b.requesters[1]) + WRITE_AREA + BLOCK, 51);
   b.settle();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t root = sim.apb->read(port_reg_addr(p, TDY_RC_PORT_ROOT_ERR_STATUS));
+    sim.check(root == 0, strf("port %d: ROOT_ERR_STATUS %08x after peer reads and their completions", p, root));
+  }
+
+  // completions with CA and with EP from the completer go on unchanged; the
+  // poisoned one logs UNC_POISONED in the completer's port
+  uint64_t spare = b.area(b.targets[from], b.requesters[1]) + WRITE_AREA + BLOCK * (BLOCKS - SPARE_BLOCKS);
+  uint64_t offset = spare - b.targets[from].bar;
+  sim.eps[from]->regions = {{offset, offset + BLOCK, Behaviour::CA, 0}, {offset + BLOCK, offset + 2 * BLOCK, Behaviour::POISON, 0}};
+  b.read(b.requesters[1], spare + 0x40, 128);
+  b.read(b.requesters[1], spare + BLOCK + 0x40, 128);
+  b.settle();
+  sim.eps[from]->regions.clear();
+  uint32_t poisoned = regs_unc_status(sim, from);
+  uint32_t want = sim.full_build ? TDY_RC_UNC_POISONED : 0;
+  sim.check(poisoned == want, strf("port %d: UNC_STATUS %08x after a poisoned peer completion, expected %08x", from, poisoned, want));
+  regs_clear_status(sim, from);
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != from) b.check_errors(p);
+
   completion(uint16_t(sim.ref->bridge[0].sec << 8 | 0x08), 0x21);
   b.settle();
   sim.step(2000);
@@ -766,6 +829,111 @@ static void p2p_linkdown(Sim &sim) {
 
 static RegisterTest reg_p2p_linkdown("p2p_linkdown", p2p_linkdown);
 
+
+// A TRANSMIT STALL OF THE TARGET WITHOUT CONTAINMENT
+// Port 1 stops returning credits with its link up and containment off. The
+// stall timer flushes its queues: queued peer reads are answered UR, the
+// link stays up, and traffic flows again once credits return.
+
+static void p2p_stall(Sim &sim) {
+  P2pBench b(sim, true, 1);
+  PeerModel &peer = *b.peer;
+  const int target = 1;
+  Endpoint &ep = *sim.eps[target];
+  sim.tick_period = 4;
+  regs_set_tx_stall(sim, target, 500);  // 2,000 cycles
+  queue_for_target(b, target, 4, 4);
+  b.settle();
+
+  ep.return_credits = false;
+  uint64_t refused = peer.reads_refused, stopped = sim.cycle;
+  queue_for_target(b, target, 24, 24);
+  host_traffic(b, 0, 12);
+  peer.target_flush(target);
+  uint64_t stall = 0;
+  if (!sim.full_build) stall = stopped;  // nothing reaches the target in the reduced build
+  while (!stall) {
+    if (sim.cycle - stopped > 20000)
+      fail(strf("no transmit stall logged by the target (UNC_STATUS %08x %08x %08x %08x)", regs_unc_status(sim, 0),
+                regs_unc_status(sim, 1), regs_unc_status(sim, 2), regs_unc_status(sim, 3)));
+    sim.step(50);
+    if (regs_unc_status(sim, target) & TDY_RC_UNC_TX_STALL) stall = sim.cycle;
+  }
+  sim.step(2000);
+  ep.return_credits = true;
+  b.settle();
+  sim.note(strf("transmit stall logged %llu cycles after the credits stopped; %llu peer reads answered UR by the root "
+                "complex, %llu writes lost", (unsigned long long)(stall - stopped),
+                (unsigned long long)(peer.reads_refused - refused), (unsigned long long)peer.writes_lost));
+  if (sim.full_build) sim.check(peer.reads_refused > refused, "no queued peer read was answered by the root complex");
+  sim.check(sim.macs[target]->up() && block_dl_active(sim, target), "the target's link went down");
+  peer.target_up(target);
+  uint32_t unc = regs_unc_status(sim, target);
+  sim.check(!(unc & ~TDY_RC_UNC_TX_STALL), strf("port %d: UNC_STATUS %08x after the stall", target, unc));
+  regs_clear_status(sim, target);
+  after_outage(b, target, "transmit stall");
+  b.finish();
+}
+
+static RegisterTest reg_p2p_stall("p2p_stall", p2p_stall);
+
+// A SOURCE THAT IS CONTAINED
+// Port 0 sends peer writes and reads to ports 1 and 2 and is itself the
+// target of the requesters below the switch on port 3 when software
+// contains it. The other ports keep working, the writes of port 0 that
+// arrive form a prefix of its streams, and none arrives after the release.
+
+static void p2p_source_dpc(Sim &sim) {
+  P2pBench b(sim, true);
+  DpcModel dpc(sim);
+  PeerModel &peer = *b.peer;
+  const int source = 0;
+  BlockCursor cursor;
+  const Requester &r0 = b.requesters[0], &r1 = b.requesters[1];
+  const Requester &below = requester_on(b, SWITCH_PORT);
+  size_t t0 = target_of_port(b, 0), t1 = target_of_port(b, 1), t2 = target_of_port(b, 2);
+  dpc.set_ctl(source, TDY_RC_DPC_TRIGGER_FATAL);
+  for (bool released : {false, true}) {
+    bool contained = false;
+    for (int round = 0; round < 24; round++) {
+      if (!contained) {
+        random_write(b, r0, b.targets[t1], 256, 0.3);
+        write_then_read(b, cursor, r0, b.targets[t2], t2);
+      }
+      random_write(b, r1, b.targets[t0], 128, 0);
+      write_then_read(b, cursor, below, b.targets[t0], t0);
+      write_then_read(b, cursor, r1, b.targets[t2], t2);
+      host_traffic(b, 3, 1);
+      sim.step(sim.rand_range(0, 60));
+      if (round == 12 && !released) {
+        dpc.sw_trigger(source);
+        sim.dma->lenient[source] = true;  // UR completions of port 0 may be lost with its link
+        sim.dma->forget_port(source);
+        split_tags(sim);
+        peer.target_down(source, true, false);
+        peer.source_down(source);
+        sim.ref->contained[source] = true;
+        contained = true;
+        sim.note(strf("port %d contained: %s", source, peer.summary().c_str()));
+      }
+    }
+    if (released) break;
+    peer.wait_idle(SETTLE);
+    wait_dma_idle(sim, SETTLE);
+    dpc.wait_not_busy(source, SETTLE);
+    dpc.check_status(source, "after the trigger");
+    sim.check(dpc.release(source), "BUSY at the release");
+    sim.ref->contained[source] = false;
+    wait_back(b, source);
+    peer.source_up(source);
+    sim.dma->lenient[source] = false;
+    sim.note(strf("port %d released: %s", source, peer.summary().c_str()));
+    for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p, true);
+  }
+  b.finish();
+}
+
+static RegisterTest reg_p2p_source_dpc("p2p_source_dpc", p2p_source_dpc);
 
 // MODEL SELF-TEST
 // Faults handed straight to the model's hooks, without the block, must each
