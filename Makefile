@@ -42,6 +42,11 @@ elab:
 # SYNTH_TOP names one unit for a run of that unit alone at its default parameters.
 SYNTH_TOP ?= tdy_rc
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
+define SYNTH_STA
+cd $(SYNTH_DIR) && SYNTH_TOP=$(SYNTH_TOP) sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
+python3 syn/report.py $(SYNTH_DIR) $(SYNTH_TOP)
+endef
+
 .PHONY: synth
 synth:
 	test -d "$(FLOW_HOME)/platforms/asap7"
@@ -49,8 +54,13 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- \
 	  $(CURDIR)/$(RTL_F) $(FLOW_HOME)/platforms/asap7 $(SYNTH_TOP)
-	cd $(SYNTH_DIR) && SYNTH_TOP=$(SYNTH_TOP) sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
-	python3 syn/report.py $(SYNTH_DIR) $(SYNTH_TOP)
+	$(SYNTH_STA)
+
+# Timing and report again on the netlist of the last synthesis run
+.PHONY: synth-sta
+synth-sta:
+	test -f $(SYNTH_DIR)/netlist.v
+	$(SYNTH_STA)
 
 # PYTHON TOOLS
 venv: $(VENV)/.done

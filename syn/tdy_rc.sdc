@@ -14,5 +14,11 @@ set_output_delay -max 900 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
 # A small buffer drives every input and every output sees about one gate load.
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+# The reset net reaches every control flip-flop of the block and has no buffer
+# tree before placement, so it is timed as an ideal net with a buffered slew,
+# as the clock is. Its logic after the port is still timed. The layout builds
+# its tree and times it with wires.
+set reset_port [get_ports i_rst_n]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list $data_inputs $reset_port]
+set_input_transition 20 $reset_port
 set_load 3.898 [all_outputs]

@@ -98,7 +98,7 @@ environment for cocotbext-pcie.
 | `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
-| `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI; see the known issues for its run time) |
+| `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
 | `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
@@ -141,6 +141,76 @@ holds yet, gives each line an operator from the list and appends the rows.
 leaves the table only when its line is gone or it does not build, which
 `make mutants` reports as `line-gone` or `no-build`.
 
+### Synthesis and timing
+
+`make synth` reads the full build with read_slang and keeps its hierarchy
+through synthesis and cell mapping (`syn/synth.tcl`). Every unit instance
+becomes a module of its own, named after its instance path, and ABC maps one
+instance at a time. We keep the hierarchy because ABC time grows much faster
+than the size of the logic it is given: the flattened block did not finish
+mapping in two hours on a shared machine.
+
+OpenSTA links the hierarchical netlist and times it at the slow corner against
+`syn/tdy_rc.sdc` (`syn/sta.tcl`). `syn/report.py` then writes
+`build/synth/report.txt` with WNS, TNS, the cell count and area, and for every
+unit instance its worst setup slack, its failing endpoints and the start and
+end point of its worst path. FIFO and RAM wrappers count for the unit that
+contains them. The report step fails when a report file or section is missing,
+when a line of it is not understood, and when `check_setup` finds a problem
+such as an unconstrained endpoint.
+
+- The netlist has no wires, so the delays are those of the cells with pin
+  loads only. Routing will add to every path.
+- Every block port has 900 ps of delay outside the block (`syn/tdy_rc.sdc`).
+- The reset net has no buffer tree before layout, so the SDC times it as an
+  ideal net with a 20 ps slew. The logic behind it is timed.
+- `make synth-sta` times the netlist of the last run again and rewrites the
+  report, for a change of the SDC or of the report alone.
+- Constants and unused outputs are not carried across unit boundaries, so
+  the cell count is somewhat higher than a flattened run would give.
+- `make synth SYNTH_TOP=tdy_cpl SYNTH_DIR=build/synth_cpl` synthesizes and
+  times one unit alone at its default parameters. Its ports then carry the
+  block's port delays, which is pessimistic for ports driven by registers.
+
+The figures below come from one `make synth` run of the full build (four
+ports, full buffer sizes) on this release, followed by `make synth-sta` on the
+same netlist once the reset net was made ideal in `syn/tdy_rc.sdc`. The run
+took 2 h 05 min on a loaded 8-core machine (about 100 minutes of one core,
+most of it in ABC), and Yosys peaked at 4.0 GB.
+
+| Figure | Result |
+|---|---|
+| Cells, area | 2,023,740 cells, 358,669 um2, 318 RAM macros |
+| Setup, `i_rst_n` driven by a BUFx2 like every other input (`make synth`, earlier SDC) | WNS -181 ps, TNS -1,051 ps, 8 of 361,390 endpoints failing |
+| Setup, reset net ideal (`make synth-sta`, current SDC) | WNS 0 ps, TNS 0 ps, worst slack +1,149 ps, no endpoint failing |
+
+The eight failing endpoints are all reset paths into `tdy_ord_rx`
+(`np_ido_ok_r` and `cpl_ido_ok_r` of every port, worst -181 ps). The
+unbuffered `i_rst_n` net drives 803 loads at the top level and 1,355 ps of
+its delay is the net itself, so they will be timed again with the reset tree
+built in layout. No data path fails to meet 320 MHz.
+
+Worst setup slack per unit with the reset net ideal, ten worst units (the
+worst of their instances):
+
+| Unit | Slack (ps) | Worst instance | Start point | End point |
+|---|---|---|---|---|
+| `tdy_axi_out_rret` | +1,149 | `u_axi_out.u_rret` | `entry_r[0]` | `id_r[7]` |
+| `tdy_inb_cplgen` | +1,245 | `g_port[1].u_port.u_inb.u_rd.u_cplgen` | `i_m_arready[0]` | `u_req_fifo` entry |
+| `tdy_inb_rd` | +1,303 | `g_port[1].u_port.u_inb.u_rd` | `i_m_arready[0]` | `u_rq_fifo` count |
+| `tdy_axi_out_wr` | +1,408 | `u_axi_out.u_wr` | `i_tick_1us` | `now_us_r[22]` |
+| `tdy_ord_tx` | +1,464 | `g_port[0].u_port.u_ord_tx` | `i_tick_1us` | `wait_us_r[43]` |
+| `tdy_axi_out_wpack` | +1,477 | `u_axi_out.u_wr.u_wpack` | `u_cmd_fifo` output | `g_bank[1]` line |
+| `tdy_tag_req` | +1,499 | `g_port[1].u_port.u_tag.u_req` | `u_cpl/upd_valid_r` | `skid_r[664]` |
+| `tdy_tag_scan` | +1,524 | `g_port[1].u_port.u_tag.u_scan` | `i_tick_1us` | `now_r[23]` |
+| `tdy_id_list` | +1,547 | `u_axi_out.u_bord.u_list` | `i_s_awid[1]` | `next_r[7][3]` |
+| `tdy_regs` | +1,570 | `u_regs` | `i_apb_paddr[6]` | `glb_r[720]` |
+
+Every other unit has at least +1,575 ps, among them `tdy_dll_tx` +1,709,
+`tdy_ord_tx_queue` +1,743, `tdy_ord_tx_ser` +1,876, `tdy_dll_rx` +1,941,
+`tdy_cpl` +1,962 and `tdy_axi_out_rd` +1,946. The full list is in
+`build/synth/report.txt`.
+
 ## Measured results
 
 Figures from the runs named in the last column, seed 1, on this release.
@@ -166,7 +236,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 42 rows, 42 killed, none waived | `make mutants` |
-| Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block | no negative setup slack | not measured, the runs did not finish (see the known issues) | `make synth` |
+| Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires) | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.4 minutes (1,164 s) on 8 cores, with one synthesis run beside it (missed) | `bash .ci/run` |
 
 ## Known issues
@@ -182,7 +252,7 @@ Not built:
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
 - Containment throughput of the other ports: 94.1 % against 95 % when measured over the 2,200-cycle workload (`dpc_fatal_short`, `dpc_linkdown_short`); over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 99.6 and 99.8 %. Across seeds 1 to 5 the short workload gave 92 to 101 %. One likely cost, found by reading the design: the R engine of the AXI subordinate spends a description cycle on every tracker entry, so the 64 one-beat SLVERR answers of the contained port take about 128 R cycles from the other ports' reads.
-- 320 MHz at the ASAP7 slow corner: not measured. Two `make synth` runs of the full block did not finish on a shared 8-core machine (generic synthesis alone took about 65 minutes, Yosys used about 4 GB, and the cell mapping of the flattened design was still running after 2 hours). Synthesized alone with the same scripts, `tdy_cpl` (+1677 ps), `tdy_ord_tx` (+1313 ps), `tdy_dll_rx` (+970 ps) and the read-return pick of `tdy_axi_out` (+304 ps) meet the clock; these unit runs are not a make target.
+- 320 MHz at the ASAP7 slow corner: `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.4 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
@@ -209,7 +279,7 @@ Weaknesses:
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The stock flow's synthesis script calls `renames -wire`, which the installed Yosys does not have (it has `rename -wire`), so `make pnr` will need its own synthesis step; `make synth` uses `syn/synth.tcl`.
-- Paths still likely long, not yet timed: the 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx`, and the description cycle per entry in the read return of `tdy_axi_out`. The CRC engines and the round robins of `tdy_axi_out` were bit-serial chains and are now trees of logarithmic depth.
+- The 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx` and the read-return pick of `tdy_axi_out` are timed in the full run with at least +1,149 ps before wires (see Synthesis and timing).
 
 ## Documents
 
