@@ -161,7 +161,8 @@ once, and a completion that loses against a timeout or a flush is discarded.
    * - poisoned completion
      - ``RSP_POISONED``
      - Quarantine
-     - ``UNC_POISONED`` with header (from ``tdy_cpl``)
+     - ``UNC_POISONED`` with header (from ``tdy_cpl``) when EP is set,
+       none when only the digest was bad (the check stage logs ``UNC_ECRC``)
    * - malformed completion
      - ``RSP_MALFORMED``
      - Quarantine

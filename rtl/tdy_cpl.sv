@@ -127,6 +127,7 @@ module tdy_cpl
   logic                       c2_rid_ok_r;
   logic                       c2_locked_r;
   logic                       c2_poisoned_r;
+  logic                       c2_ep_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,6 +157,7 @@ module tdy_cpl
       c2_rid_ok_r <= c1_dw2.requester_id == i_requester_id;
       c2_locked_r <= c1_hdr.dw0.typ == TYPE_CPL_LOCKED;
       c2_poisoned_r <= c1_hdr.dw0.ep || c1_r.desc.poisoned;
+      c2_ep_r <= c1_hdr.dw0.ep;
     end
   end
 
@@ -312,7 +314,8 @@ module tdy_cpl
           i_port_ctl.dpc_trigger_en,
           1'b0
         );
-      end else if (c2_rsp == RSP_POISONED) begin
+      end else if (c2_rsp == RSP_POISONED && c2_ep_r) begin
+        // Poisoned by a bad digest alone, the check stage has logged it
         err_nxt.unc[UNC_POISONED] = 1'b1;
         err_nxt.hdr_valid = 1'b1;
         fence_nxt = dpc_hit(

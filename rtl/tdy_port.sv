@@ -693,9 +693,6 @@ module tdy_port
   );
 
   // COMPLETIONS
-  tdy_err_evt_t cpl_err_evt;
-  logic         cpl_fence_raw;
-
   tdy_cpl u_cpl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -723,25 +720,9 @@ module tdy_port
       .i_requester_id    (requester_id),
       .i_bridge          (o_bridge),
       .i_port_ctl        (i_port_ctl),
-      .o_fence_close     (cpl_fence_raw),
-      .o_err_evt         (cpl_err_evt)
+      .o_fence_close     (cpl_fence_close),
+      .o_err_evt         (err_evt[SRC_CPL])
   );
-
-  // A completion poisoned for a bad digest, with EP clear, was logged as an
-  // ECRC error by the check stage, which also decided containment for it.
-  // Its second report as a poisoned completion is dropped here.
-  logic ecrc_poisoned;
-
-  assign ecrc_poisoned = ECRC_EN && cpl_err_evt.unc[UNC_POISONED] && !cpl_err_evt.hdr.dw0.ep;
-
-  always_comb begin
-    err_evt[SRC_CPL] = cpl_err_evt;
-    if (ecrc_poisoned) begin
-      err_evt[SRC_CPL] = '0;
-    end
-  end
-
-  assign cpl_fence_close = cpl_fence_raw && !ecrc_poisoned;
 
   // CONFIGURATION HEADER
   tdy_cfg_msg_t cfg_msg;

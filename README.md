@@ -286,7 +286,6 @@ Weaknesses:
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
 - Forwarded digests: the transmit queues carry the received digest of a peer line with TD set and mark its beats for the ECRC stage, but without the peer router no forwarded TLP reaches them at the top level, so this is tested in `make unit-ord_tx` and `make unit-ecrc` only.
 - The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
-- A completion poisoned for a bad digest is filtered out of `tdy_cpl`'s error report in `tdy_port`, because `tdy_cpl` would log it again as UNC_POISONED; the filter recognises it by EP clear in the logged header.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
 - `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
