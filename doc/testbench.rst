@@ -879,10 +879,10 @@ Test                        State      Notes
 ``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
                                        only)
 ``p2p_acs``                 passes
-``p2p_cpl``                 fails      the completion with Byte Count 51 sets ROOT_ERR_STATUS 54h
-                                       (ERR_FATAL received) in port 2
-``p2p_source_dpc``          passes     21 writes of port 0 lost, 8 reads to it answered UR, 17 of
-                                       its reads unanswered; fails with seeds 2, 3 and 5
+``p2p_cpl``                 passes
+``p2p_source_dpc``          fails      the RTL assertion ``a_first_line_framing`` of port 0's
+                                       completion queue, 250 cycles after the release; seeds 2 to 5
+                                       pass
 ``p2p_s1``                  passes     peer writes without RO 63 to 65 cycles after the host
                                        write's B, with RO about 1,450 cycles before it
 ``p2p_r8``                  passes     45 queued reads answered UR and 46 answered CA, within 170
@@ -944,18 +944,26 @@ The peer-to-peer tests pass on the reduced build, where every peer address
 is answered as UR by the receiving port and nothing reaches another port.
 The figures in the table are from the full build. Seeds 2 to 5 of every
 peer-to-peer test were also run on the full build: each passes except
-``p2p_linkdown`` and ``p2p_cpl``, which fail with every seed, and
-``p2p_source_dpc``, which fails with seeds 2, 3 and 5. ``p2p_tput`` gives
-99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
+``p2p_linkdown``, which fails with every seed, and ``p2p_source_dpc``, which
+fails with seed 1 only. ``p2p_tput`` gives 99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
 re-check on both builds.
 
-``p2p_cpl`` fails on the full build. A peer completion whose Byte Count
-ends in 33h is taken by the completer's port as an ERR_FATAL message from
-its Completer ID: ROOT_ERR_STATUS reads 54h. The other tests check only
-UNC_STATUS, so this passed them unseen. With containment enabled on that
-port, the same completion contains it with REASON ERR_FATAL, which is why
-``p2p_source_dpc`` fails with seeds 2, 3 and 5 (port 0 is contained again
-after its release, and later reads to it are answered UR). ``p2p_tput`` measures the 256-byte peer writes that reach each
+``p2p_cpl`` first failed on the full build. A peer completion whose Byte
+Count ended in 33h was taken by the completer's port as an ERR_FATAL message
+from its Completer ID (ROOT_ERR_STATUS 54h), and with containment enabled it
+contained that port. The check stage now takes an error code from messages
+only. The other tests check only UNC_STATUS, so this had passed them unseen.
+
+``p2p_source_dpc`` fails on the full build with seed 1: about 250 cycles
+after port 0 is released, while completions of its earlier peer reads are
+still arriving, the assertion ``a_first_line_framing`` of port 0's
+completion queue fails.
+
+The random writes of the tests first reached 260 bytes on the wire when a
+256-byte write started at an odd address, so some were malformed and
+dropped (logged as such and expected by the inbound model); with
+containment enabled that contained the port. Writes now keep their DWs
+within MPS. ``p2p_tput`` measures the 256-byte peer writes that reach each
 target endpoint over 4,000 cycles (``make tb-test``); the requirements give
 no target for it.
 

@@ -197,6 +197,7 @@ void PeerModel::on_sent(int port, const Bytes &bytes) {
       r.function = whole ? f : nullptr;
       r.next_addr = t.addr;
       if (lossy_[target] && !down_[target]) r.refuse_status = CPL_UR;
+      if (source_lossy_[port]) r.vanish_ok = true;  // sent into the fence of its own port
       if (whole)
         for (uint64_t i = 0; i < bytes_of; i++) {
           if (!byte_enabled(t, i)) continue;

@@ -229,11 +229,14 @@ void P2pBench::finish() {
 // their requester wrote just before and never writes again, so the data is
 // known whatever the order between requesters.
 
+// The DWs a write touches, not its bytes, must fit in MPS.
+static int fit_mps(uint64_t start, int bytes, int mps) { return std::min(bytes, mps - int(start & 3)); }
+
 static void random_write(P2pBench &b, const Requester &from, const Target &to, int mps, double ro_rate) {
   uint64_t page = b.area(to, from) + 4096 * b.sim.rand_range(0, WRITE_AREA / 4096 - 1);
   int bytes = int(b.sim.rand_range(1, uint64_t(mps)));
   uint64_t start = page + b.sim.rand_range(0, 4096 - uint64_t(bytes));
-  b.write(from, start, bytes, b.sim.chance(ro_rate));
+  b.write(from, start, fit_mps(start, bytes, mps), b.sim.chance(ro_rate));
 }
 
 struct BlockCursor {
@@ -248,7 +251,7 @@ static void write_then_read(P2pBench &b, BlockCursor &cursor, const Requester &f
   for (int i = 0; i < pieces; i++) {
     uint64_t start = block + b.sim.rand_range(0, BLOCK - 8);
     int bytes = int(b.sim.rand_range(1, std::min<uint64_t>(256, block + BLOCK - start)));
-    b.write(from, start, bytes, false);
+    b.write(from, start, fit_mps(start, bytes, 256), false);
   }
   int reads = int(b.sim.rand_range(1, 2));
   for (int i = 0; i < reads; i++) {
@@ -332,7 +335,8 @@ static void p2p_wr64(Sim &sim) {
       uint64_t area = PREF_BASE + PORT_MEM_STRIDE * uint64_t(b.targets[pair.second].port) + REQUESTER_AREA * from.index;
       uint64_t page = area + 4096 * sim.rand_range(0, 3);
       int bytes = int(sim.rand_range(1, 256));
-      b.write(from, page + sim.rand_range(0, 4096 - uint64_t(bytes)), bytes, sim.chance(0.3));
+      uint64_t start = page + sim.rand_range(0, 4096 - uint64_t(bytes));
+      b.write(from, start, fit_mps(start, bytes, 256), sim.chance(0.3));
       if (sim.chance(0.5)) {
         int length = int(sim.rand_range(1, 512));
         b.read(from, page + sim.rand_range(0, 4096 - uint64_t(length)), length);
