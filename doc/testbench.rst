@@ -955,8 +955,7 @@ contained that port. The check stage now takes an error code from messages
 only. The other tests check only UNC_STATUS, so this had passed them unseen.
 
 ``p2p_source_dpc`` fails on the full build with seed 1: about 250 cycles
-after port 0 is released, while completions of its earlier peer reads are
-still arriving, the assertion ``a_first_line_framing`` of port 0's
+after port 0 is released, the assertion ``a_first_line_framing`` of port 0's
 completion queue fails.
 
 The random writes of the tests first reached 260 bytes on the wire when a

@@ -190,7 +190,7 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short`, `dpc_linkdown_short`: the other ports keep 94.1 % of their baseline throughput against 95 % (see above).
-- `p2p_source_dpc` (full build, seed 1): after port 0 is released from software containment, the assertion `a_first_line_framing` of port 0's completion queue (`tdy_ord_tx_queue`) fails at cycle 7017, about 250 cycles after the release, while peer completions for port 0's earlier reads are still arriving. Seeds 2 to 5 pass. It passes on the reduced build.
+- `p2p_source_dpc` (full build, seed 1): after port 0 is released from software containment, the assertion `a_first_line_framing` of port 0's completion queue (`tdy_ord_tx_queue`) fails at cycle 7017, about 250 cycles after the release. Seeds 2 to 5 pass. It passes on the reduced build.
 - `p2p_linkdown` (full build): when a target's link is lost while a source streams peer writes to it and has peer reads queued for it, some of that source's peer reads are never answered, and the source's later peer and host reads never complete (its posted writes still go). It passes on the reduced build.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
