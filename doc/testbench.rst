@@ -870,11 +870,11 @@ Test                        State      Notes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
-``p2p_wr``                  passes     489 peer writes checked
-``p2p_wr64``                passes     180 peer writes and 101 peer reads checked
-``p2p_rd``                  passes     306 peer reads and 663 completions checked, 51 completions
+``p2p_wr``                  passes     483 peer writes checked
+``p2p_wr64``                passes     180 peer writes and 81 peer reads checked
+``p2p_rd``                  passes     298 peer reads and 652 completions checked, 41 completions
                                        sent behind a peer write to their requester
-``p2p_mix``                 passes     193 peer writes, 78 peer reads, 129 bursts and 96 host
+``p2p_mix``                 passes     216 peer writes, 91 peer reads, 116 bursts and 91 host
                                        completions checked
 ``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
                                        only)
