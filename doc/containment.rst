@@ -161,7 +161,10 @@ link-down). BUSY does not wait for the CPU to take its AXI responses. While
 the link is held disabled, ``tdy_tag`` sees its flush request the whole time
 and answers every request that reaches it.
 
-In this release ``tdy_p2p`` is not built, so ``i_p2p_busy`` is tied low.
+With ``P2P_EN``, ``i_p2p_busy`` is ``o_busy`` of ``tdy_p2p`` for this port, high
+while completions it synthesizes for peer reads aimed at the port are still
+held (Peer-to-peer routing, Target down or contained). Without ``P2P_EN`` it
+is tied low.
 
 Software releases the port by writing 1 to TRIGGER_STATUS while BUSY reads
 0. In the cycle after the APB transfer completes, TRIGGER_STATUS, REASON and

@@ -105,7 +105,8 @@ test or run that covers the finding, or says that none does yet.
      - high
      - The flush answers each queued peer request with a UR completion, or the
        containment completion status, through the peer router.
-     - not built (peer routing)
+     - ``p2p`` unit test; top-level ``p2p_r8``, ``p2p_stall`` and
+       ``p2p_linkdown`` (the last a known failure)
    * - R9
      - Port 0 stops returning credits with its link up. Its posted FIFO fills,
        the next write burst for it cannot drain, and the in-order W channel
@@ -156,8 +157,7 @@ test or run that covers the finding, or says that none does yet.
      - high
      - A peer posted write without RO waits until every earlier host write of
        its port has its B response, as an MSI does.
-     - not built (peer routing); the hold is in ``tdy_ord_rx`` and checked by
-       the ``rx`` unit test ``peer_write``
+     - ``rx`` unit test ``peer_write``; top-level ``p2p_s1``
    * - S2
      - An endpoint keeps its link up but stops sending ACKs. The replay buffer
        fills with credits left, replays roll over and retrain, and the stall

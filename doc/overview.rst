@@ -49,10 +49,9 @@ Unit               Instances     Job                                            
 ``tdy_axi_mst``    2             AXI manager shared by a port pair                   inbound_dma.rst
 ``tdy_dpc``        per port      containment trigger, flush, release                 containment.rst
 ``tdy_regs``       1             APB decode, control registers, RAS summary          registers.rst
+``tdy_p2p``        1             peer routing between the ports (``P2P_EN``)         peer.rst
+``tdy_ecrc_gen``   per port      ECRC generation on transmit (``ECRC_EN``)           transmit.rst
 =================  ============  =================================================  ====================
-
-Peer routing (``tdy_p2p``, peer.rst) is specified and not built yet. The
-README lists what it leaves undone.
 
 Build options
 -------------

@@ -1183,9 +1183,6 @@ Not covered yet
   MSIs, and MSIs or INTx messages held at a link loss or a containment
   trigger. PM_PME and PME_Turn_Off across a link loss, and
   PM_Active_State_Nak.
-* Peer-to-peer (with peer reads queued at a contained port, review finding
-  R8). Containment with CPL_CA set.
-* Peer-forwarded TLPs keeping their digest, because ``tdy_p2p`` is not built.
 * Hot-plug: a slot event and its W1C in the same cycle, and a device
   inserted behind a switch.
 
