@@ -9,9 +9,9 @@ and ends at each port's MAC.
 This release carries the outbound path, the inbound DMA path on both AXI
 managers, containment of a failed port with flush and release, and the
 message unit (MSI, INTx, power-management messages and the root port's own
-interrupt), ECRC generation on transmit, and the hot-plug slot events.
-Peer-to-peer routing with ACS is specified but not built; see the known
-issues.
+interrupt), peer-to-peer routing between the ports with ACS, ECRC generation
+on transmit, and the hot-plug slot events. The known issues list what is
+still missing or failing.
 
 ## Block diagram
 
@@ -23,16 +23,19 @@ issues.
   +---------------------------+------------------------------------+---+
   | tdy_port x4                                                        |
   |  TX  tdy_axi_out -> tdy_tag (NP) -+                                |
-  |      tdy_msg (messages) ----------+-> tdy_ord_tx -> tdy_dll -> MAC |
-  |      tdy_inb (completions) -------+                                |
+  |      tdy_msg (messages) ----------+-> tdy_ord_tx -> tdy_ecrc_gen   |
+  |      tdy_inb (completions) -------+      -> tdy_dll -> MAC         |
+  |      tdy_p2p (peer P, NP, CPL) ---+                                |
   |  RX  MAC -> tdy_dll -> tdy_inb_chk -> tdy_rxq -> tdy_ord_rx        |
   |         -> tdy_cpl -> completion buffer -> tdy_axi_out (R)         |
   |         -> tdy_inb (host writes and reads)                         |
   |         -> tdy_msg (MSI, INTx, PME)                                |
+  |         -> tdy_p2p (peer requests, completions routed by ID)       |
   |  tdy_cfg (Type 1 header)  tdy_err (AER-style)  tdy_dpc (DPC-style) |
   +--------------------------------+-----------------------------------+
                                    | AW, W, AR per port; B, R back
         tdy_axi_mst x2: manager 0 = ports 0, 1   manager 1 = ports 2, 3
+        tdy_p2p x1: between the four ports (full build)
 ```
 
 ## Features that work today
@@ -80,6 +83,17 @@ issues.
   PME, error and containment events.
 - Transmit queues with P/NP/CPL ordering, credit gating and a transmit
   progress timer that flushes a port whose head waits too long for any reason.
+- Peer-to-peer routing (`tdy_p2p`, full build): peer posted writes and reads
+  by the other ports' memory, prefetchable and I/O windows, completions back
+  to the requester's port by bus range, round-robin merges into the target
+  queues at TLP boundaries, and the ordering a switch keeps between one source
+  and one target. A peer write without RO waits for the B of every earlier
+  host write of its port. Reads that cannot reach a port that is down,
+  contained or flushed get exactly one UR or CA completion.
+- ACS per port (ACS_CTL, ACS_EGRESS): source validation, translation
+  blocking, request redirect to the inbound windows and egress control, with
+  UNC_ACS logged, refused posted writes dropped and refused reads answered
+  with one UR completion.
 - Per port: ECRC generation (`tdy_ecrc_gen`, full build) between the transmit
   queues and the link layer. With GEN_EN of ECRC_CTL set, every TLP the port
   originates leaves with TD set and its digest, at one beat per cycle.
@@ -180,7 +194,9 @@ such as an unconstrained endpoint.
   block's port delays, which is pessimistic for ports driven by registers.
 
 The figures below come from one `make synth` run of the full build (four
-ports, full buffer sizes) on this release, followed by `make synth-sta` on the
+ports, full buffer sizes) on the RTL before the peer router, the ECRC stage,
+the hot-plug removal rule and the three-stage read return of this release
+were added, so those units are not timed yet. It was followed by `make synth-sta` on the
 same netlist once the reset net was made ideal in `syn/tdy_rc.sdc`. The run
 took 2 h 05 min on a loaded 8-core machine (about 100 minutes of one core,
 most of it in ABC), and Yosys peaked at 4.0 GB.
@@ -237,6 +253,9 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Every TLP delivered once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`link_err`, `dma_link_err`, `dma_rx_full`), `make unit-dll` |
 | Outstanding requests answered after a link loss mid-traffic | exactly one response each | 461 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
+| Peer posted writes, 256 bytes, between ports | none given | 99.6 to 100.2 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
+| Peer write without RO behind a host write whose B is delayed (review S1) | not seen at the target before that B | arrives 63 to 65 cycles after the B; with RO about 1,450 cycles before it | `make tb-test` (`p2p_s1`) |
+| Peer reads queued at a port that is then contained (review R8) | exactly one completion each | 45 answered UR, then 46 answered CA with CPL_CA set | `make tb-test` (`p2p_r8`) |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link capacity, 200-cycle write latency | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
@@ -244,7 +263,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 44 rows: rows 1 to 42 killed in the last full run, rows 43 and 44 (ECRC stage) killed when run alone, none waived | `make mutants` |
-| Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires) | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
+| Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.4 minutes (1,164 s) on 8 cores, with one synthesis run beside it (missed) | `bash .ci/run` |
 
 ## Known issues
@@ -257,7 +276,7 @@ Not built:
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`) and 97.2 % after a link loss (`dpc_linkdown_short`), on seed 1. Over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 98.1 and 99.2 %. Seeds 2 to 5 of the short tests pass on the full build (95.0 to 98.1 %, run outside `make tb-test`). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the seed 1 ERR_FATAL run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
-- 320 MHz at the ASAP7 slow corner: `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
+- 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.4 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
@@ -276,8 +295,7 @@ Weaknesses:
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
-- A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes leave a gap of about two cycles; peer write throughput is not measured.
-- `tdy_ord_tx` sizes a queued TLP from its Length only, so a forwarded peer TLP with TD set loses its digest DW or breaks the line count of its queue.
+- A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.6 to 100.2 % of link capacity.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
@@ -285,7 +303,6 @@ Weaknesses:
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
-- Forwarded digests: the transmit queues carry the received digest of a peer line with TD set and mark its beats for the ECRC stage, but without the peer router no forwarded TLP reaches them at the top level, so this is tested in `make unit-ord_tx` and `make unit-ecrc` only.
 - The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
