@@ -209,8 +209,14 @@ The trace re-check (``dv/scripts/check_trace.py``) computes the ECRC of every
 TLP with TD set, with its own CRC and the variant bits set, and fails on a
 bad digest. For ``ecrc_rx``, whose endpoints send bad digests and malformed
 TLPs on purpose, bad digests into the block and malformed TLPs are counted
-instead (``--bad-ecrc-ok``, ``--malformed-ok``). A bad digest from the block
-always fails.
+instead (``--bad-ecrc-ok``, ``--malformed-ok``), and for ``p2p_ecrc`` bad
+digests into the block. A bad digest from the block always fails.
+
+The peer model compares a forwarded TLP without its digest. For
+``p2p_ecrc`` the endpoint hands every new TLP it receives to the test with
+its digest, and the test keeps the TD and digest of each peer TLP as sent
+and compares both at the target. The endpoint can also answer a memory read
+with completions that carry a digest exactly when the read did.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -954,6 +960,21 @@ tick every 4 cycles instead of every 320, and the table says where.
        writes lost only from the flushed queues and in order otherwise, the
        link stays up, only TX_STALL logged in port 1, traffic flows again
      - a transmit stall flush with peer reads queued
+   * - ``p2p_ecrc``
+     - no switch, a 400,000-cycle watchdog; six rounds per phase of peer
+       MemWr and peer MemRd between ports 0 and 1 and between
+       ports 2 and 3, alternately with a good digest and without, each read
+       answered by a CplD with a digest exactly when the read had one;
+       GEN_EN on ports 1 and 3, then on ports 0 and 2; CPU reads and writes
+       and host DMA on every port; then a peer MemWr from port 0 and a peer
+       MemRd from port 2 with a corrupted digest
+     - every peer TLP at its target with the TD and the digest it was sent
+       with, also where GEN_EN is set; the block's own TLPs with TD equal to
+       GEN_EN of their port and a good digest; UNC_ECRC with the header in
+       ports 0 and 2, the corrupted write never at its target, one UR
+       completion for the corrupted read; in the reduced build GEN_EN reads
+       0, no TLP from the block has TD, and every peer address is UR
+     - digests on peer traffic
 
 Results
 -------
@@ -1071,6 +1092,9 @@ Test                        State      Notes
 ``p2p_linkdown``            fails      12 peer reads of port 0 never answered, port 0's reads
                                        stuck afterwards
 ``p2p_stall``               passes     16 queued reads answered UR, link stays up
+``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
+                                       them with a digest; the corrupted write and read logged as
+                                       UNC_ECRC, one UR completion
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -1133,7 +1157,8 @@ is answered as UR by the receiving port and nothing reaches another port.
 The figures in the table are from the full build. Seeds 2 to 5 of every
 peer-to-peer test were also run on the full build: each passes except
 ``p2p_linkdown``, which fails with every seed, and ``p2p_source_dpc``, which
-fails with seed 1 only. ``p2p_tput`` gives 99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
+fails with seed 1 only. ``p2p_ecrc`` was run with seeds 2 to 4 instead, on
+both builds, and passes. ``p2p_tput`` gives 99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
 re-check on both builds.
 
 ``p2p_cpl`` first failed on the full build. A peer completion whose Byte

@@ -228,6 +228,7 @@ struct Endpoint {
   int replay_timeout = 600;
   int ack_latency = 24;
   bool ecrc_send = false;  // TD and a digest on every TLP queued
+  bool digest_like_read = false;  // memory read completions carry a digest when the read did
   int ecrc_expect = -1;    // TD of TLPs from the block: -1 either, 0 clear, 1 set
 
   // function state
@@ -252,6 +253,7 @@ struct Endpoint {
   int dma_tag_limit = 256;
   std::function<void(int, const Bytes &)> on_sent;          // every new TLP, at its first transmission
   std::function<void(int, const Tlp &)> on_completion;      // completions received
+  std::function<void(int, const Bytes &)> on_received;      // every new TLP from the block, digest included
   std::function<bool(const Tlp &)> on_memory_read;          // before a memory read is completed; false holds it back
   int completion_attr = -1;                                 // attributes of completions, -1 copies RO and IDO
   int completion_id = -1;                                   // Completer ID, -1 for the captured bus

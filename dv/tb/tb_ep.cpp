@@ -359,6 +359,7 @@ void Endpoint::receive(const Packet &packet) {
   nak_scheduled = false;
   ack_pending++;
   tlps_in++;
+  if (on_received) on_received(port, tlp);
   check_digest(tlp);
   Tlp t = Tlp::unpack(tlp);
   int type = t.fc_type();
@@ -576,12 +577,14 @@ void Endpoint::handle_request(const Tlp &tlp) {
     int trail = tlp.last_be ? 3 - (31 - __builtin_clz(tlp.last_be)) : 0;
     total = int(bytes) - lead - trail;
   }
+  bool digest = digest_like_read && tlp.td;
   const Region *region = hit ? region_of(offset) : nullptr;
   Behaviour behaviour = region ? region->behaviour : Behaviour::NORMAL;
   if (!hit || behaviour == Behaviour::UR || behaviour == Behaviour::CA) {
     Tlp c = completion_for(tlp, completer, behaviour == Behaviour::CA ? CPL_CA : CPL_UR);
     c.byte_count = total & 0xFFF;
     c.lower_addr = (tlp.addr + lead) & 0x7F;
+    c.td = digest;
     queue_tlp(c, 0, true);
     return;
   }
@@ -618,6 +621,7 @@ void Endpoint::handle_request(const Tlp &tlp) {
     c.lower_addr = (first ? start + lead : start) & 0x7F;
     c.payload.assign(memory.begin() + (start - base), memory.begin() + (end - base));
     if (behaviour == Behaviour::POISON || (behaviour == Behaviour::POISON_FIRST_LATE_REST && first)) c.ep = true;
+    c.td = digest;
     if (behaviour == Behaviour::BAD_ECRC) c.bad_digest = true;
     uint64_t this_delay = delay;
     if (behaviour == Behaviour::POISON_FIRST_LATE_REST && !first) this_delay = region->cycles;

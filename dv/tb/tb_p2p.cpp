@@ -162,11 +162,19 @@ PeerModel::Decision PeerModel::classify(int port, const Tlp &t) const {
 
 // TLPS SENT BY THE ENDPOINTS
 
-void PeerModel::on_sent(int port, const Bytes &bytes) {
-  Tlp t = Tlp::unpack(bytes, false);
+// A TLP keeps its header and payload for the compare at its target, and
+// loses its digest, which the Tlp form of the arrival does not carry. The
+// check stage drops a request with a bad digest or answers it with UR, so
+// such a request is not a peer request.
+void PeerModel::on_sent(int port, const Bytes &sent) {
+  Tlp t = Tlp::unpack(sent, false);
   TlpKind kind = t.kind();
+  size_t whole_size = ((t.fmt & 1) ? 16 : 12) + size_t(t.data_dws()) * 4 + (t.td ? 4 : 0);
+  bool digest = t.td && sent.size() == whole_size;
+  bool bad_digest = sim_.full_build && digest && !ecrc_good(sent);
+  const Bytes bytes = digest ? Bytes(sent.begin(), sent.end() - 4) : sent;
   uint32_t error = 0;
-  if ((kind == K_MWR || kind == K_MRD) && sim_.dma->route_of(port, t, &error) == Route::PEER) {
+  if ((kind == K_MWR || kind == K_MRD) && !bad_digest && sim_.dma->route_of(port, t, &error) == Route::PEER) {
     int target = classify(port, t).target;
     Function *f = function_at(target, t.addr);
     uint64_t bytes_of = request_bytes(t);
@@ -222,7 +230,7 @@ void PeerModel::on_sent(int port, const Bytes &bytes) {
       unexpected_sent[port]++;
     }
   }
-  if (prior_sent_[port]) prior_sent_[port](port, bytes);
+  if (prior_sent_[port]) prior_sent_[port](port, sent);
 }
 
 // PEER REQUESTS AT THE TARGETS

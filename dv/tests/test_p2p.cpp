@@ -661,6 +661,236 @@ static void p2p_cpl(Sim &sim) {
 
 static RegisterTest reg_p2p_cpl("p2p_cpl", p2p_cpl);
 
+// DIGESTS ON PEER TRAFFIC
+// Peer MemWr, MemRd and the CplD of a peer read cross the block with and
+// without a digest while GEN_EN is set on ports 1 and 3, then on ports 0 and
+// 2. The block forwards a peer TLP as a switch does, so it must arrive with
+// the TD and the digest it was sent with, while the block's own TLPs follow
+// GEN_EN of their port.
+
+constexpr uint32_t GEN_EN = TDY_RC_PORT_ECRC_CTL_GEN_EN;
+constexpr uint64_t ECRC_WATCHDOG = 400000;
+
+struct DigestWatch {
+  struct Sent {
+    bool td;
+    Bytes digest;
+  };
+  std::map<Bytes, std::deque<Sent>> peer[NUM_PORTS];  // at the target, by the TLP with TD clear and no digest
+  bool gen_en[NUM_PORTS] = {};
+  uint64_t peer_with[K_OTHER] = {}, peer_without[K_OTHER] = {}, plain_at_gen_en = 0;
+  uint64_t own_with[NUM_PORTS] = {}, own_without[NUM_PORTS] = {};
+};
+
+static Bytes digest_removed(const Bytes &tlp, Bytes *digest) {
+  Tlp t = Tlp::unpack(tlp, false);
+  size_t body = ((t.fmt & 1) ? 16 : 12) + size_t(t.data_dws()) * 4;
+  Bytes out = tlp;
+  if (t.td && tlp.size() == body + 4) {
+    digest->assign(tlp.end() - 4, tlp.end());
+    out.resize(body);
+  }
+  out[2] &= 0x7F;
+  return out;
+}
+
+static void watch_digests(P2pBench &b, DigestWatch &w) {
+  Sim &sim = b.sim;
+  PeerModel &peer = *b.peer;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    auto prior = ep.on_sent;
+    ep.on_sent = [&sim, &peer, &w, prior](int port, const Bytes &bytes) {
+      Tlp t = Tlp::unpack(bytes, false);
+      TlpKind kind = t.kind();
+      bool routed = sim.full_build && (!t.td || ecrc_good(bytes));
+      int target = -1;
+      if (routed && (kind == K_MWR || kind == K_MRD)) {
+        PeerModel::Decision d = peer.classify(port, t);
+        if (d.route == Route::PEER) target = d.target;
+      } else if (routed && (kind == K_CPL || kind == K_CPLD)) {
+        int q = peer.port_of_bus(t.requester_id >> 8);
+        if (q != port) target = q;
+      }
+      if (target >= 0) {
+        Bytes digest;
+        Bytes key = digest_removed(bytes, &digest);
+        w.peer[target][key].push_back({t.td, digest});
+      }
+      if (prior) prior(port, bytes);
+    };
+
+    ep.on_received = [&sim, &w](int port, const Bytes &bytes) {
+      Tlp t = Tlp::unpack(bytes, false);
+      TlpKind kind = t.kind();
+      bool completion = kind == K_CPL || kind == K_CPLD;
+      int source_bus = (completion ? t.completer_id : t.requester_id) >> 8;
+      std::string what = strf("port %d: %s", port, t.str().c_str());
+
+      // own TLPs
+      if (source_bus == sim.ref->root_bus) {
+        (t.td ? w.own_with : w.own_without)[port]++;
+        sim.check(t.td == w.gen_en[port], strf("%s: from the block with TD %d while GEN_EN is %d", what.c_str(), t.td,
+                                               w.gen_en[port]));
+        if (t.td) sim.check(ecrc_good(bytes), strf("%s: own digest does not check", what.c_str()));
+        return;
+      }
+
+      // forwarded TLPs
+      Bytes digest;
+      Bytes key = digest_removed(bytes, &digest);
+      auto it = w.peer[port].find(key);
+      if (it == w.peer[port].end()) {
+        sim.check(false, strf("%s: reached the port but was never sent to it as a peer TLP", what.c_str()));
+        return;
+      }
+      DigestWatch::Sent sent = it->second.front();
+      it->second.pop_front();
+      if (it->second.empty()) w.peer[port].erase(it);
+      sim.check(t.td == sent.td && digest == sent.digest,
+                strf("%s: forwarded with TD %d and digest %s, sent with TD %d and digest %s", what.c_str(), t.td,
+                     hex(digest).c_str(), sent.td, hex(sent.digest).c_str()));
+      (sent.td ? w.peer_with : w.peer_without)[kind]++;
+      if (!sent.td && w.gen_en[port]) w.plain_at_gen_en++;
+    };
+    ep.digest_like_read = true;
+  }
+}
+
+static void set_gen_en(Sim &sim, DigestWatch &w, uint32_t ports) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    bool on = (ports >> p) & 1;
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_ECRC_CTL)), on ? GEN_EN : 0);
+    uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_ECRC_CTL))) & GEN_EN;
+    uint32_t want = on && sim.full_build ? GEN_EN : 0;
+    sim.check(seen == want, strf("port %d: GEN_EN reads %u after writing %d", p, seen, int(on)));
+    w.gen_en[p] = want != 0;
+  }
+}
+
+static int digest_read(P2pBench &b, int port, uint64_t addr, int bytes, const DmaAttr &attr) {
+  Endpoint &ep = *b.sim.eps[port];
+  int tag = ep.dma_read(addr, bytes, attr);
+  if (tag < 0) b.sim.run_until([&] { return (tag = ep.dma_read(addr, bytes, attr)) >= 0; }, SETTLE, "a free tag");
+  return tag;
+}
+
+// Peer writes, then reads of blocks the same requester wrote, each with and
+// without a digest, and the block's own requests and completions beside them.
+static void digest_round(P2pBench &b, BlockCursor &cursor, int round) {
+  Sim &sim = b.sim;
+  const int pairs[4][2] = {{0, 1}, {1, 0}, {2, 3}, {3, 2}};
+  for (int i = 0; i < 6; i++) {
+    for (auto &pair : pairs) {
+      const Requester &from = requester_on(b, pair[0]);
+      size_t to_index = target_of_port(b, pair[1]);
+      const Target &to = b.targets[to_index];
+      DmaAttr attr;
+      attr.digest = (i + pair[0]) % 2;
+
+      uint64_t page = b.area(to, from) + 4096 * sim.rand_range(0, WRITE_AREA / 4096 - 1);
+      int bytes = int(sim.rand_range(1, 256));
+      uint64_t start = page + sim.rand_range(0, 4096 - uint64_t(bytes));
+      sim.eps[from.port]->dma_write(start, random_bytes(sim, size_t(fit_mps(start, bytes, 256))), attr);
+
+      int &n = cursor.next[from.index][to_index];
+      uint64_t block = b.area(to, from) + WRITE_AREA + BLOCK * uint64_t(n++);
+      uint64_t offset = sim.rand_range(0, BLOCK / 2);
+      sim.eps[from.port]->dma_write(block + offset, random_bytes(sim, size_t(fit_mps(block + offset, 256, 256))), attr);
+      DmaAttr read_attr;
+      read_attr.digest = !attr.digest;
+      digest_read(b, from.port, block + offset, int(sim.rand_range(1, 256)), read_attr);
+    }
+  }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint64_t base = port_mem_base(p);
+    uint8_t id = uint8_t(0x40 + 4 * p);
+    axi_write(sim, id, base + 0x1000 + 0x200 * uint64_t(round), 2, 6, 0.9);
+    axi_read(sim, uint8_t(id + 1), base + 0x4000 + 0x200 * uint64_t(round), 2, 6);
+    Endpoint &ep = *sim.eps[p];
+    ep.dma_write(host_pcie(p, 0x1000 * uint64_t(round) + 0x40), random_bytes(sim, 100));
+    digest_read(b, p, host_pcie(p, HOST_READ_AREA + 0x1000 * uint64_t(round)), int(sim.rand_range(1, 256)), DmaAttr());
+  }
+  wait_idle(sim, SETTLE);
+  b.settle();
+}
+
+static void p2p_ecrc(Sim &sim) {
+  sim.cycle_limit = std::min(sim.cycle_limit, sim.cycle + ECRC_WATCHDOG);
+  P2pBench b(sim, false);
+  DigestWatch w;
+  watch_digests(b, w);
+  for (auto &ep : sim.eps) ep->ecrc_expect = sim.full_build ? -1 : 0;
+  BlockCursor cursor;
+
+  // good digests, GEN_EN on ports 1 and 3
+  set_gen_en(sim, w, 0xA);
+  digest_round(b, cursor, 0);
+
+  // GEN_EN on ports 0 and 2, then one corrupted peer write from port 0 and
+  // one corrupted peer read from port 2
+  set_gen_en(sim, w, 0x5);
+  digest_round(b, cursor, 1);
+  DmaAttr bad;
+  bad.digest = bad.bad_digest = true;
+  const Requester &writer = requester_on(b, 0), &reader = requester_on(b, 2);
+  const Target &write_target = b.targets[target_of_port(b, 1)], &read_target = b.targets[target_of_port(b, 3)];
+  uint64_t bad_write = b.area(write_target, writer) + 0x40;
+  sim.eps[0]->dma_write(bad_write, random_bytes(sim, 64), bad);
+  uint16_t reader_id = b.requester_id(reader);
+  int bad_tag = -1, answers = 0;
+  auto inbound = sim.eps[2]->on_completion;
+  sim.eps[2]->on_completion = [&, inbound](int port, const Tlp &c) {
+    if (c.requester_id == reader_id && c.tag == bad_tag) {
+      answers++;
+      sim.check(c.kind() == K_CPL && c.status == CPL_UR,
+                strf("port 2: %s answers the read with the bad digest, expected a UR Cpl", c.str().c_str()));
+    }
+    if (inbound) inbound(port, c);
+  };
+  bad_tag = digest_read(b, 2, b.area(read_target, reader) + 0x80, 32, bad);
+  sim.eps[0]->dma_write(b.area(write_target, writer) + 0x100, random_bytes(sim, 32));
+  digest_read(b, 2, b.area(read_target, reader) + WRITE_AREA - 0x100, 16, DmaAttr());
+  b.settle();
+  sim.step(2000);
+  sim.eps[2]->on_completion = inbound;
+  sim.check(answers == 1, strf("port 2: %d completions for the read with the bad digest, expected 1", answers));
+  uint32_t logged = sim.full_build ? TDY_RC_UNC_ECRC : TDY_RC_UNC_UR;
+  sim.check(sim.dma->unc_expected[0] == logged && sim.dma->unc_expected[2] == logged,
+            strf("reference model: UNC %08x on port 0 and %08x on port 2, expected %08x", sim.dma->unc_expected[0],
+                 sim.dma->unc_expected[2], logged));
+
+  // every peer TLP arrived, in both forms, and the own TLPs in both forms
+  size_t missing = 0;
+  for (auto &at : w.peer)
+    for (auto &entry : at) missing += entry.second.size();
+  sim.check(missing == 0, strf("%zu peer TLPs never reached their target", missing));
+  if (sim.full_build) {
+    for (TlpKind kind : {K_MWR, K_MRD, K_CPLD})
+      sim.check(w.peer_with[kind] > 0 && w.peer_without[kind] > 0,
+                strf("kind %d: %llu forwarded with a digest and %llu without", int(kind),
+                     (unsigned long long)w.peer_with[kind], (unsigned long long)w.peer_without[kind]));
+    sim.check(w.plain_at_gen_en > 0, "no peer TLP without a digest reached a port with GEN_EN set");
+    for (int p = 0; p < NUM_PORTS; p++)
+      sim.check(w.own_with[p] > 0 && w.own_without[p] > 0,
+                strf("port %d: %llu own TLPs with a digest and %llu without", p, (unsigned long long)w.own_with[p],
+                     (unsigned long long)w.own_without[p]));
+  } else {
+    uint64_t forwarded = 0;
+    for (int k = 0; k < K_OTHER; k++) forwarded += w.peer_with[k] + w.peer_without[k];
+    sim.check(forwarded == 0 && b.peer->writes_sent == 0 && b.peer->reads_sent == 0,
+              "a peer request in the reduced build");
+  }
+  sim.note(strf("peer TLPs forwarded with a digest: %llu MWr, %llu MRd, %llu CplD; without: %llu MWr, %llu MRd, %llu CplD",
+                (unsigned long long)w.peer_with[K_MWR], (unsigned long long)w.peer_with[K_MRD],
+                (unsigned long long)w.peer_with[K_CPLD], (unsigned long long)w.peer_without[K_MWR],
+                (unsigned long long)w.peer_without[K_MRD], (unsigned long long)w.peer_without[K_CPLD]));
+  b.finish();
+  for (auto &ep : sim.eps) ep->on_received = nullptr;
+}
+
+static RegisterTest reg_p2p_ecrc("p2p_ecrc", p2p_ecrc);
+
 // DESIGN REVIEW S1: PEER WRITE BEHIND A HOST WRITE WAITING FOR ITS B
 
 static void p2p_s1(Sim &sim) {
