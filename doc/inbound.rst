@@ -309,7 +309,12 @@ lines each). Read data is captured in the cycle after the read, the header
 is copied from the first line into the descriptor, and the line goes into the
 head queue. ``o_p``, ``o_np`` and ``o_cpl`` carry ``tdy_rx_line_t`` with the
 descriptor on every line. NP and CPL heads also carry their stamp, the number
-of posted TLPs committed before them (modulo 256).
+of posted TLPs committed before them (modulo 65,536, ``STAMP_W`` = 16 in
+``tdy_port``). A NP or CPL head can wait while posted TLPs pass it, for
+instance a peer read whose target has no NP credits, and its stamp is compared
+with the retirement pointer by the sign of the difference, so the stamp must
+not fall more than 32,767 posted TLPs behind. Eight bits were not enough for a
+peer read held behind a stopped target while posted writes flowed.
 
 Credit return
 ~~~~~~~~~~~~~
@@ -448,7 +453,7 @@ Signal                        Type                 Meaning
 ``ovf_trigger_en``            1                    an overflow now triggers containment
 ``ovf_fence``                 1                    overflow at trigger severity, pulse
 ``p``, ``np``, ``cpl``        ``tdy_rx_line_t``    heads with valid and ready
-``np_stamp``, ``cpl_stamp``   8                    posted TLPs committed before the head
+``np_stamp``, ``cpl_stamp``   ``STAMP_W``          posted TLPs committed before the head
 ============================  ===================  ==========================================
 
 Ports of ``tdy_ord_rx`` towards later units (each line stream has its own

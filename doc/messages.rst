@@ -26,7 +26,7 @@ a FIFO of four entries and takes the other lines of a longer TLP without
 storing them. ``o_msg`` is not taken while the FIFO is full.
 
 An entry becomes ready once the retirement pointer has passed its sequence,
-which is when ``(o_retire_seq - seq - 1) mod 256`` is below 128. Every
+which is when ``(o_retire_seq - seq - 1) mod 65,536`` is below 32,768. Every
 earlier posted write of the port then has its B. The sequence numbers sit in
 a second FIFO, and its head is tested every cycle and leaves in the first
 cycle it passes, so readiness is recorded once and kept. Writes with RO keep

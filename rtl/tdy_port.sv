@@ -112,7 +112,7 @@ module tdy_port
   localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (MAC_W / 8);
   localparam int unsigned RXQ_LINES = RXQ_BYTES / LINE_BYTES;
   localparam int unsigned PFIFO_LINES = PFIFO_BYTES / LINE_BYTES;
-  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned STAMP_W = 16;
 
   // Advertised receive credits, sized to the receive buffer regions. The
   // posted credits cover one UpdateFC period plus the credit round trip at
