@@ -22,7 +22,9 @@ line per cycle: ``tdy_axi_out``, ``tdy_msg`` and ``tdy_p2p`` for P,
 ``tdy_tag`` and ``tdy_p2p`` for NP, ``tdy_inb`` and ``tdy_p2p`` for CPL. A
 grant holds from the first line of a TLP to its last. ``tdy_p2p`` gives up
 the rest of a TLP when the port goes down or is contained, so a flush ends a
-grant that ``tdy_p2p`` holds. The other writers always finish their TLPs.
+grant that ``tdy_p2p`` holds, and the merge sends one bare end line in its
+place. The queue discards that line with the flush, and its input framing
+stays whole. The other writers always finish their TLPs.
 
 Ports
 -----
@@ -352,8 +354,9 @@ reports, or fewer than 5 reports of granted reads, were seen.
 with random TLPs of one to four lines, random gaps, random ``i_ready`` and
 random flushes, during which the writer marked in ``CUT`` drops the rest of
 its TLP. It checks that every line leaves unchanged and in order, that TLPs
-never interleave, and that a boundary with every writer waiting goes to the
-writer after the last one served. ``make unit-ord_tx`` runs both testbenches.
+never interleave, that every cut TLP is ended by one bare end line, and that a
+boundary with every writer waiting goes to the writer after the last one
+served. ``make unit-ord_tx`` runs both testbenches.
 
 The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
 ``-DTDY_RAM_MACROS rtl/macros/*.sv`` runs the same test on the macro models,

@@ -23,8 +23,12 @@ module tdy_tx_merge
   // ARBITRATION
   // A grant holds from the first line of a TLP to its last. At a boundary the
   // search starts after the input that sent the last TLP. An input in CUT
-  // never sends the rest of a TLP that a flush cut, so a flush ends its grant.
+  // never sends the rest of a TLP that a flush cut, so a flush ends its grant,
+  // and the merge then sends one end line of its own. The queue discards that
+  // line like every line of the flush, and its framing stays whole.
   logic locked_r;
+  logic closing_r;
+  tdy_tx_line_t close_line;
   logic [SEL_W-1:0] owner_r;
   logic [SEL_W-1:0] last_r;
   logic [SEL_W-1:0] pick;
@@ -44,20 +48,28 @@ module tdy_tx_merge
     sel = locked_r ? owner_r : pick;
   end
 
-  assign o_valid  = i_valid[sel];
-  assign o_line   = i_line[sel];
+  always_comb begin
+    close_line = '0;
+    close_line.eop = 1'b1;
+  end
+
+  assign o_valid  = closing_r || i_valid[sel];
+  assign o_line   = closing_r ? close_line : i_line[sel];
   assign transfer = o_valid && i_ready;
 
   always_comb begin
     o_ready = '0;
-    o_ready[sel] = i_ready;
+    o_ready[sel] = i_ready && !closing_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      locked_r <= 1'b0;
-      owner_r  <= '0;
-      last_r   <= SEL_W'(INPUTS - 1);
+      locked_r  <= 1'b0;
+      closing_r <= 1'b0;
+      owner_r   <= '0;
+      last_r    <= SEL_W'(INPUTS - 1);
+    end else if (closing_r) begin
+      closing_r <= !transfer;
     end else if (transfer) begin
       locked_r <= !o_line.eop;
       owner_r  <= sel;
@@ -65,21 +77,24 @@ module tdy_tx_merge
         last_r <= sel;
       end
     end else if (i_flush && locked_r && CUT[owner_r]) begin
-      locked_r <= 1'b0;
-      last_r   <= owner_r;
+      locked_r  <= 1'b0;
+      closing_r <= 1'b1;
+      last_r    <= owner_r;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_first_line_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && !locked_r) |-> o_line.sop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (transfer && !locked_r && !closing_r) |-> o_line.sop);
 
   a_locked_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && locked_r) |-> !o_line.sop);
 
   a_cut_input_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && transfer |-> !CUT[sel]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush && transfer && !closing_r |-> !CUT[sel]);
 
   a_owner_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sel) < INPUTS);

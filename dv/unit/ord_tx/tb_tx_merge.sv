@@ -116,9 +116,20 @@ module tb_tx_merge;
   bit in_tlp = 1'b0;
   int owner = 0;
   int last_owner = INPUTS - 1;
+  bit expect_close = 1'b0;
+  int unsigned closes = 0;
 
   task automatic monitor();
-    if (out_valid && out_ready) begin
+    if (out_valid && out_ready && expect_close) begin
+      // The merge ends a cut TLP with an end line of its own
+      tdy_tx_line_t close_line;
+      close_line = '0;
+      close_line.eop = 1'b1;
+      check(out_line == close_line, "cut TLP not ended by a bare end line");
+      check(in_ready == '0, "a writer taken with the end line of a cut TLP");
+      expect_close = 1'b0;
+      closes++;
+    end else if (out_valid && out_ready) begin
       int w;
       tdy_tx_line_t expect_line;
       w = int'(out_line.hdr.dw1);
@@ -151,6 +162,7 @@ module tb_tx_merge;
     if (flush && in_tlp && owner == PEER) begin
       in_tlp = 1'b0;
       last_owner = PEER;
+      expect_close = 1'b1;
     end
   endtask
 
@@ -180,10 +192,11 @@ module tb_tx_merge;
     // Drain
     flush <= 1'b0;
     repeat (200) @(posedge clk);
-    $display("TLPs out %0d %0d %0d, %0d cuts, %0d contended boundaries, %0d unfair", tlps_out[0],
-             tlps_out[1], tlps_out[2], cuts, contended, fair_fail);
+    $display("TLPs out %0d %0d %0d, %0d cuts, %0d ended by the merge, %0d contended boundaries, %0d unfair",
+             tlps_out[0], tlps_out[1], tlps_out[2], cuts, closes, contended, fair_fail);
     check(fair_fail == 0, "round robin order broken");
     check(cuts > 50 && contended > 1000, "too few cuts or contended boundaries");
+    check(closes > 20 && !expect_close, "too few cut TLPs ended");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_tx_merge failed");
     $finish;
