@@ -54,35 +54,20 @@ package tdy_inb_rd_pkg;
     tdy_req_dw1_t dw1;
     logic [OFF_W-1:0] dw_start;
     logic [END_W-1:0] len_bytes;
-    logic [1:0] head_skip;
-    logic [1:0] tail_skip;
-    logic [3:0] tail_be;
+    tdy_be_skip_t skip;
 
     dw1 = tdy_req_dw1_t'(hdr.dw1);
     dw_start = {tdy_rd_addr(hdr) [11:2], 2'b00};
     len_bytes = (hdr.dw0.length == '0) ? END_W'(4096) : {1'b0, hdr.dw0.length, 2'b00};
-    tail_be = (hdr.dw0.length == LEN_W'(1)) ? dw1.first_be : dw1.last_be;
+    skip = tdy_be_skip(hdr.dw0.length, dw1.first_be, dw1.last_be);
 
-    casez (dw1.first_be)
-      4'b???1: head_skip = 2'd0;
-      4'b??10: head_skip = 2'd1;
-      4'b?100: head_skip = 2'd2;
-      default: head_skip = 2'd3;
-    endcase
-    casez (tail_be)
-      4'b1???: tail_skip = 2'd0;
-      4'b01??: tail_skip = 2'd1;
-      4'b001?: tail_skip = 2'd2;
-      default: tail_skip = 2'd3;
-    endcase
-
-    span.zero = (hdr.dw0.length == LEN_W'(1)) && (dw1.first_be == 4'b0000);
+    span.zero = skip.zero;
     if (span.zero) begin
       span.start = dw_start;
       span.stop  = {1'b0, dw_start} + END_W'(1);
     end else begin
-      span.start = dw_start | OFF_W'(head_skip);
-      span.stop  = {1'b0, dw_start} + len_bytes - END_W'(tail_skip);
+      span.start = dw_start | OFF_W'(skip.head_skip);
+      span.stop  = {1'b0, dw_start} + len_bytes - END_W'(skip.tail_skip);
     end
     return span;
   endfunction

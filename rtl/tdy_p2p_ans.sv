@@ -62,48 +62,33 @@ module tdy_p2p_ans
     tdy_tlp_hdr_t              hdr;
     tdy_cpl_dw1_t              dw1;
     tdy_cpl_dw2_t              dw2;
-    logic         [       3:0] tail_be;
-    logic         [       1:0] head_skip;
-    logic         [       1:0] tail_skip;
-    logic                      zero;
+    tdy_be_skip_t              skip;
     logic         [BCNT_W-1:0] len_bytes;  // 4096 wraps to 0
     logic         [BCNT_W-1:0] byte_count;
 
-    tail_be = (read.length == LEN_W'(1)) ? read.first_be : read.last_be;
-    casez (read.first_be)
-      4'b???1: head_skip = 2'd0;
-      4'b??10: head_skip = 2'd1;
-      4'b?100: head_skip = 2'd2;
-      default: head_skip = 2'd3;
-    endcase
-    casez (tail_be)
-      4'b1???: tail_skip = 2'd0;
-      4'b01??: tail_skip = 2'd1;
-      4'b001?: tail_skip = 2'd2;
-      default: tail_skip = 2'd3;
-    endcase
-    zero             = (read.length == LEN_W'(1)) && (read.first_be == 4'b0000);
-    len_bytes        = {read.length, 2'b00};
-    byte_count       = zero ? BCNT_W'(1) : (len_bytes - BCNT_W'(head_skip) - BCNT_W'(tail_skip));
+    skip = tdy_be_skip(read.length, read.first_be, read.last_be);
+    len_bytes = {read.length, 2'b00};
+    byte_count = skip.zero ? BCNT_W'(1)
+        : (len_bytes - BCNT_W'(skip.head_skip) - BCNT_W'(skip.tail_skip));
 
-    hdr              = '0;
-    hdr.dw0.fmt      = FMT_3DW;
-    hdr.dw0.typ      = TYPE_CPL;
-    hdr.dw0.tc       = read.tc;
-    hdr.dw0.tag9     = read.tag9;
-    hdr.dw0.tag8     = read.tag8;
-    hdr.dw0.ro       = read.ro;
-    hdr.dw0.ns       = read.ns;
+    hdr = '0;
+    hdr.dw0.fmt = FMT_3DW;
+    hdr.dw0.typ = TYPE_CPL;
+    hdr.dw0.tc = read.tc;
+    hdr.dw0.tag9 = read.tag9;
+    hdr.dw0.tag8 = read.tag8;
+    hdr.dw0.ro = read.ro;
+    hdr.dw0.ns = read.ns;
     dw1.completer_id = cid;
-    dw1.status       = status;
-    dw1.bcm          = 1'b0;
-    dw1.byte_count   = byte_count;
+    dw1.status = status;
+    dw1.bcm = 1'b0;
+    dw1.byte_count = byte_count;
     dw2.requester_id = read.requester_id;
-    dw2.tag          = read.tag;
-    dw2.rsvd         = 1'b0;
-    dw2.lower_addr   = {read.addr, zero ? 2'b00 : head_skip};
-    hdr.dw1          = dw1;
-    hdr.dw2          = dw2;
+    dw2.tag = read.tag;
+    dw2.rsvd = 1'b0;
+    dw2.lower_addr = {read.addr, skip.zero ? 2'b00 : skip.head_skip};
+    hdr.dw1 = dw1;
+    hdr.dw2 = dw2;
     return hdr;
   endfunction
 

@@ -502,6 +502,36 @@ package tdy_pkg;
     return match;
   endfunction
 
+  // BYTE ENABLES OF A MEMORY READ
+  // Bytes left out before the first and after the last enabled byte, and the
+  // zero-length read (Length 1 with First BE 0000b)
+  typedef struct packed {
+    logic [1:0] head_skip;
+    logic [1:0] tail_skip;
+    logic       zero;
+  } tdy_be_skip_t;
+
+  function automatic tdy_be_skip_t tdy_be_skip(
+      input logic [LEN_W-1:0] length, input logic [3:0] first_be, input logic [3:0] last_be);
+    tdy_be_skip_t skip;
+    logic [3:0] tail_be;
+    tail_be = (length == LEN_W'(1)) ? first_be : last_be;
+    casez (first_be)
+      4'b???1: skip.head_skip = 2'd0;
+      4'b??10: skip.head_skip = 2'd1;
+      4'b?100: skip.head_skip = 2'd2;
+      default: skip.head_skip = 2'd3;
+    endcase
+    casez (tail_be)
+      4'b1???: skip.tail_skip = 2'd0;
+      4'b01??: skip.tail_skip = 2'd1;
+      4'b001?: skip.tail_skip = 2'd2;
+      default: skip.tail_skip = 2'd3;
+    endcase
+    skip.zero = (length == LEN_W'(1)) && (first_be == 4'b0000);
+    return skip;
+  endfunction
+
   typedef struct packed {
     tdy_out_window_t [NUM_OUT_WINDOWS-1:0] out_win;
     tdy_in_window_t [NUM_IN_WINDOWS-1:0]   in_win;
