@@ -1078,19 +1078,16 @@ Test                        State      Notes
                                        sent behind a peer write to their requester
 ``p2p_mix``                 passes     216 peer writes, 91 peer reads, 116 bursts and 91 host
                                        completions checked
-``p2p_tput``                passes     99.6 to 100.2 % of link capacity at each target (figure
+``p2p_tput``                passes     99.3 to 99.9 % of link capacity at each target (figure
                                        only)
 ``p2p_acs``                 passes
 ``p2p_cpl``                 passes
-``p2p_source_dpc``          fails      the RTL assertion ``a_first_line_framing`` of port 0's
-                                       completion queue, 250 cycles after the release; seeds 2 to 5
-                                       pass
-``p2p_s1``                  passes     peer writes without RO 63 to 65 cycles after the host
-                                       write's B, with RO about 1,450 cycles before it
-``p2p_r8``                  passes     45 queued reads answered UR and 46 answered CA, within 170
-                                       and 342 cycles of the trigger
-``p2p_linkdown``            fails      12 peer reads of port 0 never answered, port 0's reads
-                                       stuck afterwards
+``p2p_source_dpc``          passes     port 0 contained, released and back in service with the
+                                       same traffic
+``p2p_s1``                  passes     peer writes without RO 67 cycles after the host write's B
+``p2p_r8``                  passes     90 refused reads answered (UR, then CA with CPL_CA), none
+                                       left without a completion
+``p2p_linkdown``            passes     every queued peer read answered once, port 0 keeps working
 ``p2p_stall``               passes     16 queued reads answered UR, link stays up
 ``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
                                        them with a digest; the corrupted write and read logged as
@@ -1155,9 +1152,10 @@ From then on they are on, also through the reset in mid-traffic of
 The peer-to-peer tests pass on the reduced build, where every peer address
 is answered as UR by the receiving port and nothing reaches another port.
 The figures in the table are from the full build. Seeds 2 to 5 of every
-peer-to-peer test were also run on the full build: each passes except
-``p2p_linkdown``, which fails with every seed, and ``p2p_source_dpc``, which
-fails with seed 1 only. ``p2p_ecrc`` was run with seeds 2 to 4 instead, on
+peer-to-peer test were also run on the full build before the last two port
+fixes below: each passed except ``p2p_linkdown``, which failed with every
+seed, and ``p2p_source_dpc``, which failed with seed 1 only. After the fixes
+only seed 1 was run in ``make tb-test``, where both pass on both builds. ``p2p_ecrc`` was run with seeds 2 to 4 instead, on
 both builds, and passes. ``p2p_tput`` gives 99.3 to 100.4 %. The packet traces of every peer-to-peer test pass the trace
 re-check on both builds.
 
@@ -1167,9 +1165,11 @@ from its Completer ID (ROOT_ERR_STATUS 54h), and with containment enabled it
 contained that port. The check stage now takes an error code from messages
 only. The other tests check only UNC_STATUS, so this had passed them unseen.
 
-``p2p_source_dpc`` fails on the full build with seed 1: about 250 cycles
-after port 0 is released, the assertion ``a_first_line_framing`` of port 0's
-completion queue fails.
+``p2p_source_dpc`` first failed on the full build with seed 1: about 250
+cycles after port 0 was released, the assertion ``a_first_line_framing`` of
+port 0's completion queue fired, because a peer TLP cut by the flush left the
+transmit merge locked on the peer input. The merge now ends a cut TLP itself
+and drops its grant on a flush.
 
 The random writes of the tests first reached 260 bytes on the wire when a
 256-byte write started at an odd address, so some were malformed and
@@ -1179,12 +1179,13 @@ within MPS. ``p2p_tput`` measures the 256-byte peer writes that reach each
 target endpoint over 4,000 cycles (``make tb-test``); the requirements give
 no target for it.
 
-``p2p_linkdown`` fails on the full build. Port 2's link is lost while port 0
-streams peer writes to it and peer reads of ports 0 and 3 wait in its queues.
-The reads of port 3 are answered UR, but twelve reads of port 0 get no
-completion and never reach port 2 after its link is back, and port 0's
-later peer and host reads never complete while its posted writes still go.
-Without the write stream the same reads are answered.
+``p2p_linkdown`` first failed on the full build. Port 2's link is lost while
+port 0 streams peer writes to it and peer reads of ports 0 and 3 wait in its
+queues. Twelve reads of port 0 got no completion, and port 0's later peer and
+host reads never completed while its posted writes still went. A peer read
+held at port 0's NP head while port 2 had no NP credits let more than 128
+posted TLPs retire behind it, so its 8-bit ordering stamp wrapped and the read
+waited for good. The stamps are now 16 bits wide (a weakness in the README).
 
 ``p2p_rd`` and ``p2p_mix`` first failed on the testbench itself. The switch
 model delays requests to its functions by eight cycles and completions not

@@ -244,18 +244,18 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | 0 of 205 and 0 of 210 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Containment: 64 outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64, the last 80 and 72 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 98.1 % and 99.2 % over a workload of about 4,500 cycles; 94.7 % and 97.2 % over about 2,200 cycles (missed for ERR_FATAL) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
+| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 100.3 % and 100.2 % over a workload of about 4,500 cycles (reduced build 98.1 and 99.2 %); 97.1 % and 99.0 % over about 2,200 cycles (reduced build 94.7 % and 97.2 %, missed for ERR_FATAL) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in both tests | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
 | Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
-| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 94.3 % | `make tb-test` (`dma_link_err`) |
-| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 92.0 % | `make tb-test` (`link_err`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 93.8 % (reduced build 94.3 %) | `make tb-test` (`dma_link_err`) |
+| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 95.8 % (reduced build 93.7 %) | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors, and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`link_err`, `dma_link_err`, `dma_rx_full`), `make unit-dll` |
-| Outstanding requests answered after a link loss mid-traffic | exactly one response each | 461 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
+| Outstanding requests answered after a link loss mid-traffic | exactly one response each | 425 cycles after the loss, 384 as UR | `make tb-test` (`link_loss`) |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
-| Peer posted writes, 256 bytes, between ports | none given | 99.6 to 100.2 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
-| Peer write without RO behind a host write whose B is delayed (review S1) | not seen at the target before that B | arrives 63 to 65 cycles after the B; with RO about 1,450 cycles before it | `make tb-test` (`p2p_s1`) |
-| Peer reads queued at a port that is then contained (review R8) | exactly one completion each | 45 answered UR, then 46 answered CA with CPL_CA set | `make tb-test` (`p2p_r8`) |
+| Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
+| Peer write without RO behind a host write whose B is delayed (review S1) | not seen at the target before that B | arrives 67 cycles after the B; with RO it may pass and does | `make tb-test` (`p2p_s1`) |
+| Peer reads queued at a port that is then contained (review R8) | exactly one completion each | 90 of 90 refused reads answered (UR, and CA with CPL_CA set), none left without a completion | `make tb-test` (`p2p_r8`) |
 | Inbound write path, two ports on one manager, 256-byte MemWr offered at 95 % of link capacity, 200-cycle write latency | at least 90 % | 95.1 % on both ports (all offered) | `make unit-inb` |
 | Data link layer transmit, back-to-back 256-byte MemWr | no bubbles beyond DLLPs | 99 % of MAC-ready cycles | `make unit-dll_self` |
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
@@ -275,7 +275,7 @@ Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
-- Containment throughput of the other ports over the 2,200-cycle workload: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`) and 97.2 % after a link loss (`dpc_linkdown_short`), on seed 1. Over the 4,500-cycle workload of `dpc_fatal` and `dpc_linkdown` it is 98.1 and 99.2 %. Seeds 2 to 5 of the short tests pass on the full build (95.0 to 98.1 %, run outside `make tb-test`). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the seed 1 ERR_FATAL run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
+- Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.4 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 96 top-level runs and the 42 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
@@ -283,9 +283,7 @@ Missed or unmeasured targets:
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
-- `dpc_fatal_short`: the other ports keep 94.7 % of their baseline throughput against 95 % (see above). `dpc_linkdown_short` passes at 97.2 % and stays listed with it until both pass.
-- `p2p_source_dpc` (full build, seed 1): after port 0 is released from software containment, the assertion `a_first_line_framing` of port 0's completion queue (`tdy_ord_tx_queue`) fails at cycle 7017, about 250 cycles after the release. Seeds 2 to 5 pass. It passes on the reduced build.
-- `p2p_linkdown` (full build): when a target's link is lost while a source streams peer writes to it and has peer reads queued for it, some of that source's peer reads are never answered, and the source's later peer and host reads never complete (its posted writes still go). It passes on the reduced build.
+- `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
@@ -295,7 +293,7 @@ Weaknesses:
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
-- A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.6 to 100.2 % of link capacity.
+- A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
