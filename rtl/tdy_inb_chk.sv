@@ -336,13 +336,13 @@ module tdy_inb_chk
     assign bridge_hit2[p] = i_bridge[p].mem_en && (mem_hit || pref_hit);
   end
 
-  // Completions by requester bus. The root bus never lies below a port, so an
-  // unconfigured bridge (bus numbers 0) claims nothing at root bus 0.
+  // Completions by requester bus
   assign cpl_bus2 = h2_hdr_r.dw2[31:24];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cpl_bus
-    assign cpl_hit2[p] = (p != PORT) && (cpl_bus2 != i_glb_ctl.root_bus)
-        && (cpl_bus2 >= i_bridge[p].sec_bus) && (cpl_bus2 <= i_bridge[p].sub_bus);
+    assign cpl_hit2[p] = (p != PORT) && tdy_bus_below(
+        cpl_bus2, i_glb_ctl.root_bus, i_bridge[p].sec_bus, i_bridge[p].sub_bus
+    );
   end
 
   assign len_bad2 = (b2_rcv_dws_r != h2_exp_dws_r) || (b2_rcv_dws_r != DW_CNT_W'(h2_stp_len_r));

@@ -149,8 +149,7 @@ module tdy_p2p_ans
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      holds_bus[p] = (req_bus != i_root_bus) && (req_bus >= i_bridge[p].sec_bus)
-          && (req_bus <= i_bridge[p].sub_bus);
+      holds_bus[p] = tdy_bus_below(req_bus, i_root_bus, i_bridge[p].sec_bus, i_bridge[p].sub_bus);
     end
   end
 

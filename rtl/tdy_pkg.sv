@@ -502,6 +502,15 @@ package tdy_pkg;
     return match;
   endfunction
 
+  // REQUESTER BUS BELOW A PORT
+  // Completions travel to the port whose secondary to subordinate range holds
+  // the requester bus. The root bus is never below a port, so a bridge whose
+  // bus numbers are still 0 claims nothing.
+  function automatic logic tdy_bus_below(input logic [7:0] bus, input logic [7:0] root_bus,
+                                         input logic [7:0] sec_bus, input logic [7:0] sub_bus);
+    return (bus != root_bus) && (bus >= sec_bus) && (bus <= sub_bus);
+  endfunction
+
   // BYTE ENABLES OF A MEMORY READ
   // Bytes left out before the first and after the last enabled byte, and the
   // zero-length read (Length 1 with First BE 0000b)
