@@ -1,22 +1,30 @@
 [tasks]
+prove2 prove small
+prove4 prove
+kind2 kind small
+kind4 kind
 bmc
-prove
 cover
 
 [options]
+prove: mode prove
+kind: mode prove
+kind2: depth 10
+kind4: depth 14
 bmc: mode bmc
 bmc: depth 20
-prove: mode prove
 cover: mode cover
 cover: depth 30
 
 [engines]
+prove: abc pdr
+kind: smtbmc yices
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
-prove: abc pdr
 
 [script]
-read_slang -D SYNTHESIS tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
+small: read_slang -G ENTRIES=2 tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
+~small: read_slang -G ENTRIES=4 tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
 prep -top tdy_tag_fv
 memory_map
 opt -fast

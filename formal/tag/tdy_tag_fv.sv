@@ -1,7 +1,10 @@
-// Proof harness of tdy_tag at four entries: tag exclusivity with quarantine, one answer per request, flush.
+// Proof harness of tdy_tag at a small table: tag exclusivity with quarantine, one answer per request, flush.
 module tdy_tag_fv
   import tdy_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = 4
+) (
+
     input logic                              i_clk,
     input logic                              i_rst_n,
     input logic                              i_tick_1us,
@@ -21,11 +24,13 @@ module tdy_tag_fv
     input logic                              i_cto_disable
 );
 
-  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
   localparam int unsigned CTO_US = 2;
   localparam int unsigned COUNT_W = 4;
+  localparam int unsigned QUAR_W = 2;  // saturates above CTO_US
   localparam int unsigned STAMP_W = 4;
   localparam int unsigned FLUSH_BOUND = 2 * ENTRIES + 4;
+  localparam int unsigned ID_W = 3;  // request numbers, modulo 8
 
   logic                                          np_ready;
   logic                                          txn_valid;
@@ -93,15 +98,17 @@ module tdy_tag_fv
   );
 
   // ENVIRONMENT
-  // Requests carry consecutive tracker numbers and reserve no lines, so no
-  // line is ever freed. The TLP itself does not matter to the properties.
-  logic               init_r = 1'b1;
-  logic [TRACK_W-1:0] next_track_r;
-  logic [TRACK_W-1:0] alloc_track_r;
+  // Requests carry consecutive tracker numbers modulo 8 and reserve no
+  // lines, so no line is ever freed. As in tdy_axi_out, a number is not
+  // handed out again while a request holding it is open. The TLP itself does
+  // not matter to the properties.
+  logic            init_r = 1'b1;
+  logic [ID_W-1:0] next_track_r;
+  logic [ID_W-1:0] alloc_track_r;
 
   always_comb begin
     np = i_np;
-    np.track = next_track_r;
+    np.track = TRACK_W'(next_track_r);
     np.lines = '0;
     np.lane = '0;
     np.tlp = '0;
@@ -113,8 +120,8 @@ module tdy_tag_fv
       next_track_r  <= '0;
       alloc_track_r <= '0;
     end else begin
-      if (i_np_valid && np_ready) next_track_r <= next_track_r + TRACK_W'(1);
-      if (alloc_valid || answer_refused) alloc_track_r <= alloc_track_r + TRACK_W'(1);
+      if (i_np_valid && np_ready) next_track_r <= next_track_r + ID_W'(1);
+      if (alloc_valid || answer_refused) alloc_track_r <= alloc_track_r + ID_W'(1);
     end
   end
 
@@ -147,23 +154,30 @@ module tdy_tag_fv
   // An entry is open from allocation to its answer. After a timeout or a
   // bad completion it stays on the link until CTO_US ticks have passed,
   // counted from the cycle the answer was decided (one before o_rsp_valid).
-  logic [ENTRIES-1:0]              open_r;
-  logic [ENTRIES-1:0][TRACK_W-1:0] open_track_r;
-  logic [ENTRIES-1:0]              quar_r;
-  logic [ENTRIES-1:0][COUNT_W-1:0] quar_ticks_r;
-  logic                            tick_prev_r;
-  logic [ENTRIES-1:0]              answer_hit;
-  logic                            answer_quarantines;
-  logic [COUNT_W-1:0]              flush_run_r;
-  logic                            tag10_prev_r;
+  logic [ENTRIES-1:0]             open_r;
+  logic [ENTRIES-1:0][  ID_W-1:0] open_track_r;
+  logic [ENTRIES-1:0]             quar_r;
+  logic [ENTRIES-1:0][QUAR_W-1:0] quar_ticks_r;
+  logic                           tick_prev_r;
+  logic [ENTRIES-1:0]             answer_hit;
+  logic                           answer_quarantines;
+  logic [COUNT_W-1:0]             flush_run_r;
+  logic                           tag10_prev_r;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      answer_hit[e] = rsp_valid && open_r[e] && (open_track_r[e] == rsp.track);
+      answer_hit[e] = rsp_valid && open_r[e] && (TRACK_W'(open_track_r[e]) == rsp.track);
     end
   end
 
-  assign answer_refused = rsp_valid && (answer_hit == '0) && (rsp.track == alloc_track_r);
+  assign answer_refused = rsp_valid && (answer_hit == '0) &&
+      (rsp.track == TRACK_W'(alloc_track_r));
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      assume (!(i_np_valid && open_r[e] && open_track_r[e] == next_track_r));
+    end
+  end
 
   assign answer_quarantines = (rsp.status == RSP_TIMEOUT) || (rsp.status == RSP_POISONED) ||
       (rsp.status == RSP_MALFORMED);
@@ -181,12 +195,12 @@ module tdy_tag_fv
           ((flush_run_r == '1) ? flush_run_r : flush_run_r + COUNT_W'(1)) : '0;
       for (int e = 0; e < ENTRIES; e++) begin
         if (quar_r[e] && i_tick_1us && quar_ticks_r[e] != '1) begin
-          quar_ticks_r[e] <= quar_ticks_r[e] + COUNT_W'(1);
+          quar_ticks_r[e] <= quar_ticks_r[e] + QUAR_W'(1);
         end
         if (answer_hit[e]) begin
           open_r[e] <= 1'b0;
           quar_r[e] <= answer_quarantines;
-          quar_ticks_r[e] <= COUNT_W'(tick_prev_r) + COUNT_W'(i_tick_1us);
+          quar_ticks_r[e] <= QUAR_W'(tick_prev_r) + QUAR_W'(i_tick_1us);
         end
         // A flush ends every quarantine it walks over
         if (i_flush || u_dut.flush_active_r) begin
@@ -206,18 +220,113 @@ module tdy_tag_fv
     if (i_rst_n && !init_r) begin
       // A tag is never handed out while a request with it may be on the link
       assert (!alloc_valid || 32'(alloc_entry) < ENTRIES);
-      assert (!alloc_valid || !open_r[alloc_entry[1:0]]);
-      assert (!alloc_valid || !quar_r[alloc_entry[1:0]] ||
-              quar_ticks_r[alloc_entry[1:0]] >= COUNT_W'(CTO_US));
+      assert (!alloc_valid || !open_r[alloc_entry[IDX_W-1:0]]);
+      assert (!alloc_valid || !quar_r[alloc_entry[IDX_W-1:0]] ||
+              quar_ticks_r[alloc_entry[IDX_W-1:0]] >= QUAR_W'(CTO_US));
       assert (!alloc_valid || !tag10_prev_r || live_gen[alloc_entry] >= TAG_GEN_W'(4));
 
       // Every answer closes exactly one open request, or refuses the oldest
       // request not yet allocated while a flush runs
       assert (!rsp_valid || (answer_hit != '0) || answer_refused);
+      assert ((answer_hit & (answer_hit - ENTRIES'(1))) == '0);
       assert (!answer_refused || flush_seen_r);
 
       // A flush held long enough leaves nothing open
       assert (flush_run_r < COUNT_W'(FLUSH_BOUND) || open_r == '0);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The reference state follows the table two cycles late: an allocation
+  // shows on o_alloc_valid one cycle after the table took it, and an answer
+  // on o_rsp_valid one cycle after the entry left.
+  logic                          answer_r;
+  logic [IDX_W-1:0]              answer_idx_r;
+  logic                          refuse_r;
+  logic [1:0]                    up_r;  // cycles since reset, saturating
+  logic [ID_W-1:0]               pending_ids;
+  logic [ENTRIES-1:0]            entry_open;
+  logic [ENTRIES-1:0]            entry_free;
+  logic [ENTRIES-1:0]            entry_quar;
+  logic [ENTRIES-1:0][ID_W-1:0]  entry_id;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_r <= 1'b0;
+      refuse_r <= 1'b0;
+      up_r <= '0;
+    end else begin
+      answer_r <= u_dut.answer;
+      refuse_r <= u_dut.refuse;
+      up_r <= (up_r == '1) ? up_r : up_r + 2'd1;
+    end
+    answer_idx_r <= u_dut.upd_idx[IDX_W-1:0];
+  end
+
+  assign pending_ids = ID_W'(alloc_valid) + ID_W'(refuse_r);
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_open[e] = (u_dut.state_r[e] == tdy_tag_pkg::ST_PEND) ||
+          (u_dut.state_r[e] == tdy_tag_pkg::ST_CRS_WAIT);
+      entry_free[e] = u_dut.state_r[e] == tdy_tag_pkg::ST_FREE;
+      entry_quar[e] = u_dut.state_r[e] == tdy_tag_pkg::ST_QUAR;
+      entry_id[e] = open_track_r[e] - alloc_track_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      // Timer settings are registered once after reset
+      assert (up_r == '0 || (u_dut.u_scan.cto_limit_r == STAMP_W'(CTO_US) &&
+              u_dut.u_scan.crs_interval_r == STAMP_W'(1) &&
+              u_dut.u_scan.crs_limit_r == STAMP_W'(3)));
+
+      // Answers in flight
+      assert (u_dut.flush_status_r == RSP_UR || u_dut.flush_status_r == RSP_CONTAINED);
+      assert (rsp_valid == (answer_r || refuse_r));
+      assert (!(answer_r && refuse_r));
+      assert (!answer_r || rsp.track == u_dut.track_r[answer_idx_r]);
+      assert (!refuse_r || (rsp.track == TRACK_W'(alloc_track_r) && flush_seen_r));
+      assert (!alloc_valid || u_dut.state_r[alloc_entry[IDX_W-1:0]] == tdy_tag_pkg::ST_PEND);
+
+      // Requests not yet allocated carry the next numbers in order
+      assert (!u_dut.u_req.skid_valid_r || u_dut.u_req.head_valid_r);
+      assert (!u_dut.u_req.skid_valid_r || !u_dut.u_req.ready_r);
+      assert (!u_dut.u_req.head_valid_r ||
+              u_dut.u_req.head_r.track == TRACK_W'(ID_W'(alloc_track_r + pending_ids)));
+      assert (!u_dut.u_req.skid_valid_r ||
+              u_dut.u_req.skid_r.track == TRACK_W'(ID_W'(alloc_track_r + pending_ids + ID_W'(1))));
+      assert (next_track_r == alloc_track_r + pending_ids + ID_W'(u_dut.u_req.head_valid_r) +
+              ID_W'(u_dut.u_req.skid_valid_r));
+
+      // Free pick and flush walk
+      assert (!u_dut.free_any_r || (32'(u_dut.free_idx_r) < ENTRIES &&
+              entry_free[u_dut.free_idx_r[IDX_W-1:0]]));
+      assert (!u_dut.flush_active_r || 32'(u_dut.flush_ptr_r) < ENTRIES);
+      assert (flush_run_r == '0 || u_dut.flush_active_r || entry_free == '1);
+
+      for (int e = 0; e < ENTRIES; e++) begin
+        // Open in the reference exactly while open in the table
+        assert (open_r[e] == ((entry_open[e] && !(alloc_valid && alloc_entry[IDX_W-1:0] == IDX_W'(e)))
+                || (answer_r && answer_idx_r == IDX_W'(e))));
+        assert (!open_r[e] || u_dut.track_r[e] == TRACK_W'(open_track_r[e]));
+
+        // Open numbers are behind every request not yet allocated
+        assert (!open_r[e] || entry_id[e] >= next_track_r - alloc_track_r);
+        for (int f = e + 1; f < ENTRIES; f++) begin
+          assert (!(open_r[e] && open_r[f] && open_track_r[e] == open_track_r[f]));
+        end
+
+        // Quarantine in the reference against the table's timer
+        assert (!quar_r[e] || !open_r[e]);
+        assert (!(quar_r[e] && entry_quar[e] && quar_ticks_r[e] != '1) ||
+                u_dut.u_scan.now_r - u_dut.stamp_r[e] == STAMP_W'(quar_ticks_r[e]));
+        assert (!(quar_r[e] && !entry_quar[e]) || quar_ticks_r[e] >= QUAR_W'(CTO_US));
+
+        // The walk leaves free entries behind it
+        assert (!(u_dut.flush_active_r && 32'(u_dut.flush_ptr_r) > e) || entry_free[e]);
+      end
     end
   end
 
@@ -240,7 +349,7 @@ module tdy_tag_fv
       cover (rsp_valid && rsp.status == RSP_CONTAINED);
       cover (rsp_valid && rsp.status == RSP_CRS_VISIBLE);
       cover (answer_refused);
-      cover (alloc_valid && timed_out_r[alloc_entry[1:0]] && !i_flush);
+      cover (alloc_valid && timed_out_r[alloc_entry[IDX_W-1:0]] && !i_flush);
       cover (txn_valid && i_txn_ready && txn.hdr.dw0.typ == TYPE_CFG0 && live == '0);
     end
   end

@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang tdy_pkg.sv tdy_regs_pkg.sv fv_ram_1p.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv
+prep -top tdy_fence_fv
+memory_map
+opt -fast
+
+[files]
+../../rtl/tdy_pkg.sv
+../../rtl/tdy_regs_pkg.sv
+fv_ram_1p.sv
+../../rtl/tdy_fifo.sv
+../../rtl/tdy_inb_chk_dec.sv
+../../rtl/tdy_inb_chk.sv
+../../rtl/tdy_rxq.sv
+../../rtl/tdy_dpc.sv
+tdy_fence_fv.sv
