@@ -105,11 +105,28 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 	[ $$failed -eq 0 ]
 
 # FORMAL
-# Bounded proof of tag exclusivity at four entries, depth in the .sby file
+# Unbounded proofs by k-induction (smtbmc with yices) of tag exclusivity at
+# four entries and of the containment fence, each harness with its cover run.
+# sby exits non-zero on a failed, undecided or broken run, and a run that
+# hangs is stopped by the time limit, so either fails the target. The CRS
+# retry check of the tag table is a known failure (README) and fails the
+# target only if it cannot run.
+FORMAL_DIR = $(abspath $(BUILD))/formal
+FORMAL_LIMIT = timeout 900
+FORMAL_TASKS = tag_kind4 tag_cover tag_retry fence_prove fence_cover
+
 formal:
-	rm -rf $(BUILD)/formal/tag_bmc
-	mkdir -p $(BUILD)/formal
-	cd formal/tag && sby -f tag.sby -d $(abspath $(BUILD))/formal/tag_bmc bmc
+	rm -rf $(addprefix $(FORMAL_DIR)/,$(FORMAL_TASKS))
+	mkdir -p $(FORMAL_DIR)
+	cd formal/tag && $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_kind4 kind4
+	cd formal/tag && $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_cover cover
+	cd formal/fence && $(FORMAL_LIMIT) sby -f fence.sby -d $(FORMAL_DIR)/fence_prove prove
+	cd formal/fence && $(FORMAL_LIMIT) sby -f fence.sby -d $(FORMAL_DIR)/fence_cover cover
+	cd formal/tag && status=0; $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_retry retry \
+	  > /dev/null || status=$$?; \
+	  if [ $$status -eq 2 ]; then echo "tag_retry: FAIL, known issue"; \
+	  elif [ $$status -ne 0 ]; then echo "tag_retry: did not run"; exit 1; \
+	  else echo "tag_retry: PASS"; fi
 
 # MODEL CHECKING (outside CI)
 model:

@@ -216,4 +216,35 @@ module tdy_dpc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reason_r) <= 32'(DPC_SOFTWARE));
 `endif
 
+  // Fence properties of the proof in formal/fence, one expression each, also
+  // run in simulation
+`ifdef FORMAL
+  `define TDY_DPC_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_DPC_PROOF
+`endif
+`ifdef TDY_DPC_PROOF
+  logic accept_past_r;
+  logic release_past_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_past_r  <= 1'b0;
+      release_past_r <= 1'b0;
+    end else begin
+      accept_past_r  <= accept;
+      release_past_r <= release_accept;
+    end
+  end
+
+  // The fence opens only on a release write accepted while BUSY was clear
+  a_release_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fence_release || release_past_r);
+
+  a_close_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fence_close || accept_past_r);
+  `undef TDY_DPC_PROOF
+`endif
+
 endmodule

@@ -671,23 +671,10 @@ module tdy_inb_chk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |=> fence_r && o_dpc_trigger);
 
   // Fence invariant: no TLP is committed into the receive buffer in the cycle
-  // after the fence was closed, the triggering TLP included. The second form
-  // is one expression over registers, for reuse in a formal proof.
-  logic fence_past_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_past_r <= 1'b0;
-    end else begin
-      fence_past_r <= fence_r || trigger;
-    end
-  end
-
+  // after the fence was closed, the triggering TLP included. The one-expression
+  // form (a_fence_invariant) is below, for the proof in formal/fence.
   a_fence_blocks_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_r || trigger |=> !o_commit);
-
-  a_fence_invariant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && fence_past_r));
 
   a_release_opens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -704,6 +691,49 @@ module tdy_inb_chk
   a_no_error_unless_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !accepted |=> o_err_evt.unc == '0 && !o_err_msg_valid);
+`endif
+
+  // Fence properties of the proof in formal/fence, one expression each, also
+  // run in simulation
+`ifdef FORMAL
+  `define TDY_INB_CHK_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_INB_CHK_PROOF
+`endif
+`ifdef TDY_INB_CHK_PROOF
+  logic fence_past_r;  // fence closed or a TLP triggered one cycle ago
+  logic close_past_r;  // any close request one cycle ago
+  logic release_past_r;
+  logic fence_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_past_r   <= 1'b0;
+      close_past_r   <= 1'b0;
+      release_past_r <= 1'b0;
+      fence_prev_r   <= 1'b0;
+    end else begin
+      fence_past_r   <= fence_r || trigger;
+      close_past_r   <= trigger || i_fence_close || i_ovf_fence;
+      release_past_r <= i_fence_release;
+      fence_prev_r   <= fence_r;
+    end
+  end
+
+  a_fence_invariant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && fence_past_r));
+
+  a_trigger_not_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trigger && commit));
+
+  a_fence_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_past_r || fence_r);
+
+  a_fence_opens_on_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fence_prev_r && !fence_r) || release_past_r);
+  `undef TDY_INB_CHK_PROOF
 `endif
 
 endmodule

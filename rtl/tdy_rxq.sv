@@ -741,4 +741,85 @@ module tdy_rxq
     hdr_pend_r[0] != '1 && hdr_pend_r[1] != '1 && hdr_pend_r[2] != '1);
 `endif
 
+  // Fence properties of the proof in formal/fence, one expression each, also
+  // run in simulation
+`ifdef FORMAL
+  `define TDY_RXQ_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_RXQ_PROOF
+`endif
+`ifdef TDY_RXQ_PROOF
+  localparam int unsigned PROOF_CNT_W = 8;
+  localparam int unsigned HEAD_ENTRY_W = $bits(rxq_head_t);
+
+  logic [NUM_REGIONS-1:0] head_first_pop;  // first line of a TLP leaves a head queue
+
+  assign head_first_pop = {
+    o_cpl_valid && i_cpl_ready && o_cpl.sop,
+    o_np_valid && i_np_ready && o_np.sop,
+    o_p_valid && i_p_ready && o_p.sop
+  };
+
+  // Nothing enters the buffer without the commit of the check stage
+  a_store_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !store || (i_commit && !ovf_block_r));
+
+  // Per region, TLPs committed and not yet started by the read side, and TLPs
+  // started whose first line has not left the head queue. The read side
+  // starts only committed TLPs, and the heads pass on only started ones.
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_proof
+    logic [PROOF_CNT_W-1:0] committed_r;
+    logic [PROOF_CNT_W-1:0] started_r;
+    logic [PROOF_CNT_W-1:0] head_firsts;
+    logic                   in_read;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_dl_up) begin
+        committed_r <= '0;
+      end else begin
+        committed_r <= committed_r + PROOF_CNT_W'(dq_push[r] && dq_push_ready[r])
+            - PROOF_CNT_W'(dq_pop[r]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        started_r <= '0;
+      end else begin
+        started_r <= started_r + PROOF_CNT_W'(rd_go && pick_start && (pick == 2'(r)))
+            - PROOF_CNT_W'(head_first_pop[r]);
+      end
+    end
+
+    always_comb begin
+      head_firsts = '0;
+      for (int k = 0; k < HEAD_DEPTH; k++) begin
+        logic [HEAD_CNT_W-1:0] slot;
+        slot = HEAD_CNT_W'((32'(g_head[r].u_head.rptr_r) + k) % HEAD_DEPTH);
+        if (k < 32'(g_head[r].u_head.count_r) && g_head[r].u_head.mem_r[slot][HEAD_ENTRY_W-1]) begin
+          head_firsts = head_firsts + PROOF_CNT_W'(1);
+        end
+      end
+    end
+
+    assign in_read = rd_valid_r && rd_sop_r && (rd_region_r == 2'(r));
+
+    a_read_committed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !dq_pop[r] || committed_r != '0);
+
+    a_committed_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      committed_r == PROOF_CNT_W'(g_dq[r].count));
+
+    a_head_started :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_first_pop[r] || started_r != '0);
+
+    a_started_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r == head_firsts + PROOF_CNT_W'(in_read));
+  end
+  `undef TDY_RXQ_PROOF
+`endif
+
 endmodule

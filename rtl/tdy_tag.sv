@@ -631,4 +631,34 @@ module tdy_tag
 
 `endif
 
+  // Invariants of the tag proof, one expression each, also run in simulation
+`ifdef FORMAL
+  `define TDY_TAG_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_TAG_PROOF
+`endif
+`ifdef TDY_TAG_PROOF
+  logic [NUM_ENTRIES-1:0] walked_free;  // entries behind the walk are free
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      walked_free[e] = (32'(flush_ptr_r) <= e) || (state_r[e] == ST_FREE);
+    end
+  end
+
+  a_free_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !free_any_r || (32'(free_idx_r) < NUM_ENTRIES && state_r[free_idx_r] == ST_FREE));
+
+  a_alloc_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !alloc_valid_r || (32'(o_alloc_entry) < NUM_ENTRIES && state_r[o_alloc_entry] == ST_PEND));
+
+  a_walk_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !flush_active_r || (32'(flush_ptr_r) < NUM_ENTRIES && walked_free == '1));
+  `undef TDY_TAG_PROOF
+`endif
+
 endmodule

@@ -154,4 +154,18 @@ module tdy_tag_req
     head_valid_r && req_mem && req_read |-> head_r.lane == req_lower_addr[5:0]);
 `endif
 
+  // Invariants of the tag proof, one expression each, also run in simulation
+`ifdef FORMAL
+  `define TDY_TAG_REQ_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_TAG_REQ_PROOF
+`endif
+`ifdef TDY_TAG_REQ_PROOF
+  a_skid_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skid_valid_r || (head_valid_r && !ready_r));
+  `undef TDY_TAG_REQ_PROOF
+`endif
+
 endmodule

@@ -28,7 +28,6 @@ module tdy_fence_fv
 );
 
   localparam int unsigned NUM_REGIONS = NUM_FC_TYPES;
-  localparam int unsigned GHOST_W = 4;
 
   // CHECK STAGE
   logic            chk_valid;
@@ -205,37 +204,6 @@ module tdy_fence_fv
     end
   end
 
-  // GHOST COUNTS OF THE RECEIVE BUFFER
-  // Per region: TLPs committed and not yet read, and TLPs whose first line
-  // was read but has not left the head queue.
-  logic [NUM_REGIONS-1:0]              head_sop_pop;
-  logic [NUM_REGIONS-1:0][GHOST_W-1:0] stored_r;
-  logic [NUM_REGIONS-1:0][GHOST_W-1:0] started_r;
-
-  assign head_sop_pop = {
-    cpl_valid && i_cpl_ready && cpl_line.sop,
-    np_valid && i_np_ready && np_line.sop,
-    p_valid && i_p_ready && p_line.sop
-  };
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stored_r  <= '0;
-      started_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (!i_dl_up) begin
-          stored_r[r] <= '0;
-        end else begin
-          stored_r[r] <= stored_r[r] + GHOST_W'(u_rxq.dq_push[r] && u_rxq.dq_push_ready[r])
-              - GHOST_W'(u_rxq.dq_pop[r]);
-        end
-        started_r[r] <= started_r[r] + GHOST_W'(u_rxq.rd_go && u_rxq.pick_start && u_rxq.pick == 2'(r))
-            - GHOST_W'(head_sop_pop[r]);
-      end
-    end
-  end
-
   // PROPERTIES
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
@@ -247,37 +215,18 @@ module tdy_fence_fv
       assert (!fence_window_r || fence);
       assert (!(fence_prev_r && !fence) || release2_r);
 
-      // The read side starts only committed TLPs, and the heads pass on only
-      // TLPs the read side started, so no TLP from behind the fence reaches
-      // tdy_ord_rx and the host or peer targets behind it
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        assert (!u_rxq.dq_pop[r] || stored_r[r] != '0);
-        assert (!head_sop_pop[r] || started_r[r] != '0);
-      end
+      // The read side of tdy_rxq starts only committed TLPs, and its heads
+      // pass on only TLPs the read side started (a_read_committed and
+      // a_head_started in tdy_rxq), so no TLP from behind the fence reaches
+      // tdy_ord_rx and the host or peer targets behind it.
     end
   end
 
   // INDUCTION INVARIANTS
-  // Lines with a first beat in each head queue, read from the queue storage
+  // Queue pointers agree with the counts, as tdy_fifo checks in simulation.
+  // Head queues hold three entries.
   localparam int unsigned HEAD_DEPTH = 3;
-  localparam int unsigned HEAD_W = $bits(tdy_rx_line_t) + 8;  // line and stamp
 
-  logic [NUM_REGIONS-1:0][GHOST_W-1:0] head_sops;
-  logic [NUM_REGIONS-1:0][GHOST_W-1:0] dq_counts;
-
-  function automatic logic [GHOST_W-1:0] sops(input logic [HEAD_DEPTH-1:0] first, input logic [1:0] rptr,
-                                              input logic [1:0] count);
-    logic [GHOST_W-1:0] total;
-    total = '0;
-    for (int k = 0; k < HEAD_DEPTH; k++) begin
-      int unsigned slot;
-      slot = (32'(rptr) + k) % HEAD_DEPTH;
-      if (k < 32'(count) && first[slot]) total = total + GHOST_W'(1);
-    end
-    return total;
-  endfunction
-
-  // Pointers of a head queue agree with its count, as tdy_fifo checks
   function automatic logic ptrs_ok(input logic [1:0] wptr, input logic [1:0] rptr,
                                    input logic [1:0] count);
     logic [1:0] used;
@@ -291,56 +240,47 @@ module tdy_fence_fv
     return (count == 2'd2) ? (wptr == rptr) : (count == 2'(wptr ^ rptr));
   endfunction
 
-  assign head_sops[0] = sops({u_rxq.g_head[0].u_head.mem_r[2][HEAD_W-1],
-                              u_rxq.g_head[0].u_head.mem_r[1][HEAD_W-1],
-                              u_rxq.g_head[0].u_head.mem_r[0][HEAD_W-1]},
-                             u_rxq.g_head[0].u_head.rptr_r, u_rxq.g_head[0].u_head.count_r);
-  assign head_sops[1] = sops({u_rxq.g_head[1].u_head.mem_r[2][HEAD_W-1],
-                              u_rxq.g_head[1].u_head.mem_r[1][HEAD_W-1],
-                              u_rxq.g_head[1].u_head.mem_r[0][HEAD_W-1]},
-                             u_rxq.g_head[1].u_head.rptr_r, u_rxq.g_head[1].u_head.count_r);
-  assign head_sops[2] = sops({u_rxq.g_head[2].u_head.mem_r[2][HEAD_W-1],
-                              u_rxq.g_head[2].u_head.mem_r[1][HEAD_W-1],
-                              u_rxq.g_head[2].u_head.mem_r[0][HEAD_W-1]},
-                             u_rxq.g_head[2].u_head.rptr_r, u_rxq.g_head[2].u_head.count_r);
-  assign dq_counts[0] = GHOST_W'(u_rxq.g_dq[0].u_dq.count_r);
-  assign dq_counts[1] = GHOST_W'(u_rxq.g_dq[1].u_dq.count_r);
-  assign dq_counts[2] = GHOST_W'(u_rxq.g_dq[2].u_dq.count_r);
-
+  // A containment always has the fence closed or closing, and the ghost
+  // release delay follows the pulse of tdy_dpc.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       assert (u_dpc.status_r == 1'b0 || fence || dpc_fence_close);
       assert (release_r == dpc_fence_release);
       assert (!commit_window_r || fence || ovf_fence);
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        assert (stored_r[r] == dq_counts[r]);
-        assert (started_r[r] == head_sops[r] + GHOST_W'(u_rxq.rd_valid_r && u_rxq.rd_sop_r &&
-                u_rxq.rd_region_r == 2'(r)));
-      end
-      assert (u_rxq.g_head[0].u_head.count_r <= 2'(HEAD_DEPTH) &&
-              u_rxq.g_head[1].u_head.count_r <= 2'(HEAD_DEPTH) &&
-              u_rxq.g_head[2].u_head.count_r <= 2'(HEAD_DEPTH));
-      assert (dq_ok(u_rxq.g_dq[0].u_dq.wptr_r, u_rxq.g_dq[0].u_dq.rptr_r,
-                    u_rxq.g_dq[0].u_dq.count_r));
-      assert (dq_ok(u_rxq.g_dq[1].u_dq.wptr_r, u_rxq.g_dq[1].u_dq.rptr_r,
-                    u_rxq.g_dq[1].u_dq.count_r));
-      assert (dq_ok(u_rxq.g_dq[2].u_dq.wptr_r, u_rxq.g_dq[2].u_dq.rptr_r,
-                    u_rxq.g_dq[2].u_dq.count_r));
-      assert (ptrs_ok(u_rxq.g_head[0].u_head.wptr_r, u_rxq.g_head[0].u_head.rptr_r,
-                      u_rxq.g_head[0].u_head.count_r));
-      assert (ptrs_ok(u_rxq.g_head[1].u_head.wptr_r, u_rxq.g_head[1].u_head.rptr_r,
-                      u_rxq.g_head[1].u_head.count_r));
-      assert (ptrs_ok(u_rxq.g_head[2].u_head.wptr_r, u_rxq.g_head[2].u_head.rptr_r,
-                      u_rxq.g_head[2].u_head.count_r));
+      assert (dq_ok(
+          u_rxq.g_dq[0].u_dq.wptr_r, u_rxq.g_dq[0].u_dq.rptr_r, u_rxq.g_dq[0].u_dq.count_r
+      ));
+      assert (dq_ok(
+          u_rxq.g_dq[1].u_dq.wptr_r, u_rxq.g_dq[1].u_dq.rptr_r, u_rxq.g_dq[1].u_dq.count_r
+      ));
+      assert (dq_ok(
+          u_rxq.g_dq[2].u_dq.wptr_r, u_rxq.g_dq[2].u_dq.rptr_r, u_rxq.g_dq[2].u_dq.count_r
+      ));
+      assert (ptrs_ok(
+          u_rxq.g_head[0].u_head.wptr_r,
+          u_rxq.g_head[0].u_head.rptr_r,
+          u_rxq.g_head[0].u_head.count_r
+      ));
+      assert (ptrs_ok(
+          u_rxq.g_head[1].u_head.wptr_r,
+          u_rxq.g_head[1].u_head.rptr_r,
+          u_rxq.g_head[1].u_head.count_r
+      ));
+      assert (ptrs_ok(
+          u_rxq.g_head[2].u_head.wptr_r,
+          u_rxq.g_head[2].u_head.rptr_r,
+          u_rxq.g_head[2].u_head.count_r
+      ));
     end
   end
 
   // REACHABILITY
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
+      cover (u_rxq.store);
       cover (chk_trigger);
       cover (commit_window_r && release_accept);
-      cover (fence_window_r && head_sop_pop != '0);
+      cover (fence_window_r && u_rxq.head_first_pop != '0);
       cover (ovf_trigger);
       cover (fence_prev_r && !fence);
     end

@@ -170,8 +170,7 @@ module tdy_tag_fv
     end
   end
 
-  assign answer_refused = rsp_valid && (answer_hit == '0) &&
-      (rsp.track == TRACK_W'(alloc_track_r));
+  assign answer_refused = rsp_valid && (answer_hit == '0) && (rsp.track == TRACK_W'(alloc_track_r));
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -240,15 +239,15 @@ module tdy_tag_fv
   // The reference state follows the table two cycles late: an allocation
   // shows on o_alloc_valid one cycle after the table took it, and an answer
   // on o_rsp_valid one cycle after the entry left.
-  logic                          answer_r;
-  logic [IDX_W-1:0]              answer_idx_r;
-  logic                          refuse_r;
-  logic [1:0]                    up_r;  // cycles since reset, saturating
-  logic [ID_W-1:0]               pending_ids;
-  logic [ENTRIES-1:0]            entry_open;
-  logic [ENTRIES-1:0]            entry_free;
-  logic [ENTRIES-1:0]            entry_quar;
-  logic [ENTRIES-1:0][ID_W-1:0]  entry_id;
+  logic                         answer_r;
+  logic [  IDX_W-1:0]           answer_idx_r;
+  logic                         refuse_r;
+  logic [        1:0]           up_r;  // cycles since reset, saturating
+  logic [   ID_W-1:0]           pending_ids;
+  logic [ENTRIES-1:0]           entry_open;
+  logic [ENTRIES-1:0]           entry_free;
+  logic [ENTRIES-1:0]           entry_quar;
+  logic [ENTRIES-1:0][ID_W-1:0] entry_id;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,11 +287,8 @@ module tdy_tag_fv
       assert (!(answer_r && refuse_r));
       assert (!answer_r || rsp.track == u_dut.track_r[answer_idx_r]);
       assert (!refuse_r || (rsp.track == TRACK_W'(alloc_track_r) && flush_seen_r));
-      assert (!alloc_valid || u_dut.state_r[alloc_entry[IDX_W-1:0]] == tdy_tag_pkg::ST_PEND);
 
       // Requests not yet allocated carry the next numbers in order
-      assert (!u_dut.u_req.skid_valid_r || u_dut.u_req.head_valid_r);
-      assert (!u_dut.u_req.skid_valid_r || !u_dut.u_req.ready_r);
       assert (!u_dut.u_req.head_valid_r ||
               u_dut.u_req.head_r.track == TRACK_W'(ID_W'(alloc_track_r + pending_ids)));
       assert (!u_dut.u_req.skid_valid_r ||
@@ -300,10 +296,7 @@ module tdy_tag_fv
       assert (next_track_r == alloc_track_r + pending_ids + ID_W'(u_dut.u_req.head_valid_r) +
               ID_W'(u_dut.u_req.skid_valid_r));
 
-      // Free pick and flush walk
-      assert (!u_dut.free_any_r || (32'(u_dut.free_idx_r) < ENTRIES &&
-              entry_free[u_dut.free_idx_r[IDX_W-1:0]]));
-      assert (!u_dut.flush_active_r || 32'(u_dut.flush_ptr_r) < ENTRIES);
+      // A held flush request has a walk running or nothing left to walk
       assert (flush_run_r == '0 || u_dut.flush_active_r || entry_free == '1);
 
       for (int e = 0; e < ENTRIES; e++) begin
@@ -323,12 +316,22 @@ module tdy_tag_fv
         assert (!(quar_r[e] && entry_quar[e] && quar_ticks_r[e] != '1) ||
                 u_dut.u_scan.now_r - u_dut.stamp_r[e] == STAMP_W'(quar_ticks_r[e]));
         assert (!(quar_r[e] && !entry_quar[e]) || quar_ticks_r[e] >= QUAR_W'(CTO_US));
-
-        // The walk leaves free entries behind it
-        assert (!(u_dut.flush_active_r && 32'(u_dut.flush_ptr_r) > e) || entry_free[e]);
       end
     end
   end
+
+  // CRS RETRY AFTER THE ANSWER
+  // A retry may only leave for a request that is still open. A timeout of an
+  // entry whose retry waits for the transmit register leaves the retry armed,
+  // so it is sent after the answer, while the tag is in quarantine. This check
+  // fails today and runs in its own task (a known issue).
+`ifdef TAG_RETRY_CHECK
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      assert (!u_dut.rs_send || entry_open[u_dut.rs2_idx[IDX_W-1:0]]);
+    end
+  end
+`endif
 
   // REACHABILITY
   logic [ENTRIES-1:0] timed_out_r;

@@ -116,7 +116,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
-| `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
+| `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the CRS retry check (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
@@ -161,6 +161,41 @@ holds yet, gives each line an operator from the list and appends the rows.
 `--test` names the unit testbench under `dv/unit` that must catch them. A row
 leaves the table only when its line is gone or it does not build, which
 `make mutants` reports as `line-gone` or `no-build`.
+
+### Formal proofs
+
+`make formal` runs SymbiYosys on the two harnesses under `formal/`. Both
+proofs are k-induction (smtbmc with yices), so a pass holds for every trace
+from reset and not only up to the induction depth. The invariants that close
+the induction are assertions. Those on a unit's own state sit in the unit's
+assertion section, one expression each, and run in every simulation as well;
+the files include them in sby when `FORMAL` is defined. Those that tie the
+harness's reference state to the design sit in the harness.
+
+| Property | Unit | Size | Engine | Result | Run time |
+|---|---|---|---|---|---|
+| No tag is handed out while its entry is open or in quarantine, every answer closes exactly one open request (or refuses the oldest request not yet allocated during a flush), and a flush held for 12 cycles leaves nothing open | `tdy_tag` (`formal/tag`, task `kind4`) | 4 entries, 4-bit timers, request numbers modulo 8 | smtbmc yices, k-induction depth 14 | proved | 163 s |
+| No TLP is committed into the receive buffer from the triggering TLP (or receiver overflow at trigger severity, or two cycles after any other trigger) until `tdy_dpc` accepts the release | `tdy_inb_chk`, `tdy_rxq`, `tdy_dpc` (`formal/fence`, task `prove`) | 8 buffer lines, descriptor queues of 2, 2 ports, no ECRC | smtbmc yices, k-induction depth 6 | proved | 46 s |
+| The fence is closed over the same window and opens only two cycles after an accepted release | as above | as above | as above | proved | same run |
+| The read side of `tdy_rxq` starts only committed TLPs and its heads pass on only started ones, so no TLP from behind the fence reaches `tdy_ord_rx` | as above | as above | as above | proved | same run |
+| Reachability: timeout, containment and CRS answers, refusal, reuse after a timeout, configuration request sent | `tdy_tag` (task `cover`) | 2 entries | smtbmc yices, cover depth 24 | all reached | 34 s |
+| Reachability: commit, trigger, release while contained, head output behind a closed fence, overflow trigger, fence opening | fence (task `cover`) | as the fence proof | smtbmc yices, cover depth 24 | all reached | 66 s |
+| A CRS retry leaves only for a request that is still open | `tdy_tag` (task `retry`) | 2 entries | smtbmc yices, bounded, depth 16 | fails at step 14 (known issue) | 42 s |
+
+The run times are those of one `make formal` (362 s in all), taken on the
+shared 8-core machine at a load average of about 35, so they overstate the
+time on 2 free cores. At a lower load, the tag proof took 86 s and the fence
+proof 25 s.
+
+The tag harness numbers requests in order and, like `tdy_axi_out`, does not
+reuse a number while its request is open. It takes flush statuses UR and
+containment only, completion events for real entries with the statuses
+`tdy_cpl` produces, and requests without completion-buffer lines. The fence
+harness wires the three units as `tdy_port` does and leaves every other input
+free (beats, control registers, `tdy_cpl` fence pulses, `tdy_err` triggers,
+register writes and head readies); only the RAM read data is cut. The fence
+proof ends at the heads of `tdy_rxq`, because every TLP reaches a host or peer
+target through `tdy_ord_rx`, which is not in the proof.
 
 ### Synthesis and timing
 
@@ -261,7 +296,8 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | ECRC generation, 200 back-to-back TLPs of random length with GEN_EN set | one beat per cycle, no bubble beyond the digest beats | 1,014 beats in 1,014 cycles (957 beats in, 57 digest beats) | `make unit-ecrc` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
-| Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
+| Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | proved (k-induction) | `make formal` |
+| Containment fence, 8 buffer lines | no TLP committed or passed to `tdy_ord_rx` from the trigger until release | proved (k-induction) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows 19, 22 and 34 run again alone after their lines moved) | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
@@ -273,11 +309,10 @@ found by a test, a model or by reading the design.
 
 Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
-- Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
+- Formal proofs of the ordering rules.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
-- The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
@@ -285,6 +320,7 @@ Missed or unmeasured targets:
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
 Weaknesses:
+- A CRS retry that still waits for the transmit register when its request times out is sent after the timeout answer, while the tag is in quarantine, because the timeout leaves the entry's retry flag set. Its completion can then come back after the quarantine ends, when the tag may belong to a new request. The bounded check `make formal` (task `retry`) finds it at step 14 with 2 entries; no simulation test covers it.
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
