@@ -174,7 +174,7 @@ harness's reference state to the design sit in the harness.
 
 | Property | Unit | Size | Engine | Result | Run time |
 |---|---|---|---|---|---|
-| No tag is handed out while its entry is open or in quarantine, every answer closes exactly one open request (or refuses the oldest request not yet allocated during a flush), and a flush held for 12 cycles leaves nothing open | `tdy_tag` (`formal/tag`, task `kind4`) | 4 entries, 4-bit timers, request numbers modulo 8 | smtbmc yices, k-induction depth 14 | proved | 163 s |
+| No tag is handed out while its entry is open or in quarantine, every answer closes exactly one open request (or refuses the oldest request not yet allocated during a flush), and a flush held for 12 cycles without completion events leaves nothing open | `tdy_tag` (`formal/tag`, task `kind4`) | 4 entries, 4-bit timers, request numbers modulo 8 | smtbmc yices, k-induction depth 14 | proved | 163 s |
 | No TLP is committed into the receive buffer from the triggering TLP (or receiver overflow at trigger severity, or two cycles after any other trigger) until `tdy_dpc` accepts the release | `tdy_inb_chk`, `tdy_rxq`, `tdy_dpc` (`formal/fence`, task `prove`) | 8 buffer lines, descriptor queues of 2, 2 ports, no ECRC | smtbmc yices, k-induction depth 6 | proved | 46 s |
 | The fence is closed over the same window and opens only two cycles after an accepted release | as above | as above | as above | proved | same run |
 | The read side of `tdy_rxq` starts only committed TLPs and its heads pass on only started ones, so no TLP from behind the fence reaches `tdy_ord_rx` | as above | as above | as above | proved | same run |
