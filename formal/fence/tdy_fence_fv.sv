@@ -27,8 +27,6 @@ module tdy_fence_fv
     input logic                               i_cpl_ready
 );
 
-  localparam int unsigned NUM_REGIONS = NUM_FC_TYPES;
-
   // CHECK STAGE
   logic            chk_valid;
   tdy_rx_beat_t    chk_beat;
