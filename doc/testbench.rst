@@ -146,6 +146,16 @@ other and R beats of different IDs may interleave, as AXI4 allows, while
 each ID keeps its order. B and R valid are held back at random, and a
 response stays on the bus until its handshake.
 
+Every port has its own random stream in the memory model, seeded from the
+run's seed and the port number. A port's latencies, its ready cycles (drawn
+only while a request of that port is presented) and the gaps before its B
+and R come from that stream, and only the pick among due responses of both
+ports comes from a stream of the manager. The draws of one port therefore
+do not depend on another port's traffic. A test can restart every stream,
+and the containment acceptance tests do so at the start of the other ports'
+workload in both runs, so the healthy ports meet the same latencies in the
+baseline and in the failure run.
+
 Write data reaches the memory image at one of three points, chosen per
 test:
 

@@ -395,6 +395,7 @@ class AxiMemory {
   void poke(uint64_t addr, uint8_t value) { memory[addr] = value; }
   bool idle() const;
   size_t writes_outstanding(int port) const;
+  void restart_streams();  // every port's random stream back to its start
 
   // timing, backpressure and ordering freedom
   int write_latency_min = 20, write_latency_max = 200;
@@ -432,8 +433,14 @@ class AxiMemory {
   void apply(MemBurst &burst);
   void pick_b(int m);
   void pick_r(int m);
+  bool chance(std::mt19937_64 &stream, double p);
+  uint64_t draw(std::mt19937_64 &stream, uint64_t lo, uint64_t hi);
 
   Sim &sim_;
+  // Each port draws its latencies, ready cycles and response gaps from a
+  // stream of its own, so a port's draws do not depend on another port's
+  // traffic. The managers draw the order of due responses from theirs.
+  std::mt19937_64 port_stream_[NUM_PORTS], manager_stream_[2];
   uint64_t serial_ = 0;
   uint64_t reset_cycles_ = 0;
   std::deque<BurstPtr> w_order_[2];                      // AW taken, W beats still to come

@@ -15,7 +15,26 @@ uint8_t host_initial_byte(uint64_t addr) {
   return uint8_t((x ^ (x >> 29)) >> 40);
 }
 
-AxiMemory::AxiMemory(Sim &sim) : sim_(sim) {}
+AxiMemory::AxiMemory(Sim &sim) : sim_(sim) { restart_streams(); }
+
+void AxiMemory::restart_streams() {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    std::seed_seq seed{sim_.options.seed, uint64_t(p), uint64_t(0x6D656D)};
+    port_stream_[p].seed(seed);
+  }
+  for (int m = 0; m < 2; m++) {
+    std::seed_seq seed{sim_.options.seed, uint64_t(NUM_PORTS + m), uint64_t(0x6D656D)};
+    manager_stream_[m].seed(seed);
+  }
+}
+
+bool AxiMemory::chance(std::mt19937_64 &stream, double p) {
+  return p > 0 && std::uniform_real_distribution<double>(0, 1)(stream) < p;
+}
+
+uint64_t AxiMemory::draw(std::mt19937_64 &stream, uint64_t lo, uint64_t hi) {
+  return std::uniform_int_distribution<uint64_t>(lo, hi)(stream);
+}
 
 void AxiMemory::reset_model() {
   for (int m = 0; m < 2; m++) {
@@ -166,8 +185,10 @@ void AxiMemory::pick_b(int m) {
       oldest_id = q.first;
     }
   }
-  if (due.empty() || sim_.chance(b_gap_rate)) return;
-  b_id_[m] = reorder ? due[sim_.rand_range(0, due.size() - 1)] : oldest_id;
+  if (due.empty()) return;
+  uint8_t id = reorder ? due[draw(manager_stream_[m], 0, due.size() - 1)] : uint8_t(oldest_id);
+  if (chance(port_stream_[manager_port(m, id)], b_gap_rate)) return;
+  b_id_[m] = id;
 }
 
 void AxiMemory::pick_r(int m) {
@@ -190,8 +211,10 @@ void AxiMemory::pick_r(int m) {
       oldest_id = q.first;
     }
   }
-  if (due.empty() || sim_.chance(r_gap_rate)) return;
-  r_id_[m] = reorder ? due[sim_.rand_range(0, due.size() - 1)] : oldest_id;
+  if (due.empty()) return;
+  uint8_t id = reorder ? due[draw(manager_stream_[m], 0, due.size() - 1)] : uint8_t(oldest_id);
+  if (chance(port_stream_[manager_port(m, id)], r_gap_rate)) return;
+  r_id_[m] = id;
 }
 
 // DRIVE AND SAMPLE
@@ -208,11 +231,16 @@ void AxiMemory::drive() {
     landing_.erase(landing_.begin());
   }
 
+  // Ready is drawn from the stream of the port whose request is presented.
+  // The outputs are registered, so valid and the ID are already known here.
   for (int m = 0; m < 2; m++) {
     bool running = !sim_.in_reset;
-    ready_aw_[m] = running && sim_.cycle >= hold_aw_until && sim_.chance(aw_ready_rate);
-    ready_ar_[m] = running && sim_.cycle >= hold_ar_until && sim_.chance(ar_ready_rate);
-    ready_w_[m] = running && !w_order_[m].empty() && sim_.cycle >= hold_w_until && sim_.chance(w_ready_rate);
+    bool aw_valid = get_bit(t.o_m_awvalid, m), ar_valid = get_bit(t.o_m_arvalid, m), w_valid = get_bit(t.o_m_wvalid, m);
+    int aw_port = manager_port(m, uint8_t(t.o_m_awid >> (8 * m))), ar_port = manager_port(m, uint8_t(t.o_m_arid >> (8 * m)));
+    ready_aw_[m] = running && aw_valid && sim_.cycle >= hold_aw_until && chance(port_stream_[aw_port], aw_ready_rate);
+    ready_ar_[m] = running && ar_valid && sim_.cycle >= hold_ar_until && chance(port_stream_[ar_port], ar_ready_rate);
+    ready_w_[m] = running && w_valid && !w_order_[m].empty() && sim_.cycle >= hold_w_until &&
+                  chance(port_stream_[w_order_[m].front()->port], w_ready_rate);
     set_bit(t.i_m_awready, m, ready_aw_[m]);
     set_bit(t.i_m_arready, m, ready_ar_[m]);
     set_bit(t.i_m_wready, m, ready_w_[m]);
@@ -299,7 +327,8 @@ void AxiMemory::sample() {
         if (burst->done == burst->beats) {
           w_order_[m].pop_front();
           burst->data_cycle = sim_.cycle;
-          uint64_t latency = sim_.rand_range(write_latency_min, write_latency_max);
+          std::mt19937_64 &stream = port_stream_[burst->port];
+          uint64_t latency = draw(stream, write_latency_min, write_latency_max);
           burst->due = sim_.cycle + latency;
           switch (visibility) {
             case Visibility::AT_W:
@@ -309,7 +338,7 @@ void AxiMemory::sample() {
               burst->visible = burst->due;
               break;
             case Visibility::OUT_OF_ORDER:
-              burst->visible = sim_.cycle + sim_.rand_range(0, latency);
+              burst->visible = sim_.cycle + draw(stream, 0, latency);
               break;
           }
           // Writes to one line keep their order in every mode.
@@ -346,7 +375,7 @@ void AxiMemory::sample() {
       auto burst = std::make_shared<MemBurst>(ar);
       burst->serial = ++serial_;
       burst->addr_cycle = sim_.cycle;
-      burst->due = sim_.cycle + sim_.rand_range(read_latency_min, read_latency_max);
+      burst->due = sim_.cycle + draw(port_stream_[burst->port], read_latency_min, read_latency_max);
       burst->resp = inject(*burst);
       check_request(*burst, "AR");
       r_queue_[m][burst->id].push_back(burst);

@@ -132,7 +132,10 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
   record_answers(sim, held);
   sim.run_until([&] { return bench.reads_seen[f] >= seen + 64; }, 20000, name + ": 64 reads on the failing port's link");
 
-  // traffic on the other three ports
+  // Traffic on the other three ports. Each port's memory stream starts
+  // afresh here, so the healthy ports draw the same latencies in the
+  // baseline and in the failure run.
+  sim.mem->restart_streams();
   uint64_t start = sim.cycle;
   uint64_t bytes[NUM_PORTS] = {};
   std::vector<Tracked> others[NUM_PORTS];
