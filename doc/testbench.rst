@@ -344,7 +344,15 @@ stream and fence check of the containment tests.
 * The enumeration of a new device runs the enum test's enumerator through the
   block from the root bus. The expected bus numbers, windows and BARs are
   computed by the test with the same allocation rules for one endpoint
-  behind a root port.
+  behind a root port. For a switch inserted behind a port, the switch and
+  its endpoints are those of the enum test's topology file, and the result
+  is compared with the same expected file from cocotbext-pcie.
+* To place a slot event in the cycle of a W1C, the W1C is sent on an idle
+  subordinate without valid gaps, and MSI Enable is clear so that the
+  port's own INTA on pin A follows the changed bit. The test measures the
+  cycles from the event to pin A and from the W1C to pin A, twice each, and
+  fails if they differ. It then places the event from two cycles before to
+  two cycles after the W1C's cycle.
 
 Peer-to-peer model
 ~~~~~~~~~~~~~~~~~~
@@ -864,6 +872,27 @@ tick every 4 cycles instead of every 320, and the table says where.
        BAR0; every request and inbound write of port 0 completes, also
        during the exchange
      - re-insertion and enumeration of a new device
+   * - ``hp_w1c_race``
+     - port 2, MSI off: Presence Detect Changed (presence toggled) and Data
+       Link Layer State Changed (link lost) each placed from two cycles
+       before to two cycles after the W1C of the same bit reaches it, once
+       with the bit set beforehand and once with it clear
+     - the bit reads 1 after the W1C whenever the event came in the W1C's
+       cycle or later and 0 otherwise; pin A falls and rises as the bit
+       does, so in the same cycle a set bit never falls; in the reduced
+       build no bit and no INTA
+     - a slot event and its W1C in the same cycle
+   * - ``hp_switch_insert``
+     - ports 2 and 3 emptied in reset; the endpoint behind port 1 used and
+       removed, then the switch with three endpoints of the enum topology
+       inserted and its link released; port 0 carries an inbound write
+       stream and CPU traffic throughout
+     - PDC and DLL State Changed with their MSIs, UR before the link is up,
+       one Set_Slot_Power_Limit at link up; every function of the
+       enumeration equal to the enum test's expected file from
+       cocotbext-pcie (bus numbers, windows, BARs) and BAR0 of each
+       endpoint read back; port 0 completes everything
+     - a switch inserted behind a running port
 
    * - ``p2p_model_selftest``
      - faults handed straight to the peer model's hooks: a write nobody

@@ -100,4 +100,25 @@ class HpBench {
 // order, as the enum test's expected-file lines describe it.
 std::vector<std::string> enumerate_through_block(Sim &sim, uint64_t io_base, uint64_t mem_base, uint64_t pref_base);
 
+// SWITCH OF THE ENUM TOPOLOGY AS A NEW DEVICE
+// The switch and functions that the enum test builds from its topology file,
+// to be connected behind an inserted device's link. The check enumerates
+// through the block, compares every function with the expected file from
+// cocotbext-pcie and reads each function's BAR0.
+class EnumSwitchDevice {
+ public:
+  explicit EnumSwitchDevice(Sim &sim);
+  ~EnumSwitchDevice();
+  int port() const;                   // root port of the switch in the topology
+  std::vector<int> empty_ports() const;  // root ports listed empty in the topology
+  void connect(Endpoint &link);
+  void tick();
+  size_t enumerate_and_check();  // functions compared
+
+ private:
+  struct Parts;
+  Sim &sim_;
+  std::unique_ptr<Parts> parts_;
+};
+
 }  // namespace tdy

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <fstream>
 #include <sstream>
 
@@ -628,33 +629,9 @@ static ConfigAccess block_config(Sim &sim) {
   return access;
 }
 
-static void enum_block(Sim &sim) {
-  std::string dir = cases_dir(sim);
-  Topology topology = read_topology(dir + "/enum_topology.txt");
-  Expected expected = read_expected(dir + "/enum_expected.txt");
-  Fabric fabric(sim, topology);
-  int port = topology.switch_port;
-  fabric.sw.connect(*sim.eps[port]);
-  sim.monitors.push_back([&fabric] { fabric.sw.tick(); });
-
-  // The hooks point into this frame, so they go before it does, failure included.
-  struct Detach {
-    Sim &sim;
-    int port;
-    ~Detach() {
-      sim.monitors.clear();
-      sim.eps[port]->on_request = nullptr;
-    }
-  } detach{sim, port};
-
-  // Only the port with the switch comes up. The empty root ports of the
-  // topology keep their links down and answer master aborts.
-  sim.reset();
-  sim.macs[port]->release_at(sim.cycle + 20);
-  wait_link_active(sim, port);
-  regs_setup_basic(sim);
-
-  // windows onto the host bridge bases of the expected file
+// Windows onto the host bridge bases of the expected file, the enumeration,
+// the comparison with the expected file and a read of every function's BAR0
+static void enumerate_and_compare(Sim &sim, const Expected &expected, Fabric &fabric) {
   Window window;
   window.type = TDY_RC_WIN_TYPE_MEM;
   window.base = ENUM_MEM_AXI;
@@ -688,7 +665,68 @@ static void enum_block(Sim &sim) {
                 (unsigned long long)fabric.sw.completions, (unsigned long long)fabric.sw.unsupported));
 }
 
+static void enum_block(Sim &sim) {
+  std::string dir = cases_dir(sim);
+  Topology topology = read_topology(dir + "/enum_topology.txt");
+  Expected expected = read_expected(dir + "/enum_expected.txt");
+  Fabric fabric(sim, topology);
+  int port = topology.switch_port;
+  fabric.sw.connect(*sim.eps[port]);
+  sim.monitors.push_back([&fabric] { fabric.sw.tick(); });
+
+  // The hooks point into this frame, so they go before it does, failure included.
+  struct Detach {
+    Sim &sim;
+    int port;
+    ~Detach() {
+      sim.monitors.clear();
+      sim.eps[port]->on_request = nullptr;
+    }
+  } detach{sim, port};
+
+  // Only the port with the switch comes up. The empty root ports of the
+  // topology keep their links down and answer master aborts.
+  sim.reset();
+  sim.macs[port]->release_at(sim.cycle + 20);
+  wait_link_active(sim, port);
+  regs_setup_basic(sim);
+  enumerate_and_compare(sim, expected, fabric);
+}
+
 static RegisterTest reg_enum("enum", enum_block);
+
+// The hot-plug tests insert the topology's switch behind a running port.
+struct EnumSwitchDevice::Parts {
+  Parts(Sim &sim, const std::string &dir)
+      : topology(read_topology(dir + "/enum_topology.txt")),
+        expected(read_expected(dir + "/enum_expected.txt")),
+        fabric(sim, topology) {}
+  Topology topology;
+  Expected expected;
+  Fabric fabric;
+};
+
+EnumSwitchDevice::EnumSwitchDevice(Sim &sim) : sim_(sim), parts_(new Parts(sim, cases_dir(sim))) {}
+
+EnumSwitchDevice::~EnumSwitchDevice() = default;
+
+int EnumSwitchDevice::port() const { return parts_->topology.switch_port; }
+
+std::vector<int> EnumSwitchDevice::empty_ports() const {
+  std::vector<int> empty;
+  for (int p = 1; p < NUM_PORTS; p++)
+    if (p != port() && std::count(parts_->topology.root_ports.begin(), parts_->topology.root_ports.end(), p)) empty.push_back(p);
+  return empty;
+}
+
+void EnumSwitchDevice::connect(Endpoint &link) { parts_->fabric.sw.connect(link); }
+
+void EnumSwitchDevice::tick() { parts_->fabric.sw.tick(); }
+
+size_t EnumSwitchDevice::enumerate_and_check() {
+  enumerate_and_compare(sim_, parts_->expected, parts_->fabric);
+  return parts_->expected.functions.size();
+}
 
 // The hot-plug tests enumerate a device inserted behind a running port.
 std::vector<std::string> enumerate_through_block(Sim &sim, uint64_t io_base, uint64_t mem_base, uint64_t pref_base) {

@@ -976,3 +976,328 @@ static void hp_reinsert(Sim &sim) {
 static RegisterTest reg_hp_reinsert("hp_reinsert", hp_reinsert);
 
 }  // namespace tdy
+
+namespace tdy {
+
+// A SLOT EVENT AND ITS W1C IN THE SAME CYCLE
+// The W1C goes out with no valid gaps on an idle subordinate, so its way to
+// the register takes a fixed number of cycles. With MSI off, the port's own
+// INTA on pin A follows the changed bit, which shows the cycle the bit moves
+// for a clear alone and for an event alone. The event is then placed from
+// two cycles before to two cycles after the clear, with the bit set and with
+// it clear beforehand. A change wins over a clear in the same cycle, so the
+// bit must read 1 whenever the event comes in the clear's cycle or later.
+
+static std::shared_ptr<AxiTxn> submit_slot_clear(Sim &sim, int port, uint32_t bits, bool *done) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = 0xC1;
+  txn->addr = ecam_addr(sim, sim.ref->root_bus, port, 0, CFG_SLOT_CONTROL);
+  txn->size = 2;
+  txn->serial = forced_serial++;
+  int lane = int(txn->addr % AXI_BYTES);
+  txn->wdata.assign(1, Bytes(AXI_BYTES, 0));
+  for (int i = 0; i < 4; i++) txn->wdata[0][lane + i] = uint8_t((bits << 16) >> (8 * i));
+  txn->wstrb.assign(1, uint64_t(0xC) << lane);
+  *done = false;
+  txn->done = [done](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &) { *done = true; };
+  sim.cpu->submit(txn);
+  return txn;
+}
+
+static void hp_w1c_race(Sim &sim) {
+  HpBench hp(sim);
+  SlotModel model(sim.full_build);
+  setup_fabric(sim);
+  const int p = 2;
+  sim.cpu->valid_gap = 0;
+  sim.cpu->b_backpressure = 0;
+  sim.cpu->r_backpressure = 0;
+  for (int q = 0; q < NUM_PORTS; q++) {
+    model.link(q);
+    regs_clear_status(sim, q);
+    hp.clear_slot_status(q, SLOT_STS_PDC | SLOT_STS_DLLSC);
+    model.clear(q, SLOT_STS_PDC | SLOT_STS_DLLSC);
+  }
+  uint32_t control = SLOT_CTL_PDC_ENABLE | SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE;
+  hp.write_slot_control(p, control);
+  model.control(p, control);
+  check_slot(sim, hp, model, p, "enables set");
+
+  // reduced build: no changed bit, no INTA, whatever the slot does
+  if (!sim.full_build) {
+    bool done = false;
+    hp.set_present(p, false);
+    submit_slot_clear(sim, p, SLOT_STS_PDC | SLOT_STS_DLLSC, &done);
+    sim.macs[p]->drop_link(400);
+    sim.run_until([&] { return done; }, 2000, "W1C of Slot Status");
+    sim.step(SETTLE);
+    hp.set_present(p, true);
+    sim.step(SETTLE);
+    check_slot(sim, hp, model, p, "reduced build, presence toggled and the link lost around a W1C");
+    sim.check(hp.inta_rises[p] == 0, "reduced build: own INTA raised");
+    return;
+  }
+
+  bool present = true;
+  const uint64_t LINK_HOLD = 3000;  // long enough to read the outcome before the link returns
+  auto cause = [&](SlotEvent event) {
+    if (event == SlotEvent::PRESENCE) {
+      present = !present;
+      hp.set_present(p, present);
+    } else {
+      sim.macs[p]->drop_link(LINK_HOLD);
+    }
+  };
+  auto wait_inta = [&](bool level, const std::string &what) {
+    uint64_t from = sim.cycle;
+    sim.run_until([&] { return hp.inta(p) == level; }, 2000, what);
+    return sim.cycle - from;
+  };
+  // After a link loss the link returns, and DL_Active sets the bit again.
+  auto link_back = [&](const std::string &what) {
+    wait_link_active(sim, p, 20000);
+    wait_dl(sim, p, true, what);
+    sim.step(50);
+  };
+  auto clear_all = [&](const std::string &what) {
+    hp.clear_slot_status(p, SLOT_STS_PDC | SLOT_STS_DLLSC);
+    model.clear(p, SLOT_STS_PDC | SLOT_STS_DLLSC);
+    sim.step(50);
+    sim.check(!hp.inta(p), what + ": own INTA still high after the W1C");
+  };
+  auto bit_of = [](SlotEvent event) { return event == SlotEvent::PRESENCE ? SLOT_STS_PDC : SLOT_STS_DLLSC; };
+  auto name_of = [](SlotEvent event) { return std::string(event == SlotEvent::PRESENCE ? "Presence Detect Changed" : "DLL State Changed"); };
+
+  size_t races = 0;
+  for (SlotEvent event : {SlotEvent::PRESENCE, SlotEvent::LINK}) {
+    std::string name = name_of(event);
+    uint32_t bit = bit_of(event);
+
+    // cycles from the event, and from the W1C's submission, to pin A
+    int64_t rise[2], fall[2];
+    for (int n = 0; n < 2; n++) {
+      clear_all(name + ", calibration");
+      cause(event);
+      rise[n] = int64_t(wait_inta(true, name + ": own INTA after the event alone"));
+      if (event == SlotEvent::LINK) link_back(name + ", calibration");
+      bool done = false;
+      submit_slot_clear(sim, p, bit, &done);
+      fall[n] = int64_t(wait_inta(false, name + ": own INTA after the W1C alone"));
+      sim.run_until([&] { return done; }, 2000, "W1C of Slot Status");
+    }
+    sim.check(rise[0] == rise[1] && fall[0] == fall[1],
+              strf("%s: event to INTA %lld and %lld cycles, W1C to INTA %lld and %lld cycles; the race needs fixed paths",
+                   name.c_str(), (long long)rise[0], (long long)rise[1], (long long)fall[0], (long long)fall[1]));
+    sim.note(strf("%s: event to pin A %lld cycles, W1C submission to pin A %lld cycles", name.c_str(), (long long)rise[0],
+                  (long long)fall[0]));
+    model.clear(p, SLOT_STS_PDC | SLOT_STS_DLLSC);
+    if (event == SlotEvent::PRESENCE && !present) {
+      cause(event);
+      sim.step(50);
+    }
+
+    for (bool preset : {true, false}) {
+      for (int offset = -2; offset <= 2; offset++) {
+        std::string what = strf("%s %s, event %+d cycles from the W1C", name.c_str(), preset ? "already set" : "clear", offset);
+        clear_all(what);
+        if (preset) {
+          cause(event);
+          wait_inta(true, what + ": bit set beforehand");
+          if (event == SlotEvent::LINK) link_back(what);
+          if (event == SlotEvent::PRESENCE) sim.step(50);
+        }
+
+        // event at E, W1C at S, with E + rise == S + fall + offset
+        int64_t gap = fall[0] - rise[0] + offset;  // E - S
+        uint64_t base = sim.cycle + 4;
+        uint64_t submit_at = gap >= 0 ? base : base - gap, event_at = gap >= 0 ? base + gap : base;
+        bool done = false;
+        int falls = 0, rises = 0;
+        bool last = hp.inta(p);
+        bool submitted = false, caused = false;
+        uint64_t end = std::max(submit_at, event_at) + 400;
+        while (sim.cycle < end || !done) {
+          if (sim.cycle == submit_at) {
+            submit_slot_clear(sim, p, bit, &done);
+            submitted = true;
+          }
+          if (sim.cycle == event_at) {
+            cause(event);
+            caused = true;
+          }
+          sim.step();
+          bool now = hp.inta(p);
+          falls += last && !now;
+          rises += !last && now;
+          last = now;
+          if (sim.cycle > end + 2000) fail(what + ": W1C not answered");
+        }
+        sim.check(submitted && caused, what + ": schedule missed");
+
+        // the outcome, read before the link returns
+        bool stays = offset >= 0;
+        uint32_t status = hp.slot_status(p);
+        sim.check(bool(status & bit) == stays,
+                  strf("%s: Slot Status %04x, the changed bit should read %d", what.c_str(), status, stays));
+        sim.check(hp.inta(p) == stays, strf("%s: own INTA %d, expected %d", what.c_str(), hp.inta(p), stays));
+        int want_falls = preset ? (offset == 0 ? 0 : 1) : (offset < 0 ? 1 : 0);
+        int want_rises = preset ? (offset > 0 ? 1 : 0) : 1;
+        sim.check(falls == want_falls && rises == want_rises,
+                  strf("%s: own INTA fell %d and rose %d times, expected %d and %d", what.c_str(), falls, rises, want_falls,
+                       want_rises));
+        if (event == SlotEvent::LINK) link_back(what);
+        races++;
+      }
+    }
+    clear_all(name + ", end");
+  }
+
+  // the other ports saw none of it
+  for (int q = 0; q < NUM_PORTS; q++) {
+    if (q == p) continue;
+    check_slot(sim, hp, model, q, strf("port %d at the end", q));
+    sim.check(hp.inta_rises[q] == 0, strf("port %d: own INTA raised", q));
+  }
+  sim.note(strf("%zu event and W1C placements checked", races));
+}
+
+static RegisterTest reg_hp_w1c_race("hp_w1c_race", hp_w1c_race);
+
+}  // namespace tdy
+
+namespace tdy {
+
+// A SWITCH INSERTED BEHIND A RUNNING PORT
+// The slot of the enum topology's switch first holds a plain endpoint, which
+// is used and removed. The switch with its three endpoints then goes in, and
+// software enumerates it from the root bus. Bus numbers, windows and BARs
+// must equal the expected file that cocotbext-pcie's root complex gives for
+// the same topology, as in the enum test. Port 0 keeps an inbound write
+// stream and CPU traffic going throughout.
+
+static void hp_switch_insert(Sim &sim) {
+  DpcBench bench(sim);
+  HpBench hp(sim);
+  SlotModel model(sim.full_build);
+  EnumSwitchDevice device(sim);
+  const int f = device.port();
+  sim.check(f != 0, "the topology's switch must sit behind a port other than 0, which carries the traffic");
+
+  // The topology's empty root ports are emptied during the reset.
+  sim.reset(8);
+  for (int q : device.empty_ports()) {
+    hp.set_present(q, false);
+    model.present(q, false);
+    model.clear(q, SLOT_STS_PDC);
+  }
+  sim.reset(8);
+  for (int q : {0, f}) sim.macs[q]->release_at(sim.cycle + 20);
+  for (int q : {0, f}) wait_link_active(sim, q);
+  program_fabric(sim);
+  bench.setup_inbound();
+  for (int q : {0, f}) model.link(q);
+  for (int q = 0; q < NUM_PORTS; q++) {
+    hp.clear_slot_status(q, SLOT_STS_DLLSC);
+    model.clear(q, SLOT_STS_DLLSC);
+  }
+  for (int q = 0; q < NUM_PORTS; q++) check_slot(sim, hp, model, q, strf("port %d after reset", q));
+
+  hp.root_msi_setup(f, 0x6300);
+  hp.root_msi_enable(f, true);
+  model.msi_enable(f, true);
+  uint32_t control = SLOT_CTL_PDC_ENABLE | SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE;
+  hp.write_slot_control(f, control);
+  model.control(f, control);
+
+  // port 0 traffic through the whole exchange
+  std::vector<std::unique_ptr<Answer>> steady;
+  auto cpu_batch = [&](int round) {
+    for (int i = 0; i < 8; i++) {
+      uint64_t base = port_mem_base(0) + 0x4000 * round + 0x200 * i;
+      track(sim, steady, axi_write(sim, 0x24, base, 4, 6, 1.0));
+      if (i % 2) track(sim, steady, axi_read(sim, 0x25, base + 0x80000, 8, 6));
+    }
+  };
+  for (int i = 0; i < 1500; i++) bench.write(0, 15 * i);
+  cpu_batch(0);
+
+  // the plain endpoint in use, then removed with presence first
+  for (int i = 0; i < 8; i++) {
+    axi_write(sim, 0x21, port_mem_base(f) + 0x100 * i, 4, 6, 1.0);
+    axi_read(sim, 0x22, port_mem_base(f) + 0x8000 + 0x200 * i, 8, 6);
+  }
+  wait_idle(sim, 20000);
+  sim.run_until([&] { return sim.ref->writes_drained(); }, 20000, "writes to the plain endpoint");
+  hp.set_present(f, false);
+  sim.step(50);
+  model.present(f, false);
+  hp.remove(f);
+  uint64_t removed = sim.cycle;
+  cpu_batch(1);
+  sim.ref->forget_port(f);
+  wait_dl(sim, f, false, "removal");
+  model.link(f);
+  sim.step(SETTLE);
+  check_slot(sim, hp, model, f, "plain endpoint removed");
+  hp.clear_slot_status(f, SLOT_STS_PDC | SLOT_STS_DLLSC);
+  model.clear(f, SLOT_STS_PDC | SLOT_STS_DLLSC);
+
+  // The switch goes in behind a fresh link endpoint. It is connected first,
+  // so the hot-plug bench's message capture sits in front of it.
+  size_t before = hp.power_messages[f].size();
+  std::unique_ptr<Endpoint> link(new Endpoint(sim, f));
+  device.connect(*link);
+  hp.insert(f, std::move(link));
+  sim.monitors.push_back([&device] { device.tick(); });
+  model.present(f, true);
+  sim.step(SETTLE);
+  check_slot(sim, hp, model, f, "switch present, link down");
+  CfgResult early = cfg_read(sim, sim.ref->bridge[f].sec, 0, 0, 0, UR_ANSWER_LIMIT);
+  sim.check(early.resp == OKAY && early.data == 0xFFFFFFFFu,
+            strf("configuration read before the switch's link is up: resp %d data %08x, expected UR", early.resp, early.data));
+  hp.clear_slot_status(f, SLOT_STS_PDC);
+  model.clear(f, SLOT_STS_PDC);
+  hp.release_link(f);
+  cpu_batch(2);
+  wait_link_active(sim, f, 20000);
+  wait_dl(sim, f, true, "switch");
+  model.link(f);
+  sim.step(SETTLE);
+  check_slot(sim, hp, model, f, "switch link up");
+  check_power_messages(sim, hp, f, before + (sim.full_build ? 1 : 0), 0, "switch link up");
+  check_no_ras(sim, "switch link up");
+  hp.clear_slot_status(f, SLOT_STS_DLLSC);
+  model.clear(f, SLOT_STS_DLLSC);
+  uint32_t unc = regs_unc_status(sim, f);
+  sim.check(unc == (sim.full_build ? 0 : TDY_RC_UNC_SURPRISE_DOWN), strf("port %d: UNC_STATUS %08x after the exchange", f, unc));
+
+  // software enumerates from the root bus
+  cpu_batch(3);
+  size_t functions = device.enumerate_and_check();
+  uint64_t enumerated = sim.cycle;
+
+  // port 0 kept working through the exchange
+  wait_idle(sim, 40000);
+  wait_dma_idle(sim, 40000);
+  size_t open = 0, missing = 0, during = 0;
+  for (auto &a : steady) open += a->count != 1;
+  for (auto &w : bench.writes[0]) {
+    bool whole = bench.landed_whole(*w);
+    missing += !whole;
+    during += whole && w->delivered_cycle > int64_t(removed) && w->delivered_cycle < int64_t(enumerated);
+  }
+  sim.check(open == 0, strf("port 0: %zu CPU requests not answered exactly once", open));
+  sim.check(missing == 0, strf("port 0: %zu inbound writes never reached memory", missing));
+  sim.check(during > 0, "port 0: no inbound write taken between the removal and the end of the enumeration");
+  uint32_t unc0 = regs_unc_status(sim, 0);
+  sim.check(unc0 == 0, strf("port 0: UNC_STATUS %08x", unc0));
+  check_slot(sim, hp, model, 0, "port 0 at the end");
+  sim.note(strf("%zu functions compared with the expected file; port 0 took %zu of %zu inbound writes between the removal and"
+                " the end of the enumeration",
+                functions, during, bench.writes[0].size()));
+}
+
+static RegisterTest reg_hp_switch_insert("hp_switch_insert", hp_switch_insert);
+
+}  // namespace tdy
