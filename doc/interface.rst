@@ -290,6 +290,53 @@ A configuration write and reads holding every tag   the write waits outside the 
                                                     answered SLVERR after the transmit stall limit
 ==================================================  ==============================================
 
+On the inbound side, and where peer traffic or containment is involved, the
+meeting points are these:
+
+==================================================  ==============================================
+Requests that meet                                  Outcome
+==================================================  ==============================================
+An inbound write and a later read of one address    the read's AR waits until every earlier host
+from one port                                       write of the port has its B (with IDO, every
+                                                    earlier one of its requester), so the read
+                                                    returns the written data
+Inbound writes of two ports to one address          the order is free, on one manager and between
+                                                    the managers; each port's writes keep their
+                                                    own order
+A peer write and a host write to one target         the order is free in the target's P queue,
+                                                    round robin at TLP boundaries; each TLP
+                                                    arrives whole and each source keeps its order
+An MSI and the writes before it                     the MSI's AW goes only once every earlier
+                                                    posted write of the port has its B; later
+                                                    writes without RO wait for the MSI's AW (its
+                                                    B with STRICT_ORDER)
+A DPC trigger in the middle of an inbound burst     a burst already issued on AW finishes with all
+                                                    its W beats; staged and queued writes are
+                                                    discarded, so memory holds a prefix of the
+                                                    device's posted stream, cut at most at one
+                                                    burst boundary
+A DPC trigger in the middle of an outbound write    a burst decoded before the trigger takes all
+burst                                               its W beats and gets exactly one B, OKAY or
+                                                    SLVERR; its TLPs that reach the transmit
+                                                    queues from T + 1 on are discarded; a burst
+                                                    decoded later gets SLVERR without a TLP
+A release while the CPU sends new requests          a request that ``tdy_axi_out`` sees while
+                                                    TRIGGER_STATUS is set gets SLVERR, one seen
+                                                    after the release and before DL_Active gets
+                                                    the UR answer, and later ones go to the link;
+                                                    each gets exactly one response
+A completion for a peer read and its target's       a read the link partner had not acknowledged
+link loss                                           when the link dropped, queued or sent, gets
+                                                    exactly one completion from the block (UR, or
+                                                    CA when contained with CPL_CA); a read it had
+                                                    acknowledged is the device's to answer, and
+                                                    the requester's completion timeout covers a
+                                                    device that dies
+==================================================  ==============================================
+
+The tests that reach each meeting point are listed in the testbench
+document.
+
 Resets and link-down
 --------------------
 

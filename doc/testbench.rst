@@ -406,6 +406,14 @@ and a write from before the event that reaches the returned link is an
 error. The tests send no peer request to a target in the 300 cycles around
 its return to DL_Active, because that race is not modelled.
 
+With ``answer_unacked`` set, the model also follows the Ack and Nak DLLPs
+that the block receives and the sequence number of each peer read it
+transmits. A read that had left but whose sequence number the partner had
+not acknowledged when the target went down is then owed exactly one
+completion from the root complex, like a read that never left, and only an
+acknowledged read may go unanswered. ``meet_peer_ack`` sets it, the other
+peer tests do not yet.
+
 A transmit stall flush of a target that stays up is told the same way, but
 writes may then be lost from the middle of a stream, the rest in order, and
 a queued read gets either one UR from the root complex or, if it was not
@@ -1014,6 +1022,82 @@ tick every 4 cycles instead of every 320, and the table says where.
        completion for the corrupted read; in the reduced build GEN_EN reads
        0, no TLP from the block has TD, and every peer address is UR
      - digests on peer traffic
+   * - ``meet_cpu_wr_rd``
+     - 24 rounds on every port of a CPU write of 1 to 4 beats and a read of
+       the same bytes, the read sent once the write's AW is taken
+     - the read returns the written bytes (the write leaves first on the
+       link), every response and TLP against the reference model
+     - meeting point: a write and a read to one address
+   * - ``meet_inb_wr_rd``
+     - writes land at their B, 300 to 600 cycles after W, reads answered
+       after 20; 24 rounds on every port of a MemWr of 4 to 256 bytes and a
+       MemRd of the same bytes, plain, with IDO and with RO
+     - the read's data as written, AR only after the B of the earlier
+       writes, memory image, no error
+     - meeting point: an inbound write and a later read of one address
+   * - ``meet_inb_two_ports``
+     - 32 lines, each written twice by each of two ports (pairs on one
+       manager and on two), random latency and ready
+     - every byte ends as the last write of one of the two ports; the
+       split between the ports is reported
+     - meeting point: inbound writes of two ports to one address
+   * - ``meet_peer_cpu``
+     - 24 lines of port 1's endpoint, each written twice by port 0's
+       endpoint as peer writes and twice by the CPU, 0 to 120 cycles apart
+     - each line ends as one source's last write, whole; peer and reference
+       models; in the reduced build every line holds the CPU's data
+     - meeting point: a peer write and a host write to one target
+   * - ``meet_dpc_out_burst``
+     - sixteen 4 KB CPU writes to port 2 accepted on AW, W beats with gaps;
+       software trigger 20 beats into the sixth burst; writes to port 0
+     - one B per burst (OKAY or SLVERR), SLVERR for a burst after the
+       trigger, no MemWr of the bursts on the link after the release
+     - meeting point: a trigger in the middle of an outbound write burst
+   * - ``meet_release``
+     - port 1 contained by software, memory UR answered OKAY with all ones;
+       a one-line read to the port every 6 cycles through the release until
+       600 cycles after DL_Active
+     - one answer each; SLVERR before the release, never 8 cycles after it,
+       all ones while the link is down, the endpoint's data from 8 cycles
+       after DL_Active; the kind never goes back in AR order
+     - meeting point: a release while the CPU sends new requests
+   * - ``meet_peer_ack``
+     - port 0 reads a region of port 2's endpoint that it never answers:
+       four reads acknowledged, then Acks stopped and four more read; the
+       link of port 2 lost
+     - with ``answer_unacked``: one UR completion from the block for each
+       unacknowledged read, none for the acknowledged ones, only
+       SURPRISE_DOWN in port 2; in the reduced build UR from port 0
+     - meeting point: a peer read's completion and its target's link loss
+
+Meeting points
+--------------
+
+Each meeting point of the interface specification is reached by these
+tests:
+
+=====================================================  ==========================================
+Meeting point                                          Tests
+=====================================================  ==========================================
+Same AXI ID to two ports                               ``mmio``
+A completion and a timeout on one tag                  ``late_cpl``, ``dpc_late_cpl``
+A completion and a link-down flush on one tag          ``link_loss``
+Two ports on one AXI manager                           ``dma_wr_tput``, ``dma_random``
+A DPC trigger during a replay                          ``dpc_rollover``
+A write and a read to one address                      ``meet_cpu_wr_rd``
+A configuration write and reads holding every tag      ``stall``
+An inbound write and a later read of one address       ``meet_inb_wr_rd``
+Inbound writes of two ports to one address             ``meet_inb_two_ports``
+A peer write and a host write to one target            ``meet_peer_cpu``
+An MSI and the writes before it                        ``msi_4k``, ``msi_multi``
+A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_linkdown``,
+                                                       ``dpc_midtlp``, ``dpc_fence``
+A DPC trigger in the middle of an outbound write       ``meet_dpc_out_burst``
+burst
+A release while the CPU sends new requests             ``meet_release``
+A completion for a peer read and its target's link     ``meet_peer_ack``; ``p2p_linkdown`` for
+loss                                                   reads that never left
+=====================================================  ==========================================
 
 Results
 -------
@@ -1248,11 +1332,6 @@ Not covered yet
   MSIs, and MSIs or INTx messages held at a link loss or a containment
   trigger. PM_PME and PME_Turn_Off across a link loss, and
   PM_Active_State_Nak.
-* Hot-plug: a slot event and its W1C in the same cycle, and a device
-  inserted behind a switch.
-
-  trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
-  and Set_Slot_Power_Limit.
 * Hot-plug and ECRC. Peer requests that meet a target in the cycles around
   its return to DL_Active, poisoned peer requests, and peer reads with a
   requester ID outside every port's range (their completions cannot be

@@ -12,6 +12,8 @@ TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp 
 TB_KNOWN_FAIL ?= dpc_fatal_short
 # Peer-to-peer and ACS
 TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p2p_cpl p2p_s1 p2p_r8 p2p_linkdown p2p_stall p2p_source_dpc p2p_ecrc
+# Meeting points of the interface specification
+TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_dpc_out_burst meet_release meet_peer_ack
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

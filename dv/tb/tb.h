@@ -484,7 +484,8 @@ struct Bridge {
   bool crs_sv = false;
 };
 
-enum class Outcome { OK_DATA, UR, SLVERR, DECERR, OK_OR_UR, CRS_VISIBLE, LOCAL, OK_OR_SLVERR };
+// BY_TEST: forced by a test that checks the response itself; a TLP may or may not come
+enum class Outcome { OK_DATA, UR, SLVERR, DECERR, OK_OR_UR, CRS_VISIBLE, LOCAL, OK_OR_SLVERR, BY_TEST };
 
 struct Prediction {
   Outcome outcome = Outcome::OK_DATA;

@@ -438,7 +438,8 @@ void PeerModel::target_down(int port, bool contained, bool cpl_ca) {
   for (auto &entry : reads_) {
     Read &r = entry.second;
     if (r.target != port) continue;
-    if (r.arrived || r.left) {
+    bool acked = r.left && acked_seq_[port] >= 0 && (acked_seq_[port] - r.link_seq + SEQ_MOD) % SEQ_MOD < SEQ_MOD / 2;
+    if ((r.arrived || r.left) && (!answer_unacked || acked || !r.left)) {
       r.vanish_ok = true;
       continue;
     }
@@ -520,7 +521,19 @@ void PeerModel::target_up(int port) {
 void PeerModel::monitor() {
   Vtdy_rc &top = *sim_.top;
   for (int p = 0; p < NUM_PORTS; p++) {
-    if (sim_.in_reset || !sim_.macs[p]->up()) continue;
+    if (sim_.in_reset || !sim_.macs[p]->up()) {
+      acked_seq_[p] = -1;
+      continue;
+    }
+
+    // Ack and Nak DLLPs into the block
+    if (get_bit(top.i_mac_rx_valid, p) && get_bit(top.i_mac_rx_sop, p) && get_bit(top.i_mac_rx_dllp, p)) {
+      uint8_t type = get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES);
+      if (type == 0x00 || type == 0x10)
+        acked_seq_[p] = ((get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 2) & 0xF) << 8) |
+                        get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 3);
+    }
+
     if (!get_bit(top.o_mac_tx_valid, p) || !get_bit(top.i_mac_tx_ready, p)) continue;
     if (!get_bit(top.o_mac_tx_sop, p) || get_bit(top.o_mac_tx_dllp, p)) continue;
     uint8_t h[12];
@@ -530,7 +543,11 @@ void PeerModel::monitor() {
     uint16_t requester = uint16_t((h[4] << 8) | h[5]);
     uint16_t tag = uint16_t(h[6] | (((h[1] >> 7) & 1) << 9) | (((h[1] >> 3) & 1) << 8));
     auto it = reads_.find(read_key(requester, tag));
-    if (it != reads_.end() && it->second.target == p) it->second.left = true;
+    if (it != reads_.end() && it->second.target == p) {
+      it->second.left = true;
+      it->second.link_seq = uint16_t(((get_wide_byte(top.o_mac_tx_data, p * BEAT_BYTES + 2) & 0xF) << 8) |
+                                     get_wide_byte(top.o_mac_tx_data, p * BEAT_BYTES + 3));
+    }
   }
 }
 

@@ -45,6 +45,10 @@ class PeerModel {
   uint32_t acs_ctl[NUM_PORTS] = {}, acs_egress[NUM_PORTS] = {};
   uint64_t pref_base[NUM_PORTS] = {1, 1, 1, 1}, pref_limit[NUM_PORTS] = {};  // prefetchable windows, closed by default
   bool ur_allowed[NUM_PORTS] = {};  // UNC_UR may be logged by a request met by a target going down
+  // A read that left for a target whose link partner had not acknowledged it
+  // when the target went down is owed one completion by the block, as one
+  // that never left. Off by default, see the testbench document.
+  bool answer_unacked = false;
 
   // statistics
   uint64_t writes_sent = 0, writes_arrived = 0, writes_lost = 0;
@@ -79,6 +83,7 @@ class PeerModel {
     std::map<uint64_t, uint8_t> expect;  // address to byte
     Function *function = nullptr;
     bool arrived = false, left = false;
+    uint16_t link_seq = 0;  // sequence number of its last transmission
     bool vanish_ok = false;  // left for the target before it went down
     int refuse_status = -1;  // synthesized completion expected with this status
     bool race = false;       // sent as the target went down
@@ -115,6 +120,7 @@ class PeerModel {
   bool down_[NUM_PORTS] = {}, lossy_[NUM_PORTS] = {}, switched_[NUM_PORTS] = {}, source_lossy_[NUM_PORTS] = {};
   uint64_t down_cycle_[NUM_PORTS] = {};
   Bytes tx_packet_[NUM_PORTS];
+  int acked_seq_[NUM_PORTS] = {-1, -1, -1, -1};  // last AckNak_Seq_Num the block received on the link, -1 none
   bool tx_open_[NUM_PORTS] = {};
 };
 

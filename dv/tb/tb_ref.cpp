@@ -43,11 +43,25 @@ static uint8_t shadow_byte(const std::map<uint64_t, uint8_t> &shadow, int port, 
 Prediction RefModel::predict(const AxiTxn &txn) {
   Prediction p = predict_raw(txn);
   if (txn.forced < 0) return p;
+  Outcome raw = p.outcome;
   if (Outcome(txn.forced) != Outcome::OK_OR_UR || p.outcome == Outcome::OK_DATA) p.outcome = Outcome(txn.forced);
   if (p.port >= 0) {
     for (auto &entry : pending_read_[p.port]) optional_read_[p.port][entry.first] += entry.second;
     pending_read_[p.port].clear();
   }
+
+  // A read that the test checks itself may still reach the link when the
+  // port came up after its prediction said UR.
+  if (Outcome(txn.forced) == Outcome::BY_TEST && !txn.write && p.port >= 0 && raw != Outcome::OK_DATA)
+    for (const Window &w : windows) {
+      if (w.type != 1 || txn.addr < w.base || txn.addr - w.base >= (1ull << w.size_log2)) continue;
+      for (int beat = 0; beat <= txn.len; beat++) {
+        uint64_t lanes = beat_lanes(txn, beat);
+        uint64_t base = beat_addr(txn, beat) & ~uint64_t(AXI_BYTES - 1);
+        for (int i = 0; i < AXI_BYTES; i++)
+          if ((lanes >> i) & 1) optional_read_[p.port][base + i - w.base + w.translation]++;
+      }
+    }
   return p;
 }
 
@@ -345,6 +359,8 @@ void RefModel::check_beat(Expected &e, const Bytes &data, int resp) {
     }
     case Outcome::LOCAL:
       sim_.check(resp == OKAY, strf("%s: resp %d for a root-port header access", where.c_str(), resp));
+      return;
+    case Outcome::BY_TEST:
       return;
   }
 }
