@@ -376,6 +376,20 @@ static RegisterTest reg_meet_release("meet_release", meet_release);
 
 // PEER BENCH WITHOUT A SWITCH
 
+// UNC_STATUS and the header DWs logged, against the inbound model. HDR_LOG3
+// is left out for 3-DW headers, as in the peer tests.
+static void check_unc(Sim &sim, int port) {
+  uint32_t unc = regs_unc_status(sim, port);
+  uint32_t want = sim.dma->unc_expected[port];
+  const Bytes &header = sim.dma->first_header[port];
+  sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
+  for (size_t i = 0; unc == want && want && i < header.size() / 4; i++) {
+    uint32_t dw = uint32_t(header[4 * i] << 24 | header[4 * i + 1] << 16 | header[4 * i + 2] << 8 | header[4 * i + 3]);
+    uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(int(i)))));
+    sim.check(seen == dw, strf("port %d: HDR_LOG%zu %08x, expected %08x", port, i, seen, dw));
+  }
+}
+
 static std::unique_ptr<PeerModel> peer_setup(Sim &sim) {
   setup_dma(sim);
   for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, 256);
@@ -436,11 +450,7 @@ static void meet_peer_cpu(Sim &sim) {
     sim.check(is_peer || is_cpu, strf("target line %llx is neither the peer's nor the CPU's last write", (unsigned long long)line.offset));
   }
   if (!sim.full_build) sim.check(from_cpu == int(lines.size()), "reduced build: a peer write reached the target");
-  for (int p = 0; p < NUM_PORTS; p++) {
-    uint32_t unc = regs_unc_status(sim, p);
-    uint32_t want = sim.dma->unc_expected[p];
-    sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", p, unc, want));
-  }
+  for (int p = 0; p < NUM_PORTS; p++) check_unc(sim, p);
   sim.note(strf("%zu lines: %d end with the peer's data, %d with the CPU's; %s", lines.size(), from_peer, from_cpu,
                 peer->summary().c_str()));
 }
@@ -471,7 +481,7 @@ static void meet_peer_ack(Sim &sim) {
     send_reads(0, 8);
     peer->wait_idle(SETTLE);
     wait_dma_idle(sim, SETTLE);
-    sim.dma->check_errors(source);
+    check_unc(sim, source);
     peer->check_end();
     sim.note(peer->summary());
     return;
