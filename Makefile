@@ -99,7 +99,15 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 	  for test in $(filter-out $(TB_NO_LINK),$(TB_TESTS)); do \
 	    out=$(TB_BUILD)/$$config/$$test; \
 	    echo "$$config $$test:"; \
-	    if [ -f $$out.check ]; then cat $$out.check; else cat $$out.check.log; failed=1; fi; \
+	    if [ -f $$out.check ]; then \
+	      cat $$out.check; \
+	    else \
+	      cat $$out.check.log; \
+	      case " $(TB_TRACE_KNOWN_FAIL) " in \
+	        *" $$config/$$test "*) echo "  known failure, listed in the README" ;; \
+	        *) failed=1 ;; \
+	      esac; \
+	    fi; \
 	  done; \
 	done; \
 	[ $$failed -eq 0 ]

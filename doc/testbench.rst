@@ -336,7 +336,10 @@ stream and fence check of the containment tests.
   stream and checked against the Message Address, Message Data and the root
   port's requester ID.
 * Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
-  value and scale, and its header fields are checked.
+  value and scale, and its header fields are checked. The trace re-check
+  decodes its payload as cocotbext-pcie reads a payload DW, low byte first
+  as for configuration write data, because cocotbext-pcie has no packer for
+  the message, and fails when bits 31:10 of that DW are not zero.
 * A monitor records, per port, the cycle in which each new AW or AR valid is
   presented on a manager. The inbound specification stops new requests when
   DL_Active falls but gives no cycle count, so the surprise removal test

@@ -37,6 +37,24 @@ def check_digest(tlp):
     return sent == ecrc32(tlp[:-4])
 
 
+# cocotbext-pcie has no packer or handler for Set_Slot_Power_Limit, so the
+# message is decoded with its enumerations and its own reading of a payload
+# DW, which is little-endian as for the data of a configuration write
+# (struct.unpack('<L', tlp.get_data()) in its function model). Value and
+# Scale must then sit in bits 9:0 and every other bit must be zero.
+def check_slot_power_limit(fmt_type, length, payload):
+    problems = []
+    if fmt_type != TlpType.MSG_DATA_LOCAL:
+        problems.append(f"Set_Slot_Power_Limit as {fmt_type.name}, expected MSG_DATA_LOCAL")
+    if length != 1 or len(payload) < 4:
+        return problems + [f"Set_Slot_Power_Limit with Length {length}, expected 1"]
+    value, = struct.unpack("<L", payload[:4])
+    if value >> 10:
+        problems.append(f"Set_Slot_Power_Limit payload {payload[:4].hex()} reads {value:08x}h in cocotbext-pcie's "
+                        f"byte order, bits 31:10 not zero (Value {value & 0xFF:02x}h, Scale {(value >> 8) & 3})")
+    return problems
+
+
 def check_header(tlp):
     """Return a list of problems with the TLP bytes after the token."""
     fmt = tlp[0] >> 5
@@ -65,9 +83,12 @@ def check_header(tlp):
     if fmt_type in MESSAGE_TYPES:
         # no message packer in cocotbext-pcie: check the code against its enumeration
         try:
-            MsgType(header[7])
+            code = MsgType(header[7])
         except ValueError:
             problems.append(f"unknown message code {header[7]:02x}h")
+            return problems
+        if code == MsgType.SET_SPL:
+            problems += check_slot_power_limit(fmt_type, length, bytes(tlp[4 * header_dw:]))
         return problems
 
     try:
