@@ -1051,8 +1051,9 @@ tick every 4 cycles instead of every 320, and the table says where.
        models; in the reduced build every line holds the CPU's data
      - meeting point: a peer write and a host write to one target
    * - ``meet_dpc_out_burst``
-     - sixteen 4 KB CPU writes to port 2 accepted on AW, W beats with gaps;
-       software trigger 20 beats into the sixth burst; writes to port 0
+     - sixteen 4 KB CPU writes to port 2, W beats with gaps; software
+       trigger once every AW is taken and at least 340 beats are in, inside
+       a burst's W beats; writes to port 0
      - one B per burst (OKAY or SLVERR), SLVERR for a burst after the
        trigger, no MemWr of the bursts on the link after the release
      - meeting point: a trigger in the middle of an outbound write burst
@@ -1107,11 +1108,12 @@ Results
 
 The table gives the state of each test with seed 1 on the RTL of this
 release, run with ``make tb-test`` from random initial state with assertions
-on. Both builds give the same result, except where a note says otherwise. Seeds 2 to 6 of every test except
-
-on. Both builds give the same result, except for the peer-to-peer tests,
-whose state is given after the table. Seeds 2 to 6 of every test except
-``stall`` and the enumeration tests were also run on the full build and pass.
+on. Both builds give the same result, except where a note says otherwise.
+The peer-to-peer tests are described after the table. Seeds 2 to 6 of every
+test except ``stall`` and the enumeration tests were also run on the full
+build and passed before the memory model drew a random stream per port;
+since then seeds 2 to 5 were run for ``dpc_fatal_short`` and
+``dpc_linkdown_short`` only.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
@@ -1153,13 +1155,15 @@ Test                        State      Notes
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       80 cycles, other ports at 98.1 % or more, 4 of 4 configuration
-                                       reads after the release
-``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 99.2 %, 4 of 4
-``dpc_fatal_short``         fails      other ports at 94.7 % of baseline (port 3); fence, answers and
-                                       release hold
-``dpc_linkdown_short``      passes     97.2 % (port 3), still listed as a known failure with
-                                       ``dpc_fatal_short``
+                                       80 cycles, other ports at 100.4 % (reduced build 99.2 %), 4 of 4
+                                       configuration reads after the release
+``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 100.5 % (reduced build
+                                       99.2 %), 4 of 4
+``dpc_fatal_short``         passes     other ports at 97.7 % of baseline (reduced build 97.6 %); seeds 2
+                                       to 5 give 96.2 to 100.3 %; listed as a known failure with
+                                       ``dpc_linkdown_short``
+``dpc_linkdown_short``      passes     96.9 % (reduced build 95.5 %); seeds 2 to 5 give 95.3 to 99.8 %
+                                       except seed 5 in the reduced build, 94.7 % (fails)
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
@@ -1195,6 +1199,11 @@ Test                        State      Notes
                                        inbound writes between the removal and the end of the enumeration
 ``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
                                        20 endpoint replays, 6,774 TLPs from the block with a digest
+``hp_w1c_race``             passes     event to pin A 2 cycles (presence) and 3 cycles (link), W1C to
+                                       pin A 10 cycles; 20 placements, a set bit never falls when the
+                                       event comes in the W1C's cycle
+``hp_switch_insert``        passes     10 functions equal to the expected file in both builds; port 0
+                                       took 1,473 of its 1,500 inbound writes during the exchange
 
 
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
@@ -1218,6 +1227,17 @@ Test                        State      Notes
 ``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
                                        them with a digest; the corrupted write and read logged as
                                        UNC_ECRC, one UR completion
+``meet_cpu_wr_rd``          fails      the read leaves on the link between the MemWr TLPs of the write
+                                       before it and returns old data, in both builds
+``meet_inb_wr_rd``          passes     96 pairs, 238 bursts and 138 completions checked
+``meet_inb_two_ports``      passes     of 32 lines 18 end with the first port's data, 14 with the
+                                       second's, none mixed
+``meet_peer_cpu``           passes     of 24 lines 10 end with the peer's data and 14 with the CPU's
+                                       (reduced build: all 24 the CPU's)
+``meet_dpc_out_burst``      passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
+``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
+``meet_peer_ack``           fails      full build: the four unacknowledged reads get no completion;
+                                       the four acknowledged ones correctly get none
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -1232,6 +1252,17 @@ under header checks. After these fixes seeds 2 and 3 of every inbound test
 except ``dma_prodcons`` and ``dma_prodcons_ro`` were run on the full build
 and pass, and the packet traces of every inbound test pass the trace re-check
 on both builds.
+
+``dpc_fatal_short`` later failed in the reduced build with 94.7 %. In its
+trace the inbound writes of port 3 ended 32 cycles and its last read request
+120 cycles later than in the baseline, because the memory model drew the
+healthy ports' latencies and ready cycles from the stream that every port
+shared. With a stream per port, restarted at the start of each workload,
+the same run gives 97.6 %. Seed 5 of ``dpc_linkdown_short`` in the reduced
+build still gives 94.7 %: there the inbound write streams of ports 2 and 3,
+both on manager 1, fall 50 to 100 cycles behind the baseline from about the
+trigger on. The link model, endpoint and CPU driver still share one random
+stream, and no cause in the RTL has been found.
 
 The containment tests first failed on two faults. After a release, requests
 for the port were answered as UR for up to 150 cycles after LINK_STATUS
@@ -1344,3 +1375,8 @@ Not covered yet
 * Hot reset and retrain requested by software through the bridge header, and
   the I/O window.
 * Seeds other than 1 in the regular run.
+* The rule that a peer read left unacknowledged at its target's link loss
+  is owed a completion, in any peer test but ``meet_peer_ack``, and the
+  same race with a containment trigger in place of the link loss.
+* A slot event and its W1C in the same cycle while the subordinate carries
+  other traffic, which would move the W1C's cycle.

@@ -244,7 +244,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | 0 of 205 and 0 of 210 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Containment: 64 outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64, the last 80 and 72 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 100.3 % and 100.2 % over a workload of about 4,500 cycles (reduced build 98.1 and 99.2 %); 97.1 % and 99.0 % over about 2,200 cycles (reduced build 94.7 % and 97.2 %, missed for ERR_FATAL) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
+| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 100.4 % and 100.5 % over a workload of about 4,500 cycles (reduced build 99.2 and 99.2 %); 97.7 % and 96.9 % over about 2,200 cycles (reduced build 97.6 % and 95.5 %); seeds 1 to 5 of the short tests 94.7 % to 100.3 %, missed once (reduced build, `dpc_linkdown_short`, seed 5) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`), seeds 2 to 5 with `+seed=N` |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in both tests | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
 | Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
@@ -275,7 +275,7 @@ Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
-- Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
+- Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. In the run that still misses, the inbound write streams of ports 2 and 3, both on manager 1, fall 50 to 100 cycles behind the baseline from about the trigger on; the link model, endpoint and CPU driver still share one random stream, and no cause in the RTL has been found.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
@@ -283,16 +283,20 @@ Missed or unmeasured targets:
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
-- `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
+- `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
+- `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
+- `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
+Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
+- Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
-- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`) runs with seed 1 in the regular run. Not tested there: a slot event and its W1C in the same cycle, and a device inserted behind a switch.
+- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`, `hp_w1c_race`, `hp_switch_insert`) runs with seed 1 in the regular run. `hp_w1c_race` places the event relative to the W1C with paths it measures on an idle subordinate, so a W1C under traffic is not placed to the cycle.
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
-- A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
+- A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout (`meet_peer_ack`, a known failing test). The peer model applies the rule that an unacknowledged read is owed a completion only in `meet_peer_ack`; the other peer tests still accept no answer for any read that had left.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
@@ -306,7 +310,7 @@ Weaknesses:
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
 - `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
-- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
+- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire. The trace check reads it as cocotbext-pcie reads a payload DW and fails (see the known failing trace checks); cocotbext-pcie has no packer for the message, so the check rests on its reading of data DWs, not on a packed message.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
