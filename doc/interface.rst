@@ -296,8 +296,8 @@ meeting points are these:
 ==================================================  ==============================================
 Requests that meet                                  Outcome
 ==================================================  ==============================================
-An inbound write and a later read of one address    the read's AR waits until every earlier host
-from one port                                       write of the port has its B (with IDO, every
+An inbound write, then a read of one address        the read's AR waits until every earlier host
+                                                    write of the port has its B (with IDO, every
                                                     earlier one of its requester), so the read
                                                     returns the written data
 Inbound writes of two ports to one address          the order is free, on one manager and between
@@ -315,8 +315,8 @@ A DPC trigger in the middle of an inbound burst     a burst already issued on AW
                                                     discarded, so memory holds a prefix of the
                                                     device's posted stream, cut at most at one
                                                     burst boundary
-A DPC trigger in the middle of an outbound write    a burst decoded before the trigger takes all
-burst                                               its W beats and gets exactly one B, OKAY or
+A DPC trigger inside an outbound write burst        a burst decoded before the trigger takes all
+                                                    its W beats and gets exactly one B, OKAY or
                                                     SLVERR; its TLPs that reach the transmit
                                                     queues from T + 1 on are discarded; a burst
                                                     decoded later gets SLVERR without a TLP
@@ -325,8 +325,8 @@ A release while the CPU sends new requests          a request that ``tdy_axi_out
                                                     after the release and before DL_Active gets
                                                     the UR answer, and later ones go to the link;
                                                     each gets exactly one response
-A completion for a peer read and its target's       a read the link partner had not acknowledged
-link loss                                           when the link dropped, queued or sent, gets
+A peer read and its target's link loss              a read the link partner had not acknowledged
+                                                    when the link dropped, queued or sent, gets
                                                     exactly one completion from the block (UR, or
                                                     CA when contained with CPL_CA); a read it had
                                                     acknowledged is the device's to answer, and

@@ -1090,17 +1090,16 @@ Two ports on one AXI manager                           ``dma_wr_tput``, ``dma_ra
 A DPC trigger during a replay                          ``dpc_rollover``
 A write and a read to one address                      ``meet_cpu_wr_rd``
 A configuration write and reads holding every tag      ``stall``
-An inbound write and a later read of one address       ``meet_inb_wr_rd``
+An inbound write, then a read of one address           ``meet_inb_wr_rd``
 Inbound writes of two ports to one address             ``meet_inb_two_ports``
 A peer write and a host write to one target            ``meet_peer_cpu``
 An MSI and the writes before it                        ``msi_4k``, ``msi_multi``
 A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_linkdown``,
                                                        ``dpc_midtlp``, ``dpc_fence``
-A DPC trigger in the middle of an outbound write       ``meet_dpc_out_burst``
-burst
+A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
 A release while the CPU sends new requests             ``meet_release``
-A completion for a peer read and its target's link     ``meet_peer_ack``; ``p2p_linkdown`` for
-loss                                                   reads that never left
+A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
+                                                       reads that never left
 =====================================================  ==========================================
 
 Results
