@@ -1258,10 +1258,18 @@ trace the inbound writes of port 3 ended 32 cycles and its last read request
 healthy ports' latencies and ready cycles from the stream that every port
 shared. With a stream per port, restarted at the start of each workload,
 the same run gives 97.6 %. Seed 5 of ``dpc_linkdown_short`` in the reduced
-build still gives 94.7 %: there the inbound write streams of ports 2 and 3,
-both on manager 1, fall 50 to 100 cycles behind the baseline from about the
-trigger on. The link model, endpoint and CPU driver still share one random
-stream, and no cause in the RTL has been found.
+build still gives 94.7 %, and that is within the spread of the measure
+itself. With a local change, not kept, that repeated the baseline in place
+of the failure run, the worst healthy port of ``dpc_fatal_short`` kept 94.7,
+94.1, 96.2, 96.6 and 94.8 % for seeds 1 to 5 without any failure, the
+second workload always being the slower. The inbound write streams are
+paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the
+start of the second workload at another phase, so fewer credits return
+early. In the seed 1 trace from before the per-port streams, port 2 got 9
+UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in
+the baseline. Random streams of their own for the link model, endpoints
+and CPU driver left the same spread and were not kept. ``dpc_fatal`` and
+``dpc_linkdown`` (4,500 cycles) give 99.2 % or more.
 
 The containment tests first failed on two faults. After a release, requests
 for the port were answered as UR for up to 150 cycles after LINK_STATUS

@@ -275,7 +275,7 @@ Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
-- Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. In the run that still misses, the inbound write streams of ports 2 and 3, both on manager 1, fall 50 to 100 cycles behind the baseline from about the trigger on; the link model, endpoint and CPU driver still share one random stream, and no cause in the RTL has been found.
+- Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
