@@ -318,8 +318,9 @@ A DPC trigger in the middle of an inbound burst     a burst already issued on AW
 A DPC trigger inside an outbound write burst        a burst decoded before the trigger takes all
                                                     its W beats and gets exactly one B, OKAY or
                                                     SLVERR; its TLPs that reach the transmit
-                                                    queues from T + 1 on are discarded; a burst
-                                                    decoded later gets SLVERR without a TLP
+                                                    queues from the cycle after the trigger on
+                                                    are discarded; a burst decoded later gets
+                                                    SLVERR without a TLP
 A release while the CPU sends new requests          a request that ``tdy_axi_out`` sees while
                                                     TRIGGER_STATUS is set gets SLVERR, one seen
                                                     after the release and before DL_Active gets
