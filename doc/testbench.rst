@@ -890,8 +890,10 @@ tick every 4 cycles instead of every 320, and the table says where.
        with the bit set beforehand and once with it clear
      - the bit reads 1 after the W1C whenever the event came in the W1C's
        cycle or later and 0 otherwise; pin A falls and rises as the bit
-       does, so in the same cycle a set bit never falls; in the reduced
-       build no bit and no INTA
+       does, so in the same cycle a set bit never falls; with MSI Enable
+       set (one cycle before to one after) one MSI per rise of the bit, so
+       none for a set bit met in the W1C's cycle; in the reduced build no
+       bit, no INTA and no MSI
      - a slot event and its W1C in the same cycle
    * - ``hp_switch_insert``
      - ports 2 and 3 emptied in reset; the endpoint behind port 1 used and
@@ -1199,8 +1201,8 @@ Test                        State      Notes
 ``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
                                        20 endpoint replays, 6,774 TLPs from the block with a digest
 ``hp_w1c_race``             passes     event to pin A 2 cycles (presence) and 3 cycles (link), W1C to
-                                       pin A 10 cycles; 20 placements, a set bit never falls when the
-                                       event comes in the W1C's cycle
+                                       pin A 10 cycles; 32 placements (20 with INTA, 12 with MSI), a set
+                                       bit never falls when the event comes in the W1C's cycle
 ``hp_switch_insert``        passes     10 functions equal to the expected file in both builds; port 0
                                        took 1,473 of its 1,500 inbound writes during the exchange
 

@@ -1022,6 +1022,7 @@ static void hp_w1c_race(Sim &sim) {
   uint32_t control = SLOT_CTL_PDC_ENABLE | SLOT_CTL_DLLSC_ENABLE | SLOT_CTL_HP_INT_ENABLE;
   hp.write_slot_control(p, control);
   model.control(p, control);
+  hp.root_msi_setup(p, uint16_t(0x5A00 + p));
   check_slot(sim, hp, model, p, "enables set");
 
   // reduced build: no changed bit, no INTA, whatever the slot does
@@ -1150,6 +1151,43 @@ static void hp_w1c_race(Sim &sim) {
         races++;
       }
     }
+
+    // The same placements with MSI Enable set: one MSI for each rise of the
+    // bit, so none when the event in the W1C's cycle keeps a set bit up.
+    hp.root_msi_enable(p, true);
+    for (bool preset : {true, false}) {
+      for (int offset = -1; offset <= 1; offset++) {
+        std::string what = strf("%s %s, MSI, event %+d cycles from the W1C", name.c_str(), preset ? "already set" : "clear", offset);
+        clear_all(what);
+        if (preset) {
+          cause(event);
+          if (event == SlotEvent::LINK) link_back(what);
+        }
+        sim.step(600);
+        uint64_t msis = hp.root_msis(p);
+        int64_t gap = fall[0] - rise[0] + offset;
+        uint64_t base = sim.cycle + 4;
+        uint64_t submit_at = gap >= 0 ? base : base - gap, event_at = gap >= 0 ? base + gap : base;
+        bool done = false;
+        while (sim.cycle <= std::max(submit_at, event_at) || !done) {
+          if (sim.cycle == submit_at) submit_slot_clear(sim, p, bit, &done);
+          if (sim.cycle == event_at) cause(event);
+          sim.step();
+          if (sim.cycle > base + 4000) fail(what + ": W1C not answered");
+        }
+        sim.step(600);
+        bool stays = offset >= 0;
+        uint32_t status = hp.slot_status(p);
+        sim.check(bool(status & bit) == stays,
+                  strf("%s: Slot Status %04x, the changed bit should read %d", what.c_str(), status, stays));
+        uint64_t want = preset ? (offset > 0 ? 1 : 0) : 1;
+        sim.check(hp.root_msis(p) - msis == want, strf("%s: %llu root port MSIs, expected %llu", what.c_str(),
+                                                      (unsigned long long)(hp.root_msis(p) - msis), (unsigned long long)want));
+        if (event == SlotEvent::LINK) link_back(what);
+        races++;
+      }
+    }
+    hp.root_msi_enable(p, false);
     clear_all(name + ", end");
   }
 
