@@ -146,6 +146,16 @@ other and R beats of different IDs may interleave, as AXI4 allows, while
 each ID keeps its order. B and R valid are held back at random, and a
 response stays on the bus until its handshake.
 
+Every port has its own random stream in the memory model, seeded from the
+run's seed and the port number. A port's latencies, its ready cycles (drawn
+only while a request of that port is presented) and the gaps before its B
+and R come from that stream, and only the pick among due responses of both
+ports comes from a stream of the manager. The draws of one port therefore
+do not depend on another port's traffic. A test can restart every stream,
+and the containment acceptance tests do so at the start of the other ports'
+workload in both runs, so the healthy ports meet the same latencies in the
+baseline and in the failure run.
+
 Write data reaches the memory image at one of three points, chosen per
 test:
 
@@ -326,7 +336,10 @@ stream and fence check of the containment tests.
   stream and checked against the Message Address, Message Data and the root
   port's requester ID.
 * Every Set_Slot_Power_Limit that reaches an endpoint is recorded with its
-  value and scale, and its header fields are checked.
+  value and scale, and its header fields are checked. The trace re-check
+  decodes its payload as cocotbext-pcie reads a payload DW, low byte first
+  as for configuration write data, because cocotbext-pcie has no packer for
+  the message, and fails when bits 31:10 of that DW are not zero.
 * A monitor records, per port, the cycle in which each new AW or AR valid is
   presented on a manager. The inbound specification stops new requests when
   DL_Active falls but gives no cycle count, so the surprise removal test
@@ -334,7 +347,15 @@ stream and fence check of the containment tests.
 * The enumeration of a new device runs the enum test's enumerator through the
   block from the root bus. The expected bus numbers, windows and BARs are
   computed by the test with the same allocation rules for one endpoint
-  behind a root port.
+  behind a root port. For a switch inserted behind a port, the switch and
+  its endpoints are those of the enum test's topology file, and the result
+  is compared with the same expected file from cocotbext-pcie.
+* To place a slot event in the cycle of a W1C, the W1C is sent on an idle
+  subordinate without valid gaps, and MSI Enable is clear so that the
+  port's own INTA on pin A follows the changed bit. The test measures the
+  cycles from the event to pin A and from the W1C to pin A, twice each, and
+  fails if they differ. It then places the event from two cycles before to
+  two cycles after the W1C's cycle.
 
 Peer-to-peer model
 ~~~~~~~~~~~~~~~~~~
@@ -387,6 +408,14 @@ reach a target across the event must be a prefix of each source's stream,
 and a write from before the event that reaches the returned link is an
 error. The tests send no peer request to a target in the 300 cycles around
 its return to DL_Active, because that race is not modelled.
+
+With ``answer_unacked`` set, the model also follows the Ack and Nak DLLPs
+that the block receives and the sequence number of each peer read it
+transmits. A read that had left but whose sequence number the partner had
+not acknowledged when the target went down is then owed exactly one
+completion from the root complex, like a read that never left, and only an
+acknowledged read may go unanswered. ``meet_peer_ack`` sets it, the other
+peer tests do not yet.
 
 A transmit stall flush of a target that stays up is told the same way, but
 writes may then be lost from the middle of a stream, the rest in order, and
@@ -854,6 +883,29 @@ tick every 4 cycles instead of every 320, and the table says where.
        BAR0; every request and inbound write of port 0 completes, also
        during the exchange
      - re-insertion and enumeration of a new device
+   * - ``hp_w1c_race``
+     - port 2, MSI off: Presence Detect Changed (presence toggled) and Data
+       Link Layer State Changed (link lost) each placed from two cycles
+       before to two cycles after the W1C of the same bit reaches it, once
+       with the bit set beforehand and once with it clear
+     - the bit reads 1 after the W1C whenever the event came in the W1C's
+       cycle or later and 0 otherwise; pin A falls and rises as the bit
+       does, so in the same cycle a set bit never falls; with MSI Enable
+       set (one cycle before to one after) one MSI per rise of the bit, so
+       none for a set bit met in the W1C's cycle; in the reduced build no
+       bit, no INTA and no MSI
+     - a slot event and its W1C in the same cycle
+   * - ``hp_switch_insert``
+     - ports 2 and 3 emptied in reset; the endpoint behind port 1 used and
+       removed, then the switch with three endpoints of the enum topology
+       inserted and its link released; port 0 carries an inbound write
+       stream and CPU traffic throughout
+     - PDC and DLL State Changed with their MSIs, UR before the link is up,
+       one Set_Slot_Power_Limit at link up; every function of the
+       enumeration equal to the enum test's expected file from
+       cocotbext-pcie (bus numbers, windows, BARs) and BAR0 of each
+       endpoint read back; port 0 completes everything
+     - a switch inserted behind a running port
 
    * - ``p2p_model_selftest``
      - faults handed straight to the peer model's hooks: a write nobody
@@ -975,17 +1027,94 @@ tick every 4 cycles instead of every 320, and the table says where.
        completion for the corrupted read; in the reduced build GEN_EN reads
        0, no TLP from the block has TD, and every peer address is UR
      - digests on peer traffic
+   * - ``meet_cpu_wr_rd``
+     - 24 rounds on every port of a CPU write of 1 to 4 beats and a read of
+       the same bytes, the read sent once the write's AW is taken
+     - the read returns the written bytes (the write leaves first on the
+       link), every response and TLP against the reference model
+     - meeting point: a write and a read to one address
+   * - ``meet_inb_wr_rd``
+     - writes land at their B, 300 to 600 cycles after W, reads answered
+       after 20; 24 rounds on every port of a MemWr of 4 to 256 bytes and a
+       MemRd of the same bytes, plain, with IDO and with RO
+     - the read's data as written, AR only after the B of the earlier
+       writes, memory image, no error
+     - meeting point: an inbound write and a later read of one address
+   * - ``meet_inb_two_ports``
+     - 32 lines, each written twice by each of two ports (pairs on one
+       manager and on two), random latency and ready
+     - every byte ends as the last write of one of the two ports; the
+       split between the ports is reported
+     - meeting point: inbound writes of two ports to one address
+   * - ``meet_peer_cpu``
+     - 24 lines of port 1's endpoint, each written twice by port 0's
+       endpoint as peer writes and twice by the CPU, 0 to 120 cycles apart
+     - each line ends as one source's last write, whole; peer and reference
+       models; in the reduced build every line holds the CPU's data
+     - meeting point: a peer write and a host write to one target
+   * - ``meet_dpc_out_burst``
+     - sixteen 4 KB CPU writes to port 2, W beats with gaps; software
+       trigger once every AW is taken and at least 340 beats are in, inside
+       a burst's W beats; writes to port 0
+     - one B per burst (OKAY or SLVERR), SLVERR for a burst after the
+       trigger, no MemWr of the bursts on the link after the release
+     - meeting point: a trigger in the middle of an outbound write burst
+   * - ``meet_release``
+     - port 1 contained by software, memory UR answered OKAY with all ones;
+       a one-line read to the port every 6 cycles through the release until
+       600 cycles after DL_Active
+     - one answer each; SLVERR before the release, never 8 cycles after it,
+       all ones while the link is down, the endpoint's data from 8 cycles
+       after DL_Active; the kind never goes back in AR order
+     - meeting point: a release while the CPU sends new requests
+   * - ``meet_peer_ack``
+     - port 0 reads a region of port 2's endpoint that it never answers:
+       four reads acknowledged, then Acks stopped and four more read; the
+       link of port 2 lost
+     - with ``answer_unacked``: one UR completion from the block for each
+       unacknowledged read, none for the acknowledged ones, only
+       SURPRISE_DOWN in port 2; in the reduced build UR from port 0
+     - meeting point: a peer read's completion and its target's link loss
+
+Meeting points
+--------------
+
+Each meeting point of the interface specification is reached by these
+tests:
+
+=====================================================  ==========================================
+Meeting point                                          Tests
+=====================================================  ==========================================
+Same AXI ID to two ports                               ``mmio``
+A completion and a timeout on one tag                  ``late_cpl``, ``dpc_late_cpl``
+A completion and a link-down flush on one tag          ``link_loss``
+Two ports on one AXI manager                           ``dma_wr_tput``, ``dma_random``
+A DPC trigger during a replay                          ``dpc_rollover``
+A write and a read to one address                      ``meet_cpu_wr_rd``
+A configuration write and reads holding every tag      ``stall``
+An inbound write, then a read of one address           ``meet_inb_wr_rd``
+Inbound writes of two ports to one address             ``meet_inb_two_ports``
+A peer write and a host write to one target            ``meet_peer_cpu``
+An MSI and the writes before it                        ``msi_4k``, ``msi_multi``
+A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_linkdown``,
+                                                       ``dpc_midtlp``, ``dpc_fence``
+A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
+A release while the CPU sends new requests             ``meet_release``
+A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
+                                                       reads that never left
+=====================================================  ==========================================
 
 Results
 -------
 
 The table gives the state of each test with seed 1 on the RTL of this
 release, run with ``make tb-test`` from random initial state with assertions
-on. Both builds give the same result, except where a note says otherwise. Seeds 2 to 6 of every test except
-
-on. Both builds give the same result, except for the peer-to-peer tests,
-whose state is given after the table. Seeds 2 to 6 of every test except
-``stall`` and the enumeration tests were also run on the full build and pass.
+on. Both builds give the same result, except where a note says otherwise.
+The peer-to-peer tests are described after the table. Seeds 2 to 6 of every
+test except ``stall`` and the enumeration tests were also run on the full
+build and passed before the memory model drew a random stream per port;
+since then seeds 2 to 5 were run for ``dpc_fatal_short`` and
+``dpc_linkdown_short`` only.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
@@ -1027,13 +1156,15 @@ Test                        State      Notes
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       80 cycles, other ports at 98.1 % or more, 4 of 4 configuration
-                                       reads after the release
-``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 99.2 %, 4 of 4
-``dpc_fatal_short``         fails      other ports at 94.7 % of baseline (port 3); fence, answers and
-                                       release hold
-``dpc_linkdown_short``      passes     97.2 % (port 3), still listed as a known failure with
-                                       ``dpc_fatal_short``
+                                       80 cycles, other ports at 100.4 % (reduced build 99.2 %), 4 of 4
+                                       configuration reads after the release
+``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 100.5 % (reduced build
+                                       99.2 %), 4 of 4
+``dpc_fatal_short``         passes     other ports at 97.7 % of baseline (reduced build 97.6 %); seeds 2
+                                       to 5 give 96.2 to 100.3 %; listed as a known failure with
+                                       ``dpc_linkdown_short``
+``dpc_linkdown_short``      passes     96.9 % (reduced build 95.5 %); seeds 2 to 5 give 95.3 to 99.8 %
+                                       except seed 5 in the reduced build, 94.7 % (fails)
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
@@ -1069,6 +1200,11 @@ Test                        State      Notes
                                        inbound writes between the removal and the end of the enumeration
 ``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
                                        20 endpoint replays, 6,774 TLPs from the block with a digest
+``hp_w1c_race``             passes     event to pin A 2 cycles (presence) and 3 cycles (link), W1C to
+                                       pin A 10 cycles; 32 placements (20 with INTA, 12 with MSI), a set
+                                       bit never falls when the event comes in the W1C's cycle
+``hp_switch_insert``        passes     10 functions equal to the expected file in both builds; port 0
+                                       took 1,473 of its 1,500 inbound writes during the exchange
 
 
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
@@ -1092,6 +1228,17 @@ Test                        State      Notes
 ``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
                                        them with a digest; the corrupted write and read logged as
                                        UNC_ECRC, one UR completion
+``meet_cpu_wr_rd``          fails      the read leaves on the link between the MemWr TLPs of the write
+                                       before it and returns old data, in both builds
+``meet_inb_wr_rd``          passes     96 pairs, 238 bursts and 138 completions checked
+``meet_inb_two_ports``      passes     of 32 lines 18 end with the first port's data, 14 with the
+                                       second's, none mixed
+``meet_peer_cpu``           passes     of 24 lines 10 end with the peer's data and 14 with the CPU's
+                                       (reduced build: all 24 the CPU's)
+``meet_dpc_out_burst``      passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
+``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
+``meet_peer_ack``           fails      full build: the four unacknowledged reads get no completion;
+                                       the four acknowledged ones correctly get none
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
@@ -1106,6 +1253,25 @@ under header checks. After these fixes seeds 2 and 3 of every inbound test
 except ``dma_prodcons`` and ``dma_prodcons_ro`` were run on the full build
 and pass, and the packet traces of every inbound test pass the trace re-check
 on both builds.
+
+``dpc_fatal_short`` later failed in the reduced build with 94.7 %. In its
+trace the inbound writes of port 3 ended 32 cycles and its last read request
+120 cycles later than in the baseline, because the memory model drew the
+healthy ports' latencies and ready cycles from the stream that every port
+shared. With a stream per port, restarted at the start of each workload,
+the same run gives 97.6 %. Seed 5 of ``dpc_linkdown_short`` in the reduced
+build still gives 94.7 %, and that is within the spread of the measure
+itself. With a local change, not kept, that repeated the baseline in place
+of the failure run, the worst healthy port of ``dpc_fatal_short`` kept 94.7,
+94.1, 96.2, 96.6 and 94.8 % for seeds 1 to 5 without any failure, the
+second workload always being the slower. The inbound write streams are
+paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the
+start of the second workload at another phase, so fewer credits return
+early. In the seed 1 trace from before the per-port streams, port 2 got 9
+UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in
+the baseline. Random streams of their own for the link model, endpoints
+and CPU driver left the same spread and were not kept. ``dpc_fatal`` and
+``dpc_linkdown`` (4,500 cycles) give 99.2 % or more.
 
 The containment tests first failed on two faults. After a release, requests
 for the port were answered as UR for up to 150 cycles after LINK_STATUS
@@ -1209,11 +1375,6 @@ Not covered yet
   MSIs, and MSIs or INTx messages held at a link loss or a containment
   trigger. PM_PME and PME_Turn_Off across a link loss, and
   PM_Active_State_Nak.
-* Hot-plug: a slot event and its W1C in the same cycle, and a device
-  inserted behind a switch.
-
-  trigger. PM_PME and PME_Turn_Off across a link loss, PM_Active_State_Nak
-  and Set_Slot_Power_Limit.
 * Hot-plug and ECRC. Peer requests that meet a target in the cycles around
   its return to DL_Active, poisoned peer requests, and peer reads with a
   requester ID outside every port's range (their completions cannot be
@@ -1223,3 +1384,8 @@ Not covered yet
 * Hot reset and retrain requested by software through the bridge header, and
   the I/O window.
 * Seeds other than 1 in the regular run.
+* The rule that a peer read left unacknowledged at its target's link loss
+  is owed a completion, in any peer test but ``meet_peer_ack``, and the
+  same race with a containment trigger in place of the link loss.
+* A slot event and its W1C in the same cycle while the subordinate carries
+  other traffic, which would move the W1C's cycle.
