@@ -146,6 +146,14 @@ model:
 mutants: unit
 	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
+# One row of every unit (or MUTANTS_TOP_IDS) against the full build's top-level
+# suite, one mutant at a time, each with its own top-level model (outside CI)
+MUTANTS_TOP_IDS ?=
+.PHONY: mutants-top
+mutants-top:
+	python3 scripts/mutants.py top --build $(abspath $(BUILD))/mutants_top --jobs $(JOBS) \
+	  --cache $(CCACHE_DIR) $(if $(MUTANTS_TOP_IDS),--ids $(MUTANTS_TOP_IDS))
+
 # The top-level models are the longest builds, so they are started first.
 ci: tb-build lint elab test formal mutants
 

@@ -235,6 +235,64 @@ def run(args):
     return 1 if failed else 0
 
 
+def run_top_one(row, build, jobs, cache):
+    workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
+    if os.path.exists(workdir):
+        shutil.rmtree(workdir)
+    for folder in ("rtl", "dv", "include"):
+        shutil.copytree(folder, os.path.join(workdir, folder))
+    shutil.copy("Makefile", workdir)
+    number = follow(row)
+    if number is None:
+        shutil.rmtree(workdir, ignore_errors=True)
+        return "line-gone"
+    path = os.path.join(workdir, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    lines[number - 1] = row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    # The full build's suite, sharing the compiler cache of the tree's own build
+    env = dict(os.environ, CCACHE_DIR=cache, CCACHE_BASEDIR=workdir)
+    ran = subprocess.run(["make", "-C", workdir, f"JOBS={jobs}", "TB_CONFIGS=full", "tb-test"],
+                         capture_output=True, text=True, env=env)
+    built = os.path.exists(os.path.join(workdir, "build", "tb", "full", "Vtb"))
+    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
+        handle.write(ran.stdout + ran.stderr)
+    shutil.rmtree(workdir, ignore_errors=True)
+    if not built:
+        return "no-build"
+    return "killed" if ran.returncode != 0 else "survived"
+
+
+def run_top(args):
+    rows = read_table()
+    if args.ids:
+        wanted = args.ids.split(",")
+        chosen = [row for row in rows if row["id"] in wanted]
+    else:
+        # the first row of every unit
+        chosen, seen = [], set()
+        for row in sorted(rows, key=lambda item: int(item["id"])):
+            if row["unit"] not in seen:
+                seen.add(row["unit"])
+                chosen.append(row)
+    if not chosen:
+        print("no mutant rows to run")
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+    killed = survived = 0
+    for row in chosen:
+        verdict = run_top_one(row, args.build, args.jobs, os.path.abspath(args.cache))
+        print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}", flush=True)
+        if verdict == "killed":
+            killed += 1
+        else:
+            survived += 1
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -250,9 +308,16 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
                             help="compile jobs per mutant, empty for make's job server")
+    top_parser = sub.add_parser("top")
+    top_parser.add_argument("--build", default="build/mutants_top")
+    top_parser.add_argument("--ids", default="", help="rows to run, the first row of every unit if empty")
+    top_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="make jobs per mutant")
+    top_parser.add_argument("--cache", default="build/ccache")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
+    if args.command == "top":
+        return run_top(args)
     return run(args)
 
 
