@@ -73,6 +73,7 @@ $(VENV)/.done: dv/requirements.txt
 include dv/unit.mk
 include dv/tb.mk
 include dv/enum.mk
+include dv/regress.mk
 
 test: unit tb-test trace-check enum-expected-check
 
