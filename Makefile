@@ -62,6 +62,45 @@ synth-sta:
 	test -f $(SYNTH_DIR)/netlist.v
 	$(SYNTH_STA)
 
+# LAYOUT (release step, outside CI)
+# The layout build has two ports and 4 KB replay and read-return buffers. Each
+# unit is its own run of the stock flow, named by its instance path, for
+# example `make pnr PNR_UNIT=g_port[0].u_port.u_cpl`.
+# The flow runs its steps one after another (-j1), because two of its
+# floorplan rules race under a parallel make.
+PNR_UNIT ?= g_port[0].u_port.u_dpc
+PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 RDBUF_BYTES=4096
+PNR_CORES ?= $(JOBS)
+PNR_TAG = $(subst ],,$(subst [,_,$(subst .,_,$(PNR_UNIT))))
+PNR_DIR ?= $(abspath $(BUILD))/pnr/$(PNR_TAG)
+PNR_MACROS := $(shell sed -n 's|.*/\(fake[a-z0-9_x]*\)\.sv|\1|p' rtl/macros.f)
+PLATFORM_DIR_ASAP7 := $(FLOW_HOME)/platforms/asap7
+
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
+  PNR_TAG=$(PNR_TAG) PNR_NAME="$$(cat $(PNR_DIR)/synth/top.txt)" \
+  PNR_NETLIST=$(PNR_DIR)/synth/netlist.v PNR_SDC=$(CURDIR)/syn/pnr.sdc \
+  PNR_DIE="$$(sed -n 's/^DIE_AREA=//p' $(PNR_DIR)/size.txt)" \
+  PNR_CORE="$$(sed -n 's/^CORE_AREA=//p' $(PNR_DIR)/size.txt)" \
+  PNR_MACRO_LEFS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lef/$(macro).lef)" \
+  PNR_MACRO_LIBS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lib/NLDM/$(macro).lib)"
+
+.PHONY: pnr pnr-report
+pnr:
+	test -d "$(PLATFORM_DIR_ASAP7)"
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/synth
+	cd $(PNR_DIR)/synth && SYNTH_UNIT='$(PNR_UNIT)' SYNTH_PARAMS='$(PNR_PARAMS)' TMPDIR=/tmp \
+	  yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- $(CURDIR)/$(RTL_F) $(PLATFORM_DIR_ASAP7) tdy_rc
+	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt > $(PNR_DIR)/size.txt
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) > $(PNR_DIR)/flow.log 2>&1
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run > $(PNR_DIR)/sta.log 2>&1
+	python3 syn/pnr_report.py $(PNR_DIR)
+
+# Table of every unit laid out so far
+pnr-report:
+	python3 syn/pnr_report.py --table $(abspath $(BUILD))/pnr
+
 # PYTHON TOOLS
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt

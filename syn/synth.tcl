@@ -25,12 +25,45 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 yosys read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 
 # READ
-yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top $top
+# SYNTH_PARAMS overrides top parameters (NAME=VALUE ...), as the layout build does.
+set param_args {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach param $::env(SYNTH_PARAMS) {
+    lappend param_args -G $param
+  }
+}
+yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top $top {*}$param_args
 yosys hierarchy -check -top $top
 yosys setattr -unset init
 
 # Module names carry their instance path, which the report uses to group endpoints.
 yosys tee -q -o modules.txt ls
+
+# UNIT SELECTION
+# SYNTH_UNIT names one instance path below the top. Only that instance is kept,
+# with the parameters it has inside the top, renamed after its module and
+# flattened, so the layout of one unit sees its own logic alone.
+if {[info exists ::env(SYNTH_UNIT)] && $::env(SYNTH_UNIT) ne ""} {
+  set unit_module ""
+  set handle [open modules.txt r]
+  foreach line [split [read $handle] "\n"] {
+    set name [string trim $line]
+    set suffix "\$$top.$::env(SYNTH_UNIT)"
+    if {[string range $name end-[expr {[string length $suffix] - 1}] end] eq $suffix} {
+      set unit_module $name
+    }
+  }
+  close $handle
+  if {$unit_module eq ""} {
+    error "no instance $::env(SYNTH_UNIT) below $top"
+  }
+  set top [lindex [split $unit_module \$] 0]
+  yosys hierarchy -top $unit_module
+  yosys rename $unit_module $top
+  yosys flatten
+  yosys hierarchy -top $top
+  yosys tee -q -o unit.txt ls
+}
 
 # GENERIC SYNTHESIS
 # The hierarchy is kept through mapping, so ABC optimises one unit instance at
@@ -56,6 +89,9 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # RESULTS
+set handle [open top.txt w]
+puts $handle $top
+close $handle
 yosys tee -q -o stat.txt stat -top $top {*}$lib_args
 yosys check -assert -mapped
 yosys write_verilog -noattr -noexpr -nohex -nodec netlist.v

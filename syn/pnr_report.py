@@ -1,0 +1,91 @@
+"""Figures of one unit's layout from the flow's reports, or the table of every unit laid out."""
+import glob
+import json
+import os
+import re
+import sys
+
+COLUMNS = ["unit", "cells", "area_um2", "util_pct", "setup_wc_ps", "hold_wc_ps", "setup_bc_ps", "hold_bc_ps",
+           "drc", "power_mw", "result"]
+
+
+def load_json(path):
+    if not os.path.exists(path):
+        sys.exit(f"missing report: {path}")
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def metric(data, key, path):
+    if key not in data:
+        sys.exit(f"{path}: no {key}")
+    return data[key]
+
+
+def unit_report(pnr_dir):
+    tag = os.path.basename(os.path.normpath(pnr_dir))
+    logs = os.path.join(pnr_dir, "logs", "asap7", tag, "base")
+    finish_path = os.path.join(logs, "6_report.json")
+    route_path = os.path.join(logs, "5_2_route.json")
+    sta_path = os.path.join(logs, "pnr_sta.log")
+    finish = load_json(finish_path)
+    route = load_json(route_path)
+    if not os.path.exists(sta_path):
+        sys.exit(f"missing report: {sta_path}")
+    slack = {}
+    with open(sta_path) as handle:
+        for line in handle:
+            match = re.match(r"^slack (WC|BC) (setup|hold) (-?[0-9.]+(?:e[-+]?\d+)?)$", line.strip())
+            if match:
+                slack[(match.group(1), match.group(2))] = float(match.group(3))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                sys.exit(f"{sta_path}: no {check} slack at {corner}")
+    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    errors = int(metric(finish, "finish__flow__errors__count", finish_path))
+    met = drc == 0 and errors == 0 and min(slack.values()) >= 0
+    row = {
+        "unit": tag,
+        "cells": int(metric(finish, "finish__design__instance__count__stdcell", finish_path)),
+        "area_um2": f"{float(metric(finish, 'finish__design__instance__area', finish_path)):.1f}",
+        "util_pct": f"{100 * float(metric(finish, 'finish__design__instance__utilization', finish_path)):.1f}",
+        "setup_wc_ps": f"{slack[('WC', 'setup')]:.1f}",
+        "hold_wc_ps": f"{slack[('WC', 'hold')]:.1f}",
+        "setup_bc_ps": f"{slack[('BC', 'setup')]:.1f}",
+        "hold_bc_ps": f"{slack[('BC', 'hold')]:.1f}",
+        "drc": drc,
+        "power_mw": f"{1000 * float(metric(finish, 'finish__power__total', finish_path)):.3f}",
+        "result": "met" if met else "missed",
+    }
+    line = "\t".join(str(row[column]) for column in COLUMNS)
+    with open(os.path.join(pnr_dir, "report.txt"), "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n" + line + "\n")
+    print("\t".join(COLUMNS))
+    print(line)
+    return met
+
+
+def table(pnr_root):
+    reports = sorted(glob.glob(os.path.join(pnr_root, "*", "report.txt")))
+    if not reports:
+        sys.exit(f"no unit report below {pnr_root}")
+    print("\t".join(COLUMNS))
+    for path in reports:
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+        if len(lines) != 2 or lines[0] != "\t".join(COLUMNS):
+            sys.exit(f"{path}: not a unit report")
+        print(lines[1])
+
+
+def main():
+    if sys.argv[1] == "--table":
+        table(sys.argv[2])
+        return
+    if not unit_report(sys.argv[1]):
+        sys.exit("layout misses its targets")
+
+
+if __name__ == "__main__":
+    main()
