@@ -53,6 +53,22 @@ Unit               Instances     Job                                            
 ``tdy_ecrc_gen``   per port      ECRC generation on transmit (``ECRC_EN``)           transmit.rst
 =================  ============  =================================================  ====================
 
+Inside ``tdy_port``, ``tdy_dll`` and ``tdy_inb`` sit next to four submodules.
+These hold no registers of their own, only the units below and a few gates
+(the completion split, the link requests and the containment trigger):
+
+=================  =================================================================
+Submodule          Contains
+=================  =================================================================
+``tdy_port_rx``    ``tdy_inb_chk``, ``tdy_rxq``, ``tdy_ord_rx`` and the split of
+                   completions between ``tdy_cpl`` and ``tdy_p2p``
+``tdy_port_tx``    the three ``tdy_tx_merge`` queue input merges, ``tdy_ord_tx`` and
+                   ``tdy_ecrc_gen``
+``tdy_port_req``   ``tdy_tag`` and ``tdy_cpl``
+``tdy_port_ctl``   the link requests, ``tdy_cfg``, ``tdy_err``, ``tdy_dpc`` and
+                   ``tdy_msg``
+=================  =================================================================
+
 Build options
 -------------
 

@@ -49,6 +49,10 @@ tdy_p2p_conv.sv
 tdy_p2p_merge.sv
 tdy_p2p_ans.sv
 tdy_p2p.sv
+tdy_port_rx.sv
+tdy_port_tx.sv
+tdy_port_req.sv
+tdy_port_ctl.sv
 tdy_port.sv
 tdy_ram_1p.sv
 tdy_ram_1r1w.sv
