@@ -37,6 +37,15 @@ elab:
 	yosys -q -l $(BUILD)/elab/full.log -c syn/elab.tcl -- $(RTL_F) $(BUILD)/elab/full.il
 	yosys -q -l $(BUILD)/elab/min.log -c syn/elab.tcl -- $(RTL_MIN_F) $(BUILD)/elab/min.il
 
+# FLOP COUNT
+# Flop bits of the full build after proc and memory mapping, before any
+# optimisation, per module type and per instance
+.PHONY: flops
+flops:
+	mkdir -p $(BUILD)/flops
+	yosys -q -l $(BUILD)/flops/yosys.log -c syn/flops.tcl -- $(RTL_F) $(BUILD)/flops/stat.txt
+	python3 syn/flops.py $(BUILD)/flops/stat.txt $(BUILD)/flops/yosys.log | tee $(BUILD)/flops/report.txt
+
 # SYNTHESIS AND TIMING (release step, outside CI)
 # Full build at full buffer sizes, ASAP7 slow corner, report in $(SYNTH_DIR)/report.txt.
 # SYNTH_TOP names one unit for a run of that unit alone at its default parameters.
