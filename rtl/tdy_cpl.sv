@@ -55,27 +55,21 @@ module tdy_cpl
   localparam int unsigned REL_W = 8;  // signed line index inside one completion
   localparam int unsigned PAYLOAD_START = 16;  // STP token and 3-DW header
 
-  // INPUT STAGE
-  logic         ready_r;
-  logic         c1_valid_r;
-  tdy_rx_line_t c1_r;
+  // INPUT
+  // The line is decoded as it comes from the output register of tdy_ord_rx,
+  // without a copy of its own.
+  logic ready_r;
+  logic c1_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
-      c1_valid_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
-      c1_valid_r <= i_cpl_valid && ready_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_cpl_valid && ready_r) begin
-      c1_r <= i_cpl;
-    end
-  end
-
+  assign c1_valid = i_cpl_valid && ready_r;
   assign o_cpl_ready = ready_r;
 
   // HEADER DECODE
@@ -94,7 +88,7 @@ module tdy_cpl
   logic                       c1_partial;
   logic                       c1_ends_rcb;
 
-  assign c1_hdr = c1_r.desc.hdr;
+  assign c1_hdr = i_cpl.desc.hdr;
   assign c1_dw1 = tdy_cpl_dw1_t'(c1_hdr.dw1);
   assign c1_dw2 = tdy_cpl_dw2_t'(c1_hdr.dw2);
   assign c1_dwords = (c1_hdr.dw0.length == '0) ? (LEN_W + 1)'(1 << LEN_W) :
@@ -133,15 +127,15 @@ module tdy_cpl
     if (!i_rst_n) begin
       c2_valid_r <= 1'b0;
     end else begin
-      c2_valid_r <= c1_valid_r;
+      c2_valid_r <= c1_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (c1_valid_r) begin
-      c2_sop_r <= c1_r.sop;
-      c2_eop_r <= c1_r.eop;
-      c2_data_r <= c1_r.data;
+    if (c1_valid) begin
+      c2_sop_r <= i_cpl.sop;
+      c2_eop_r <= i_cpl.eop;
+      c2_data_r <= i_cpl.data;
       c2_hdr_r <= c1_hdr;
       c2_entry_r <= c1_dw2.tag[ENTRY_W-1:0];
       c2_gen_r <= {c1_hdr.dw0.tag9, c1_hdr.dw0.tag8, c1_dw2.tag[7:ENTRY_W]};
@@ -156,7 +150,7 @@ module tdy_cpl
       c2_ends_rcb_r <= c1_ends_rcb;
       c2_rid_ok_r <= c1_dw2.requester_id == i_requester_id;
       c2_locked_r <= c1_hdr.dw0.typ == TYPE_CPL_LOCKED;
-      c2_poisoned_r <= c1_hdr.dw0.ep || c1_r.desc.poisoned;
+      c2_poisoned_r <= c1_hdr.dw0.ep || i_cpl.desc.poisoned;
       c2_ep_r <= c1_hdr.dw0.ep;
     end
   end
