@@ -113,7 +113,18 @@ module tdy_msg_tx
     return line;
   endfunction
 
-  tdy_tx_line_t out_r;
+  // The output register keeps the message and its two variable fields, not
+  // the whole transmit line, whose other bits are constant.
+  typedef enum logic [1:0] {
+    OUT_SLOT_POWER,
+    OUT_NAK,
+    OUT_TURN_OFF
+  } out_kind_e;
+
+  out_kind_e           out_kind_r;
+  logic         [ 9:0] out_power_r;
+  logic         [15:0] out_id_r;
+  tdy_tx_line_t        out_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,14 +139,26 @@ module tdy_msg_tx
   end
 
   always_ff @(posedge i_clk) begin
-    if (send_slot_power) begin
-      out_r <=
-          message(MSG_SET_SPL, TYPE_MSG_LOCAL, 1'b1, {22'd0, i_cfg.slot_power}, i_requester_id);
-    end else if (send_nak) begin
-      out_r <= message(MSG_PM_AS_NAK, TYPE_MSG_LOCAL, 1'b0, '0, i_requester_id);
-    end else if (send_turn_off) begin
-      out_r <= message(MSG_PME_TURN_OFF, TYPE_MSG_BCAST, 1'b0, '0, i_requester_id);
+    if (send_slot_power || send_nak || send_turn_off) begin
+      out_power_r <= i_cfg.slot_power;
+      out_id_r    <= i_requester_id;
     end
+    if (send_slot_power) begin
+      out_kind_r <= OUT_SLOT_POWER;
+    end else if (send_nak) begin
+      out_kind_r <= OUT_NAK;
+    end else if (send_turn_off) begin
+      out_kind_r <= OUT_TURN_OFF;
+    end
+  end
+
+  always_comb begin
+    case (out_kind_r)
+      OUT_SLOT_POWER:
+      out_line = message(MSG_SET_SPL, TYPE_MSG_LOCAL, 1'b1, {22'd0, out_power_r}, out_id_r);
+      OUT_NAK: out_line = message(MSG_PM_AS_NAK, TYPE_MSG_LOCAL, 1'b0, '0, out_id_r);
+      default: out_line = message(MSG_PME_TURN_OFF, TYPE_MSG_BCAST, 1'b0, '0, out_id_r);
+    endcase
   end
 
   // Only the Turn_Off of PM_CTL needs to know it is in the output register
@@ -152,7 +175,7 @@ module tdy_msg_tx
   end
 
   assign o_txp_valid = out_valid_r;
-  assign o_txp = out_r;
+  assign o_txp = out_line;
 
   // ACKNOWLEDGE WAIT
   // The wait starts with the TURN_OFF write, so a message lost with the link
