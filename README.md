@@ -116,6 +116,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
+| `make flops` | flop bits of the full build after Yosys `proc` and memory mapping, before any optimisation, per module type and per instance, with every memory left in flops (`build/flops/report.txt`, outside CI) |
 | `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the CRS retry check (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
@@ -335,7 +336,6 @@ Weaknesses:
 - A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout (`meet_peer_ack`, a known failing test). The peer model applies the rule that an unacknowledged read is owed a completion only in `meet_peer_ack`; the other peer tests still accept no answer for any read that had left.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
-- `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept).
