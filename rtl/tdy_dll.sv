@@ -8,7 +8,8 @@ module tdy_dll
     parameter int unsigned ADV_NP_HDR = 32,
     parameter int unsigned ADV_NP_DATA = 32,
     parameter int unsigned ADV_CPL_HDR = 0,
-    parameter int unsigned ADV_CPL_DATA = 0
+    parameter int unsigned ADV_CPL_DATA = 0,
+    parameter int unsigned PEER_READS = 16  // unacknowledged peer reads held, power of 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,6 +35,14 @@ module tdy_dll
     output tdy_dl_state_e                     o_dl_state,
     output logic                              o_dl_up,
     output logic                              o_pm_l1_req,  // PM_Active_State_Request_L1 received
+
+    // PEER READS
+    input logic i_tx_owe,  // with a first beat, a peer read
+    input tdy_tlp_hdr_t i_tx_owe_hdr,
+    output logic [$clog2(PEER_READS+1)-1:0] o_peer_free,  // peer reads that may be granted
+    input logic i_peer_drop_hold,  // report path taken this cycle
+    output logic o_peer_drop_valid,  // lost before its Ack
+    output tdy_tlp_hdr_t o_peer_drop,
 
     // CONTROL AND ERRORS
     input  logic         [15:0] i_replay_timer_cycles,
@@ -370,12 +379,14 @@ module tdy_dll
   end
 
   // TRANSMIT SIDE
-  logic          tx_beat_valid;
-  tdy_mac_beat_t tx_beat;
-  logic          tx_beat_pop;
-  logic          replay_timeout;
-  logic          replay_rollover;
-  logic          dl_protocol;
+  logic                      tx_beat_valid;
+  tdy_mac_beat_t             tx_beat;
+  logic                      tx_beat_pop;
+  logic                      replay_timeout;
+  logic                      replay_rollover;
+  logic                      dl_protocol;
+  logic          [SEQ_W-1:0] next_seq;
+  logic          [SEQ_W-1:0] ackd_seq;
 
   tdy_dll_tx #(
       .REPLAY_LINES(REPLAY_LINES)
@@ -394,10 +405,32 @@ module tdy_dll
       .o_beat               (tx_beat),
       .i_beat_pop           (tx_beat_pop),
       .i_mac_taken          (o_mac_tx_valid && i_mac_tx_ready),
+      .o_next_seq           (next_seq),
+      .o_ackd_seq           (ackd_seq),
       .o_retrain_req        (o_retrain_req),
       .o_replay_timeout     (replay_timeout),
       .o_replay_rollover    (replay_rollover),
       .o_dl_protocol        (dl_protocol)
+  );
+
+  // PEER READS
+  // A peer read taken here is owed a completion until the partner
+  // acknowledges it, so the reads of a lost link are reported to tdy_p2p.
+  tdy_dll_peer #(
+      .ENTRIES(PEER_READS)
+  ) u_peer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_active      (active),
+      .i_take        (i_tx_valid && o_tx_ready && i_tx.sop),
+      .i_take_owe    (i_tx_owe),
+      .i_take_hdr    (i_tx_owe_hdr),
+      .i_next_seq    (next_seq),
+      .i_ackd_seq    (ackd_seq),
+      .o_free        (o_peer_free),
+      .i_hold        (i_peer_drop_hold),
+      .o_report_valid(o_peer_drop_valid),
+      .o_report      (o_peer_drop)
   );
 
   // MAC OUTPUT

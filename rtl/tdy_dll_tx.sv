@@ -25,6 +25,10 @@ module tdy_dll_tx
     input  logic          i_beat_pop,
     input  logic          i_mac_taken,   // the MAC takes the beat of the output register
 
+    // Sequence state for the record of peer reads
+    output logic [SEQ_W-1:0] o_next_seq,
+    output logic [SEQ_W-1:0] o_ackd_seq,
+
     // Events
     output logic o_retrain_req,
     output logic o_replay_timeout,
@@ -527,6 +531,8 @@ module tdy_dll_tx
   end
 
   assign o_tx_ready = ready_r;
+  assign o_next_seq = next_seq_r;
+  assign o_ackd_seq = ackd_seq_r;
 
   // EVENTS
   logic retrain_r;

@@ -7,7 +7,8 @@ module tdy_ord_tx
     parameter int unsigned P_HDRS = 16,
     parameter int unsigned NP_HDRS = 8,
     parameter int unsigned CPL_LINES = 16,  // 1 KB completion data
-    parameter int unsigned CPL_HDRS = 8
+    parameter int unsigned CPL_HDRS = 8,
+    parameter int unsigned LINK_READS = 16  // PEER_READS of tdy_dll
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,6 +35,15 @@ module tdy_ord_tx
     input  logic         [TIMER_US_W-1:0] i_tx_stall_us,
     output logic                          o_stall,        // pulse, a head waited past the limit
     output tdy_err_evt_t                  o_err_evt,
+
+    // Peer reads handed to tdy_dll
+    input logic i_link_take,  // first beat taken by tdy_dll
+    output logic o_link_owe,  // that TLP is a peer read
+    output tdy_tlp_hdr_t o_link_owe_hdr,
+    input logic [$clog2(LINK_READS+1)-1:0] i_link_free,  // peer reads tdy_dll can take
+    input logic i_link_drop_valid,  // peer read lost by tdy_dll
+    input tdy_tlp_hdr_t i_link_drop,
+    output logic o_link_hold,  // tdy_dll may not report
 
     output logic         o_peer_np_drop_valid,  // discarded NP entry with peer set
     output tdy_tlp_hdr_t o_peer_np_drop
@@ -282,6 +292,7 @@ module tdy_ord_tx
 
   // ARBITER
   logic job_ready;
+  logic peer_room;
   logic [NUM_Q-1:0] eligible;
   logic [QUEUE_W-1:0] last_grant_r;
   logic [QUEUE_W-1:0] grant_queue;
@@ -289,8 +300,9 @@ module tdy_ord_tx
   tdy_tx_job_t job;
 
   always_comb begin
-    eligible[Q_P]   = head_valid[Q_P] && credit_ok[Q_P];
-    eligible[Q_NP]  = head_valid[Q_NP] && credit_ok[Q_NP] && (np_free_r != '0);
+    eligible[Q_P] = head_valid[Q_P] && credit_ok[Q_P];
+    eligible[Q_NP]  = head_valid[Q_NP] && credit_ok[Q_NP] && (np_free_r != '0)
+        && (!head[Q_NP].peer || peer_room);
     eligible[Q_CPL] = head_valid[Q_CPL] && credit_ok[Q_CPL] && (cpl_free_r != '0);
     if (!job_ready || hard_flush || stall_r) begin
       eligible = '0;
@@ -348,20 +360,28 @@ module tdy_ord_tx
 
   // DISCARDED PEER READS
   tdy_ord_tx_drop #(
-      .NP_HDRS(NP_HDRS)
+      .NP_HDRS   (NP_HDRS),
+      .LINK_READS(LINK_READS)
   ) u_np_drop (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_hard_flush (hard_flush),
-      .i_drop_queued(drop_queued),
-      .i_accept     (i_txn_valid && o_txn_ready),
-      .i_line       (i_txn),
-      .i_enq        (enq[Q_NP]),
-      .i_grant      (grant_any),
-      .i_grant_np   (grant[Q_NP]),
-      .i_tx_end     (o_tx_valid && i_tx_ready && o_tx.eop),
-      .o_drop_valid (o_peer_np_drop_valid),
-      .o_drop       (o_peer_np_drop)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_hard_flush     (hard_flush),
+      .i_drop_queued    (drop_queued),
+      .i_accept         (i_txn_valid && o_txn_ready),
+      .i_line           (i_txn),
+      .i_enq            (enq[Q_NP]),
+      .i_grant          (grant_any),
+      .i_grant_np       (grant[Q_NP]),
+      .i_link_take      (i_link_take),
+      .o_link_owe       (o_link_owe),
+      .o_link_owe_hdr   (o_link_owe_hdr),
+      .i_link_free      (i_link_free),
+      .o_peer_room      (peer_room),
+      .i_link_drop_valid(i_link_drop_valid),
+      .i_link_drop      (i_link_drop),
+      .o_link_hold      (o_link_hold),
+      .o_drop_valid     (o_peer_np_drop_valid),
+      .o_drop           (o_peer_np_drop)
   );
 
   // STALL TIMER

@@ -1,30 +1,41 @@
-// Report of the peer reads that the transmit queues discard, one header per cycle.
+// Report of the peer reads that the transmit queues and the link layer discard, one header per cycle.
 module tdy_ord_tx_drop
   import tdy_pkg::*;
 #(
     parameter int unsigned NP_HDRS = 8,
-    parameter int unsigned GRANTED = 16  // TLPs granted and not yet sent, power of two
+    parameter int unsigned LINK_READS = 16,  // peer reads granted or held by tdy_dll, power of two
+    parameter int unsigned ORDER = 32  // TLPs between the grant and tdy_dll, power of two
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_hard_flush,  // link down or containment, granted TLPs go too
     input logic i_drop_queued, // stall flush of the queues
 
-    input logic         i_accept,    // NP line taken from the writer
+    input logic         i_accept,   // NP line taken from the writer
     // verilator lint_off UNUSEDSIGNAL
     // Only the first-line flag, the peer flag and the header are recorded.
     input tdy_tx_line_t i_line,
     // verilator lint_on UNUSEDSIGNAL
-    input logic         i_enq,       // that line was kept by the queue
-    input logic         i_grant,     // any queue granted
-    input logic         i_grant_np,  // the NP head granted
-    input logic         i_tx_end,    // end beat taken by tdy_dll
+    input logic         i_enq,      // that line was kept by the queue
+    input logic         i_grant,    // any queue granted
+    input logic         i_grant_np, // the NP head granted
+
+    // Hand-over to tdy_dll
+    input logic i_link_take,  // first beat taken by tdy_dll
+    output logic o_link_owe,  // that TLP is a granted peer read
+    output tdy_tlp_hdr_t o_link_owe_hdr,
+    input logic [$clog2(LINK_READS+1)-1:0] i_link_free,  // peer reads tdy_dll can still take
+    output logic o_peer_room,  // a peer read may be granted
+    input logic i_link_drop_valid,  // peer read lost by tdy_dll
+    input tdy_tlp_hdr_t i_link_drop,
+    output logic o_link_hold,  // tdy_dll may not report
 
     output logic         o_drop_valid,
     output tdy_tlp_hdr_t o_drop
 );
 
   localparam int unsigned QUEUED = 1 << $clog2(NP_HDRS);
+  localparam int unsigned LINK_COUNT_W = $clog2(LINK_READS + 1);
 
   // QUEUED REQUESTS
   // A line the queue drops at its input arrives only while the queue is empty
@@ -35,7 +46,7 @@ module tdy_ord_tx_drop
   tdy_tlp_hdr_t queued_report_hdr;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Emptiness is only checked inside the record.
+  // Emptiness and use are only checked inside the record.
   tdy_ord_tx_owe #(
       .ENTRIES(QUEUED)
   ) u_queued (
@@ -52,72 +63,95 @@ module tdy_ord_tx_drop
       .o_head_hdr  (queued_hdr),
       .o_report    (queued_report),
       .o_report_hdr(queued_report_hdr),
-      .o_empty     ()
+      .o_empty     (),
+      .o_used      ()
   );
 
-  // GRANTED REQUESTS
-  // Every grant records its queue so that the end beats on o_tx can be told
-  // apart, and a granted NP leaves the record at its end beat.
-  logic         order_valid;
-  logic         order_np;
-  logic         granted_report;
-  tdy_tlp_hdr_t granted_report_hdr;
+  // GRANTED PEER READS
+  // Every grant records whether it was a peer read, so the TLPs that tdy_dll
+  // takes can be told apart. A granted peer read leaves the record when
+  // tdy_dll takes it, and from then on tdy_dll owes its report.
+  logic                            order_valid;
+  logic                            order_owe;
+  logic                            order_ready;
+  logic                            grant_owe;
+  logic                            granted_report;
+  tdy_tlp_hdr_t                    granted_report_hdr;
+  logic         [LINK_COUNT_W-1:0] granted_used;
+
+  assign grant_owe = i_grant_np && queued_owe;
 
   tdy_fifo #(
       .WIDTH(1),
-      .DEPTH(GRANTED)
+      .DEPTH(ORDER)
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_hard_flush),
       .i_push_valid(i_grant),
-      .i_push_data (i_grant_np),
-      .o_push_ready(),
+      .i_push_data (grant_owe),
+      .o_push_ready(order_ready),
       .o_pop_valid (order_valid),
-      .o_pop_data  (order_np),
-      .i_pop_ready (i_tx_end),
+      .o_pop_data  (order_owe),
+      .i_pop_ready (i_link_take),
       .o_count     ()
   );
 
   tdy_ord_tx_owe #(
-      .ENTRIES(GRANTED)
+      .ENTRIES(LINK_READS)
   ) u_granted (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push      (i_grant_np),
+      .i_push      (grant_owe),
       .i_push_hdr  (queued_hdr),
-      .i_push_owe  (queued_owe),
+      .i_push_owe  (1'b1),
       .i_push_gone (1'b0),
-      .i_leave     (i_tx_end && order_np),
+      .i_leave     (i_link_take && order_owe),
       .i_flush     (i_hard_flush),
       .i_hold      (queued_report),
       .o_head_owe  (),
-      .o_head_hdr  (),
+      .o_head_hdr  (o_link_owe_hdr),
       .o_report    (granted_report),
       .o_report_hdr(granted_report_hdr),
-      .o_empty     ()
+      .o_empty     (),
+      .o_used      (granted_used)
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  assign o_link_owe  = order_valid && order_owe;
+
+  // Room is counted over both records, so neither ever fills.
+  assign o_peer_room = granted_used < i_link_free;
+
   // REPORT
+  // The queued record goes first, then the granted one, then tdy_dll.
+  assign o_link_hold = queued_report || granted_report;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_drop_valid <= 1'b0;
     end else begin
-      o_drop_valid <= queued_report || granted_report;
+      o_drop_valid <= queued_report || granted_report || i_link_drop_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (queued_report || granted_report) begin
-      o_drop <= queued_report ? queued_report_hdr : granted_report_hdr;
+    if (queued_report) begin
+      o_drop <= queued_report_hdr;
+    end else if (granted_report) begin
+      o_drop <= granted_report_hdr;
+    end else if (i_link_drop_valid) begin
+      o_drop <= i_link_drop;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_end_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_end |-> order_valid);
+  a_take_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_take |-> order_valid);
+
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> order_ready);
 
   a_keep_first_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -126,6 +160,14 @@ module tdy_ord_tx_drop
   a_grant_outside_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant |-> !i_hard_flush && !i_drop_queued);
+
+  a_peer_grant_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_owe |-> o_peer_room);
+
+  a_one_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {queued_report, granted_report, i_link_drop_valid}
+  ));
 `endif
 
 endmodule

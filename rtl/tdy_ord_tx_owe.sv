@@ -15,11 +15,12 @@ module tdy_ord_tx_owe
     input logic         i_flush,      // every live entry is flushed
     input logic         i_hold,       // the walk may not report in this cycle
 
-    output logic         o_head_owe,    // oldest live entry
+    output logic o_head_owe,  // oldest live entry
     output tdy_tlp_hdr_t o_head_hdr,
-    output logic         o_report,      // flushed owed entry reported in this cycle
+    output logic o_report,  // flushed owed entry reported in this cycle
     output tdy_tlp_hdr_t o_report_hdr,
-    output logic         o_empty        // no live entry
+    output logic o_empty,  // no live entry
+    output logic [$clog2(ENTRIES):0] o_used  // live entries and entries still to walk
 );
 
   localparam int unsigned PTR_W = $clog2(ENTRIES);
@@ -87,12 +88,13 @@ module tdy_ord_tx_owe
   assign o_head_hdr   = hdr_r[live_slot];
   assign o_report_hdr = hdr_r[rep_slot];
   assign o_empty      = (live_r == wr_r);
+  assign o_used       = wr_r - rep_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [PTR_W:0] used;
 
-  assign used = wr_r - rep_r;
+  assign used = o_used;
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> used < FULL || advance);

@@ -40,7 +40,11 @@ module tdy_p2p
 // verilog_format: on
 
   localparam int unsigned CNT_W = 4;  // peer posted writes of one source to one target inside
-  localparam int unsigned HELD = 16;
+  // One burst of reports from a target is at most its eight queued reads, the
+  // sixteen that tdy_dll and the granted record of tdy_ord_tx hold together,
+  // and two handed before the target is seen down or the first report blocks
+  // the NP merge.
+  localparam int unsigned HELD = 8 + 16 + 2;
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned LINE_IN_W = $bits(tdy_rx_line_t);
   localparam int unsigned SRC_W = $clog2(NUM_PORTS);

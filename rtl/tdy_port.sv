@@ -181,6 +181,13 @@ module tdy_port
   tdy_fc_return_t                    fc_return;
   logic                              dl_up;
   logic                              pm_l1_req;
+  localparam int unsigned PEER_READS = 16;
+  logic                                    link_owe;
+  tdy_tlp_hdr_t                            link_owe_hdr;
+  logic         [$clog2(PEER_READS+1)-1:0] link_free;
+  logic                                    link_hold;
+  logic                                    link_drop_valid;
+  tdy_tlp_hdr_t                            link_drop;
 
   tdy_dll #(
       .REPLAY_LINES(REPLAY_LINES),
@@ -189,7 +196,8 @@ module tdy_port
       .ADV_NP_HDR  (ADV_NP_HDR),
       .ADV_NP_DATA (ADV_NP_DATA),
       .ADV_CPL_HDR (ADV_CPL_HDR),
-      .ADV_CPL_DATA(ADV_CPL_DATA)
+      .ADV_CPL_DATA(ADV_CPL_DATA),
+      .PEER_READS  (PEER_READS)
   ) u_dll (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -211,6 +219,12 @@ module tdy_port
       .o_dl_state             (o_dl_state),
       .o_dl_up                (dl_up),
       .o_pm_l1_req            (pm_l1_req),
+      .i_tx_owe               (link_owe),
+      .i_tx_owe_hdr           (link_owe_hdr),
+      .o_peer_free            (link_free),
+      .i_peer_drop_hold       (link_hold),
+      .o_peer_drop_valid      (link_drop_valid),
+      .o_peer_drop            (link_drop),
       .i_replay_timer_cycles  (i_port_ctl.replay_timer_cycles),
       .i_acknak_timer_cycles  (i_port_ctl.acknak_timer_cycles),
       .i_updatefc_timer_cycles(i_port_ctl.updatefc_timer_cycles),
@@ -579,7 +593,8 @@ module tdy_port
   logic tx_stall;
 
   tdy_ord_tx #(
-      .PFIFO_LINES(PFIFO_LINES)
+      .PFIFO_LINES(PFIFO_LINES),
+      .LINK_READS (PEER_READS)
   ) u_ord_tx (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -603,6 +618,13 @@ module tdy_port
       .i_tx_stall_us       (i_port_ctl.tx_stall_us),
       .o_stall             (tx_stall),
       .o_err_evt           (err_evt[SRC_ORD]),
+      .i_link_take         (dll_tx_valid && dll_tx_ready && dll_tx.sop),
+      .o_link_owe          (link_owe),
+      .o_link_owe_hdr      (link_owe_hdr),
+      .i_link_free         (link_free),
+      .i_link_drop_valid   (link_drop_valid),
+      .i_link_drop         (link_drop),
+      .o_link_hold         (link_hold),
       .o_peer_np_drop_valid(o_peer_np_drop_valid),
       .o_peer_np_drop      (o_peer_np_drop)
   );

@@ -22,6 +22,7 @@ tdy_crc16.sv
 tdy_crc32.sv
 tdy_dll.sv
 tdy_dll_rx.sv
+tdy_dll_peer.sv
 tdy_dll_tx.sv
 tdy_dpc.sv
 tdy_ecrc_gen.sv

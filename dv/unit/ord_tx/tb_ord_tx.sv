@@ -185,6 +185,21 @@ module tb_ord_tx;
   logic np_drop_valid;
   tdy_tlp_hdr_t np_drop;
 
+  // Hand-over of peer reads to the link layer, modelled below
+  localparam int LINK_READS = 16;
+  localparam int LINK_FREE_W = $clog2(LINK_READS + 1);
+  logic link_take;
+  logic link_owe;
+  tdy_tlp_hdr_t link_owe_hdr;
+  logic [LINK_FREE_W-1:0] link_free = LINK_FREE_W'(LINK_READS);
+  logic link_walk_valid = 1'b0;
+  tdy_tlp_hdr_t link_walk_hdr = '0;
+  logic link_drop_valid;
+  logic link_hold;
+
+  assign link_take = tx_valid && tx_ready && tx.sop;
+  assign link_drop_valid = link_walk_valid && !link_hold;
+
   always #5 clk = ~clk;
 
   tdy_ord_tx u_dut (
@@ -210,6 +225,13 @@ module tb_ord_tx;
       .i_tx_stall_us(stall_us),
       .o_stall      (stall),
       .o_err_evt    (err_evt),
+      .i_link_take  (link_take),
+      .o_link_owe   (link_owe),
+      .o_link_owe_hdr(link_owe_hdr),
+      .i_link_free  (link_free),
+      .i_link_drop_valid(link_drop_valid),
+      .i_link_drop  (link_walk_hdr),
+      .o_link_hold  (link_hold),
       .o_peer_np_drop_valid(np_drop_valid),
       .o_peer_np_drop      (np_drop)
   );
@@ -412,10 +434,7 @@ module tb_ord_tx;
           end
           check(t.id != stall_forbidden_id, "a TLP flushed by the stall timer was sent");
           check(!peer_reported.exists(t.id), $sformatf("TLP %h sent after its drop report", t.id));
-          if (peer_owed.exists(t.id)) begin
-            peer_owed.delete(t.id);
-            peer_sent++;
-          end
+          check(!peer_owed.exists(t.id), $sformatf("peer read %h sent without its hand-over", t.id));
           sent_count[q]++;
         end
       end
@@ -485,6 +504,69 @@ module tb_ord_tx;
     end
   endtask
 
+  // LINK LAYER MODEL
+  // A peer read handed over with its first beat is held until the partner
+  // acknowledges it, or reported one per cycle when the link is lost.
+  int unsigned link_held[$];
+  int unsigned link_walk[$];
+  tdy_tlp_hdr_t link_hdr[int unsigned];
+  int unsigned link_ack_pct = 20;
+  bit dl_up_prev = 1'b0;
+  int unsigned link_taken = 0;
+  int unsigned link_drops = 0;
+  int unsigned link_full_waits = 0;  // cycles a peer read waited for room in the link layer
+
+  task automatic monitor_link();
+    if (link_take) begin
+      int unsigned id;
+      id = tdy_dw_swap(tx.data[63:32]) >> 16;
+      if (link_owe) begin
+        check(peer_owed.exists(id), $sformatf("TLP %h handed over as a peer read, not owed", id));
+        if (peer_owed.exists(id)) begin
+          check(peer_owed[id] == link_owe_hdr, $sformatf("hand-over header of %h", id));
+        end
+        peer_owed.delete(id);
+        link_held.push_back(id);
+        link_hdr[id] = link_owe_hdr;
+        link_taken++;
+        check(link_held.size() + link_walk.size() <= LINK_READS,
+              "more peer reads handed to the link layer than it holds");
+      end else begin
+        check(!peer_owed.exists(id), $sformatf("peer read %h taken without its hand-over", id));
+      end
+    end
+    if (link_drop_valid) begin
+      int unsigned id;
+      id = link_walk.pop_front();
+      peer_owed[id] = link_hdr[id];
+      link_hdr.delete(id);
+      link_drops++;
+    end
+    if (!dl_up && dl_up_prev) begin
+      while (link_held.size() != 0) link_walk.push_back(link_held.pop_front());
+    end else if (dl_up && link_held.size() != 0 && $urandom_range(99) < link_ack_pct) begin
+      link_hdr.delete(link_held[0]);
+      void'(link_held.pop_front());
+      peer_sent++;
+    end
+    if (u_dut.head_valid[Q_NP] && u_dut.head[Q_NP].peer && !u_dut.peer_room && dl_up && !flush) begin
+      link_full_waits++;
+    end
+    link_walk_valid <= (link_walk.size() != 0);
+    link_walk_hdr <= (link_walk.size() != 0) ? link_hdr[link_walk[0]] : '0;
+    link_free <= (link_walk.size() != 0) ? '0 : LINK_FREE_W'(LINK_READS - link_held.size());
+    dl_up_prev = dl_up;
+  endtask
+
+  task automatic reset_link();
+    link_held.delete();
+    link_walk.delete();
+    link_hdr.delete();
+    link_walk_valid <= 1'b0;
+    link_free <= LINK_FREE_W'(LINK_READS);
+    dl_up_prev = 1'b0;
+  endtask
+
   // FLUSH AND STALL MODEL
   task automatic model_flush();
     if (flush || !dl_up) begin
@@ -551,6 +633,7 @@ module tb_ord_tx;
     cycle++;
     taken = '0;
     if (rst_n) begin
+      monitor_link();
       monitor_output();
       monitor_drops();
       accept_inputs(flush || !dl_up || stall);
@@ -561,6 +644,7 @@ module tb_ord_tx;
       // Outputs are registers, so they fall one cycle into the reset.
       if (!rst_prev) check(in_ready == '0 && !tx_valid, "ports quiet in reset");
       model_reset();
+      reset_link();
     end
     drive_inputs();
     hard_prev <= rst_n && (flush || !dl_up);
@@ -579,7 +663,8 @@ module tb_ord_tx;
     while (n < limit_cycles) begin
       bit busy;
       @(posedge clk);
-      busy = tx_valid || (peer_owed.size() != 0);
+      busy = tx_valid || (peer_owed.size() != 0) || (link_held.size() != 0)
+          || (link_walk.size() != 0);
       for (int q = 0; q < NUM_Q; q++) begin
         if (pending[q].size() != 0) busy = 1'b1;
         foreach (expected[q][i]) if (!expected[q][i].optional) busy = 1'b1;
@@ -595,8 +680,9 @@ module tb_ord_tx;
             "queue %0d not drained: %0d left", q, left));
       expected[q].delete();
     end
-    check(peer_owed.size() == 0, $sformatf("%0d peer reads neither sent nor reported",
-                                           peer_owed.size()));
+    check(peer_owed.size() == 0 && link_held.size() == 0 && link_walk.size() == 0,
+          $sformatf("%0d peer reads neither sent nor reported, %0d held by the link layer",
+                    peer_owed.size(), link_held.size() + link_walk.size()));
     peer_owed.delete();
   endtask
 
@@ -761,6 +847,35 @@ module tb_ord_tx;
     $display("%s: %0d flushes, %0d TLPs dropped so far", name, n, dropped_count);
   endtask
 
+  // The link layer acknowledges nothing, so peer reads wait for its room,
+  // and a link loss then reports every one it holds.
+  task automatic link_full_phase(input int n);
+    int unsigned waits_before;
+    int unsigned drops_before;
+    waits_before = link_full_waits;
+    drops_before = link_drops;
+    for (int q = 0; q < NUM_Q; q++) generate_on[q] = 1'b1;
+    set_infinite(1);
+    for (int i = 0; i < n; i++) begin
+      link_ack_pct = 0;
+      wait_cycles(1500);
+      check(link_held.size() == LINK_READS, $sformatf(
+            "link layer holds %0d peer reads, not %0d", link_held.size(), LINK_READS));
+      if (i % 2 == 0) begin
+        dl_up <= 1'b0;
+        wait_cycles($urandom_range(6, 1));
+        dl_up <= 1'b1;
+      end
+      link_ack_pct = 20;
+      wait_cycles(300);
+    end
+    drain(20000);
+    $display("link layer full: %0d cycles of peer reads waiting for room, %0d reports of reads it held",
+             link_full_waits - waits_before, link_drops - drops_before);
+    check(link_full_waits - waits_before > 100, "peer reads never waited for the link layer");
+    check(link_drops - drops_before >= LINK_READS, "held peer reads not reported at the link loss");
+  endtask
+
   initial begin
     reset_credits();
     for (int q = 0; q < NUM_Q; q++) in_line[q] = '0;
@@ -807,6 +922,7 @@ module tb_ord_tx;
 
     flush_phase("flush", 30, 0);
     flush_phase("link down", 20, 1);
+    link_full_phase(4);
 
     stream_phase("256-byte MemWr stream", Q_P, 64, 24, 0);
     stream_phase("MemRd stream", Q_NP, 0, 24, 23);
@@ -832,9 +948,12 @@ module tb_ord_tx;
     $display("forwarded digests: %0d", digests_seen);
     check(digests_seen > 100, "too few forwarded TLPs with a digest");
     check(stalls_seen >= 2, "stall timer not exercised");
-    $display("peer reads: %0d sent, %0d reported dropped, %0d of them after their grant",
+    $display("peer reads: %0d acknowledged, %0d reported dropped, %0d of them after their grant",
              peer_sent, peer_drops, granted_drops);
+    $display("peer reads handed to the link layer: %0d, %0d of them reported at a link loss",
+             link_taken, link_drops);
     check(peer_drops > 50 && granted_drops > 5, "too few dropped peer reads reported");
+    check(link_drops > 20, "too few peer reads reported by the link layer");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ord_tx failed");
     $finish;

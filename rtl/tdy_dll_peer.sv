@@ -1,0 +1,153 @@
+// Peer reads taken by the link layer and not yet acknowledged, reported when the link is lost.
+module tdy_dll_peer
+  import tdy_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 16  // power of two
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_active, // DL_Active
+
+    input logic                     i_take,      // first beat of a TLP taken, numbered i_next_seq
+    input logic                     i_take_owe,  // that TLP is a peer read
+    input tdy_tlp_hdr_t             i_take_hdr,
+    input logic         [SEQ_W-1:0] i_next_seq,  // NEXT_TRANSMIT_SEQ
+    input logic         [SEQ_W-1:0] i_ackd_seq,  // ACKD_SEQ
+
+    output logic [$clog2(ENTRIES+1)-1:0] o_free,  // peer reads that may still be granted
+    input logic i_hold,  // the report path is taken in this cycle
+    output logic o_report_valid,
+    output tdy_tlp_hdr_t o_report
+);
+
+  localparam int unsigned PTR_W = $clog2(ENTRIES);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam logic [SEQ_W-1:0] SEQ_ONE = SEQ_W'(1);
+
+  if ((ENTRIES & (ENTRIES - 1)) != 0 || ENTRIES < 2) begin : g_entries_check
+    $error("ENTRIES must be a power of 2 and at least 2");
+  end
+
+  // Entries from rd_r to walk_end_r were held when the link was lost and are
+  // walked one per cycle. Entries from walk_end_r to wr_r are live and leave
+  // in order as the partner acknowledges them.
+  tdy_tlp_hdr_t               hdr_r                                           [ENTRIES];
+  logic         [  SEQ_W-1:0] seq_r                                           [ENTRIES];
+  logic         [    PTR_W:0] wr_r;
+  logic         [    PTR_W:0] rd_r;
+  logic         [    PTR_W:0] walk_end_r;
+  logic                       active_r;
+  logic         [  SEQ_W-1:0] lost_ackd_r;  // ACKD_SEQ when the link was lost
+  logic         [  SEQ_W-1:0] lost_held_r;  // TLPs unacknowledged then
+  logic         [COUNT_W-1:0] free_r;
+
+  logic         [  PTR_W-1:0] wr_slot;
+  logic         [  PTR_W-1:0] rd_slot;
+  logic                       push;
+  logic                       loss;
+  logic                       walking;
+  logic                       head_valid;
+  logic         [  SEQ_W-1:0] held_now;
+  logic         [  SEQ_W-1:0] head_distance;
+  logic         [  SEQ_W-1:0] lost_distance;
+  logic                       head_acked;
+  logic                       head_owed;
+  logic                       purge;
+  logic                       step;
+  logic         [    PTR_W:0] wr_nxt;
+  logic         [    PTR_W:0] rd_nxt;
+  logic         [    PTR_W:0] walk_end_nxt;
+  logic         [    PTR_W:0] used_nxt;
+
+  assign wr_slot = wr_r[PTR_W-1:0];
+  assign rd_slot = rd_r[PTR_W-1:0];
+  assign push = i_take && i_take_owe;
+  assign loss = active_r && !i_active;
+  assign walking = (rd_r != walk_end_r);
+  assign head_valid = (rd_r != wr_r);
+
+  // ACKNOWLEDGE
+  // The head leaves one cycle after an Ack covers it. Its sequence number is
+  // acknowledged once it is outside the unacknowledged window.
+  assign held_now = i_next_seq - i_ackd_seq - SEQ_ONE;
+  assign head_distance = seq_r[rd_slot] - i_ackd_seq - SEQ_ONE;
+  assign head_acked = head_distance >= held_now;
+  assign purge = i_active && !walking && head_valid && head_acked;
+
+  // WALK
+  // The walk judges each entry against the window of the lost link, so an
+  // entry acknowledged before the loss and not yet purged is not reported.
+  assign lost_distance = seq_r[rd_slot] - lost_ackd_r - SEQ_ONE;
+  assign head_owed = walking && (lost_distance < lost_held_r);
+  assign o_report_valid = head_owed && !i_hold;
+  assign o_report = hdr_r[rd_slot];
+  assign step = walking && !(head_owed && i_hold);
+
+  always_comb begin
+    wr_nxt = wr_r + (PTR_W + 1)'(push);
+    rd_nxt = rd_r + (PTR_W + 1)'(purge || step);
+    walk_end_nxt = walk_end_r;
+    if (loss && !walking) begin
+      walk_end_nxt = wr_nxt;
+    end else if (!walking) begin
+      walk_end_nxt = rd_nxt;
+    end
+    used_nxt = wr_nxt - rd_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r        <= '0;
+      rd_r        <= '0;
+      walk_end_r  <= '0;
+      active_r    <= 1'b0;
+      lost_ackd_r <= '0;
+      lost_held_r <= '0;
+      free_r      <= COUNT_W'(ENTRIES);
+    end else begin
+      wr_r       <= wr_nxt;
+      rd_r       <= rd_nxt;
+      walk_end_r <= walk_end_nxt;
+      active_r   <= i_active;
+      if (loss && !walking) begin
+        lost_ackd_r <= i_ackd_seq;
+        lost_held_r <= i_next_seq + SEQ_W'(i_take) - i_ackd_seq - SEQ_ONE;
+      end
+      free_r <= (rd_nxt != walk_end_nxt) ? '0 : COUNT_W'(ENTRIES) - COUNT_W'(used_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      hdr_r[wr_slot] <= i_take_hdr;
+      seq_r[wr_slot] <= i_next_seq;
+    end
+  end
+
+  assign o_free = free_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [PTR_W:0] used;
+
+  assign used = wr_r - rd_r;
+
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> 32'(used) < ENTRIES || purge || step);
+
+  a_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(used) <= ENTRIES && (PTR_W + 1)'(walk_end_r - rd_r) <= used);
+
+  a_free_respected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> free_r != '0);
+
+  a_no_take_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !walking);
+
+  a_take_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_active || loss);
+`endif
+
+endmodule
