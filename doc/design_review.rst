@@ -102,11 +102,19 @@ test or run that covers the finding, or says that none does yet.
    * - R8
      - Peer reads from port 0 were queued in port 1's transmit NP queue when
        port 1 was contained. The flush discarded them without a completion.
+       The same holds for a read that port 1's link layer has taken and the
+       link partner has not acknowledged when the link is lost.
      - high
-     - The flush answers each queued peer request with a UR completion, or the
-       containment completion status, through the peer router.
-     - ``p2p`` unit test; top-level ``p2p_r8``, ``p2p_stall`` and
-       ``p2p_linkdown`` (the last a known failure)
+     - The flush answers each queued or granted peer request with a UR
+       completion, or the containment completion status, through the peer
+       router. The link layer keeps the header of every peer read until its
+       Ack and reports the unacknowledged ones when the link leaves
+       DL_Active. A read the partner has acknowledged is the device's to
+       answer.
+     - ``p2p`` unit test; ``ord_tx`` unit test; ``tdy_dll`` tests
+       ``peer_loss``, ``peer_partial_ack``, ``peer_replay`` and
+       ``peer_full``; top-level ``p2p_r8``, ``p2p_stall`` and
+       ``p2p_linkdown``
    * - R9
      - Port 0 stops returning credits with its link up. Its posted FIFO fills,
        the next write burst for it cannot drain, and the in-order W channel

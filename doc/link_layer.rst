@@ -36,6 +36,7 @@ Parameter         Default  Meaning
 ``ADV_NP_DATA``   32       advertised non-posted data credits
 ``ADV_CPL_HDR``   0        advertised completion header credits
 ``ADV_CPL_DATA``  0        advertised completion data credits
+``PEER_READS``    16       unacknowledged peer reads held, power of 2
 ================  =======  ====================================================
 
 Advertised values must fit the field (at most 127 header and 2047 data
@@ -75,9 +76,17 @@ Port                           Dir    Use
 ``i_acknak_timer_cycles``      in     AckNak latency limit in cycles
 ``i_updatefc_timer_cycles``    in     UpdateFC period in cycles
 ``o_err_evt``                  out    error events, one-cycle pulses
+``i_tx_owe``, ``i_tx_owe_hdr``  in     with a first beat on ``i_tx``, the TLP is a peer
+                                      read owed a report, and its header
+``o_peer_free``                out    peer reads that may still be handed over
+``i_peer_drop_hold``           in     the report path of ``tdy_ord_tx`` is taken in
+                                      this cycle
+``o_peer_drop_valid``,         out    a peer read lost with the link, and its header
+``o_peer_drop``
 =============================  =====  ===============================================
 
-Every output is registered. The three timer inputs are compared with free
+Every output is registered, except ``o_peer_drop_valid`` and ``o_peer_drop``,
+which come from registers through the hold gate. The three timer inputs are compared with free
 running 16-bit counters and must be at least 1. While ``i_rst_n`` is low or
 ``i_link_up`` is low, ``o_tx_ready``, ``o_rx_valid`` and ``o_mac_tx_valid``
 are low and received beats are ignored.
@@ -452,6 +461,47 @@ the link comes back, the next beat on ``i_tx`` must be a first beat.
 A fall of ``i_link_up`` in DL_Active with ``i_link_down_expected`` low logs
 ``UNC_SURPRISE_DOWN``.
 
+Peer reads
+----------
+
+A peer read that ``tdy_dll`` takes is owed a completion by ``tdy_p2p`` until
+the link partner acknowledges it. ``tdy_ord_tx`` marks its first beat with
+``i_tx_owe`` and gives its header, and ``tdy_dll_peer`` keeps the header with
+the read's sequence number in a ring of ``PEER_READS`` flip-flop entries, in
+sequence order. Only the header is kept. The entry is written when the first
+beat is accepted, so a read in the LCRC stages, in the output FIFO, in the
+replay buffer or being replayed is held alike.
+
+While the link is in DL_Active the head entry leaves one cycle after ACKD_SEQ
+covers it, that is when ``(S - ACKD_SEQ - 1) mod 4096`` is no longer less
+than ``(NEXT_TRANSMIT_SEQ - ACKD_SEQ - 1) mod 4096``. A Nak that acknowledges
+part of the reads purges the same way, and the replay that follows changes
+nothing in the ring.
+
+In the first cycle out of DL_Active the ring records ACKD_SEQ and the size of
+the unacknowledged window, including a TLP accepted in that cycle, and marks
+every entry for a walk. The walk takes one entry per cycle, compares it with
+the recorded window and reports it on ``o_peer_drop`` if it was still
+unacknowledged. An entry whose Ack arrived before the loss and which had not
+left yet is passed over. ``i_peer_drop_hold`` stops the walk at an entry to
+report. ``tdy_ord_tx`` forwards the reports to ``tdy_p2p`` on
+``o_peer_np_drop`` (Transmit queues and arbitration, Discarded peer reads).
+
+``o_peer_free`` is ``PEER_READS`` less the entries held, and 0 while the walk
+runs, so no new peer read joins the ring until every lost one is reported.
+``tdy_ord_tx`` counts the peer reads it has granted but not yet handed over
+against it, so the ring never overflows. Other TLPs are never held by it.
+
+The ``tdy_dll`` testbench (``make unit-dll``) marks a third of its TLPs as
+peer reads with a random header and tracks each Ack it drives. A read whose
+Ack had reached the unit 8 cycles before the loss must not be reported, a
+read that no Ack covers must be reported exactly once with its header, and
+the hold input is driven at random. Its tests are ``peer_loss`` (twenty link
+losses in random traffic), ``peer_partial_ack`` (one Ack for part of the
+reads, then the loss), ``peer_replay`` (the loss during the replay after a
+Nak) and ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
+the next ones wait for ``o_peer_free``).
+
 Error events
 ------------
 
@@ -548,7 +598,9 @@ The RTL checks:
 * a beat on ``o_rx`` always belongs to a TLP whose sequence number was
   NEXT_RCV_SEQ when its first beat was checked,
 * the output FIFO never overflows, and holds the next beat whenever a TLP is
-  being sent.
+  being sent,
+* the peer read ring never overflows, takes a read only with room, only in
+  DL_Active or the cycle after, and never during a walk.
 
 Self-check
 ----------

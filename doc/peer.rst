@@ -187,12 +187,25 @@ A valid output can therefore fall in the middle of a TLP. The merges in
 ``tdy_port`` in front of the target queues must release a TLP of ``tdy_p2p``
 when the port is flushed, as ``tdy_ord_tx`` drops the partial TLP itself.
 
-``tdy_ord_tx`` of the target discards its queues on a link-down or
-containment flush, and on a transmit stall flush. It reports the header of
-every discarded NP entry with ``peer`` set on ``i_np_drop``, one per cycle,
-and each of them also gets a synthesized completion. Peer reads that the
-target queue has already sent to the link are left to the requester's own
-completion timeout, as behind any switch.
+Every peer read that the target accepted and that has not reached the
+device gets exactly one synthesized completion, wherever the flush finds it.
+``tdy_ord_tx`` of the target reports the header of each such read on
+``i_np_drop``, one per cycle:
+
+* reads still queued, on a link-down, containment or transmit stall flush,
+* reads granted and not yet taken by ``tdy_dll`` (in the serialiser or the
+  ECRC stage), on a link-down or containment flush,
+* reads that ``tdy_dll`` has taken and the link partner has not acknowledged
+  (in the link layer's pipeline, its output FIFO or its replay buffer, also
+  during a replay), when the link leaves DL_Active.
+
+A containment flush disables the link, so the reads held by ``tdy_dll`` are
+reported when the link goes down, unless the partner acknowledges them first.
+A read that the partner has acknowledged has reached the device, which owns
+its answer. If the device dies before it answers, the requester's own
+completion timeout covers the read, as behind any switch. No read is both
+reported and sent on, and none is reported twice (Transmit queues and
+arbitration, Discarded peer reads).
 
 Each refused or reported read gets exactly one completion, built by the
 answer unit of its target and sent to ``o_txc`` of the port whose secondary
@@ -222,15 +235,22 @@ bridges whose bus numbers are still zero claim nothing. When no port holds the
 bus, the completion is dropped. When the requester's port is down or
 contained, its completion merge discards the completion.
 
-Reports go into a FIFO of sixteen reads per target (``HELD``), which keeps
-only the fields a completion needs. A flush reports the target's queued peer
-reads (eight at most) and, on a link-down or containment flush, the granted
-ones not yet sent (three at most). The NP merge of a target starts no new read
-while that FIFO holds one, and the source's reads back up into its input FIFO.
-Reads handed in the cycles before the first report of a flush arrives add at
-most two more, so one flush never reports more than thirteen. A refused read
-waits in the NP merge register until the answer unit takes it, after the held
-reads.
+Reports go into a FIFO of 26 reads per target (``HELD``), which keeps only
+the fields a completion needs. The NP merge of a target starts no new read
+while that FIFO holds one, and the source's reads back up into its input
+FIFO. One burst of reports therefore holds at most:
+
+* the target's queued peer reads, eight at most,
+* the peer reads granted but not yet taken by ``tdy_dll`` together with those
+  ``tdy_dll`` holds unacknowledged, sixteen at most, because ``tdy_ord_tx``
+  grants no peer read beyond that count (``PEER_READS``),
+* two reads handed in the cycles before the target is seen down or the first
+  report blocks the NP merge.
+
+A stall flush that leaves reads in the link layer can be followed by a link
+loss before its reports drain. Its burst is at most ten, and no read starts
+while they are held, so the sum stays within 26. A refused read waits in the
+NP merge register until the answer unit takes it, after the held reads.
 
 ``o_busy[t]`` is set while the FIFO holds a read, while a refused read waits
 for the answer unit, and while a completion for target t waits in the answer

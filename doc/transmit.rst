@@ -261,33 +261,58 @@ register is.
 Discarded peer reads
 --------------------
 
-``tdy_p2p`` answers a peer read that a flush keeps from the link, so
+``tdy_p2p`` answers a peer read that never reaches the device, so
 ``o_peer_np_drop`` reports the header of every NP TLP with ``peer`` set that
-the unit takes and then discards instead of sending. A TLP counts as sent
-when its end beat is taken by ``tdy_dll``. The reported TLPs are:
+the port takes and then loses instead of delivering. A peer read counts as
+delivered when the link partner acknowledges it. The reported TLPs are:
 
 - NP entries emptied by a link-down, containment or transmit stall flush,
-- NP TLPs already granted but not yet sent when a link-down or containment
-  flush empties the serialiser (a stall flush leaves them),
+- peer reads already granted but not yet taken by ``tdy_dll`` when a
+  link-down or containment flush empties the serialiser and the ECRC stage
+  (a stall flush leaves them),
 - NP lines that the input takes and drops during a flush and in the cycle
-  after it.
+  after it,
+- peer reads that ``tdy_dll`` took and holds unacknowledged when the link
+  leaves DL_Active, which ``tdy_dll`` reports through this unit (Link layer,
+  Peer reads).
 
-Each of them is reported exactly once, in arrival order within each of the
-two records, one header per cycle from the cycle after the flush. Eight
-queued and eight granted reports take at most 16 cycles.
+Each of them is reported exactly once, one header per cycle from the cycle
+after the flush, in arrival order within each of the three records.
 
 The first record follows the NP queue. It takes an entry with every first
 line the NP input takes, marked owed when ``peer`` is set, and gives the
-entry up at the grant. The second record takes the granted NP entries and
-gives each up at its end beat. Which end beat belongs to a NP TLP is kept in
-a FIFO of one bit per grant, so the serialiser is not touched. A flush turns
-the live entries of a record into a walked region, and a walk pointer steps
-through it one entry per cycle and reports the owed ones. Records are small
-rings of flip-flops (8 and 16 entries): the NP queue holds eight TLPs, and at
-most eight granted TLPs are between the arbiter and ``o_tx`` (two in the job
-FIFO, one being serialised, four in the beat FIFO and one in the output
-register). When both records report in one cycle, the first one goes and the
-second waits.
+entry up at the grant. The second record takes the granted peer reads and
+gives each up when ``tdy_dll`` takes its first beat (``i_link_take``), at
+which point ``o_link_owe`` and ``o_link_owe_hdr`` hand the read and its header
+to ``tdy_dll``. Which taken TLP is a peer read is kept in a FIFO of one bit
+per grant (32 places, for the eight granted TLPs inside this unit and the ten
+the ECRC stage can hold), so neither the serialiser nor the ECRC stage is
+touched. A flush turns the live entries of a record into a walked region, and
+a walk pointer steps through it one entry per cycle and reports the owed
+ones. The records are rings of flip-flops of 8 and 16 entries.
+
+The third record sits in ``tdy_dll``. The reports leave in the order queued
+record, granted record, ``tdy_dll``, and ``o_link_hold`` stops the walk of
+``tdy_dll`` in a cycle when one of the first two reports.
+
+A peer read is granted only while the granted record, counted with its walked
+region, holds fewer reads than ``tdy_dll`` has room for (``i_link_free``).
+``tdy_dll`` has room for ``PEER_READS`` (16) unacknowledged peer reads and
+reports none while it walks. A peer read at the NP head that finds no room
+waits like a head without credits, and the NP TLPs behind it wait too. Other
+queues are not held.
+
+=====================  =====  ===========================================
+Port                   Dir    Meaning
+=====================  =====  ===========================================
+``i_link_take``        in     ``tdy_dll`` takes the first beat of a TLP
+``o_link_owe``         out    with ``i_link_take``, that TLP is a peer read
+``o_link_owe_hdr``     out    its header
+``i_link_free``        in     peer reads ``tdy_dll`` can still take
+``i_link_drop_valid``  in     peer read lost by ``tdy_dll``, with
+                              ``i_link_drop``
+``o_link_hold``        out    ``tdy_dll`` must not report in this cycle
+=====================  =====  ===========================================
 
 Assertions
 ----------
@@ -313,7 +338,9 @@ Assertions
      - ``tdy_ord_tx_queue``, ``tdy_ord_tx_ser``, ``tdy_fifo``
    * - line framing on every input, line count equals the header Length
      - ``tdy_ord_tx_queue``
-   * - discard records never overflow, an end beat always has a grant
+   * - discard records never overflow, a TLP taken by ``tdy_dll`` always
+       has a grant, a peer read is granted only with room in ``tdy_dll``, one
+       report per cycle
      - ``tdy_ord_tx_owe``, ``tdy_ord_tx_drop``
    * - ``tdy_tx_merge`` starts a grant only on a first line and never inside
        a TLP
@@ -343,12 +370,19 @@ how many NP and CPL TLPs had P TLPs queued ahead of them and how many RO
 completions passed one, and fails if either count, or the number of
 forwarded digests sent, is too small.
 
-Every NP TLP carries a random ``peer`` flag. The testbench keeps each peer
-read that the unit took until it is seen on ``o_tx`` or reported on
-``o_peer_np_drop``, and fails on a report of a TLP that was not owed, a
-report with a wrong header, a second report, a TLP sent after its report, or
-an owed peer read left after draining. It fails as well when fewer than 50
-reports, or fewer than 5 reports of granted reads, were seen.
+Every NP TLP carries a random ``peer`` flag. The testbench stands in for
+``tdy_dll``: it takes each peer read handed over with its first beat, checks
+the header of the hand-over, holds the read until it acknowledges it (a fifth
+of the cycles) and reports the reads it holds one per cycle after a link
+down, respecting ``o_link_hold``. It keeps each peer read that the unit took
+until the link acknowledges it or it is reported on ``o_peer_np_drop``, and
+fails on a report of a TLP that was not owed, a report with a wrong header,
+a second report, a TLP sent or handed over after its report, a peer read sent
+without its hand-over, more than 16 reads held by the link, or an owed peer
+read left after draining. It fails as well when fewer than 50 reports, fewer
+than 5 reports of granted reads or fewer than 20 reports from the link were
+seen. One phase stops the acknowledgements, so the link fills with 16 reads,
+checks that peer reads then wait at the NP head, and takes the link down.
 
 .. code-block:: sh
 
@@ -480,7 +514,5 @@ of back-to-back TLPs.
 Not covered
 -----------
 
-- A peer read that ``tdy_dll`` took but lost with the link (partial TLP or
-  replay buffer) is not reported, and its requester times out.
 - A queued header has ``td`` = 0, except on a peer line, whose digest DW
   follows its payload (ECRC generation, Queued digests).

@@ -38,6 +38,8 @@ constexpr uint16_t SEQ_MASK = 0xFFF;
 constexpr int ADV_HDR[3] = {64, 32, 0};
 constexpr int ADV_DATA[3] = {512, 32, 0};
 constexpr int REPLAY_LINES = 512;
+constexpr int PEER_READS = 16;
+constexpr int ACK_LATENCY = 8;  // cycles from the last beat of an Ack on i_mac_rx to ACKD_SEQ
 
 template <typename W>
 static void put_bits(W& word, int low, int width, uint32_t value) {
@@ -213,6 +215,23 @@ struct Bench {
   std::deque<Bytes> tx_expected;  // accepted, not yet delivered to the peer
   uint64_t tx_accepted = 0;
 
+  // peer reads: a TLP queued with an id is owed a report if the link is lost
+  // before the partner acknowledges it
+  struct Owed {
+    uint16_t seq;
+    uint32_t hdr[4];
+  };
+  std::deque<int> tx_owe_queue;  // alongside tx_queue when used
+  int tx_current_owe = -1;
+  uint32_t tx_current_hdr[4] = {};
+  uint16_t tx_seq = 0;  // sequence number of the next TLP taken
+  std::map<int, Owed> owed;
+  std::vector<std::pair<uint64_t, uint16_t>> acks_driven;  // last beat cycle, sequence number
+  uint64_t loss_cycle = 0;
+  bool link_was_up = false;
+  int drop_hold_percent = 0;
+  uint64_t owed_taken = 0, owed_reported = 0, free_waits = 0;
+
   // wire monitor on o_mac_tx
   Bytes wire_bytes;
   bool wire_in_packet = false;
@@ -302,6 +321,10 @@ struct Bench {
     tx_beat = 0;
     tx_active = false;
     tx_expected.clear();
+    tx_owe_queue.clear();
+    tx_current_owe = -1;
+    tx_seq = 0;
+    acks_driven.clear();
     wire_bytes.clear();
     wire_in_packet = false;
     wire_new_seq = 0;
@@ -599,6 +622,66 @@ struct Bench {
     rx_delivered++;
   }
 
+  // PEER READ REPORTS
+  // An Ack counts as processed ACK_LATENCY cycles after its beat, and one
+  // driven within that time of a link loss may or may not have been.
+  bool acked_by(uint16_t seq, uint64_t until) const {
+    for (const auto& ack : acks_driven)
+      if (ack.first + ACK_LATENCY <= until && seq_diff(ack.second, seq) < 2048) return true;
+    return false;
+  }
+
+  bool acked_any(uint16_t seq) const {
+    for (const auto& ack : acks_driven)
+      if (seq_diff(ack.second, seq) < 2048) return true;
+    return false;
+  }
+
+  void peer_reads_monitor() {
+    uint64_t until = link_up ? cycle : loss_cycle;
+    if (top->i_peer_drop_hold && top->o_peer_drop_valid) fail("peer read reported while the report path is held");
+    if (top->o_peer_drop_valid) {
+      int id = int(top->o_peer_drop[0]);
+      auto entry = owed.find(id);
+      if (entry == owed.end()) {
+        fail("report of peer read %d, not owed or already reported", id);
+      } else {
+        for (int i = 0; i < 4; i++)
+          if (top->o_peer_drop[i] != entry->second.hdr[i]) fail("report header word %d of peer read %d", i, id);
+        if (link_up) fail("peer read %d reported with the link up", id);
+        if (acked_by(entry->second.seq, until))
+          fail("peer read %d (%03x) reported after its Ack", id, entry->second.seq);
+        owed.erase(entry);
+        owed_reported++;
+      }
+    }
+    // Reads acknowledged for certain are no longer owed.
+    int unacked = 0;
+    for (auto it = owed.begin(); it != owed.end();) {
+      if (acked_by(it->second.seq, until)) {
+        it = owed.erase(it);
+      } else {
+        if (!acked_any(it->second.seq)) unacked++;
+        ++it;
+      }
+    }
+    if (link_up && int(top->o_peer_free) + unacked > PEER_READS)
+      fail("o_peer_free %d with %d peer reads unacknowledged", int(top->o_peer_free), unacked);
+  }
+
+  // After the walk every read the lost link had not acknowledged is reported.
+  void check_loss_reports() {
+    for (const auto& entry : owed)
+      if (!acked_any(entry.second.seq)) fail("peer read %d (%03x) lost with the link and not reported", entry.first,
+                                             entry.second.seq);
+    owed.clear();
+  }
+
+  void queue_tx(const Bytes& tlp, int owe) {
+    tx_queue.push_back(tlp);
+    tx_owe_queue.push_back(owe);
+  }
+
   // ONE CLOCK CYCLE
   void drive_inputs() {
     for (int i = 0; i < 9; i++) top->i_mac_rx[i] = 0;
@@ -617,6 +700,11 @@ struct Bench {
     }
     if (current_beat < current.size()) {
       const Beat& beat = current[current_beat];
+      if (beat.dllp && !beat.err && (beat.data[0] == 0x00 || beat.data[0] == 0x10)) {
+        uint16_t crc = dllcrc::dllp_crc16(beat.data);
+        if (beat.data[4] == uint8_t(crc) && beat.data[5] == uint8_t(crc >> 8))
+          acks_driven.push_back({cycle, uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3])});
+      }
       for (int i = 0; i < 32; i++) put_bits(top->i_mac_rx, 8 * i, 8, beat.data[i]);
       put_bits(top->i_mac_rx, pos::MAC_END, 3, beat.end_dw);
       put_bits(top->i_mac_rx, pos::MAC_ERR, 1, beat.err);
@@ -628,12 +716,24 @@ struct Bench {
 
     for (int i = 0; i < 9; i++) top->i_tx[i] = 0;
     top->i_tx_valid = 0;
-    if (!tx_active && !tx_queue.empty() && link_up) {
+    bool owe_next = !tx_owe_queue.empty() && tx_owe_queue.front() >= 0;
+    if (!tx_active && !tx_queue.empty() && link_up && owe_next && top->o_peer_free == 0) free_waits++;
+    if (!tx_active && !tx_queue.empty() && link_up && !(owe_next && top->o_peer_free == 0)) {
       tx_current = tx_queue.front();
       tx_queue.pop_front();
+      tx_current_owe = -1;
+      if (!tx_owe_queue.empty()) {
+        tx_current_owe = tx_owe_queue.front();
+        tx_owe_queue.pop_front();
+        tx_current_hdr[0] = uint32_t(tx_current_owe);
+        for (int i = 1; i < 4; i++) tx_current_hdr[i] = uint32_t(rng());
+      }
       tx_beat = 0;
       tx_active = true;
     }
+    top->i_tx_owe = tx_active && tx_beat == 0 && tx_current_owe >= 0;
+    for (int i = 0; i < 4; i++) top->i_tx_owe_hdr[i] = top->i_tx_owe ? tx_current_hdr[i] : 0;
+    top->i_peer_drop_hold = drop_hold_percent && int(rng() % 100) < drop_hold_percent;
     if (tx_active) {
       size_t offset = tx_beat * 32;
       size_t count = std::min<size_t>(32, tx_current.size() - offset);
@@ -647,6 +747,8 @@ struct Bench {
     }
 
     top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
+    if (link_was_up && !link_up) loss_cycle = cycle;
+    link_was_up = link_up;
     top->i_link_up = link_up;
     top->i_link_down_expected = link_down_expected;
     top->i_fc_return = 0;
@@ -681,11 +783,20 @@ struct Bench {
         beat.sop = get_bits(top->o_rx, pos::RX_SOP, 1);
         rx_beat(beat, get_bits(top->o_rx, pos::RX_OK, 1));
       }
+      peer_reads_monitor();
       if (top->i_tx_valid && top->o_tx_ready) {
         size_t beats = (tx_current.size() + 31) / 32;
         if (tx_beat == 0) {
           tx_expected.push_back(tx_current);
           tx_accepted++;
+          if (tx_current_owe >= 0) {
+            Owed entry;
+            entry.seq = tx_seq;
+            for (int i = 0; i < 4; i++) entry.hdr[i] = tx_current_hdr[i];
+            owed[tx_current_owe] = entry;
+            owed_taken++;
+          }
+          tx_seq = seq_add(tx_seq, 1);
         }
         if (++tx_beat >= beats) tx_active = false;
       }
@@ -1482,6 +1593,109 @@ static void test_link_errors(Bench& bench) {
                       {});
 }
 
+// PEER READS AT LINK LOSS
+// Random TLPs, a third of them peer reads, with the link lost at a random
+// point and brought up again.
+static void peer_mix(Bench& bench, int count, int& next_id) {
+  for (int i = 0; i < count; i++) bench.queue_tx(make_tlp(bench.rng, 32), bench.rng() % 3 == 0 ? next_id++ : -1);
+}
+
+static void lose_link(Bench& bench) {
+  bench.link_up = false;
+  bench.run(3 * PEER_READS + 40);
+  bench.check_loss_reports();
+  bench.reset_peer();
+  bench.bring_up();
+}
+
+static void test_peer_loss(Bench& bench) {
+  int next_id = 1;
+  bench.start();
+  bench.drop_hold_percent = 30;
+  bench.mac_ready_percent = 70;
+  bench.peer_ack_delay = 60;
+  for (int round = 0; round < 30; round++) {
+    peer_mix(bench, 40, next_id);
+    bench.run(10 + int(bench.rng() % 150));
+    lose_link(bench);
+  }
+  peer_mix(bench, 40, next_id);
+  bench.drain();
+  bench.check(bench.owed.empty(), "peer reads owed after the final drain");
+  bench.owed.clear();
+  printf("  %llu peer reads taken, %llu reported at a link loss\n", (unsigned long long)bench.owed_taken,
+         (unsigned long long)bench.owed_reported);
+  bench.check(bench.owed_reported > 40, "too few peer reads reported at a link loss");
+}
+
+// Acks withheld, then one Ack for part of the reads, then the link is lost.
+static void test_peer_partial_ack(Bench& bench) {
+  int next_id = 1;
+  bench.replay_timer = 4000;
+  bench.start();
+  for (int round = 0; round < 6; round++) {
+    bench.peer_auto_ack = false;
+    peer_mix(bench, 24, next_id);
+    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
+    bench.run(60);
+    uint16_t last = seq_add(bench.wire_new_seq, -1);
+    uint16_t ack = seq_add(last, -int(1 + bench.rng() % 12));
+    bench.send_dllp(ack_content(false, ack));
+    bench.run(40);
+    uint64_t before = bench.owed_reported;
+    int pending = 0;
+    for (const auto& entry : bench.owed)
+      if (seq_diff(entry.second.seq, ack) > 0 && seq_diff(entry.second.seq, ack) < 2048) pending++;
+    lose_link(bench);
+    bench.check(bench.owed_reported - before == uint64_t(pending), "reports after a partial Ack");
+    bench.peer_auto_ack = true;
+  }
+  bench.drain();
+  bench.check(bench.owed.empty(), "peer reads owed after the final drain");
+  bench.check(bench.owed_reported > 10, "too few peer reads reported after a partial Ack");
+}
+
+// The link is lost while a replay after a Nak is on the wire.
+static void test_peer_replay(Bench& bench) {
+  int next_id = 1;
+  bench.replay_timer = 4000;
+  bench.start();
+  int losses_in_replay = 0;
+  for (int round = 0; round < 8; round++) {
+    bench.peer_auto_ack = false;
+    for (int i = 0; i < 20; i++) bench.queue_tx(make_tlp(bench.rng, 64), bench.rng() % 2 ? next_id++ : -1);
+    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 4000);
+    bench.run(100);
+    uint16_t ack = seq_add(bench.wire_new_seq, -int(8 + bench.rng() % 8));
+    bench.send_dllp(ack_content(true, ack));
+    uint64_t mark = bench.cycle;
+    bench.run_until([&] { return bench.count_replays_since(mark) >= 1 + int(round % 4); }, 1000);
+    if (bench.count_replays_since(mark) >= 1) losses_in_replay++;
+    lose_link(bench);
+    bench.peer_auto_ack = true;
+  }
+  bench.drain();
+  bench.check(losses_in_replay == 8, "link not lost during a replay");
+  bench.check(bench.owed_reported > 20, "too few peer reads reported during a replay");
+}
+
+// Without Acks tdy_dll takes at most PEER_READS peer reads, and the next
+// ones wait until an Ack frees room.
+static void test_peer_full(Bench& bench) {
+  int next_id = 1;
+  bench.start();
+  bench.peer_auto_ack = false;
+  for (int i = 0; i < 40; i++) bench.queue_tx(make_tlp(bench.rng, 8), i % 4 == 3 ? -1 : next_id++);
+  bench.run(600);
+  bench.check(bench.owed.size() == size_t(PEER_READS), "tdy_dll did not take exactly its room of peer reads");
+  bench.check(bench.top->o_peer_free == 0, "o_peer_free not zero with the record full");
+  bench.check(bench.free_waits > 100, "no peer read waited for room");
+  bench.peer_auto_ack = true;
+  bench.drain();
+  bench.check(bench.owed.empty() && bench.owed_reported == 0, "peer reads owed or reported after every Ack");
+  bench.check(bench.top->o_peer_free == PEER_READS, "o_peer_free not back to the full room");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1513,6 +1727,10 @@ static const TestCase TESTS[] = {
     {"ce_restart", test_ce_restart},
     {"ce_new_during_replay", test_ce_new_during_replay},
     {"link_errors", test_link_errors},
+    {"peer_loss", test_peer_loss},
+    {"peer_partial_ack", test_peer_partial_ack},
+    {"peer_replay", test_peer_replay},
+    {"peer_full", test_peer_full},
 };
 
 int main(int argc, char** argv) {

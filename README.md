@@ -89,7 +89,9 @@ still missing or failing.
   queues at TLP boundaries, and the ordering a switch keeps between one source
   and one target. A peer write without RO waits for the B of every earlier
   host write of its port. Reads that cannot reach a port that is down,
-  contained or flushed get exactly one UR or CA completion.
+  contained or flushed get exactly one UR or CA completion, also when the
+  target's link is lost after its link layer took them and before the link
+  partner acknowledged them.
 - ACS per port (ACS_CTL, ACS_EGRESS): source validation, translation
   blocking, request redirect to the inbound windows and egress control, with
   UNC_ACS logged, refused posted writes dropped and refused reads answered
@@ -292,7 +294,6 @@ Weaknesses:
 - Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`) runs with seed 1 in the regular run. Not tested there: a slot event and its W1C in the same cycle, and a device inserted behind a switch.
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
-- A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
@@ -305,7 +306,8 @@ Weaknesses:
 - The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
-- `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
+- `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
+- `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
