@@ -116,11 +116,14 @@ module tb_p2p;
   // Target NP queue model
   // Queued reads are granted after a delay; granted reads leave for the link
   // three cycles later, and a link-down or containment flush reports both.
+  // Granted reads also stand for those the link layer holds unacknowledged,
+  // sixteen at most together.
   tlp_c tq[N][$];
   longint tq_grant[N][$];
   tlp_c granted_q[N][$];
   longint granted_at[N][$];
   bit sent_hold = 1'b0;
+  int granted_max = 3;
   tlp_c report_q[N][$];
   int grant_min = 1;
   int grant_max = 20;
@@ -524,7 +527,7 @@ module tb_p2p;
           void'(granted_at[t].pop_front());
           g.state = ST_SENT;
         end
-        while (tq[t].size() != 0 && !grant_hold && granted_q[t].size() < 3
+        while (tq[t].size() != 0 && !grant_hold && granted_q[t].size() < granted_max
                && tq_grant[t][0] <= cycle) begin
           granted_q[t].push_back(tq[t].pop_front());
           void'(tq_grant[t].pop_front());
@@ -942,9 +945,9 @@ module tb_p2p;
     drain_and_check();
     finish_test("stall_flush_reports", e);
 
-    // Held reads: a link-down flush reports eight queued and three granted
-    // reads while the requester's completion queue is stopped; reads for the
-    // target stop until the answers have left
+    // Held reads: a link-down flush reports eight queued reads and sixteen
+    // granted or held by the link layer while the requester's completion
+    // queue is stopped; reads for the target stop until the answers have left
     e = errors;
     begin
       automatic int unsigned handed_before;
@@ -955,12 +958,14 @@ module tb_p2p;
       grant_min = 1;
       grant_max = 1;
       sent_hold = 1'b1;
-      for (int i = 0; i < 11; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
-      while (tq[1].size() < 8 || granted_q[1].size() < 3) @(negedge clk);
+      granted_max = 16;
+      for (int i = 0; i < 24; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
+      while (tq[1].size() < 8 || granted_q[1].size() < 16) @(negedge clk);
       ready_pct[C][0] = 0;
       up_nxt[1] = 1'b0;
-      wait_cycles(20);
-      if (!busy[1]) error("nothing held after eleven reports");
+      wait_cycles(40);
+      if (!busy[1]) error("nothing held after 24 reports");
+      granted_max = 3;
       up_nxt[1] = 1'b1;
       wait_cycles(2);
       for (int i = 0; i < 12; i++) send(make_tlp(NP, 0, 1, 1'b0, 1'b0, 1));
@@ -974,7 +979,7 @@ module tb_p2p;
       ready_pct[C][0] = 100;
       drain_and_check();
       if (delivered[NP][0] != handed_before + 12) error("held reads not handed after the answers");
-      if (answers - answers_before != 11) error($sformatf("%0d answers, expected 11", answers - answers_before));
+      if (answers - answers_before != 24) error($sformatf("%0d answers, expected 24", answers - answers_before));
     end
     finish_test("held_full", e);
 
