@@ -355,9 +355,10 @@ Test                        Stimulus
 ``answer_fields``           every byte enable pattern, lengths up to 1024 DWs,
                             requesters behind another port, behind none and on
                             the root bus; 249 answers
-``held_full``               eleven reports from a link-down flush with the
-                            requester's completion queue stopped; reads stop
-                            and resume
+``held_full``               24 reports from a link-down flush (eight queued,
+                            sixteen granted or held by the link layer) with
+                            the requester's completion queue stopped; reads
+                            stop and resume
 ``reset_mid_traffic``       reset during random traffic, then fresh traffic
 ``random``                  twenty rounds of random traffic, backpressure, down
                             targets and reports
@@ -374,5 +375,5 @@ Not covered
 
 - ``tdy_p2p`` is tested on its own. The port side (the completion split, the
   queue merges and the drop reports) belongs to ``tdy_port``.
-- The testbench's target queue reports at most eleven reads per flush, so the
-  bound of thirteen is not reached.
+- The testbench's target queue reports at most 24 reads per flush, so the
+  bound of 26 is not reached.

@@ -285,9 +285,9 @@ entry up at the grant. The second record takes the granted peer reads and
 gives each up when ``tdy_dll`` takes its first beat (``i_link_take``), at
 which point ``o_link_owe`` and ``o_link_owe_hdr`` hand the read and its header
 to ``tdy_dll``. Which taken TLP is a peer read is kept in a FIFO of one bit
-per grant (32 places, for the eight granted TLPs inside this unit and the ten
-the ECRC stage can hold), so neither the serialiser nor the ECRC stage is
-touched. A flush turns the live entries of a record into a walked region, and
+per grant (32 places, for the eight granted TLPs inside this unit and the
+beats the ECRC stage holds, each at most one TLP), so neither the serialiser
+nor the ECRC stage is touched. A flush turns the live entries of a record into a walked region, and
 a walk pointer steps through it one entry per cycle and reports the owed
 ones. The records are rings of flip-flops of 8 and 16 entries.
 
