@@ -472,9 +472,9 @@ sequence order. Only the header is kept. The entry is written when the first
 beat is accepted, so a read in the LCRC stages, in the output FIFO, in the
 replay buffer or being replayed is held alike.
 
-While the link is in DL_Active the head entry leaves one cycle after ACKD_SEQ
-covers it, that is when ``(S - ACKD_SEQ - 1) mod 4096`` is no longer less
-than ``(NEXT_TRANSMIT_SEQ - ACKD_SEQ - 1) mod 4096``. A Nak that acknowledges
+While the link is in DL_Active the entries leave one per cycle from the head
+once ACKD_SEQ covers them, that is when ``(S - ACKD_SEQ - 1) mod 4096`` is no
+longer less than ``(NEXT_TRANSMIT_SEQ - ACKD_SEQ - 1) mod 4096``. A Nak that acknowledges
 part of the reads purges the same way, and the replay that follows changes
 nothing in the ring.
 
@@ -496,7 +496,7 @@ The ``tdy_dll`` testbench (``make unit-dll``) marks a third of its TLPs as
 peer reads with a random header and tracks each Ack it drives. A read whose
 Ack had reached the unit 8 cycles before the loss must not be reported, a
 read that no Ack covers must be reported exactly once with its header, and
-the hold input is driven at random. Its tests are ``peer_loss`` (twenty link
+the hold input is driven at random. Its tests are ``peer_loss`` (thirty link
 losses in random traffic), ``peer_partial_ack`` (one Ack for part of the
 reads, then the loss), ``peer_replay`` (the loss during the replay after a
 Nak) and ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
