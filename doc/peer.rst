@@ -203,9 +203,14 @@ A containment flush disables the link, so the reads held by ``tdy_dll`` are
 reported when the link goes down, unless the partner acknowledges them first.
 A read that the partner has acknowledged has reached the device, which owns
 its answer. If the device dies before it answers, the requester's own
-completion timeout covers the read, as behind any switch. No read is both
-reported and sent on, and none is reported twice (Transmit queues and
+completion timeout covers the read, as behind any switch. No read is
+reported after its Ack, and none is reported twice (Transmit queues and
 arbitration, Discarded peer reads).
+
+Note that a device may send its completion before its Ack. When the link is
+lost in between, the read is reported and answered although the device's
+completion is already on its way to the requester, which then sees a second
+completion for the tag.
 
 Each refused or reported read gets exactly one completion, built by the
 answer unit of its target and sent to ``o_txc`` of the port whose secondary
