@@ -3,7 +3,8 @@ module tdy_port_tx
   import tdy_pkg::*;
 #(
     parameter bit ECRC_EN = 1'b1,
-    parameter int unsigned PFIFO_LINES = 32
+    parameter int unsigned PFIFO_LINES = 32,
+    parameter int unsigned LINK_READS = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,6 +52,16 @@ module tdy_port_tx
 
     output logic         o_stall,
     output tdy_err_evt_t o_ord_err_evt,
+
+    // PEER READS HELD BY tdy_dll
+    input  logic                                    i_link_take,
+    output logic                                    o_link_owe,
+    output tdy_tlp_hdr_t                            o_link_owe_hdr,
+    input  logic         [$clog2(LINK_READS+1)-1:0] i_link_free,
+    input  logic                                    i_link_drop_valid,
+    input  tdy_tlp_hdr_t                            i_link_drop,
+    output logic                                    o_link_hold,
+
     output logic         o_peer_np_drop_valid,
     output tdy_tlp_hdr_t o_peer_np_drop
 );
@@ -170,7 +181,8 @@ module tdy_port_tx
   // verilator lint_on UNUSEDSIGNAL
 
   tdy_ord_tx #(
-      .PFIFO_LINES(PFIFO_LINES)
+      .PFIFO_LINES(PFIFO_LINES),
+      .LINK_READS (LINK_READS)
   ) u_ord_tx (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -194,6 +206,13 @@ module tdy_port_tx
       .i_tx_stall_us       (i_port_ctl.tx_stall_us),
       .o_stall             (o_stall),
       .o_err_evt           (o_ord_err_evt),
+      .i_link_take         (i_link_take),
+      .o_link_owe          (o_link_owe),
+      .o_link_owe_hdr      (o_link_owe_hdr),
+      .i_link_free         (i_link_free),
+      .i_link_drop_valid   (i_link_drop_valid),
+      .i_link_drop         (i_link_drop),
+      .o_link_hold         (o_link_hold),
       .o_peer_np_drop_valid(o_peer_np_drop_valid),
       .o_peer_np_drop      (o_peer_np_drop)
   );
