@@ -291,9 +291,7 @@ module tdy_axi_out_rd
     req.vid_read = is_cfg && (first_byte[PAGE_W-1:2] == '0) && (first_be[1:0] == 2'b11);
     req.lines[3:0] = lines;
     req.lane = first_byte[5:0];
-    req.tlp.sop = 1'b1;
-    req.tlp.eop = 1'b1;
-    req.tlp.hdr =
+    req.hdr =
         tdy_out_req_hdr(p1_cmd_r.kind, req_addr, length, first_be, last_be, requester_id, 1'b0);
 
     rinfo = '0;
@@ -324,7 +322,7 @@ module tdy_axi_out_rd
       .i_clk  (i_clk),
       .i_we   (p1_valid_r && sends_tlp),
       .i_waddr(p1_entry_r),
-      .i_wdata({req.is_cfg, req.vid_read, lines, req.lane, req.tlp.hdr}),
+      .i_wdata({req.is_cfg, req.vid_read, lines, req.lane, req.hdr}),
       .i_re   (issue_go),
       .i_raddr(issue_entry),
       .o_rdata(req_rdata)
@@ -573,10 +571,8 @@ module tdy_axi_out_rd
       end else if (i1_valid_r && (i1_port_r == PORT_W'(p))) begin
         np_r[p] <= '0;
         np_r[p].track <= i1_entry_r;
-        {np_r[p].is_cfg, np_r[p].vid_read, np_r[p].lines[3:0], np_r[p].lane, np_r[p].tlp.hdr} <=
+        {np_r[p].is_cfg, np_r[p].vid_read, np_r[p].lines[3:0], np_r[p].lane, np_r[p].hdr} <=
           req_rdata;
-        np_r[p].tlp.sop <= 1'b1;
-        np_r[p].tlp.eop <= 1'b1;
       end
     end
   end
@@ -591,7 +587,7 @@ module tdy_axi_out_rd
   // Fields of the shared structs that the read side does not need
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{i_glb_ctl, p1_cmd_r.len, p1_start_r[PAGE_W], req.track, req.lines};
+  assign unused = ^{i_glb_ctl, p1_cmd_r.len, p1_start_r[PAGE_W], req.track, req.lines, req.data};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS

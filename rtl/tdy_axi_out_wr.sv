@@ -344,10 +344,8 @@ module tdy_axi_out_wr
       o_wnp[p] = '0;
       o_wnp[p].track = TRACK_W'(NPW_BASE + 32'(head_slot));
       o_wnp[p].is_cfg = head_cfg;
-      o_wnp[p].tlp.sop = 1'b1;
-      o_wnp[p].tlp.eop = 1'b1;
-      o_wnp[p].tlp.hdr = head_hdr;
-      o_wnp[p].tlp.data[31:0] = head_data;
+      o_wnp[p].hdr = head_hdr;
+      o_wnp[p].data = head_data;
     end
     assign o_wnp_valid[p] = npq_valid[p];
   end

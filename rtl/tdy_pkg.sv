@@ -587,14 +587,15 @@ package tdy_pkg;
 
   // OUTBOUND NON-POSTED REQUESTS
   // Request handed by tdy_axi_out to the port's tdy_tag, which fills in the
-  // tag, keeps what a retry needs and forwards the TLP to the NP queue.
+  // tag, keeps what a retry needs and sends the TLP to the NP queue as one line.
   typedef struct packed {
     logic [TRACK_W-1:0] track;     // tracker entry answered on completion
     logic               is_cfg;    // configuration request, CRS rules apply
     logic               vid_read;  // configuration read covering the Vendor ID
     logic [6:0]         lines;     // completion-buffer lines to reserve (1 to 64), 0 for writes
     logic [5:0]         lane;      // byte lane of the first requested byte
-    tdy_tx_line_t       tlp;       // header (tag left zero) and, for writes, one DW
+    tdy_tlp_hdr_t       hdr;       // tag left zero
+    logic [31:0]        data;      // write data DW, zero for reads
   } tdy_np_req_t;
 
   // Final answer for one non-posted request

@@ -186,7 +186,7 @@ module tdy_tag
   tdy_tlp_hdr_t tagged_hdr;
 
   always_comb begin
-    tagged_hdr = head_r.tlp.hdr;
+    tagged_hdr = head_r.hdr;
     tagged_hdr.dw0.tag9 = alloc_gen[3];
     tagged_hdr.dw0.tag8 = alloc_gen[2];
     tagged_hdr.dw1[15:8] = {alloc_gen[1:0], free_idx_r};
@@ -369,15 +369,9 @@ module tdy_tag
   );
 
   // FORWARDING
-  logic                       rs_send;
-  logic         [ENTRY_W-1:0] rs2_idx;
-  logic                       out_free;
-  tdy_tx_line_t               alloc_tlp;
-
-  always_comb begin
-    alloc_tlp = head_r.tlp;
-    alloc_tlp.hdr = tagged_hdr;
-  end
+  logic               rs_send;
+  logic [ENTRY_W-1:0] rs2_idx;
+  logic               out_free;
 
   tdy_tag_fwd #(
       .NUM_ENTRIES(NUM_ENTRIES)
@@ -387,7 +381,8 @@ module tdy_tag
       .i_alloc      (alloc),
       .i_alloc_idx  (free_idx_r),
       .i_alloc_cfg  (head_r.is_cfg),
-      .i_alloc_tlp  (alloc_tlp),
+      .i_alloc_hdr  (tagged_hdr),
+      .i_alloc_data (head_r.data),
       .i_resend     (resend_r),
       .i_flush_busy (flush_busy),
       .i_upd_valid  (upd_valid),

@@ -11,7 +11,8 @@ module tdy_tag_fwd
     input logic                           i_alloc,
     input logic         [TAG_ENTRY_W-1:0] i_alloc_idx,
     input logic                           i_alloc_cfg,  // kept for a CRS retry
-    input tdy_tx_line_t                   i_alloc_tlp,
+    input tdy_tlp_hdr_t                   i_alloc_hdr,
+    input logic         [           31:0] i_alloc_data,
 
     // retry requests
     input  logic [NUM_ENTRIES-1:0] i_resend,
@@ -41,7 +42,8 @@ module tdy_tag_fwd
   logic         [RETRY_W-1:0] retry_rdata;
   logic         [RETRY_W-1:0] retry_wdata;
   logic                       txn_valid_r;
-  tdy_tx_line_t               txn_r;
+  tdy_tlp_hdr_t               txn_hdr_r;
+  logic         [       31:0] txn_data_r;
 
   assign out_free = !txn_valid_r || i_txn_ready;
 
@@ -70,9 +72,7 @@ module tdy_tag_fwd
     end
   end
 
-  assign retry_wdata = {
-    i_alloc_tlp.hdr.dw0, i_alloc_tlp.hdr.dw1, i_alloc_tlp.hdr.dw2, i_alloc_tlp.data[31:0]
-  };
+  assign retry_wdata = {i_alloc_hdr.dw0, i_alloc_hdr.dw1, i_alloc_hdr.dw2, i_alloc_data};
 
   tdy_ram_1r1w #(
       .WIDTH(RETRY_W),
@@ -92,21 +92,20 @@ module tdy_tag_fwd
   assign o_out_free = out_free;
 
   // TRANSMIT REGISTER
-  tdy_tx_line_t txn_nxt;
+  // Only the header and one data DW are held. The line is built at the output.
+  tdy_tlp_hdr_t        txn_hdr_nxt;
+  logic         [31:0] txn_data_nxt;
 
   always_comb begin
-    txn_nxt = txn_r;
     if (rs_send) begin
-      txn_nxt.sop = 1'b1;
-      txn_nxt.eop = 1'b1;
-      txn_nxt.peer = 1'b0;
-      txn_nxt.hdr.dw0 = tdy_hdr_dw0_t'(retry_rdata[127:96]);
-      txn_nxt.hdr.dw1 = retry_rdata[95:64];
-      txn_nxt.hdr.dw2 = retry_rdata[63:32];
-      txn_nxt.hdr.dw3 = '0;
-      txn_nxt.data = LINE_W'(retry_rdata[31:0]);
+      txn_hdr_nxt.dw0 = tdy_hdr_dw0_t'(retry_rdata[127:96]);
+      txn_hdr_nxt.dw1 = retry_rdata[95:64];
+      txn_hdr_nxt.dw2 = retry_rdata[63:32];
+      txn_hdr_nxt.dw3 = '0;
+      txn_data_nxt    = retry_rdata[31:0];
     end else begin
-      txn_nxt = i_alloc_tlp;
+      txn_hdr_nxt  = i_alloc_hdr;
+      txn_data_nxt = i_alloc_data;
     end
   end
 
@@ -120,12 +119,20 @@ module tdy_tag_fwd
 
   always_ff @(posedge i_clk) begin
     if (out_free && (rs_send || i_alloc)) begin
-      txn_r <= txn_nxt;
+      txn_hdr_r  <= txn_hdr_nxt;
+      txn_data_r <= txn_data_nxt;
     end
   end
 
+  always_comb begin
+    o_txn      = '0;
+    o_txn.sop  = 1'b1;
+    o_txn.eop  = 1'b1;
+    o_txn.hdr  = txn_hdr_r;
+    o_txn.data = LINE_W'(txn_data_r);
+  end
+
   assign o_txn_valid = txn_valid_r;
-  assign o_txn = txn_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

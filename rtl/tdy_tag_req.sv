@@ -94,7 +94,7 @@ module tdy_tag_req
   logic         [BCNT_W:0] req_bytes;
   logic         [     6:0] req_lower_addr;
 
-  assign req_hdr = head_r.tlp.hdr;
+  assign req_hdr = head_r.hdr;
   assign first_be = req_hdr.dw1[3:0];
   assign last_be = req_hdr.dw1[7:5];
   assign req_read = head_r.lines != '0;

@@ -104,7 +104,8 @@ module tdy_tag_fv
     np.track = next_track_r;
     np.lines = '0;
     np.lane = '0;
-    np.tlp = '0;
+    np.hdr = '0;
+    np.data = '0;
   end
 
   always_ff @(posedge i_clk) begin

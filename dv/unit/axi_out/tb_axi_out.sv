@@ -1018,9 +1018,9 @@ module tb_axi_out;
         pend_t e;
         tdy_tlp_hdr_t h;
         logic [63:0] a;
-        h = np[p].tlp.hdr;
+        h = np[p].hdr;
         k = np_key(p, h, int'(np[p].lines), int'(np[p].lane), np[p].is_cfg, np[p].vid_read,
-                   np[p].tlp.data[31:0]);
+                   np[p].data);
         if (!exp_np.exists(k) || exp_np[k] == 0) begin
           fail($sformatf("unexpected NP request %s", k));
         end else begin

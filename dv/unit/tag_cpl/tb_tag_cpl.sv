@@ -452,10 +452,8 @@ module tb_tag_cpl;
     req.vid_read = r.vid_read;
     req.lines = 7'(r.lines);
     req.lane = 6'(r.lane);
-    req.tlp.sop = 1'b1;
-    req.tlp.eop = 1'b1;
-    req.tlp.hdr = r.hdr;
-    req.tlp.data = LINE_W'(r.wdata);
+    req.hdr = r.hdr;
+    req.data = 32'(r.wdata);
     np_valid = 1'b1;
     np = req;
     forever begin
