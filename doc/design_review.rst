@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
-reading of the plan added the cases S1 to S6. Each finding below was accepted,
-and the plan and this specification carry its fix. The last column names the
+reading of the plan added the cases S1 to S6, and D1 was found by reading the
+design. Each finding below was accepted, and the plan and this specification
+carry its fix. The last column names the
 test or run that covers the finding, or says that none does yet.
 
 .. list-table::
@@ -210,3 +211,15 @@ test or run that covers the finding, or says that none does yet.
        reports the link down, then starts afresh on the next link up.
      - top-level ``block_reset``; ``ctl`` unit test (disable held after reset
        until link down)
+   * - D1
+     - Software clears the logged error in the cycle in which a new unmasked
+       error reaches ``tdy_err``. The log was judged taken in that cycle and
+       free after it, so the new error's header was lost. A masked error that
+       set the bit of an earlier, cleared log likewise made the stale log look
+       held, and the next unmasked error lost its header.
+     - medium
+     - ``tdy_err`` keeps a flag for the held log, set by the error it records
+       and cleared only by software clearing that error's bit, with the clear
+       applied before a new error of the same cycle.
+     - ``ctl`` unit test (two slots in one cycle and in two cycles running,
+       both orders; clear in the cycle of a new error; masked repeat)

@@ -25,8 +25,10 @@ cycle. ``o_ras_irq`` follows one cycle later.
 - A status bit is set for every error, masked or not. Software clears it by
   writing 1.
 - An error is logged in the first error pointer and the header log only when
-  it is unmasked and the log is free. The log is free while the status bit
-  that the pointer names is clear.
+  it is unmasked and the log is free. The log is taken by the error it
+  records and freed when software clears that error's status bit. A masked
+  error that sets the same bit again does not take the log, and a clear in
+  the same cycle as a new error frees the log for that error.
 - An unmasked error is signalled to the root error status as if the port had
   sent the matching message to itself, with the port's own requester ID as
   source. This needs the Correctable, Non-Fatal or Fatal Error Reporting Enable
@@ -37,18 +39,27 @@ cycle. ``o_ras_irq`` follows one cycle later.
 
 When two slots hold unmasked uncorrectable errors in the same cycle, the slot
 with the lower index logs its header, and the pointer names the lowest
-unmasked bit of that slot. The top level connects the slots in this order:
+unmasked bit of that slot. An error in a later cycle never replaces a logged
+one, so of two errors in consecutive cycles the first keeps the log. The top
+level connects the slots in this order:
 
 ===== =====================================================
 Slot  Source
 ===== =====================================================
 0     ``tdy_dll`` (link errors, surprise down)
-1     receive check stage in ``tdy_inb``
+1     receive check stage ``tdy_inb_chk``
 2     ``tdy_rxq``
 3     ``tdy_cpl``
 4     ``tdy_tag``
-5     ``tdy_ord``
+5     ``tdy_ord_tx``
+6     ``tdy_inb`` (inbound write and read paths)
+7     ``tdy_msg``
 ===== =====================================================
+
+``tdy_inb`` passes one event per cycle for its write and read paths. When
+both log in one cycle the read event follows a cycle later, and when that
+meets two new events its bits are added to the held event without their
+header (README known issues).
 
 Error table
 -----------
@@ -147,6 +158,18 @@ check stage closes the inbound fence itself, on the cycle it accepts a
 triggering TLP, using its own copies of the masks, severities and trigger
 enable. This pulse arrives two cycles after the event and starts the rest of
 containment.
+
+Verification
+------------
+
+The ``ctl`` unit test (``make unit-ctl``) joins ``tdy_regs`` with four
+``tdy_err`` and four ``tdy_cfg``. Besides the status, root error and trigger
+rules above, it drives two unmasked errors from two slots in one cycle and in
+two cycles running, in both orders and with either slot lower, a clear of the
+logged bit in the cycle of a new error, and a masked repeat of a cleared
+error. It checks the first error pointer and all four header log DWs against
+the rule that the earlier error, or in one cycle the lower slot, keeps the
+log.
 
 Limits of this release
 ----------------------

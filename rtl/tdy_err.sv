@@ -176,11 +176,14 @@ module tdy_err
   logic         [PTR_W-1:0] first_ptr_nxt;
   tdy_tlp_hdr_t             hdr_log_r;
   tdy_tlp_hdr_t             hdr_log_nxt;
+  logic                     first_held_r;
   logic                     first_valid;
 
-  // The log is held while the status bit it points to is set. Bit 0 is never
-  // implemented, so the reset pointer reads as no error logged.
-  assign first_valid = unc_status_r[first_ptr_r];
+  // The log is held from the error it records until software clears that
+  // error's status bit. A flag is kept rather than reading the status bit,
+  // because a masked error with the same bit would otherwise hold a stale log.
+  // A clear in the same cycle as a new error frees the log for it.
+  assign first_valid = first_held_r && !unc_clear[first_ptr_r];
 
   always_comb begin
     unc_status_nxt = (unc_status_r & ~unc_clear) | evt_unc_r;
@@ -291,6 +294,7 @@ module tdy_err
     if (!i_rst_n) begin
       unc_status_r  <= '0;
       cor_status_r  <= '0;
+      first_held_r  <= 1'b0;
       first_ptr_r   <= '0;
       hdr_log_r     <= '0;
       root_status_r <= '0;
@@ -302,6 +306,7 @@ module tdy_err
     end else begin
       unc_status_r  <= unc_status_nxt;
       cor_status_r  <= cor_status_nxt;
+      first_held_r  <= first_valid || cand_valid_r;
       first_ptr_r   <= first_ptr_nxt;
       hdr_log_r     <= hdr_log_nxt;
       root_status_r <= root_status_nxt;
@@ -347,6 +352,10 @@ module tdy_err
   ) && $stable(
       hdr_log_r
   ) && unc_status_r[first_ptr_r]));
+
+  a_held_log_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_held_r |-> unc_status_r[first_ptr_r]);
 
   a_first_error_status :
   assert property (

@@ -790,6 +790,141 @@ void test_errors(Bench& b) {
   b.cfg_wr(port, kCfgDevCtl, 0x0010, 0x1);
 }
 
+// FIRST ERROR LOG
+// Two events of one port, each from its own source, in one cycle or in two
+// cycles running, in both orders. The expected log comes from the rule: the
+// earlier event logs, and in one cycle the lower source index logs.
+struct LogEvent {
+  unsigned source;
+  unsigned bit;
+  uint32_t hdr0;
+};
+
+void clear_port_errors(Bench& b, unsigned port) {
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_STATUS), 0xFFFFFFFFu);
+  b.wr(port_reg(port, TDY_RC_PORT_COR_STATUS), 0xFFFFu);
+  b.wr(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS), 0x7Fu);
+}
+
+Bench::Event log_event(const LogEvent& e) {
+  Bench::Event out;
+  out.source = e.source;
+  out.unc = 1u << e.bit;
+  out.hdr_valid = true;
+  out.hdr[0] = e.hdr0;
+  out.hdr[1] = e.hdr0 ^ 0x01010101u;
+  out.hdr[2] = e.hdr0 ^ 0x02020202u;
+  out.hdr[3] = e.hdr0 ^ 0x03030303u;
+  return out;
+}
+
+void check_log(Bench& b, unsigned port, const LogEvent& want, const std::string& what) {
+  Bench::Event e = log_event(want);
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_FIRST_ERR)), want.bit, what + ": first error pointer");
+  for (int i = 0; i < 4; i++) {
+    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_HDR_LOG(i))), e.hdr[i], what + ": header log DW");
+  }
+}
+
+void test_first_error(Bench& b) {
+  const unsigned port = 2;
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), 0);
+  b.wr(port_reg(port, TDY_RC_PORT_DPC_CTL), 0);
+  clear_port_errors(b, port);
+
+  // Source pairs as in the port: check stage and inbound DMA, completion and tag units
+  const unsigned pairs[][2] = {{1, 6}, {6, 1}, {3, 4}, {4, 3}};
+  const LogEvent first_kind = {0, 18, 0xF1000000u};   // malformed
+  const LogEvent second_kind = {0, 15, 0xC2000000u};  // completer abort
+  for (auto& pair : pairs) {
+    for (int gap = 0; gap <= 2; gap++) {
+      LogEvent one = first_kind, two = second_kind;
+      one.source = pair[0];
+      two.source = pair[1];
+      one.hdr0 |= (pair[0] << 8) | gap;
+      two.hdr0 |= (pair[1] << 8) | gap;
+      char what[64];
+      std::snprintf(what, sizeof(what), "sources %u then %u, %d cycles apart", pair[0], pair[1], gap);
+
+      b.top()->i_evt_port = port;
+      b.set_event_a(log_event(one));
+      if (gap == 0) b.set_event_b(log_event(two));
+      b.tick();
+      b.top()->i_evt_a_valid = 0;
+      b.top()->i_evt_b_valid = 0;
+      for (int i = 1; i < gap; i++) b.tick();
+      if (gap != 0) {
+        b.set_event_b(log_event(two));
+        b.tick();
+        b.top()->i_evt_b_valid = 0;
+      }
+      b.settle_dpc(port);
+
+      const LogEvent& want = (gap != 0 || one.source < two.source) ? one : two;
+      b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_UNC_STATUS)),
+                 (1u << one.bit) | (1u << two.bit), std::string(what) + ": both status bits");
+      check_log(b, port, want, what);
+      clear_port_errors(b, port);
+    }
+  }
+
+  // A clear of the logged bit and a new event reaching the unit in one cycle.
+  // The port bank write reaches tdy_err one cycle after the first access edge
+  // of the APB write, so an event driven at that edge meets it. An event
+  // driven one cycle earlier finds the log taken and is not logged.
+  const LogEvent old_event = {1, 12, 0x0D000000u};   // poisoned
+  const LogEvent new_event = {5, 22, 0x0E000000u};   // transmit stall
+  for (int offset = -1; offset <= 1; offset++) {
+    char what[64];
+    std::snprintf(what, sizeof(what), "clear and new event, offset %d", offset);
+    b.inject(port, log_event(old_event));
+    check_log(b, port, old_event, std::string(what) + ", old event");
+    b.top()->i_evt_port = port;
+    b.top()->i_apb_psel = 1;
+    b.top()->i_apb_penable = 0;
+    b.top()->i_apb_pwrite = 1;
+    b.top()->i_apb_paddr = port_reg(port, TDY_RC_PORT_UNC_STATUS);
+    b.top()->i_apb_pwdata = 1u << old_event.bit;
+    b.top()->i_apb_pstrb = 0xF;
+    if (offset == -1) b.set_event_a(log_event(new_event));
+    b.tick();
+    b.top()->i_evt_a_valid = 0;
+    b.top()->i_apb_penable = 1;
+    if (offset == 0) b.set_event_a(log_event(new_event));
+    b.tick();
+    b.top()->i_evt_a_valid = 0;
+    b.top()->eval();
+    b.check(b.top()->o_apb_pready, std::string(what) + ": write completes");
+    if (offset == 1) b.set_event_a(log_event(new_event));
+    b.tick();
+    b.top()->i_evt_a_valid = 0;
+    b.top()->i_apb_psel = 0;
+    b.top()->i_apb_penable = 0;
+    b.settle_dpc(port);
+    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_UNC_STATUS)), 1u << new_event.bit,
+               std::string(what) + ": status");
+    if (offset >= 0) {
+      check_log(b, port, new_event, what);
+    } else {
+      b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_FIRST_ERR)), old_event.bit,
+                 std::string(what) + ": log of the cleared error left");
+    }
+    clear_port_errors(b, port);
+  }
+
+  // A masked error with the bit of a cleared log does not hold the log
+  b.inject(port, log_event(old_event));
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_STATUS), 1u << old_event.bit);
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), 1u << old_event.bit);
+  b.inject(port, log_event(old_event));
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), 0);
+  b.inject(port, log_event(new_event));
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_UNC_STATUS)),
+             (1u << old_event.bit) | (1u << new_event.bit), "masked repeat: status");
+  check_log(b, port, new_event, "masked repeat of a cleared error");
+  clear_port_errors(b, port);
+}
+
 // CONFIGURATION HEADER
 void test_config(Bench& b) {
   for (unsigned p = 0; p < kPorts; p++) {
@@ -1155,6 +1290,7 @@ int main(int argc, char** argv) {
   test_read_write(b, rng);
   test_unmapped(b);
   test_errors(b);
+  test_first_error(b);
   test_config(b);
   test_reset_hold(b);
   test_hotplug(b);
