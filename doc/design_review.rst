@@ -121,11 +121,15 @@ test or run that covers the finding, or says that none does yet.
        answers every request at once, so it holds no W beat, tracker entry
        or B slot. Its inbound path finishes the bursts already issued and
        takes every R beat, so it holds no AXI manager either. With
-       containment off the tracker can still fill with reads to a stalled
-       port (README known issues).
+       containment off a port holds at most 96 read tracker entries and
+       every port keeps 32 of its own, and a read past its port's share
+       holds AR for at most the transmit stall limit before it is answered
+       SLVERR.
      - ``ord_tx`` unit test (stall timer and flush); top-level ``stall``
        (other ports resume within the limit); ``dpc`` unit test (stall
-       flush with and without containment)
+       flush with and without containment); ``axi_out`` unit test of the
+       port share (a port that stops answering, reads to the others keep
+       flowing)
    * - R10
      - At 90 % a port read its 256-byte write from the single-port receive
        buffer at half rate, so two ports on one manager needed 14 of every

@@ -32,7 +32,7 @@ Port                                             Dir     Width                  
 ``i_glb_ctl``                                    in      ``tdy_glb_ctl_t``            windows, root bus, ECAM bus range, UR modes
 ``i_bridge``                                     in      ``tdy_bridge_cfg_t``         bridge windows, bus numbers, MPS, MRRS, ARI (per port)
 ``i_port_up``, ``i_port_contained``              in      1 per port                   DL_Active, containment
-``i_tx_stall_us``                                in      TIMER_US_W per port          non-posted write wait limit, 0 off 
+``i_tx_stall_us``                                in      TIMER_US_W per port          wait limit of non-posted writes and reads, 0 off
 ``o_txp_valid``, ``o_txp``, ``i_txp_ready``      out     ``tdy_tx_line_t`` per port   MemWr lines to the posted queue
 ``o_np_valid``, ``o_np``, ``i_np_ready``         out     ``tdy_np_req_t`` per port    non-posted requests to ``tdy_tag``
 ``i_tag_free``                                   in      1 per port                   ``tdy_tag`` has a free entry and no waiting request
@@ -303,7 +303,8 @@ Splitting
 
 The bytes of a read burst run from its address up to the end of the last
 beat's size-aligned block. Memory reads are cut at every multiple of
-``S = min(128 << mrrs, 512)`` bytes, so no split exceeds MRRS or 8 completion
+``S = min(128 << mrrs, 512)`` bytes, with ``mrrs`` sampled when the burst
+reaches the splitter, so no split exceeds MRRS or 8 completion
 lines, and none crosses 4 KB. A configuration or I/O read is one split of one
 DW. A local read and an immediately answered read are one split covering all
 beats. Each split is one tracker entry and, for a TLP, one ``tdy_np_req_t``
@@ -335,6 +336,48 @@ also linked into its port's pending list and waits there until the port's
 ``o_np`` register is free. A port whose ``tdy_tag`` has no tag or line holds
 only its own pending list, so reads to other ports go on. AR is accepted while
 the read command queue has room, and the splitter takes one entry per split.
+
+Entry shares
+~~~~~~~~~~~~
+
+The read entries are shared out so that no port can take the entries that the
+others need. Each port is a class for its splits that send a TLP, and local
+reads and immediate answers form one more class.
+
+==========================  ========  =====
+Class                       Reserved  Limit
+==========================  ========  =====
+each port                   32        96
+reads without a TLP         16        none
+==========================  ========  =====
+
+A class can always use its reserved entries and, beyond them, any free entry
+that is not reserved for another class, up to its limit. The limit of 96 is
+the port's 64 tags plus 32, the split count of a 4 KB burst at 128-byte
+splits, so one port alone keeps all its tags busy with a whole burst split
+and waiting behind them. The reservation of 32 lets every port start a burst
+of any size while the others hold all they can. With four ports the
+reservations take 144 of the 240 read entries and 96 are shared, so a port
+whose device stops answering holds at most 96 entries and the other three
+keep at least 32 each.
+
+The splitter counts the splits of a burst when it loads the burst and starts
+the burst only when every split fits in its class, so a burst never stops
+between splits. A burst that does not fit waits at the splitter. Because AR
+is one channel in AXI order, the command queue behind the burst and then AR
+wait with it. The wait is bounded in the way a non-posted write is bounded in
+its queue: once more than ``i_tx_stall_us[p]`` microseconds have passed, the
+burst is answered SLVERR as one split without a TLP, in the class of reads
+without a TLP. With the limit at 0 the burst waits for entries of its port.
+
+We chose a bounded wait on the channel over holding such bursts aside.
+AXI4 has no ready per ID, so a burst held aside would still have to keep
+AXI order against every later burst of its ID, and its storage would fill
+in the same way. With a device that answers, a port at its limit frees an
+entry within a completion latency, so the wait is short. With a device that
+stops answering, or a transmit side that stalls, each read to that port past
+its share holds AR for at most the stall limit, the bound that W already has
+for a full posted queue, and the reads of the other ports never lack entries.
 
 Responses
 ~~~~~~~~~
@@ -444,9 +487,11 @@ the decode, the split rules and the expected headers, so every request
 header, every MemWr line and payload, every local access, every line return
 and every R and B response (data, RRESP, RLAST, BRESP and order per ID) is
 compared. Directed parts cover a port without tags next to busy ports, the
-non-posted write queue with its wait limit, reset in mid-traffic and the
-latencies above, and 64-beat bursts with full strobes at three split sizes
-(TLP count, and one W beat and one posted line per cycle).
+non-posted write queue with its wait limit, a port that stops answering with
+reads piling up past its share while reads to the other ports keep flowing,
+reset in mid-traffic and the latencies above, and 64-beat bursts with full
+strobes at three split sizes (TLP count, and one W beat and one posted line
+per cycle).
 
 .. code-block:: sh
 
@@ -466,3 +511,10 @@ Limits
   waits for its completion holds the B of later writes with the same ID, and
   when all 32 response slots are held that way AW stops.
 * Reads of different IDs interleave on R at split boundaries.
+* A read to a port at its share holds AR for every port for up to the port's
+  transmit stall limit before it is answered SLVERR.
+* A refused read keeps its entry until the earlier reads of its ID have
+  returned. Refused reads that share an ID with the reads of a port that
+  stopped answering therefore fill the class of reads without a TLP (its 16
+  reserved entries and the shared entries left), after which AR waits for
+  that port's completion timeout.

@@ -198,6 +198,8 @@ module tdy_axi_out
   logic            [             3:0] pick_lines;
   logic                               release_entry_valid;
   logic            [     TRACK_W-1:0] release_entry;
+  logic            [      PORT_W-1:0] release_port;
+  logic                               release_tlp;
 
 
   tdy_axi_out_rd #(
@@ -240,7 +242,11 @@ module tdy_axi_out
       .o_pick_line_base(pick_line_base),
       .o_pick_lines    (pick_lines),
       .i_release       (release_entry_valid),
-      .i_release_entry (release_entry)
+      .i_release_entry (release_entry),
+      .i_release_port  (release_port),
+      .i_release_tlp   (release_tlp),
+      .i_tick_1us      (i_tick_1us),
+      .i_tx_stall_us   (i_tx_stall_us)
   );
 
   tdy_axi_out_rret #(
@@ -265,6 +271,8 @@ module tdy_axi_out
       .i_pick_lines     (pick_lines),
       .o_release        (release_entry_valid),
       .o_release_entry  (release_entry),
+      .o_release_port   (release_port),
+      .o_release_tlp    (release_tlp),
       .o_cbuf_rd        (o_cbuf_rd),
       .o_cbuf_addr      (o_cbuf_addr),
       .i_cbuf_data      (i_cbuf_data),

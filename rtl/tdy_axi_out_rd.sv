@@ -52,7 +52,13 @@ module tdy_axi_out_rd
     output logic            [             5:0] o_pick_line_base,
     output logic            [             3:0] o_pick_lines,
     input  logic                               i_release,
-    input  logic            [     TRACK_W-1:0] i_release_entry
+    input  logic            [     TRACK_W-1:0] i_release_entry,
+    input  logic            [      PORT_W-1:0] i_release_port,
+    input  logic                               i_release_tlp,
+
+    // READ WAIT LIMIT
+    input logic                                 i_tick_1us,
+    input logic [NUM_PORTS-1:0][TIMER_US_W-1:0] i_tx_stall_us
 );
 
   localparam int unsigned CMD_DEPTH = 8;
@@ -60,6 +66,15 @@ module tdy_axi_out_rd
   localparam int unsigned LRD_DEPTH = 2;
   localparam int unsigned FREE_COUNT_W = $clog2(READ_ENTRIES + 1);
   localparam int unsigned REQ_W = 2 + 4 + 6 + HDR_W;
+
+  // Entry shares, one class per port and one for reads without a TLP
+  localparam int unsigned MAX_SPLITS = (1 << PAGE_W) >> 7;  // a 4 KB burst at 128-byte splits
+  localparam int unsigned PORT_RESERVE = MAX_SPLITS;
+  localparam int unsigned PORT_LIMIT = TAG_ENTRIES + MAX_SPLITS;
+  localparam int unsigned LOCAL_RESERVE = 16;
+  localparam int unsigned NUM_CLASSES = NUM_PORTS + 1;
+  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned SPLITS_W = $clog2(MAX_SPLITS + 1);
 
   // AR CREDIT
   // The decode pipeline cannot stall, so AR is only taken when the command
@@ -155,23 +170,33 @@ module tdy_axi_out_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // SPLITTER
-  logic            split_busy_r;
-  logic [PAGE_W:0] cur_r;
-  logic [PAGE_W:0] end_r;
-  logic [PAGE_W:0] split_end;
-  logic [PAGE_W:0] load_end;
-  logic [     6:0] size_bytes;
-  logic [    14:0] burst_bytes;
-  logic [    14:0] aligned_start;
-  logic [    14:0] burst_end;
-  logic [     3:0] split_log2;
-  logic [PAGE_W:0] boundary;
-  logic            lrd_count_ok;
-  logic            p1_valid_r;
-  logic            p1_local_r;
-  logic [     1:0] lrd_count;
-  logic            split_go;
-  logic            split_last;
+  logic                        split_busy_r;
+  logic         [    PAGE_W:0] cur_r;
+  logic         [    PAGE_W:0] end_r;
+  logic         [    PAGE_W:0] split_end;
+  logic         [    PAGE_W:0] load_end;
+  logic         [    PAGE_W:0] load_last;
+  logic         [         6:0] size_bytes;
+  logic         [        14:0] burst_bytes;
+  logic         [        14:0] aligned_start;
+  logic         [        14:0] burst_end;
+  logic         [         3:0] load_log2;
+  logic         [         3:0] split_log2_r;
+  logic         [SPLITS_W-1:0] load_splits;
+  logic         [SPLITS_W-1:0] splits_left_r;
+  logic         [    PAGE_W:0] boundary;
+  logic                        lrd_count_ok;
+  logic                        p1_valid_r;
+  logic                        p1_local_r;
+  logic         [         1:0] lrd_count;
+  logic                        split_go;
+  logic                        split_last;
+  logic                        split_started_r;
+  logic                        refuse_r;
+  tdy_out_cmd_t                cmd_eff;
+  logic                        split_tlp;
+  logic         [ CLASS_W-1:0] split_class;
+  logic                        room_ok;
 
   // Burst end, clamped to the 4 KB page
   always_comb begin
@@ -186,19 +211,43 @@ module tdy_axi_out_rd
     load_end = (burst_end > 15'd4096) ? 13'd4096 : burst_end[PAGE_W:0];
   end
 
-  // Split boundary at min(MRRS, 512 bytes)
+  // Split size min(MRRS, 512 bytes) and split count, taken when the burst loads
   always_comb begin
-    split_log2 = (i_bridge[cmd.port].mrrs >= 3'd2) ? 4'd9 : 4'd7 + 4'(i_bridge[cmd.port].mrrs);
-    boundary   = ((cur_r >> split_log2) + 1'b1) << split_log2;
-    if ((cmd.kind == KIND_MEM) && (boundary < end_r)) begin
+    load_log2 = (i_bridge[cmd.port].mrrs >= 3'd2) ? 4'd9 : 4'd7 + 4'(i_bridge[cmd.port].mrrs);
+    load_last = load_end - 1'b1;
+    if (cmd.kind == KIND_MEM) begin
+      load_splits = SPLITS_W'((load_last >> load_log2) -
+                              ({1'b0, cmd.addr[PAGE_W-1:0]} >> load_log2)) + 1'b1;
+    end else begin
+      load_splits = SPLITS_W'(1);
+    end
+  end
+
+  // A burst refused at its wait limit is answered as one SLVERR split
+  always_comb begin
+    cmd_eff = cmd;
+    if (refuse_r) begin
+      cmd_eff.kind = KIND_ANSWER;
+      cmd_eff.resp = AXI_SLVERR;
+      cmd_eff.ones = 1'b0;
+    end
+  end
+
+  always_comb begin
+    boundary = ((cur_r >> split_log2_r) + 1'b1) << split_log2_r;
+    if ((cmd_eff.kind == KIND_MEM) && (boundary < end_r)) begin
       split_end = boundary;
     end else begin
       split_end = end_r;
     end
   end
 
+  assign split_tlp = cmd_eff.kind inside {KIND_MEM, KIND_IO, KIND_CFG0, KIND_CFG1};
+  assign split_class = split_tlp ? CLASS_W'(cmd_eff.port) : CLASS_W'(NUM_PORTS);
+
   assign lrd_count_ok = (32'(lrd_count) + 32'(p1_valid_r && p1_local_r)) < LRD_DEPTH;
-  assign split_go = split_busy_r && entry_avail && ((cmd.kind != KIND_LOCAL) || lrd_count_ok);
+  assign split_go = split_busy_r && entry_avail && room_ok &&
+      ((cmd_eff.kind != KIND_LOCAL) || lrd_count_ok);
   assign split_last = (split_end == end_r);
   assign entry_take = split_go;
   assign cmd_pop = split_go && split_last;
@@ -216,10 +265,105 @@ module tdy_axi_out_rd
 
   always_ff @(posedge i_clk) begin
     if (!split_busy_r) begin
-      cur_r <= {1'b0, cmd.addr[PAGE_W-1:0]};
-      end_r <= load_end;
+      cur_r         <= {1'b0, cmd.addr[PAGE_W-1:0]};
+      end_r         <= load_end;
+      split_log2_r  <= load_log2;
+      splits_left_r <= load_splits;
     end else if (split_go) begin
-      cur_r <= split_end;
+      cur_r         <= split_end;
+      splits_left_r <= splits_left_r - 1'b1;
+    end else if (refuse_r) begin
+      splits_left_r <= SPLITS_W'(1);
+    end
+  end
+
+  // ENTRY SHARES
+  // Each port may hold at most PORT_LIMIT entries, enough for its 64 tags
+  // and one more burst of the largest split count. Each port also keeps
+  // PORT_RESERVE entries, and reads without a TLP LOCAL_RESERVE, that no other
+  // class may take, so a port whose device stops answering leaves the others
+  // their share. A burst starts only when all its splits fit.
+  logic [FREE_COUNT_W-1:0] class_used_r  [NUM_CLASSES];
+  logic [FREE_COUNT_W-1:0] free_count_r;
+  logic [FREE_COUNT_W-1:0] class_short   [NUM_CLASSES];
+  logic [FREE_COUNT_W-1:0] class_room    [NUM_CLASSES];
+  logic [FREE_COUNT_W-1:0] owed;
+  logic [     CLASS_W-1:0] release_class;
+
+  function automatic int unsigned class_reserve(input int unsigned c);
+    return (c < NUM_PORTS) ? PORT_RESERVE : LOCAL_RESERVE;
+  endfunction
+
+  function automatic int unsigned class_limit(input int unsigned c);
+    return (c < NUM_PORTS) ? PORT_LIMIT : READ_ENTRIES;
+  endfunction
+
+  if (NUM_PORTS * PORT_RESERVE + LOCAL_RESERVE > READ_ENTRIES) begin : g_share_size
+    $error("read entries do not cover the reserved shares");
+  end
+
+  assign release_class = i_release_tlp ? CLASS_W'(i_release_port) : CLASS_W'(NUM_PORTS);
+
+  always_comb begin
+    owed = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (32'(class_used_r[c]) < class_reserve(c)) begin
+        class_short[c] = FREE_COUNT_W'(class_reserve(c)) - class_used_r[c];
+      end else begin
+        class_short[c] = '0;
+      end
+      owed = owed + class_short[c];
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      class_room[c] = FREE_COUNT_W'(class_limit(c)) - class_used_r[c];
+      if (free_count_r - (owed - class_short[c]) < class_room[c]) begin
+        class_room[c] = free_count_r - (owed - class_short[c]);
+      end
+    end
+  end
+
+  assign room_ok = (FREE_COUNT_W'(splits_left_r) <= class_room[split_class]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        class_used_r[c] <= '0;
+      end
+      free_count_r <= FREE_COUNT_W'(READ_ENTRIES);
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        class_used_r[c] <= class_used_r[c] +
+            FREE_COUNT_W'(entry_take && (split_class == CLASS_W'(c))) -
+            FREE_COUNT_W'(i_release && (release_class == CLASS_W'(c)));
+      end
+      free_count_r <= free_count_r - FREE_COUNT_W'(entry_take) + FREE_COUNT_W'(i_release);
+    end
+  end
+
+  // WAIT LIMIT
+  // A burst whose port is at its share waits at the splitter, and so AR
+  // waits behind it. The wait is bounded like a non-posted write in its
+  // queue: past the port's transmit stall limit the burst is answered SLVERR.
+  logic [TIMER_US_W-1:0] wait_us_r;
+  logic                  blocked;
+
+  assign blocked = split_busy_r && split_tlp && !room_ok && !split_started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !split_busy_r) begin
+      wait_us_r       <= '0;
+      refuse_r        <= 1'b0;
+      split_started_r <= 1'b0;
+    end else begin
+      if (split_go) begin
+        split_started_r <= 1'b1;
+      end
+      if (blocked && i_tick_1us && (wait_us_r != '1)) begin
+        wait_us_r <= wait_us_r + 1'b1;
+      end
+      if (blocked && (i_tx_stall_us[cmd.port] != '0) && (wait_us_r > i_tx_stall_us[cmd.port])) begin
+        refuse_r <= 1'b1;
+      end
     end
   end
 
@@ -243,11 +387,11 @@ module tdy_axi_out_rd
     if (split_go) begin
       p1_entry_r <= entry_next;
       p1_id_r    <= cmd_id;
-      p1_cmd_r   <= cmd;
+      p1_cmd_r   <= cmd_eff;
       p1_start_r <= cur_r;
       p1_end_r   <= split_end;
       p1_last_r  <= split_last;
-      p1_local_r <= (cmd.kind == KIND_LOCAL);
+      p1_local_r <= (cmd_eff.kind == KIND_LOCAL);
     end
   end
 
@@ -622,6 +766,34 @@ module tdy_axi_out_rd
   a_free_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_take |-> 32'(entry_next) < READ_ENTRIES);
+
+  a_take_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_take |-> free_count_r != '0);
+
+  a_reserves_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r >= owed);
+
+  a_refuse_before_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    split_go && refuse_r |-> !split_started_r && split_last);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_share_check
+    a_port_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(class_used_r[p]) <= PORT_LIMIT);
+  end
+
+  logic [31:0] used_total;
+  always_comb begin
+    used_total = 32'(free_count_r);
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) used_total = used_total + 32'(class_used_r[c]);
+  end
+
+  a_share_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total == READ_ENTRIES);
+
+  a_release_class_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release |-> class_used_r[release_class] != '0);
 `endif
 
 endmodule

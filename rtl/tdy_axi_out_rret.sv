@@ -29,6 +29,8 @@ module tdy_axi_out_rret
     input  logic            [             3:0] i_pick_lines,
     output logic                               o_release,
     output logic            [     TRACK_W-1:0] o_release_entry,
+    output logic            [      PORT_W-1:0] o_release_port,
+    output logic                               o_release_tlp,     // the entry sent a TLP
 
     // COMPLETION BUFFERS
     output logic [NUM_PORTS-1:0]             o_cbuf_rd,
@@ -273,6 +275,8 @@ module tdy_axi_out_rret
 
   assign o_release       = beat_go && beat_last;
   assign o_release_entry = cur_r.entry;
+  assign o_release_port  = cur_r.info.port;
+  assign o_release_tlp   = cur_r.info.kind inside {KIND_MEM, KIND_IO, KIND_CFG0, KIND_CFG1};
 
   // Completion buffer read and line return
   logic [NUM_PORTS-1:0] cbuf_rd_r;

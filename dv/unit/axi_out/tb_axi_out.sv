@@ -162,6 +162,7 @@ module tb_axi_out;
   localparam logic [63:0] PREF_TRANS = 64'h0000_0080_0000_0000;
 
   bit [NP-1:0] np_block = '0;  // hold a port's tdy_tag without tags
+  bit [NP-1:0] rsp_hold = '0;  // a port's device stops answering
   int p_rready = 100;
   int p_bready = 100;
   int p_txp = 100;
@@ -454,10 +455,17 @@ module tb_axi_out;
   endfunction
 
   // Expected splits and beats of one read
-  task automatic expect_read(int id, logic [63:0] addr, int len, int size, int burst);
+  // A refused read is answered SLVERR with zero data and sends no request
+  task automatic expect_read(int id, logic [63:0] addr, int len, int size, int burst,
+                             bit refused = 0);
     dec_t d;
     longint start, aligned, stop, split_size;
     d = ref_decode(addr, len, size, burst);
+    if (refused) begin
+      d.kind = K_ANSWER;
+      d.resp = 2'b10;
+      d.ones = 0;
+    end
     start = longint'(addr[11:0]);
     aligned = start & ~((longint'(1) << size) - 1);
     if (d.kind inside {K_IO, K_CFG0, K_CFG1, K_LOCAL}) stop = aligned + (longint'(1) << size);
@@ -763,7 +771,7 @@ module tb_axi_out;
 
   bit abort = 0;  // reset in progress, drop the transfer being driven
 
-  task automatic issue_ar(req_t r);
+  task automatic issue_ar(req_t r, bit refused = 0);
     arid = IDW'(r.id);
     araddr = r.addr;
     arlen = 8'(r.len);
@@ -772,7 +780,7 @@ module tb_axi_out;
     arvalid = 1'b1;
     while (!arready && !abort) @(negedge clk);
     if (!abort) begin
-      expect_read(r.id, r.addr, r.len, r.size, r.burst);
+      expect_read(r.id, r.addr, r.len, r.size, r.burst, refused);
       @(negedge clk);
     end
     arvalid = 1'b0;
@@ -1057,7 +1065,7 @@ module tb_axi_out;
     for (int p = 0; p < NP; p++) begin
       rsp_valid[p] <= 1'b0;
       for (int i = 0; i < pend[p].size(); i++) begin
-        if (pend[p][i].due <= cycle) begin
+        if (pend[p][i].due <= cycle && !rsp_hold[p]) begin
           pend_t e;
           e = pend[p][i];
           pend[p].delete(i);
@@ -1391,6 +1399,104 @@ module tb_axi_out;
     drain(20000);
   endtask
 
+  // A port whose device stops answering holds at most its share of the
+  // tracker. Reads past the share wait at most the port's stall limit and are
+  // answered SLVERR, and reads to the other ports keep flowing.
+  localparam int PORT_SHARE = 96;  // 64 tags and one 4 KB burst of 128-byte splits
+  localparam int READ_ENTRIES = TRACKS - 16;
+  localparam int TICK_CYCLES = 9;
+
+  longint ar_wait_worst;
+
+  task automatic issue_ar_timed(req_t r, bit refused, longint limit);
+    longint t0;
+    bit done;
+    t0 = cycle;
+    done = 0;
+    fork
+      begin
+        issue_ar(r, refused);
+        done = 1;
+      end
+      begin
+        while (!done && cycle - t0 <= limit) @(negedge clk);
+      end
+    join_any
+    if (!done) begin
+      fail($sformatf("AR to port %0d held for more than %0d cycles", port_of(r), limit));
+      abort = 1;
+      wait (done);
+      abort = 0;
+    end
+    if (cycle - t0 > ar_wait_worst) ar_wait_worst = cycle - t0;
+  endtask
+
+  function automatic int port_of(req_t r);
+    return int'((r.addr - AXI_MEM32) >> 24) - 16;
+  endfunction
+
+  task automatic test_port_share();
+    int stall, extra, refused_id_reads;
+    longint ar_limit, t0, took;
+    bit others_done;
+    setup_config(0);
+    stall = 4;
+    stall_us[0] = 24'(stall);
+    rsp_hold[0] = 1'b1;
+    // Per read past the share: the wait limit and the tick that starts it
+    ar_limit = longint'((stall + 2) * TICK_CYCLES + 40);
+    // Enough reads for the port alone to have taken every read entry before
+    extra = READ_ENTRIES - PORT_SHARE + 20;
+    refused_id_reads = 4;
+    ar_wait_worst = 0;
+    @(negedge clk);
+    for (int i = 0; i < PORT_SHARE; i++) begin
+      issue_ar_timed(mem_read(100 + i % 4, 0, i), 0, 200);
+    end
+    // Fresh IDs, so the refused reads can return at once
+    for (int i = 0; i < extra; i++) begin
+      issue_ar_timed(mem_read(104 + i % 8, 0, PORT_SHARE + i), 1, ar_limit);
+    end
+    $display("port share: %0d reads past the share refused, worst AR wait %0d cycles", extra,
+             ar_wait_worst);
+    // Refused reads behind held reads of the same ID keep their order
+    for (int i = 0; i < refused_id_reads; i++) begin
+      issue_ar_timed(mem_read(100 + i, 0, PORT_SHARE + extra + i), 1, ar_limit);
+    end
+
+    // Reads to ports 1 to 3, one in ten to the held port
+    t0 = cycle;
+    ar_wait_worst = 0;
+    for (int i = 0; i < 200; i++) begin
+      if (i % 10 == 9) begin
+        issue_ar_timed(mem_read(104 + i % 8, 0, 400 + i), 1, ar_limit);
+      end else begin
+        issue_ar_timed(mem_read(120 + i % 8, 1 + i % 3, i), 0, ar_limit);
+      end
+    end
+    others_done = 0;
+    for (int t = 0; t < 3000 && !others_done; t++) begin
+      @(posedge clk);
+      others_done = 1;
+      for (int id = 104; id < 128; id++) if (exp_r[id].size() != 0) others_done = 0;
+    end
+    took = cycle - t0;
+    $display("port share: 180 reads to other ports and 20 refused in %0d cycles, worst AR wait %0d",
+             took, ar_wait_worst);
+    check(others_done, "reads to ports 1 to 3 or refused reads held behind the held port");
+    // Reads to the other ports only wait for the refused reads ahead of them
+    check(took <= 20 * ar_limit + 2000, $sformatf("other ports slowed to %0d cycles", took));
+    for (int id = 100; id < 104; id++) begin
+      check(exp_r[id].size() != 0, $sformatf("read ID %0d ended while its port does not answer",
+                                             id));
+    end
+
+    // The port answers again: its held reads end, then the refused ones of the same IDs
+    rsp_hold[0] = 1'b0;
+    drain(50000);
+    stall_us[0] = '0;
+  endtask
+
   // Non-posted writes never hold W: queue full and wait limit give SLVERR
   task automatic test_np_expiry();
     longint t_start, t_w;
@@ -1528,6 +1634,8 @@ module tb_axi_out;
     $display("busy port test done at cycle %0d, %0d errors", cycle, errors);
     test_np_expiry();
     $display("wait limit test done at cycle %0d, %0d errors", cycle, errors);
+    test_port_share();
+    $display("port share test done at cycle %0d, %0d errors", cycle, errors);
     test_reset();
     $display("reset test done at cycle %0d, %0d errors", cycle, errors);
 

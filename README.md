@@ -43,7 +43,8 @@ still missing or failing.
 - Eight outbound windows to memory, I/O and configuration space, ECAM decode
   with the root ports' own Type 1 headers served locally, CfgRd0/CfgWr0 and
   CfgRd1/CfgWr1 through the ports, master abort and DECERR.
-- A 240-entry read tracker with per-ID return order, reads split per tag with
+- A 240-entry read tracker with per-ID return order and per-port shares (at
+  most 96 entries per port, 32 kept for each), reads split per tag with
   reserved completion-buffer lines, early B for posted writes and per-ID B
   order across early and late responses. Non-posted writes wait for a tag
   outside the W channel, under the transmit stall limit.
@@ -286,7 +287,7 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
+- A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`) runs with seed 1 in the regular run. Not tested there: a slot event and its W1C in the same cycle, and a device inserted behind a switch.
