@@ -432,11 +432,14 @@ module tdy_tag
 
     if (upd_apply) begin
       unique case (upd_kind)
+        // A retry not yet sent is dropped with the request it belongs to
         EV_END, EV_TIMEOUT: begin
-          state_nxt[upd_idx] = to_quarantine ? ST_QUAR : ST_FREE;
-          stamp_nxt[upd_idx] = now;
+          state_nxt[upd_idx]  = to_quarantine ? ST_QUAR : ST_FREE;
+          stamp_nxt[upd_idx]  = now;
+          resend_nxt[upd_idx] = 1'b0;
         end
         EV_CRS: begin
+          resend_nxt[upd_idx] = 1'b0;
           if (answer) begin
             state_nxt[upd_idx] = ST_FREE;
           end else begin
@@ -561,6 +564,7 @@ module tdy_tag
   logic [LINES-1:0] busy_in_span;
   logic [NUM_ENTRIES-1:0] open_vec;
   logic [NUM_ENTRIES-1:0] free_all;
+  logic [NUM_ENTRIES-1:0] pend_vec;
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
@@ -571,6 +575,7 @@ module tdy_tag
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       open_vec[e] = (state_r[e] == ST_PEND) || (state_r[e] == ST_CRS_WAIT);
       free_all[e] = state_r[e] == ST_FREE;
+      pend_vec[e] = state_r[e] == ST_PEND;
     end
   end
 
@@ -623,6 +628,13 @@ module tdy_tag
 
   a_tag_free_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_free |-> o_np_ready);
+
+  // A CRS retry is only scheduled for, and sent by, a request still waiting
+  a_retry_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (resend_r & ~pend_vec) == '0);
+
+  a_retry_send_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rs_send |-> pend_vec[rs2_idx]);
 
 `endif
 
