@@ -337,6 +337,22 @@ also linked into its port's pending list and waits there until the port's
 only its own pending list, so reads to other ports go on. AR is accepted while
 the read command queue has room, and the splitter takes one entry per split.
 
+Order against posted writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read must reach the link after every posted write to its port whose AW
+handshake came in an earlier cycle, even when the write's W beats are still
+arriving. Every AW marks its response slot as pending from its handshake
+until its decode shows no posted memory write or the last line of its last
+TLP has been taken by ``o_txp``. Once decoded, the mark names the write's
+port. An AR takes the set of pending slots of its handshake cycle with it
+through the decode, and the splitter does not split a read that sends a TLP
+while any of those slots is still pending for the read's port. Slots leave
+the set as their writes are queued, so a read at the splitter never waits
+for a later write that takes the same slot. A read that waits holds the
+splitter, and reads behind it wait too, until the write's W beats have
+arrived and its TLPs are queued, which the transmit stall limit bounds.
+
 Entry shares
 ~~~~~~~~~~~~
 
@@ -489,9 +505,10 @@ and every R and B response (data, RRESP, RLAST, BRESP and order per ID) is
 compared. Directed parts cover a port without tags next to busy ports, the
 non-posted write queue with its wait limit, a port that stops answering with
 reads piling up past its share while reads to the other ports keep flowing,
-reset in mid-traffic and the latencies above, and 64-beat bursts with full
-strobes at three split sizes (TLP count, and one W beat and one posted line
-per cycle).
+a read whose AR comes while an earlier write to its port still waits for its
+W beats, reset in mid-traffic and the latencies above, and 64-beat bursts with
+full strobes at three split sizes (TLP count, and one W beat and one posted
+line per cycle).
 
 .. code-block:: sh
 
@@ -513,6 +530,10 @@ Limits
 * Reads of different IDs interleave on R at split boundaries.
 * A read to a port at its share holds AR for every port for up to the port's
   transmit stall limit before it is answered SLVERR.
+* A read that waits for an earlier posted write to its port holds the reads
+  behind it. While the read is still in the command queue, a slot whose write
+  ends and that a later AW takes again keeps the read waiting for that later
+  write too.
 * A refused read keeps its entry until the earlier reads of its ID have
   returned. Refused reads that share an ID with the reads of a port that
   stopped answering therefore fill the class of reads without a TLP (its 16

@@ -99,12 +99,69 @@ module tdy_axi_out
     end
   end
 
+  // POSTED WRITE ORDER
+  // Every AW marks its response slot until its decode shows no posted write
+  // or its last TLP has been taken by the port. An AR carries the marks of
+  // its cycle, so an AW in the same cycle does not count as earlier.
+  logic           [    B_SLOTS-1:0]              wpend_r;
+  logic           [    B_SLOTS-1:0]              wdec_r;
+  logic           [     PORT_W-1:0]              wport_r      [B_SLOTS];
+  logic           [  NUM_PORTS-1:0][B_SLOTS-1:0] wpend_port;
+  logic                                          aw_accept;
+  logic           [   B_SLOT_W-1:0]              aw_slot;
+  logic                                          aw_cmd_valid;
+  logic           [   B_SLOT_W-1:0]              aw_cmd_slot;
+  tdy_out_cmd_t                                  aw_cmd;
+  tdy_out_bdone_t [NUM_WR_DONE-1:0]              wr_done;
+  tdy_out_bdone_t                                lwr_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wpend_r <= '0;
+      wdec_r  <= '0;
+    end else begin
+      if (aw_cmd_valid) begin
+        wdec_r[aw_cmd_slot] <= 1'b1;
+        if (aw_cmd.kind != KIND_MEM) begin
+          wpend_r[aw_cmd_slot] <= 1'b0;
+        end
+      end
+      for (int unsigned d = 0; d < NUM_WR_DONE; d++) begin
+        if (wr_done[d].valid) begin
+          wpend_r[wr_done[d].slot] <= 1'b0;
+        end
+      end
+      if (lwr_done.valid) begin
+        wpend_r[lwr_done.slot] <= 1'b0;
+      end
+      if (aw_accept) begin
+        wpend_r[aw_slot] <= 1'b1;
+        wdec_r[aw_slot]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_cmd_valid) begin
+      wport_r[aw_cmd_slot] <= aw_cmd.port;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned s = 0; s < B_SLOTS; s++) begin
+        wpend_port[p][s] = wpend_r[s] && (!wdec_r[s] || (wport_r[s] == PORT_W'(p)));
+      end
+    end
+  end
+
   // READ DECODE
-  logic                      ar_ready;
-  logic                      ar_accept;
-  logic                      ar_cmd_valid;
-  logic         [S_ID_W-1:0] ar_cmd_id;
-  tdy_out_cmd_t              ar_cmd;
+  logic                       ar_ready;
+  logic                       ar_accept;
+  logic                       ar_cmd_valid;
+  logic         [ S_ID_W-1:0] ar_cmd_id;
+  tdy_out_cmd_t               ar_cmd;
+  logic         [B_SLOTS-1:0] ar_cmd_wait;
 
   assign o_s_arready = ar_ready;
   assign ar_accept   = i_s_arvalid && ar_ready;
@@ -112,13 +169,13 @@ module tdy_axi_out
   tdy_axi_out_dec #(
       .NUM_PORTS(NUM_PORTS),
       .ID_W     (S_ID_W),
-      .SIDE_W   (1)
+      .SIDE_W   (B_SLOTS)
   ) u_ar_dec (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_valid         (ar_accept),
       .i_id            (i_s_arid),
-      .i_side          (1'b0),
+      .i_side          (wpend_r),
       .i_addr          (i_s_araddr),
       .i_len           (i_s_arlen),
       .i_size          (i_s_arsize),
@@ -129,21 +186,13 @@ module tdy_axi_out
       .i_port_contained(i_port_contained),
       .o_valid         (ar_cmd_valid),
       .o_id            (ar_cmd_id),
-      // The read decode carries no side data
-      // verilator lint_off PINCONNECTEMPTY
-      .o_side          (),
-      // verilator lint_on PINCONNECTEMPTY
+      .o_side          (ar_cmd_wait),
       .o_cmd           (ar_cmd)
   );
 
   // WRITE DECODE
-  logic                        aw_slot_ready;
-  logic         [B_SLOT_W-1:0] aw_slot;
-  logic                        aw_queue_ready;
-  logic                        aw_accept;
-  logic                        aw_cmd_valid;
-  logic         [B_SLOT_W-1:0] aw_cmd_slot;
-  tdy_out_cmd_t                aw_cmd;
+  logic aw_slot_ready;
+  logic aw_queue_ready;
 
   assign o_s_awready = aw_slot_ready && aw_queue_ready;
   assign aw_accept   = i_s_awvalid && o_s_awready;
@@ -214,6 +263,8 @@ module tdy_axi_out
       .i_cmd_valid     (ar_cmd_valid),
       .i_cmd_id        (ar_cmd_id),
       .i_cmd           (ar_cmd),
+      .i_cmd_wait      (ar_cmd_wait),
+      .i_wpend         (wpend_port),
       .i_glb_ctl       (i_glb_ctl),
       .i_bridge        (i_bridge),
       .o_np_valid      (o_np_valid),
@@ -288,14 +339,12 @@ module tdy_axi_out
   );
 
   // WRITE SIDE
-  logic                             w_ready;
-  logic                             lwr_valid;
-  tdy_lcfg_req_t                    lwr;
-  logic           [     PORT_W-1:0] lwr_port;
-  logic           [   B_SLOT_W-1:0] lwr_slot;
-  logic                             lwr_take;
-  tdy_out_bdone_t [NUM_WR_DONE-1:0] wr_done;
-  tdy_out_bdone_t                   lwr_done;
+  logic                         w_ready;
+  logic                         lwr_valid;
+  tdy_lcfg_req_t                lwr;
+  logic          [  PORT_W-1:0] lwr_port;
+  logic          [B_SLOT_W-1:0] lwr_slot;
+  logic                         lwr_take;
 
   assign o_s_wready = w_ready && live_r;
 

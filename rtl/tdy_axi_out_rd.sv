@@ -12,11 +12,15 @@ module tdy_axi_out_rd
     input logic i_rst_n,
 
     // DECODED AR
-    output logic                    o_ar_ready,
-    input  logic                    i_ar_accept,
-    input  logic                    i_cmd_valid,
-    input  logic         [ID_W-1:0] i_cmd_id,
-    input  tdy_out_cmd_t            i_cmd,
+    output logic                       o_ar_ready,
+    input  logic                       i_ar_accept,
+    input  logic                       i_cmd_valid,
+    input  logic         [   ID_W-1:0] i_cmd_id,
+    input  tdy_out_cmd_t               i_cmd,
+    input  logic         [B_SLOTS-1:0] i_cmd_wait,   // posted writes whose AW came first
+
+    // POSTED WRITES STILL TO BE QUEUED, PER PORT
+    input logic [NUM_PORTS-1:0][B_SLOTS-1:0] i_wpend,
 
     input tdy_glb_ctl_t                    i_glb_ctl,
     input tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,
@@ -103,25 +107,26 @@ module tdy_axi_out_rd
   assign o_ar_ready = ar_ready_r;
 
   // COMMAND QUEUE
-  logic                    cmd_valid;
-  logic         [ID_W-1:0] cmd_id;
-  tdy_out_cmd_t            cmd;
-  logic                    cmd_push_ready;
+  logic                       cmd_valid;
+  logic         [   ID_W-1:0] cmd_id;
+  tdy_out_cmd_t               cmd;
+  logic         [B_SLOTS-1:0] cmd_wait;
+  logic                       cmd_push_ready;
 
   // Unused FIFO outputs are left open
   // verilator lint_off PINCONNECTEMPTY
   tdy_fifo #(
-      .WIDTH($bits(tdy_out_cmd_t) + ID_W),
+      .WIDTH($bits(tdy_out_cmd_t) + ID_W + B_SLOTS),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(i_cmd_valid),
-      .i_push_data ({i_cmd_id, i_cmd}),
+      .i_push_data ({i_cmd_wait, i_cmd_id, i_cmd}),
       .o_push_ready(cmd_push_ready),
       .o_pop_valid (cmd_valid),
-      .o_pop_data  ({cmd_id, cmd}),
+      .o_pop_data  ({cmd_wait, cmd_id, cmd}),
       .i_pop_ready (cmd_pop),
       .o_count     ()
   );
@@ -197,6 +202,8 @@ module tdy_axi_out_rd
   logic                        split_tlp;
   logic         [ CLASS_W-1:0] split_class;
   logic                        room_ok;
+  logic         [ B_SLOTS-1:0] write_wait_r;
+  logic                        write_first;
 
   // Burst end, clamped to the 4 KB page
   always_comb begin
@@ -242,11 +249,24 @@ module tdy_axi_out_rd
     end
   end
 
-  assign split_tlp = cmd_eff.kind inside {KIND_MEM, KIND_IO, KIND_CFG0, KIND_CFG1};
+  assign split_tlp   = cmd_eff.kind inside {KIND_MEM, KIND_IO, KIND_CFG0, KIND_CFG1};
   assign split_class = split_tlp ? CLASS_W'(cmd_eff.port) : CLASS_W'(NUM_PORTS);
 
+  // A read for a port follows the posted writes to that port whose AW came
+  // first, so they reach the link ahead of it. A slot drops out of the wait
+  // once its write is queued, before the slot can be taken by a later AW.
+  always_ff @(posedge i_clk) begin
+    if (!split_busy_r) begin
+      write_wait_r <= cmd_wait & i_wpend[cmd.port];
+    end else begin
+      write_wait_r <= write_wait_r & i_wpend[cmd.port];
+    end
+  end
+
+  assign write_first = split_tlp && (write_wait_r != '0);
+
   assign lrd_count_ok = (32'(lrd_count) + 32'(p1_valid_r && p1_local_r)) < LRD_DEPTH;
-  assign split_go = split_busy_r && entry_avail && room_ok &&
+  assign split_go = split_busy_r && entry_avail && room_ok && !write_first &&
       ((cmd_eff.kind != KIND_LOCAL) || lrd_count_ok);
   assign split_last = (split_end == end_r);
   assign entry_take = split_go;

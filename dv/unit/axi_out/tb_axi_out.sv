@@ -1497,6 +1497,47 @@ module tb_axi_out;
     stall_us[0] = '0;
   endtask
 
+  // A read whose AR comes while the W beats of an earlier posted write to its
+  // port still arrive leaves for tdy_tag only after the write's last line has
+  // been taken by the port. A read to another port does not wait for it.
+  longint first_np_cycle[NP];
+  longint last_txp_cycle[NP];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      if (rst_n && np_valid[p] && np_ready[p] && first_np_cycle[p] < 0) first_np_cycle[p] = cycle;
+      if (rst_n && txp_valid[p] && txp_ready[p] && txp[p].eop) last_txp_cycle[p] = cycle;
+    end
+  end
+
+  task automatic test_read_after_write();
+    req_t w;
+    setup_config(0);
+    for (int round = 0; round < 4; round++) begin
+      longint t_w;
+      w.id = 70;
+      w.addr = AXI_MEM32 + 64'(mem_base(1)) + 64'h3000 + 64'(round * 64);
+      w.len = 3;
+      w.size = 6;
+      w.burst = 1;
+      for (int p = 0; p < NP; p++) first_np_cycle[p] = -1;
+      @(negedge clk);
+      issue_aw(w);
+      // The other port's read comes first, the same port's read right after
+      issue_ar(mem_read(71, 2, 8 + round));
+      issue_ar(mem_read(72, 1, 48 + round));
+      repeat (30 + 10 * round) @(negedge clk);
+      t_w = cycle;
+      send_w(1);
+      drain(2000);
+      check(first_np_cycle[2] >= 0 && first_np_cycle[2] < t_w,
+            $sformatf("read to port 2 waited for a write to port 1 (round %0d)", round));
+      check(first_np_cycle[1] > last_txp_cycle[1],
+            $sformatf("read to port 1 at cycle %0d passed the write ending at %0d (round %0d)",
+                      first_np_cycle[1], last_txp_cycle[1], round));
+    end
+  endtask
+
   // Non-posted writes never hold W: queue full and wait limit give SLVERR
   task automatic test_np_expiry();
     longint t_start, t_w;
@@ -1636,6 +1677,8 @@ module tb_axi_out;
     $display("wait limit test done at cycle %0d, %0d errors", cycle, errors);
     test_port_share();
     $display("port share test done at cycle %0d, %0d errors", cycle, errors);
+    test_read_after_write();
+    $display("read after write test done at cycle %0d, %0d errors", cycle, errors);
     test_reset();
     $display("reset test done at cycle %0d, %0d errors", cycle, errors);
 
