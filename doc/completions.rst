@@ -80,7 +80,8 @@ Accepting requests
 ------------------
 
 ``tdy_axi_out`` offers one ``tdy_np_req_t`` at a time on ``i_np_valid`` and
-``i_np``. The request passes through a two-deep input register, so
+``i_np``. It carries the header and, for a write, one data DW, not a
+transmit line. The request passes through a two-deep input register, so
 ``o_np_ready`` is a register and the unit accepts one request per cycle.
 ``o_tag_free`` is high when a free entry exists, neither input register
 holds a request and no flush walk runs, so a request offered on the next cycle is allocated without
@@ -218,6 +219,8 @@ A CRS completion for a configuration request is handled in ``tdy_tag``. With
 answered at once with ``RSP_CRS_VISIBLE``. Otherwise the entry enters CRS wait.
 Once ``i_crs_interval_us`` ticks have passed, the stored header and data DW are
 sent again with the same tag, and the entry is Pending with a fresh timeout.
+A retry that is still waiting for ``o_txn`` when its request is answered, for
+example by a timeout, is dropped.
 When ``i_crs_limit_us`` ticks have passed since the first CRS of the request,
 the request is answered with ``RSP_UR`` instead, so software sees a device that
 never became ready as absent. A CRS completion for any other request is
@@ -433,8 +436,9 @@ Structure
      - update port: picks a completion event, the flush walk or a scan event
        and decides what it does to its entry
    * - ``tdy_tag_fwd``
-     - transmit register towards ``tdy_ord_tx`` and the CRS retry sender with
-       its header RAM
+     - transmit register towards ``tdy_ord_tx``, which holds the header and
+       data DW and builds the line at its output, and the CRS retry sender
+       with its header RAM
    * - ``tdy_tag_pkg``
      - entry states and event kinds
 

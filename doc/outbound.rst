@@ -250,8 +250,8 @@ transmit stall limit, after which it accepts and discards.
 Non-posted writes
 ~~~~~~~~~~~~~~~~~
 
-A configuration or I/O write is one beat. Its DW goes into bytes [3:0] of the
-request line with First BE from the strobes of the addressed bytes. The write
+A configuration or I/O write is one beat. Its DW goes into the data DW of the
+request with First BE from the strobes of the addressed bytes. The write
 takes one of 16 non-posted write slots, of which a port may hold at most 4,
 and enters its port's queue of 4. A slot is held until the write is answered.
 The W channel never waits for a tag:
