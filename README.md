@@ -43,7 +43,8 @@ still missing or failing.
 - Eight outbound windows to memory, I/O and configuration space, ECAM decode
   with the root ports' own Type 1 headers served locally, CfgRd0/CfgWr0 and
   CfgRd1/CfgWr1 through the ports, master abort and DECERR.
-- A 240-entry read tracker with per-ID return order, reads split per tag with
+- A 240-entry read tracker with per-ID return order and per-port shares (at
+  most 96 entries per port, 32 kept for each), reads split per tag with
   reserved completion-buffer lines, early B for posted writes and per-ID B
   order across early and late responses. Non-posted writes wait for a tag
   outside the W channel, under the transmit stall limit.
@@ -329,7 +330,7 @@ Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make
 Weaknesses:
 - A CRS retry that still waits for the transmit register when its request times out is sent after the timeout answer, while the tag is in quarantine, because the timeout leaves the entry's retry flag set. Its completion can then come back after the quarantine ends, when the tag may belong to a new request. The bounded check `make formal` (task `retry`) finds it at step 14 with 2 entries; no simulation test covers it.
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
+- A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`, `hp_w1c_race`, `hp_switch_insert`) runs with seed 1 in the regular run. `hp_w1c_race` places the event relative to the W1C with paths it measures on an idle subordinate, so a W1C under traffic is not placed to the cycle.
@@ -339,7 +340,7 @@ Weaknesses:
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
-- When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept).
+- `tdy_inb` passes one error event per cycle for its write and read paths. When both log in one cycle and again in the next, the bits of the later read event are added to the held one without their header, so if they are the port's first unmasked error the header log holds the held event's header.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
