@@ -52,14 +52,13 @@ Slot  Source
 3     ``tdy_cpl``
 4     ``tdy_tag``
 5     ``tdy_ord_tx``
-6     ``tdy_inb`` (inbound write and read paths)
+6     ``tdy_inb`` write path
 7     ``tdy_msg``
+8     ``tdy_inb`` read path and completion builder
 ===== =====================================================
 
-``tdy_inb`` passes one event per cycle for its write and read paths. When
-both log in one cycle the read event follows a cycle later, and when that
-meets two new events its bits are added to the held event without their
-header (README known issues).
+The write and read paths of ``tdy_inb`` are slots of their own, so two of
+their events in one cycle or in two cycles running each keep their header.
 
 Error table
 -----------

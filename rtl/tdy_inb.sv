@@ -58,7 +58,8 @@ module tdy_inb
     input  logic         i_txc_ready,
 
     output logic         o_idle,
-    output tdy_err_evt_t o_err_evt
+    output tdy_err_evt_t o_wr_err_evt,
+    output tdy_err_evt_t o_rd_err_evt
 );
 
   // WRITE PATH
@@ -132,55 +133,18 @@ module tdy_inb
   );
 
   // ERROR EVENTS
-  // One event leaves per cycle. When both paths log in one cycle the read
-  // event waits in a register, and if that register is still taken its
-  // status bits ride on the event that leaves, without their header.
-  logic         held_valid_r;
-  tdy_err_evt_t held_r;
-  logic         wr_valid;
-  logic         rd_valid;
-  tdy_err_evt_t evt_out;
-
-  assign wr_valid = (wr_evt.unc != '0) || (wr_evt.cor != '0);
-  assign rd_valid = (rd_evt.unc != '0) || (rd_evt.cor != '0);
-
-  always_comb begin
-    if (held_valid_r) begin
-      evt_out = held_r;
-      if (wr_valid && rd_valid) begin
-        evt_out.unc = held_r.unc | rd_evt.unc;
-        evt_out.cor = held_r.cor | rd_evt.cor;
-      end
-    end else if (wr_valid) begin
-      evt_out = wr_evt;
-    end else begin
-      evt_out = rd_evt;
-    end
-  end
-
+  // The two paths report to tdy_err as sources of their own, so events of
+  // both in one cycle keep their own headers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_valid_r <= 1'b0;
-      o_err_evt <= '0;
+      o_wr_err_evt <= '0;
+      o_rd_err_evt <= '0;
     end else begin
-      o_err_evt <= evt_out;
-      if (held_valid_r) begin
-        held_valid_r <= wr_valid || rd_valid;
-        held_r <= wr_valid ? wr_evt : rd_evt;
-      end else begin
-        held_valid_r <= wr_valid && rd_valid;
-        held_r <= rd_evt;
-      end
+      o_wr_err_evt <= wr_evt;
+      o_rd_err_evt <= rd_evt;
     end
   end
 
-  assign o_idle = wr_idle && rd_idle && !held_valid_r;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_held_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_valid_r |-> (held_r.unc != '0) || (held_r.cor != '0));
-`endif
+  assign o_idle = wr_idle && rd_idle;
 
 endmodule

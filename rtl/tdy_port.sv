@@ -134,7 +134,8 @@ module tdy_port
   tdy_err_evt_t                      cpl_err_evt;
   tdy_err_evt_t                      tag_err_evt;
   tdy_err_evt_t                      ord_err_evt;
-  tdy_err_evt_t                      inb_err_evt;
+  tdy_err_evt_t                      inb_wr_err_evt;
+  tdy_err_evt_t                      inb_rd_err_evt;
 
   // DATA LINK LAYER
   logic                              dll_link_up;
@@ -355,7 +356,8 @@ module tdy_port
       .o_txc           (inb_txc),
       .i_txc_ready     (inb_txc_ready),
       .o_idle          (inb_idle),
-      .o_err_evt       (inb_err_evt)
+      .o_wr_err_evt    (inb_wr_err_evt),
+      .o_rd_err_evt    (inb_rd_err_evt)
   );
 
   // TRANSMIT SIDE
@@ -496,7 +498,8 @@ module tdy_port
       .i_cpl_err_evt       (cpl_err_evt),
       .i_tag_err_evt       (tag_err_evt),
       .i_ord_err_evt       (ord_err_evt),
-      .i_inb_err_evt       (inb_err_evt),
+      .i_inb_wr_err_evt    (inb_wr_err_evt),
+      .i_inb_rd_err_evt    (inb_rd_err_evt),
       .i_err_msg_valid     (err_msg_valid),
       .i_err_msg           (err_msg),
       .i_chk_dpc_trigger   (chk_dpc_trigger),

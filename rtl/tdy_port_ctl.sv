@@ -49,7 +49,8 @@ module tdy_port_ctl
     input tdy_err_evt_t i_cpl_err_evt,
     input tdy_err_evt_t i_tag_err_evt,
     input tdy_err_evt_t i_ord_err_evt,
-    input tdy_err_evt_t i_inb_err_evt,
+    input tdy_err_evt_t i_inb_wr_err_evt,
+    input tdy_err_evt_t i_inb_rd_err_evt,
     input logic         i_err_msg_valid,
     input tdy_err_msg_t i_err_msg,
 
@@ -97,9 +98,10 @@ module tdy_port_ctl
   localparam int unsigned SRC_CPL = 3;
   localparam int unsigned SRC_TAG = 4;
   localparam int unsigned SRC_ORD = 5;
-  localparam int unsigned SRC_INB = 6;
+  localparam int unsigned SRC_INB_WR = 6;
   localparam int unsigned SRC_MSG = 7;
-  localparam int unsigned NUM_SOURCES = 8;
+  localparam int unsigned SRC_INB_RD = 8;
+  localparam int unsigned NUM_SOURCES = 9;
 
   tdy_err_evt_t [NUM_SOURCES-1:0] err_evt;
 
@@ -109,7 +111,8 @@ module tdy_port_ctl
   assign err_evt[SRC_CPL] = i_cpl_err_evt;
   assign err_evt[SRC_TAG] = i_tag_err_evt;
   assign err_evt[SRC_ORD] = i_ord_err_evt;
-  assign err_evt[SRC_INB] = i_inb_err_evt;
+  assign err_evt[SRC_INB_WR] = i_inb_wr_err_evt;
+  assign err_evt[SRC_INB_RD] = i_inb_rd_err_evt;
 
   // LINK REQUESTS
   logic cfg_link_disable;

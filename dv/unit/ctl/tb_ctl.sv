@@ -94,7 +94,7 @@ module tb_ctl
 );
 
   localparam int unsigned NUM_PORTS = 4;
-  localparam int unsigned NUM_SOURCES = 8;  // as in tdy_port
+  localparam int unsigned NUM_SOURCES = 9;  // as in tdy_port
 
   tdy_glb_ctl_t                          glb_ctl;
   tdy_port_ctl_t   [NUM_PORTS-1:0]       port_ctl;

@@ -340,7 +340,6 @@ Weaknesses:
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
-- `tdy_inb` passes one error event per cycle for its write and read paths. When both log in one cycle and again in the next, the bits of the later read event are added to the held one without their header, so if they are the port's first unmasked error the header log holds the held event's header.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
