@@ -260,8 +260,11 @@ Ordering
   (non-posted or error) responses. Between IDs the order is free.
 * A read and a write to one address are unordered with each other on AXI, as
   AXI4 allows. A CPU that needs a read to see an earlier write must wait for
-  the write's B. On the link the posted write always leaves before a later
-  read to the same port.
+  the write's B. On the link every TLP of a posted write leaves before a read
+  to the same port whose AR was taken after the write's AW. Such a read waits
+  in the block until the write's last W beat has arrived and its last TLP is
+  queued, so a manager must not make the W data of a write depend on the R
+  data of a read it issues after that write's AW to the same port.
 * Two requests with the same AXI ID to two different ports complete on the
   link independently, and the block still returns their responses in AXI
   order.
