@@ -349,10 +349,15 @@ In the read path the rules take this form:
 * A completion whose first line has been built is finished, so no truncated
   TLP reaches ``i_txc``. The lines already in the output queue (at most 4)
   are still handed over. ``tdy_ord_tx`` flushes them while the link is down.
-* Requests are marked with a link epoch that advances each time the port goes
-  down or is contained. A request of an older epoch is discarded even when
-  the link is back before its data arrives, so no completion of the old link
-  reaches the new one.
+* Every request held when the port goes down or is contained is marked dead
+  in that cycle. The queue in front of the splitter and the request queue of
+  the builder each count their oldest entries that are dead, and the count is
+  set to the queue's fill level in every cycle the port is down. The two plan
+  stages of the builder carry a dead bit that is set the same way. A dead
+  request issues no AR and starts no completion, and its lines are freed in
+  ring order once its R data has arrived. The mark does not depend on how
+  many times the link is lost before the data comes back, so no completion of
+  a request received on an earlier link leaves on a later one.
 * A request cut in the middle of its bursts keeps the lines of the bursts
   already issued, and they are freed when their R data has arrived.
 

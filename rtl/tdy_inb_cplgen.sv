@@ -9,12 +9,11 @@ module tdy_inb_cplgen
     localparam int unsigned LINE_IDX_W = $clog2(RD_LINES),
     localparam int unsigned LPTR_W = LINE_IDX_W + 1
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic               i_down,
-    input logic [EPOCH_W-1:0] i_epoch,
-    input logic [        7:0] i_root_bus,
-    input logic [        2:0] i_mps,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_down,
+    input logic [7:0] i_root_bus,
+    input logic [2:0] i_mps,
 
     // READ REQUESTS FROM THE SPLITTER
     input  logic            i_req_valid,
@@ -98,6 +97,8 @@ module tdy_inb_cplgen
   tdy_rd_cpl_req_t                   cq_head;
   logic                              cq_pop;
   logic            [REQ_COUNT_W-1:0] cq_count;
+  logic            [REQ_COUNT_W-1:0] cq_dead_r;  // requests at the head of a lost link
+  logic                              cq_head_dead;
 
   tdy_fifo #(
       .WIDTH($bits(tdy_rd_cpl_req_t)),
@@ -114,6 +115,22 @@ module tdy_inb_cplgen
       .i_pop_ready (cq_pop),
       .o_count     (cq_count)
   );
+
+  // LOST-LINK MARK
+  // Every request queued when the link goes down is counted as dead at that
+  // cycle. A count of the oldest entries cannot wrap, whatever the number of
+  // link losses before they reach the head.
+  assign cq_head_dead = cq_head.dead || (cq_dead_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cq_dead_r <= '0;
+    end else if (i_down) begin
+      cq_dead_r <= cq_count + REQ_COUNT_W'(i_req_valid && o_req_ready) - REQ_COUNT_W'(cq_pop);
+    end else if (cq_pop && cq_dead_r != '0) begin
+      cq_dead_r <= cq_dead_r - 1'b1;
+    end
+  end
 
   // UR COMPLETIONS
   // Built as the refused request arrives, kept in arrival order.
@@ -181,6 +198,7 @@ module tdy_inb_cplgen
   logic            [ END_W-1:0] pa_end_r;
   logic            [ END_W-1:0] pa_bc_r;
   tdy_rd_cpl_req_t              pa_req_r;
+  logic                         pa_dead_r;
   logic            [LPTR_W-1:0] pa_line0_r;
   logic                         pa_tog_r;
 
@@ -212,7 +230,13 @@ module tdy_inb_cplgen
       alloc_line_r <= '0;
       tog_r        <= 1'b0;
       pa_valid_r   <= 1'b0;
+      pa_dead_r    <= 1'b0;
     end else begin
+      if (i_down) begin
+        pa_dead_r <= 1'b1;
+      end else if (pa_load) begin
+        pa_dead_r <= cq_head_dead;
+      end
       if (pa_load) begin
         pa_valid_r <= 1'b1;
       end else if (pa_ready) begin
@@ -250,6 +274,7 @@ module tdy_inb_cplgen
   // The byte range and line count are spent by the plan stages.
   tdy_rd_cpl_req_t              pb_req_r;
   // verilator lint_on UNUSEDSIGNAL
+  logic                         pb_dead_r;
   logic                         pb_tog_r;
   logic            [LPTR_W-1:0] pb_first_r;  // first buffer line
   logic            [LPTR_W-1:0] pb_last_r;  // last buffer line
@@ -279,10 +304,18 @@ module tdy_inb_cplgen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pb_valid_r <= 1'b0;
-    end else if (pa_valid_r && pb_ready) begin
-      pb_valid_r <= 1'b1;
-    end else if (pb_ready) begin
-      pb_valid_r <= 1'b0;
+      pb_dead_r  <= 1'b0;
+    end else begin
+      if (pa_valid_r && pb_ready) begin
+        pb_valid_r <= 1'b1;
+      end else if (pb_ready) begin
+        pb_valid_r <= 1'b0;
+      end
+      if (i_down) begin
+        pb_dead_r <= 1'b1;
+      end else if (pa_valid_r && pb_ready) begin
+        pb_dead_r <= pa_dead_r;
+      end
     end
   end
 
@@ -339,8 +372,7 @@ module tdy_inb_cplgen
   assign err_hit = i_err_pending && ((i_err_line - tail_r) <= last_dist);
   assign has_lines = !pb_req_r.zero && !pb_req_r.ur;
   // A completion that has started finishes, whatever the link does.
-  assign discard = (step_r == '0) && (pb_req_r.dead || (pb_req_r.epoch != i_epoch) || i_down
-      || (failed_r && (failed_tog_r == pb_tog_r)));
+  assign discard = (step_r == '0) && (pb_dead_r || i_down || (failed_r && (failed_tog_r == pb_tog_r)));
   assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(d_valid_r && d_emit_r)
       < (OUT_COUNT_W + 1)'(OUT_DEPTH);
 
@@ -548,6 +580,14 @@ module tdy_inb_cplgen
   a_cpl_within_mps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pb_valid_r && has_lines |-> pb_hdr_r.dw0.length <= LEN_W'(128));
+
+  // nothing of a lost link starts a completion
+  a_dead_no_cpl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ca_go || one_go || (step_go && step_r == '0)) |-> !pb_dead_r && !i_down);
+
+  a_dead_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_dead_r <= cq_count);
 
   a_one_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

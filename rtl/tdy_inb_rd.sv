@@ -57,19 +57,14 @@ module tdy_inb_rd
   // LINK STATE
   logic down;
   logic down_r;
-  logic [EPOCH_W-1:0] epoch_r;
 
   assign down = !i_dl_up || i_contained;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      down_r  <= 1'b1;
-      epoch_r <= '0;
+      down_r <= 1'b1;
     end else begin
       down_r <= down;
-      if (down && !down_r) begin
-        epoch_r <= epoch_r + 1'b1;
-      end
     end
   end
 
@@ -93,6 +88,9 @@ module tdy_inb_rd
   logic                          rq_pop;
   logic         [RQ_COUNT_W-1:0] rq_count;
   logic         [RQ_COUNT_W+1:0] rq_pending;
+  logic                          rq_push;
+  logic         [RQ_COUNT_W-1:0] rq_dead_r;  // requests at the head of a lost link
+  logic                          rq_head_dead;
 
   assign rq_pending = (RQ_COUNT_W + 2)'(rq_count) + (RQ_COUNT_W + 2)'(in_valid_r)
       + (RQ_COUNT_W + 2)'(win_valid_r) + (RQ_COUNT_W + 2)'(xl_valid_r);
@@ -175,7 +173,7 @@ module tdy_inb_rd
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(xl_valid_r && !down_r),
+      .i_push_valid(rq_push),
       .i_push_data (xl_req_r),
       .o_push_ready(rq_push_ready),
       .o_pop_valid (rq_pop_valid),
@@ -183,6 +181,23 @@ module tdy_inb_rd
       .i_pop_ready (rq_pop),
       .o_count     (rq_count)
   );
+
+  // LOST-LINK MARK
+  // Every request queued when the link goes down is counted as dead at that
+  // cycle, so it is discarded however late it reaches the head and however
+  // many link losses pass before it does.
+  assign rq_push = xl_valid_r && !down_r;
+  assign rq_head_dead = down || (rq_dead_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_dead_r <= '0;
+    end else if (down) begin
+      rq_dead_r <= rq_count + RQ_COUNT_W'(rq_push) - RQ_COUNT_W'(rq_pop);
+    end else if (rq_pop && rq_dead_r != '0) begin
+      rq_dead_r <= rq_dead_r - 1'b1;
+    end
+  end
 
   // BURST SPLIT
   // The head request is cut at every multiple of the burst size, sampled
@@ -233,10 +248,9 @@ module tdy_inb_rd
     cq_push = 1'b0;
     rq_pop = 1'b0;
     cq_req = rq_head.cpl;
-    cq_req.epoch = epoch_r;
-    cq_req.dead = down;
+    cq_req.dead = rq_head_dead;
     if (rq_pop_valid) begin
-      if (down) begin
+      if (rq_head_dead) begin
         // a request cut by link loss keeps only the lines already reserved
         rq_pop = !sp_active_r || cq_ready;
         cq_push = sp_active_r && cq_ready;
@@ -434,7 +448,6 @@ module tdy_inb_rd
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_down       (down_r),
-      .i_epoch      (epoch_r),
       .i_root_bus   (i_glb_ctl.root_bus),
       .i_mps        (i_bridge.mps),
       .i_req_valid  (cq_push),
@@ -475,6 +488,16 @@ module tdy_inb_rd
 
   a_no_ar_when_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !down);
+
+  // no AR for a request of a lost link
+  a_no_ar_when_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> rq_dead_r == '0);
+
+  a_dead_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_dead_r <= rq_count);
+
+  a_no_live_push_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_push && down |-> cq_req.dead);
 
   a_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

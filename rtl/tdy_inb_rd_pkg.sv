@@ -6,7 +6,6 @@ package tdy_inb_rd_pkg;
   localparam int unsigned OFF_W = 12;  // byte offset inside the 4 KB page
   localparam int unsigned END_W = 13;  // exclusive end offset, up to 4096
   localparam int unsigned REQ_LINES_W = 7;  // buffer lines of one request, up to 64
-  localparam int unsigned EPOCH_W = 2;
 
   // Bytes a read returns, [start, stop) inside its 4 KB page
   typedef struct packed {
@@ -22,8 +21,7 @@ package tdy_inb_rd_pkg;
     logic [REQ_LINES_W-1:0] lines;  // read-return lines reserved
     logic                   zero;
     logic                   ur;     // no inbound window hits any more
-    logic                   dead;   // link down or containment, discard
-    logic [EPOCH_W-1:0]     epoch;
+    logic                   dead;   // received on a lost link, discard
     tdy_tlp_hdr_t           hdr;
   } tdy_rd_cpl_req_t;
 

@@ -7,6 +7,9 @@ module tb_inb_rd;
   localparam int READ_SLOTS = 128;
   localparam real READ_TARGET = 19.4;  // payload bytes per cycle, MRRS 512 reads at 85 %
   localparam int THROUGHPUT_LATENCY = 300;
+  localparam int LOSS_LATENCY = 2200;  // AXI read latency across five link losses
+  localparam int LOSS_UP_CYCLES = 300;
+  localparam int RETRAIN_CYCLES = 200;
   localparam logic [7:0] ROOT_BUS = 8'h00;
 
   logic clk = 1'b0;
@@ -712,6 +715,84 @@ module tb_inb_rd;
              failed - start_fail);
   endtask
 
+  // Five losses in a row (four link downs, then containment) with AXI data
+  // that outlasts every retrain. Data of reads from every earlier link comes
+  // back while a later link is up, and none of them may be answered.
+  task automatic long_latency_loss_phase();
+    int start_fail;
+    int n;
+    bit live_left;
+    int split_dead;  // losses that found requests queued before the splitter
+    int built_dead;  // and in the request queue of the builder
+    start_fail = failed;
+    split_dead = 0;
+    built_dead = 0;
+    set_modes(1, 1);
+    lat_min = LOSS_LATENCY;
+    lat_max = LOSS_LATENCY + 50;
+    for (int loss = 0; loss < 5; loss++) begin
+      for (int i = 0; i < 12; i++) begin
+        if ($urandom_range(0, 99) < 10) gen_ur();
+        else gen_read(128, 0);
+      end
+      repeat (LOSS_UP_CYCLES) @(posedge clk);
+      if (bursts.size() == 0) fail($sformatf("loss %0d: no AXI read outstanding", loss));
+      link_is_up = 0;
+      if (loss == 4) contained <= 1'b1;
+      else dl_up <= 1'b0;
+      foreach (outstanding[k]) outstanding[k].cut = 1;
+      rd_queue.delete();
+      ur_queue.delete();
+      repeat (3) @(posedge clk);
+      if (u_dut.rq_dead_r != 0) split_dead++;
+      if (u_dut.u_cplgen.cq_dead_r != 0) built_dead++;
+      repeat (RETRAIN_CYCLES - 3) @(posedge clk);
+      if (bursts.size() == 0) fail($sformatf("loss %0d: AXI data back within the retrain", loss));
+      link_is_up = 1;
+      contained <= 1'b0;
+      dl_up <= 1'b1;
+      @(posedge clk);
+    end
+
+    // reads of the last link, behind the lines of the lost ones
+    for (int i = 0; i < 40; i++) begin
+      if ($urandom_range(0, 99) < 10) gen_ur();
+      else gen_read(128, 0);
+    end
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+      live_left = 0;
+      foreach (outstanding[k]) if (!outstanding[k].cut) live_left = 1;
+    end while ((live_left || rd_queue.size() != 0 || ur_queue.size() != 0 || bursts.size() != 0
+                || !idle) && n < 100000);
+    if (n == 100000)
+      fail($sformatf("lost-link reads: not idle, %0d bursts, idle %0d", bursts.size(), idle));
+    foreach (outstanding[k]) begin
+      if (!outstanding[k].cut) fail($sformatf("request %h of the last link not answered", k));
+    end
+    foreach (outstanding[k]) begin
+      keys_in_use.delete(k);
+      outstanding.delete(k);
+    end
+    if (events.size() != 0) begin
+      fail($sformatf("%0d error events without their completion", events.size()));
+      events.delete();
+    end
+    if (split_dead == 0 || built_dead == 0)
+      fail($sformatf(
+           "losses with queued requests: %0d before the splitter, %0d in the builder",
+           split_dead,
+           built_dead
+           ));
+    lat_min = 1;
+    lat_max = 40;
+    random_phase("after lost-link reads", 200, 128, 10);
+    $display("phase lost-link reads (%0d and %0d losses with queued requests): %0d failures",
+             split_dead, built_dead, failed - start_fail);
+  endtask
+
   task automatic throughput_phase();
     longint start_cycle, start_bytes, n;
     real rate;
@@ -843,6 +924,7 @@ module tb_inb_rd;
     err_permille = 0;
     link_loss_phase(4, 0);
     link_loss_phase(3, 1);
+    long_latency_loss_phase();
     throughput_phase();
 
     $display("reads %0d, refused requests %0d, most bursts outstanding %0d", n_reads, n_urs,

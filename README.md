@@ -296,7 +296,6 @@ Weaknesses:
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
-- The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept).
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
