@@ -324,7 +324,8 @@ lines free again. It returns one header credit and ``ceil(Length / 4)`` data cre
 ``tdy_dll`` accepted but the port dropped (errors, fence, silently dropped
 messages) returns its credits at its end beat. An overflowed TLP returns
 nothing. Types with infinite credits return nothing, and a type with infinite
-data credits returns data credits of zero.
+data credits returns data credits of zero. The descriptor queue of such a type
+does not store the data credits of its TLPs.
 
 Both events can happen in one cycle, so returns collect in per-type counters
 and ``o_fc_return`` hands out one header credit per cycle together with all

@@ -253,7 +253,9 @@ TLP boundaries, round robin.
 
 A request queue of 32 entries lies between the splitter and the builder, so
 at most 32 read requests are split and not yet fully answered, and 8 more
-wait in front of the splitter.
+wait in front of the splitter. An entry holds the request header for the
+completions and the error log, 163 bits in all, so the queue is kept in a
+``tdy_ram_1r1w`` through ``tdy_fifo_ram`` (see Memories and FIFOs).
 
 UR completions
 ~~~~~~~~~~~~~~

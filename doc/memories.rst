@@ -2,9 +2,10 @@ Memories and FIFOs
 ==================
 
 Every RAM of the block sits behind one of two wrappers, ``tdy_ram_1p`` and
-``tdy_ram_1r1w``, and every queue of control words uses the flip-flop FIFO
-``tdy_fifo``. The wrappers hide the difference between the simulation model and
-the ASAP7 macros, so a unit never instantiates a macro itself.
+``tdy_ram_1r1w``. Queues of control words use the flip-flop FIFO ``tdy_fifo``,
+or ``tdy_fifo_ram`` when they hold more than 4,096 bits. The wrappers hide the
+difference between the simulation model and the ASAP7 macros, so a unit never
+instantiates a macro itself.
 
 RAMs of one port
 ----------------
@@ -52,6 +53,11 @@ RAMs of one port
      - 1 KB
      - 16 x 512 bit
      - ``tdy_ram_1r1w``
+   * - Read request queue
+     - ``tdy_inb``
+     - 5,216 bit
+     - 32 x 163 bit
+     - ``tdy_ram_1r1w`` in ``tdy_fifo_ram``
 
 The sizes are parameters of the units. The layout build uses two ports with
 every buffer at 4 KB.
@@ -163,6 +169,9 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
    * - Transmit completion data
      - 12 x ``fakeregfile_32x46`` (half the words unused)
      - 8 x ``fakeregfile_64x64``
+   * - Read request queue
+     - 4 x ``fakeregfile_32x46`` (21 bits unused)
+     - 4 x ``fakeregfile_32x46``
 
 The Verilog models shipped with the platform do not match the ``fakeregfile``
 Liberty and LEF views, which have separate read and write ports (``rclk``,
@@ -215,11 +224,33 @@ themselves are not reset. Note that ``o_push_ready`` stays high while
 ``i_rst_n`` is low and pushes are lost, so a unit that exposes a FIFO input as
 its own port must hold its ready low in reset itself.
 
+A ``tdy_fifo`` whose ``WIDTH x DEPTH`` is above 4,096 bits stops elaboration.
+The check is a ``$fatal`` together with an instance of a module that does not
+exist, because Verilator runs with ``-Wno-fatal`` in the unit scripts and would
+only warn on the ``$fatal``. Verilator, slang and Yosys all stop on it.
+
+``tdy_fifo_ram`` has the ports and the flush and ready rules of ``tdy_fifo``
+and keeps its words in a ``tdy_ram_1r1w`` of ``DEPTH`` words. A ``tdy_fifo`` of
+three words after the RAM holds the words read ahead, so the pop data still
+comes from flip-flops. A word pushed while the RAM and the read in flight are
+empty goes straight to that output stage, so an empty queue passes a word in
+one cycle like ``tdy_fifo``. Otherwise a word needs three cycles from push to
+pop. A read is issued while the output stage and the read in flight hold fewer
+than three words, which keeps one word per cycle without a path from
+``i_pop_ready`` to the RAM.
+
+Queues held in flip-flops are kept small by storing only what is used. The
+descriptor queues of ``tdy_rxq`` have one entry per line of their region, and
+the completion region (133 lines at the default credits) has infinite data
+credits, so its entries leave out the credit count (29 instead of 38 bits,
+3,857 bits in all).
+
 Verification
 ------------
 
-``dv/unit/common`` checks the FIFO at depths 1, 3, 4, 5 and 16 against a queue
-model with random push, pop and flush, and both RAM wrappers against array
+``dv/unit/common`` checks the FIFO at depths 1, 3, 4, 5 and 16 and
+``tdy_fifo_ram`` at depths 5, 32 and 150 against a queue model with random
+push, pop and flush, and both RAM wrappers against array
 models at the shapes of the table above, including read-during-write on the two
 port RAM. The same testbench is built twice, once with flip-flops and once with
 ``TDY_RAM_MACROS`` so the tiling and the macro models are exercised.
@@ -227,9 +258,12 @@ port RAM. The same testbench is built twice, once with flip-flops and once with
 .. code-block:: sh
 
    verilator --binary --assert -j 8 --top-module tb_common -Mdir /tmp/build_tx/common \
-     rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv \
+     rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_fifo_ram.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv \
      dv/unit/common/tb_common.sv && /tmp/build_tx/common/Vtb_common +verilator+seed+1
 
 Add ``-DTDY_RAM_MACROS`` for the macro build. The assertions in ``tdy_fifo``
 check the count bounds, that nothing is pushed when full or popped when empty,
-and that the count agrees with the pointers.
+and that the count agrees with the pointers. For ``tdy_fifo_ram`` the model
+accepts a word up to two cycles late on the pop side and flags a longer wait.
+Its assertions check that the count is the sum of the RAM, the read in flight
+and the output stage, and that a read always finds room in the output stage.

@@ -19,6 +19,21 @@ module tdy_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+  localparam int unsigned FLOP_LIMIT = 4096;
+
+  // FLOP LIMIT
+  // Under -Wno-fatal a $fatal is only a warning, so the instance of a module
+  // that does not exist stops every tool on an array above the limit.
+  if (WIDTH * DEPTH > FLOP_LIMIT) begin : g_size_err
+    $fatal(
+        1,
+        "tdy_fifo: %0d x %0d bits is above the %0d-bit flip-flop limit, use a RAM",
+        WIDTH,
+        DEPTH,
+        FLOP_LIMIT
+    );
+    tdy_fifo_above_flop_limit u_above_flop_limit ();
+  end
 
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [PTR_W-1:0] wptr_r;

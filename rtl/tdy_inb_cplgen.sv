@@ -93,6 +93,7 @@ module tdy_inb_cplgen
   // verilator lint_on UNUSEDSIGNAL
 
   // REQUEST QUEUE
+  // Above the flip-flop limit of the specification, so it is kept in a RAM.
   logic                              cq_valid;
   tdy_rd_cpl_req_t                   cq_head;
   logic                              cq_pop;
@@ -100,7 +101,7 @@ module tdy_inb_cplgen
   logic            [REQ_COUNT_W-1:0] cq_dead_r;  // requests at the head of a lost link
   logic                              cq_head_dead;
 
-  tdy_fifo #(
+  tdy_fifo_ram #(
       .WIDTH($bits(tdy_rd_cpl_req_t)),
       .DEPTH(REQ_DEPTH)
   ) u_req_fifo (

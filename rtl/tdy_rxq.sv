@@ -141,6 +141,8 @@ module tdy_rxq
     logic [STAMP_W-1:0]  stamp;
   } rxq_entry_t;
 
+  localparam int unsigned ENTRY_W = $bits(rxq_entry_t);
+
   // Head queue entry
   typedef struct packed {
     tdy_rx_line_t       line;
@@ -479,20 +481,41 @@ module tdy_rxq
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_dq
     localparam int unsigned DEPTH = DQ_DEPTH[r];
+    localparam int unsigned STORE_W = DATA_FINITE[r] ? ENTRY_W : ENTRY_W - CREDIT_W;
     logic [$clog2(DEPTH+1)-1:0] count;
+    logic [STORE_W-1:0] push_word;
+    logic [STORE_W-1:0] pop_word;
+
+    // The data credits of an infinite type are never returned, so they are
+    // not stored. This keeps the queue of the completion region, one entry
+    // per line, inside the flip-flop limit.
+    if (DATA_FINITE[r]) begin : g_credits
+      assign push_word = dq_push_entry;
+      assign dq_pop_entry[r] = pop_word;
+    end else begin : g_no_credits
+      assign push_word = {
+        dq_push_entry.route, dq_push_entry.poisoned, dq_push_entry.lines, dq_push_entry.stamp
+      };
+
+      always_comb begin
+        dq_pop_entry[r] = '0;
+        {dq_pop_entry[r].route, dq_pop_entry[r].poisoned, dq_pop_entry[r].lines,
+         dq_pop_entry[r].stamp} = pop_word;
+      end
+    end
 
     tdy_fifo #(
-        .WIDTH($bits(rxq_entry_t)),
+        .WIDTH(STORE_W),
         .DEPTH(DEPTH)
     ) u_dq (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_flush     (!i_dl_up),
         .i_push_valid(dq_push[r]),
-        .i_push_data (dq_push_entry),
+        .i_push_data (push_word),
         .o_push_ready(dq_push_ready[r]),
         .o_pop_valid (dq_pop_valid[r]),
-        .o_pop_data  (dq_pop_entry[r]),
+        .o_pop_data  (pop_word),
         .i_pop_ready (dq_pop[r]),
         .o_count     (count)
     );

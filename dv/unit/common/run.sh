@@ -7,7 +7,7 @@ cd "$ROOT"
 BUILD=${BUILD_DIR:-/tmp/build_tx/common}
 # JOBS empty: make's job server sets the compile parallelism
 JOBS=${JOBS-8}
-SOURCES="rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv dv/unit/tb_watchdog.sv dv/unit/common/tb_common.sv"
+SOURCES="rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_fifo_ram.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv dv/unit/tb_watchdog.sv dv/unit/common/tb_common.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do
   if [ "$variant" = macros ]; then

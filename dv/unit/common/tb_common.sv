@@ -1,4 +1,4 @@
-// Random self-checking testbench of tdy_fifo, tdy_ram_1p and tdy_ram_1r1w.
+// Random self-checking testbench of tdy_fifo, tdy_fifo_ram, tdy_ram_1p and tdy_ram_1r1w.
 package tb_common_pkg;
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -12,12 +12,14 @@ package tb_common_pkg;
   endfunction
 endpackage
 
-// FIFO against a queue model, with random push, pop and flush.
+// FIFO against a queue model, with random push, pop and flush. A word of
+// tdy_fifo_ram (RAM = 1) may take up to two cycles more to reach the pop side.
 module tb_fifo_check #(
     parameter int unsigned WIDTH = 16,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned PUSH_PCT = 60,
-    parameter int unsigned POP_PCT = 60
+    parameter int unsigned POP_PCT = 60,
+    parameter bit RAM = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,22 +37,41 @@ module tb_fifo_check #(
   logic [$clog2(DEPTH+1)-1:0] count;
   logic [WIDTH-1:0] model[$];
   int unsigned max_seen = 0;
+  int unsigned wait_cycles = 0;  // cycles the model held words and pop_valid was low
 
-  tdy_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (flush),
-      .i_push_valid(push_valid),
-      .i_push_data (push_data),
-      .o_push_ready(push_ready),
-      .o_pop_valid (pop_valid),
-      .o_pop_data  (pop_data),
-      .i_pop_ready (pop_ready),
-      .o_count     (count)
-  );
+  if (RAM) begin : g_ram
+    tdy_fifo_ram #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (flush),
+        .i_push_valid(push_valid),
+        .i_push_data (push_data),
+        .o_push_ready(push_ready),
+        .o_pop_valid (pop_valid),
+        .o_pop_data  (pop_data),
+        .i_pop_ready (pop_ready),
+        .o_count     (count)
+    );
+  end else begin : g_flops
+    tdy_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (flush),
+        .i_push_valid(push_valid),
+        .i_push_data (push_data),
+        .o_push_ready(push_ready),
+        .o_pop_valid (pop_valid),
+        .o_pop_data  (pop_data),
+        .i_pop_ready (pop_ready),
+        .o_count     (count)
+    );
+  end
 
   always @(negedge i_clk) begin
     push_valid <= ($urandom_range(99) < PUSH_PCT);
@@ -64,7 +85,13 @@ module tb_fifo_check #(
     if (!i_rst_n) begin
       model.delete();
     end else begin
-      check(pop_valid == (model.size() != 0), $sformatf("fifo %0d pop_valid", DEPTH));
+      if (RAM) begin
+        check(!pop_valid || model.size() != 0, $sformatf("fifo_ram %0d pop_valid", DEPTH));
+        wait_cycles = (model.size() != 0 && !pop_valid) ? wait_cycles + 1 : 0;
+        check(wait_cycles <= 2, $sformatf("fifo_ram %0d word not offered", DEPTH));
+      end else begin
+        check(pop_valid == (model.size() != 0), $sformatf("fifo %0d pop_valid", DEPTH));
+      end
       check(push_ready == (model.size() < DEPTH), $sformatf("fifo %0d push_ready", DEPTH));
       check(32'(count) == model.size(), $sformatf(
             "fifo %0d count %0d model %0d", DEPTH, count, model.size()));
@@ -286,6 +313,39 @@ module tb_common;
       .PUSH_PCT(55),
       .POP_PCT(50)
   ) u_fifo_16 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_done (done)
+  );
+
+  // RAM FIFOS
+  tb_fifo_check #(
+      .WIDTH(163),
+      .DEPTH(32),
+      .RAM  (1)
+  ) u_fifo_ram_32 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_done (done)
+  );
+  tb_fifo_check #(
+      .WIDTH(20),
+      .DEPTH(5),
+      .PUSH_PCT(40),
+      .POP_PCT(70),
+      .RAM(1)
+  ) u_fifo_ram_5 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_done (done)
+  );
+  tb_fifo_check #(
+      .WIDTH(100),
+      .DEPTH(150),
+      .PUSH_PCT(90),
+      .POP_PCT(20),
+      .RAM(1)
+  ) u_fifo_ram_150 (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_done (done)

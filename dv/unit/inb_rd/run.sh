@@ -8,7 +8,7 @@ status=0
 
 verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_inb_rd --Mdir "$BUILD/tb_inb_rd" \
-  "$RTL/tdy_pkg.sv" "$RTL/tdy_inb_rd_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_ram_1r1w.sv" \
+  "$RTL/tdy_pkg.sv" "$RTL/tdy_inb_rd_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_ram_1r1w.sv" "$RTL/tdy_fifo_ram.sv" \
   "$RTL/tdy_inb_cplgen.sv" "$RTL/tdy_inb_rd.sv" \
   "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/inb_rd/tb_inb_rd.sv" \
   > "$BUILD/tb_inb_rd.log" 2>&1 || { tail -30 "$BUILD/tb_inb_rd.log"; exit 2; }
