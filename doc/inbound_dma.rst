@@ -240,8 +240,9 @@ The builder plans each completion in two register stages (MPS cut and Byte
 Count, then DW count and buffer lines) and then reads one buffer line per
 cycle. The first completion of a request that does not start on a 64-byte
 boundary is rotated by the DW offset, which costs one extra read cycle.
-Completions leave through an output queue of 4 lines towards ``i_txc``, whose
-lines are held stable until taken.
+Completions leave through an output queue of 3 lines towards ``i_txc``, whose
+lines are held stable until taken. A line is counted from its buffer read, one
+cycle before it enters the queue, so three lines keep one line per cycle.
 
 The completions of one request go out in address order. The builder in this
 release serves read requests in the order they arrived, but the order between
@@ -349,7 +350,7 @@ In the read path the rules take this form:
 * An AR already offered stays offered until it is accepted, as AXI requires.
   No AR is offered while the port is down or contained.
 * A completion whose first line has been built is finished, so no truncated
-  TLP reaches ``i_txc``. The lines already in the output queue (at most 4)
+  TLP reaches ``i_txc``. The lines already in the output queue (at most 3)
   are still handed over. ``tdy_ord_tx`` flushes them while the link is down.
 * Every request held when the port goes down or is contained is marked dead
   in that cycle. The queue in front of the splitter and the request queue of

@@ -48,7 +48,7 @@ module tdy_inb_cplgen
     output tdy_err_evt_t o_err_evt
 );
 
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 3;  // a line per cycle over the read and data stages
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned DW_W = 11;
