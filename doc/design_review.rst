@@ -210,3 +210,16 @@ test or run that covers the finding, or says that none does yet.
        reports the link down, then starts afresh on the next link up.
      - top-level ``block_reset``; ``ctl`` unit test (disable held after reset
        until link down)
+   * - S7
+     - Host reads of a port wait for AXI data with a latency longer than a
+       retrain, and the link is lost four times in a row. A two-bit link epoch
+       on each request comes round to the value the reads were marked with,
+       so their completions leave on the fifth link.
+     - high
+     - Every request queued in the read path is marked dead in the cycle the
+       port goes down or is contained: each request queue counts its oldest
+       dead entries, and the plan stages of the completion builder carry a
+       dead bit. Nothing compares a counter that can wrap.
+     - ``inb_rd`` unit test, phase lost-link reads (2,200-cycle AXI latency,
+       four link losses and one containment, reads outstanding at each);
+       assertions ``a_no_ar_when_dead`` and ``a_dead_no_cpl``

@@ -4,7 +4,7 @@ import sys
 from pathlib import Path
 
 # Endpoints in these modules count for the unit that instantiates them
-SHARED_MODULES = {"tdy_fifo", "tdy_ram_1p", "tdy_ram_1r1w"}
+SHARED_MODULES = {"tdy_fifo", "tdy_fifo_ram", "tdy_ram_1p", "tdy_ram_1r1w"}
 
 
 def fail(message):

@@ -309,6 +309,7 @@ Weaknesses:
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
+- The synthesis and timing figures were measured before the request queue of the inbound read path moved from flip-flops into a RAM (four `fakeregfile_32x46` per port) and before its completion output queue went from 4 to 3 lines; `make synth` has not been run again.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The stock flow's synthesis script calls `renames -wire`, which the installed Yosys does not have (it has `rename -wire`), so `make pnr` will need its own synthesis step; `make synth` uses `syn/synth.tcl`.
 - The 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx` and the read-return pick of `tdy_axi_out` are timed in the full run with at least +1,149 ps before wires (see Synthesis and timing). The worst of them, from the current entry of the read return through the round-robin pick and the tracker lookup of `tdy_axi_out_rd` back to `id_r`, has about 38 cell levels, so it is the first to need a register stage if the wires of the layout take that margin.
