@@ -373,7 +373,8 @@ module tdy_inb_cplgen
   assign err_hit = i_err_pending && ((i_err_line - tail_r) <= last_dist);
   assign has_lines = !pb_req_r.zero && !pb_req_r.ur;
   // A completion that has started finishes, whatever the link does.
-  assign discard = (step_r == '0) && (pb_dead_r || i_down || (failed_r && (failed_tog_r == pb_tog_r)));
+  assign discard = (step_r == '0) && (pb_dead_r || i_down
+      || (failed_r && (failed_tog_r == pb_tog_r)));
   assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(d_valid_r && d_emit_r)
       < (OUT_COUNT_W + 1)'(OUT_DEPTH);
 
