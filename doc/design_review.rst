@@ -235,3 +235,16 @@ test or run that covers the finding, or says that none does yet.
        applied before a new error of the same cycle.
      - ``ctl`` unit test (two slots in one cycle and in two cycles running,
        both orders; clear in the cycle of a new error; masked repeat)
+   * - S7
+     - Host reads of a port wait for AXI data with a latency longer than a
+       retrain, and the link is lost four times in a row. A two-bit link epoch
+       on each request comes round to the value the reads were marked with,
+       so their completions leave on the fifth link.
+     - high
+     - Every request queued in the read path is marked dead in the cycle the
+       port goes down or is contained: each request queue counts its oldest
+       dead entries, and the plan stages of the completion builder carry a
+       dead bit. Nothing compares a counter that can wrap.
+     - ``inb_rd`` unit test, phase lost-link reads (2,200-cycle AXI latency,
+       four link losses and one containment, reads outstanding at each);
+       assertions ``a_no_ar_when_dead`` and ``a_dead_no_cpl``

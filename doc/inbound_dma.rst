@@ -240,8 +240,9 @@ The builder plans each completion in two register stages (MPS cut and Byte
 Count, then DW count and buffer lines) and then reads one buffer line per
 cycle. The first completion of a request that does not start on a 64-byte
 boundary is rotated by the DW offset, which costs one extra read cycle.
-Completions leave through an output queue of 4 lines towards ``i_txc``, whose
-lines are held stable until taken.
+Completions leave through an output queue of 3 lines towards ``i_txc``, whose
+lines are held stable until taken. A line is counted from its buffer read, one
+cycle before it enters the queue, so three lines keep one line per cycle.
 
 The completions of one request go out in address order. The builder in this
 release serves read requests in the order they arrived, but the order between
@@ -253,7 +254,9 @@ TLP boundaries, round robin.
 
 A request queue of 32 entries lies between the splitter and the builder, so
 at most 32 read requests are split and not yet fully answered, and 8 more
-wait in front of the splitter.
+wait in front of the splitter. An entry holds the request header for the
+completions and the error log, 163 bits in all, so the queue is kept in a
+``tdy_ram_1r1w`` through ``tdy_fifo_ram`` (see Memories and FIFOs).
 
 UR completions
 ~~~~~~~~~~~~~~
@@ -347,12 +350,17 @@ In the read path the rules take this form:
 * An AR already offered stays offered until it is accepted, as AXI requires.
   No AR is offered while the port is down or contained.
 * A completion whose first line has been built is finished, so no truncated
-  TLP reaches ``i_txc``. The lines already in the output queue (at most 4)
+  TLP reaches ``i_txc``. The lines already in the output queue (at most 3)
   are still handed over. ``tdy_ord_tx`` flushes them while the link is down.
-* Requests are marked with a link epoch that advances each time the port goes
-  down or is contained. A request of an older epoch is discarded even when
-  the link is back before its data arrives, so no completion of the old link
-  reaches the new one.
+* Every request held when the port goes down or is contained is marked dead
+  in that cycle. The queue in front of the splitter and the request queue of
+  the builder each count their oldest entries that are dead, and the count is
+  set to the queue's fill level in every cycle the port is down. The two plan
+  stages of the builder carry a dead bit that is set the same way. A dead
+  request issues no AR and starts no completion, and its lines are freed in
+  ring order once its R data has arrived. The mark does not depend on how
+  many times the link is lost before the data comes back, so no completion of
+  a request received on an earlier link leaves on a later one.
 * A request cut in the middle of its bursts keeps the lines of the bursts
   already issued, and they are freed when their R data has arrived.
 

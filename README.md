@@ -338,7 +338,6 @@ Weaknesses:
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
-- The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
@@ -353,6 +352,7 @@ Weaknesses:
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
+- The synthesis and timing figures were measured before the request queue of the inbound read path moved from flip-flops into a RAM (four `fakeregfile_32x46` per port) and before its completion output queue went from 4 to 3 lines; `make synth` has not been run again.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
 - The stock flow's synthesis script calls `renames -wire`, which the installed Yosys does not have (it has `rename -wire`), so `make pnr` will need its own synthesis step; `make synth` uses `syn/synth.tcl`.
 - The 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx` and the read-return pick of `tdy_axi_out` are timed in the full run with at least +1,149 ps before wires (see Synthesis and timing). The worst of them, from the current entry of the read return through the round-robin pick and the tracker lookup of `tdy_axi_out_rd` back to `id_r`, has about 38 cell levels, so it is the first to need a register stage if the wires of the layout take that margin.
