@@ -162,28 +162,36 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 	[ $$failed -eq 0 ]
 
 # FORMAL
-# Unbounded proofs by k-induction (smtbmc with yices) of tag exclusivity at
-# four entries and of the containment fence, each harness with its cover run.
-# sby exits non-zero on a failed, undecided or broken run, and a run that
-# hangs is stopped by the time limit, so either fails the target. The CRS
-# retry check of the tag table is a known failure (README) and fails the
-# target only if it cannot run.
+# Every run is HARNESS/TASK of formal/HARNESS/HARNESS.sby, and the runs go side
+# by side under make -j. sby exits non-zero on a failed, undecided or broken
+# run, and a run that hangs is stopped by the time limit, so either fails.
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_LIMIT = timeout 900
-FORMAL_TASKS = tag_kind4 tag_cover tag_retry fence_prove fence_cover
+FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover
 
-formal:
-	rm -rf $(addprefix $(FORMAL_DIR)/,$(FORMAL_TASKS))
-	mkdir -p $(FORMAL_DIR)
-	cd formal/tag && $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_kind4 kind4
-	cd formal/tag && $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_cover cover
-	cd formal/fence && $(FORMAL_LIMIT) sby -f fence.sby -d $(FORMAL_DIR)/fence_prove prove
-	cd formal/fence && $(FORMAL_LIMIT) sby -f fence.sby -d $(FORMAL_DIR)/fence_cover cover
-	cd formal/tag && status=0; $(FORMAL_LIMIT) sby -f tag.sby -d $(FORMAL_DIR)/tag_retry retry \
-	  > /dev/null || status=$$?; \
-	  if [ $$status -eq 2 ]; then echo "tag_retry: FAIL, known issue"; \
-	  elif [ $$status -ne 0 ]; then echo "tag_retry: did not run"; exit 1; \
-	  else echo "tag_retry: PASS"; fi
+$(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS))): $(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(dir $@)
+	@rm -rf $(FORMAL_DIR)/$* $@
+	@cd formal/$(dir $*) && if $(FORMAL_LIMIT) sby -f $(subst /,,$(dir $*)).sby \
+	    -d $(FORMAL_DIR)/$* $(notdir $*) > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo fail > $@; \
+	fi
+
+formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS)))
+	@failed=0; passed=0; \
+	for run in $(FORMAL_RUNS); do \
+	  if [ "$$(cat $(FORMAL_DIR)/$$run.result)" = pass ]; then \
+	    echo "PASS formal $$run: $$(grep -m1 -o 'DONE (.*)' $(FORMAL_DIR)/$$run.log)"; \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL formal $$run:"; tail -n 5 $(FORMAL_DIR)/$$run.log; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # MODEL CHECKING (outside CI)
 model:
@@ -205,6 +213,8 @@ mutants-top:
 
 # The top-level models are the longest builds, so they are started first.
 ci: tb-build lint elab test formal mutants
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD)

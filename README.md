@@ -120,7 +120,7 @@ environment for cocotbext-pcie.
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
 | `make flops` | flop bits of the full build after Yosys `proc` and memory mapping, before any optimisation, per module type and per instance, with every memory left in flops (`build/flops/report.txt`, outside CI) |
-| `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the CRS retry check (see Formal proofs) |
+| `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the bounded CRS retry check, side by side (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
@@ -184,7 +184,7 @@ harness's reference state to the design sit in the harness.
 | The read side of `tdy_rxq` starts only committed TLPs and its heads pass on only started ones, so no TLP from behind the fence reaches `tdy_ord_rx` | as above | as above | as above | proved | same run |
 | Reachability: timeout, containment and CRS answers, refusal, reuse after a timeout, configuration request sent | `tdy_tag` (task `cover`) | 2 entries | smtbmc yices, cover depth 24 | all reached | 34 s |
 | Reachability: commit, trigger, release while contained, head output behind a closed fence, overflow trigger, fence opening | fence (task `cover`) | as the fence proof | smtbmc yices, cover depth 24 | all reached | 66 s |
-| A CRS retry leaves only for a request that is still open | `tdy_tag` (task `retry`) | 2 entries | smtbmc yices, bounded, depth 16 | fails at step 14 (known issue) | 42 s |
+| A CRS retry leaves only for a request that is still open | `tdy_tag` (task `retry`) | 2 entries | smtbmc yices, bounded, depth 16 | holds to depth 16 (bounded) | 10 s |
 
 The run times are those of one `make formal` (362 s in all), taken on the
 shared 8-core machine at a load average of about 35, so they overstate the
@@ -328,7 +328,6 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
 - Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
-- A CRS retry that still waits for the transmit register when its request times out is sent after the timeout answer, while the tag is in quarantine, because the timeout leaves the entry's retry flag set. Its completion can then come back after the quarantine ends, when the tag may belong to a new request. The bounded check `make formal` (task `retry`) finds it at step 14 with 2 entries; no simulation test covers it.
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
