@@ -253,13 +253,34 @@ module tdy_ord_rx
 
   assign o_retire_seq = retire_seq_r;
 
+  // HEAD JUDGEMENT
+  // A head waiting at its first line keeps its judgement in a latch: set while
+  // the pointer is within half the stamp range of the stamp, and kept however
+  // many posted TLPs pass later, because the stamp comparison wraps after
+  // 2**(STAMP_W-1) of them. A new head is judged from its stamp alone.
+  logic np_seen_r;  // same NP head waiting in the cycle before
+  logic cpl_seen_r;
+  logic np_retired_r;
+  logic np_issued_r;
+  logic cpl_retired_r;
+  logic cpl_issued_r;
+  logic np_retired;
+  logic np_issued;
+  logic cpl_retired;
+  logic cpl_issued;
+
+  assign np_retired  = (np_seen_r && np_retired_r) || reached(retire_seq_r, i_np_stamp);
+  assign np_issued   = (np_seen_r && np_issued_r) || reached(issue_seq_r, i_np_stamp);
+  assign cpl_retired = (cpl_seen_r && cpl_retired_r) || reached(retire_seq_r, i_cpl_stamp);
+  assign cpl_issued  = (cpl_seen_r && cpl_issued_r) || reached(issue_seq_r, i_cpl_stamp);
+
   // IDO CHECK
   // A head with IDO waits for earlier scoreboard entries with its ID. The
   // match is registered, and it is used only when the same head was waiting in
   // the cycle before and every earlier posted TLP had been issued then, so no
-  // earlier entry can appear after the snapshot. Once the retirement pointer
-  // has passed the stamp the span wraps, and the head goes without a match,
-  // so later writes of the same requester never hold it.
+  // earlier entry can appear after the snapshot. The span is only meaningful
+  // before the head's retirement latch is set, and once it is set the head
+  // goes without a match.
   logic [SLOT_W-1:0] offset[SB_ENTRIES];
   logic [STAMP_W-1:0] np_span;
   logic [STAMP_W-1:0] cpl_span;
@@ -267,22 +288,12 @@ module tdy_ord_rx
   logic [SB_ENTRIES-1:0] cpl_match;
   logic np_ido_ok_r;
   logic cpl_ido_ok_r;
-  logic np_seen_r;
-  logic cpl_seen_r;
-  logic np_retired;
-  logic np_issued;
-  logic cpl_retired;
-  logic cpl_issued;
   logic np_ido_now;
   logic cpl_ido_now;
 
   assign np_span = i_np_stamp - retire_seq_r;
   assign cpl_span = i_cpl_stamp - retire_seq_r;
 
-  assign np_retired = reached(retire_seq_r, i_np_stamp);
-  assign np_issued = reached(issue_seq_r, i_np_stamp);
-  assign cpl_retired = reached(retire_seq_r, i_cpl_stamp);
-  assign cpl_issued = reached(issue_seq_r, i_cpl_stamp);
   assign np_ido_now = np_retired || (np_issued && !(|np_match));
   assign cpl_ido_now = cpl_retired || (cpl_issued && !(|cpl_match));
 
@@ -330,7 +341,7 @@ module tdy_ord_rx
     end else if (i_np.desc.hdr.dw0.ido) begin
       np_gate = np_seen_r && np_ido_ok_r;
     end else begin
-      np_gate = reached(retire_seq_r, i_np_stamp);
+      np_gate = np_retired;
     end
   end
 
@@ -353,6 +364,8 @@ module tdy_ord_rx
       np_out_valid_r <= 1'b0;
       np_seen_r <= 1'b0;
       np_ido_ok_r <= 1'b0;
+      np_retired_r <= 1'b0;
+      np_issued_r <= 1'b0;
     end else begin
       if (np_take) begin
         np_busy_r <= !i_np.eop;
@@ -362,8 +375,10 @@ module tdy_ord_rx
       end else if (np_out_ready) begin
         np_out_valid_r <= 1'b0;
       end
-      np_seen_r   <= i_np_valid && np_start && !np_take;
-      np_ido_ok_r <= np_ido_now;
+      np_seen_r    <= i_np_valid && np_start && !np_take;
+      np_ido_ok_r  <= np_ido_now;
+      np_retired_r <= np_retired;
+      np_issued_r  <= np_issued;
     end
   end
 
@@ -403,7 +418,7 @@ module tdy_ord_rx
     end else if (i_cpl.desc.hdr.dw0.ido) begin
       cpl_gate = cpl_seen_r && cpl_ido_ok_r;
     end else begin
-      cpl_gate = reached(retire_seq_r, i_cpl_stamp);
+      cpl_gate = cpl_retired;
     end
   end
 
@@ -418,6 +433,8 @@ module tdy_ord_rx
       cpl_out_valid_r <= 1'b0;
       cpl_seen_r <= 1'b0;
       cpl_ido_ok_r <= 1'b0;
+      cpl_retired_r <= 1'b0;
+      cpl_issued_r <= 1'b0;
     end else begin
       if (cpl_take) begin
         cpl_busy_r <= !i_cpl.eop;
@@ -428,8 +445,10 @@ module tdy_ord_rx
       end else if (i_cpl_ready) begin
         cpl_out_valid_r <= 1'b0;
       end
-      cpl_seen_r   <= i_cpl_valid && cpl_start && !cpl_take;
-      cpl_ido_ok_r <= cpl_ido_now;
+      cpl_seen_r    <= i_cpl_valid && cpl_start && !cpl_take;
+      cpl_ido_ok_r  <= cpl_ido_now;
+      cpl_retired_r <= cpl_retired;
+      cpl_issued_r  <= cpl_issued;
     end
   end
 
@@ -482,19 +501,65 @@ module tdy_ord_rx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msi_issued |-> msi_held_r != '0);
   end
 
+  // Posted counts that never wrap, and the stamp of each head taken against
+  // them when it arrives
+  longint unsigned issued_total_r;
+  longint unsigned retired_total_r;
+  longint unsigned np_stamp_total_r;
+  longint unsigned cpl_stamp_total_r;
+  longint unsigned np_stamp_total;
+  longint unsigned cpl_stamp_total;
+
+  function automatic longint unsigned stamp_total(input logic [STAMP_W-1:0] stamp);
+    logic [STAMP_W-1:0] ahead;
+    ahead = stamp - retire_seq_r;
+    if (ahead[STAMP_W-1]) begin
+      return retired_total_r - longint'(STAMP_W'(-ahead));
+    end
+    return retired_total_r + longint'(ahead);
+  endfunction
+
+  assign np_stamp_total  = np_seen_r ? np_stamp_total_r : stamp_total(i_np_stamp);
+  assign cpl_stamp_total = cpl_seen_r ? cpl_stamp_total_r : stamp_total(i_cpl_stamp);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_total_r  <= '0;
+      retired_total_r <= '0;
+    end else begin
+      issued_total_r  <= issued_total_r + longint'(p_take && p_start);
+      retired_total_r <= retired_total_r + longint'(retire_go);
+    end
+    np_stamp_total_r  <= np_stamp_total;
+    cpl_stamp_total_r <= cpl_stamp_total;
+  end
+
+  // The judgement of a waiting head follows the whole posted counts
+  a_np_retired_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_np_valid && np_start |-> np_retired == (retired_total_r >= np_stamp_total));
+
+  a_np_issued_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_np_valid && np_start |-> np_issued == (issued_total_r >= np_stamp_total));
+
+  a_cpl_retired_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid && cpl_start |-> cpl_retired == (retired_total_r >= cpl_stamp_total));
+
+  a_cpl_issued_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid && cpl_start |-> cpl_issued == (issued_total_r >= cpl_stamp_total));
+
   a_np_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     np_take && np_start && i_dl_up && np_tgt != TGT_C && !i_np.desc.hdr.dw0.ido
-    |-> reached(
-      retire_seq_r, i_np_stamp
-  ));
+    |-> retired_total_r >= np_stamp_total);
 
   a_cpl_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cpl_take && cpl_start && i_dl_up && !i_cpl.desc.hdr.dw0.ro && !i_cpl.desc.hdr.dw0.ido
-    |-> reached(
-      retire_seq_r, i_cpl_stamp
-  ));
+    |-> retired_total_r >= cpl_stamp_total);
 
   a_host_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,6 +37,8 @@ module tb_ord_rx;
   logic [7:0] msg_seq;
   logic [7:0] peer_p_seq;
   logic peer_p_ready = 1'b1;
+  logic peer_np_ready = 1'b1;
+  logic cpl_out_ready = 1'b1;
   logic out_valid[NUM_TARGETS];
   tdy_rx_line_t out_line[NUM_TARGETS];
 
@@ -76,13 +78,13 @@ module tb_ord_rx;
       .i_host_rd_ready (1'b1),
       .o_peer_np_valid (out_valid[T_PEER_NP]),
       .o_peer_np       (out_line[T_PEER_NP]),
-      .i_peer_np_ready (1'b1),
+      .i_peer_np_ready (peer_np_ready),
       .o_ur_valid      (out_valid[T_UR]),
       .o_ur            (out_line[T_UR]),
       .i_ur_ready      (1'b1),
       .o_cpl_valid     (out_valid[T_CPL]),
       .o_cpl           (out_line[T_CPL]),
-      .i_cpl_ready     (1'b1),
+      .i_cpl_ready     (cpl_out_ready),
       .i_p_retire_valid(retire_valid),
       .i_p_retire_slot (retire_slot),
       .i_msi_issued    (msi_issued),
@@ -95,6 +97,8 @@ module tb_ord_rx;
   int unsigned errors = 0;
   int seen[NUM_TARGETS];  // TLPs seen at each output
   logic [15:0] last_id[NUM_TARGETS];
+  logic [15:0] peer_np_ids[$];  // requester IDs in the order they leave
+  int unsigned p_taken = 0;
 
   function automatic void check(input bit ok, input string what);
     if (!ok) begin
@@ -106,11 +110,14 @@ module tb_ord_rx;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < NUM_TARGETS; t++) begin
-        if (out_valid[t] && out_line[t].sop && (t != T_PEER_P || peer_p_ready)) begin
+        if (out_valid[t] && out_line[t].sop && (t != T_PEER_P || peer_p_ready)
+            && (t != T_PEER_NP || peer_np_ready) && (t != T_CPL || cpl_out_ready)) begin
           seen[t]++;
           last_id[t] = out_line[t].desc.hdr.dw1[31:16];
+          if (t == T_PEER_NP) peer_np_ids.push_back(last_id[t]);
         end
       end
+      if (p_valid && p_ready) p_taken++;
     end
   end
 
@@ -155,6 +162,17 @@ module tb_ord_rx;
     cpl_valid = 1'b1;
   endtask
 
+  // Offer n posted TLPs back to back
+  task automatic stream_p(input tdy_route_e route, input int unsigned n);
+    int unsigned target;
+    @(negedge clk);
+    target  = p_taken + n;
+    p_line  = make(FC_P, route, 1'b0, 1'b0, 16'h0900);
+    p_valid = 1'b1;
+    while (p_taken < target) @(negedge clk);
+    p_valid = 1'b0;
+  endtask
+
   task automatic retire(input int slot);
     @(negedge clk);
     retire_valid = 1'b1;
@@ -182,7 +200,9 @@ module tb_ord_rx;
     wait_cycles(3);
     rst_n = 1'b1;
     for (int t = 0; t < NUM_TARGETS; t++) seen[t] = 0;
-    errors = 0;
+    peer_np_ids.delete();
+    p_taken = 0;
+    errors  = 0;
     $display("-- %s", name);
   endtask
 
@@ -320,6 +340,53 @@ module tb_ord_rx;
     check(retire_seq == 8'd2, "retirement pointer did not cover the done prefix");
     check(seen[T_HOST_WR] == 65, "write not issued after retirement");
     finish("scoreboard_full");
+
+    // A peer read held at its target while 100,000 posted TLPs pass, so both
+    // stamp widths have wrapped into the half that reads as not retired (the
+    // count is past 70,000 and 100,000 mod 2**16 and mod 2**8 are in the upper
+    // half). The read at the head and a completion behind a held one keep
+    // their judgement and leave in order once released.
+    start("held_read_many_posted");
+    @(negedge clk);
+    peer_np_ready = 1'b0;
+    cpl_out_ready = 1'b0;
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0100);
+    offer_np(ROUTE_PEER1, 1'b0, 16'h0a01, 8'd1);
+    offer_cpl(1'b0, 1'b0, 16'h0b01, 8'd1);
+    wait_cycles(10);
+    check(np_valid && cpl_valid, "heads left before the write retired");
+    retire(0);
+    wait (!np_valid && !cpl_valid);
+    offer_np(ROUTE_PEER1, 1'b0, 16'h0a02, 8'd1);
+    offer_cpl(1'b0, 1'b0, 16'h0b02, 8'd1);
+    stream_p(ROUTE_LOCAL_MSG, 100000);
+    wait_cycles(8);
+    check(seen[T_MSG] == 100000, $sformatf("posted TLPs held behind the reads: %0d", seen[T_MSG]));
+    check(retire_seq == 8'(100001), "posted TLPs not retired");
+    check(seen[T_PEER_NP] == 0 && seen[T_CPL] == 0, "read or completion left a full target");
+    check(np_valid && cpl_valid, "second read or completion left a full output");
+    @(negedge clk);
+    peer_np_ready = 1'b1;
+    cpl_out_ready = 1'b1;
+    wait_cycles(8);
+    check(seen[T_PEER_NP] == 2, $sformatf("held reads not released: %0d", seen[T_PEER_NP]));
+    check(seen[T_CPL] == 2, $sformatf("held completions not released: %0d", seen[T_CPL]));
+    check(last_id[T_CPL] == 16'h0b02, "completions out of order");
+    // Later reads, one of them behind a new write without its B
+    offer_np(ROUTE_PEER1, 1'b0, 16'h0a03, 8'(100001));
+    wait (!np_valid);
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0100);
+    offer_np(ROUTE_PEER1, 1'b0, 16'h0a04, 8'(100002));
+    wait_cycles(20);
+    check(seen[T_PEER_NP] == 3, "read passed the new unretired write");
+    retire(int'(100001 % 64));
+    wait_cycles(8);
+    check(seen[T_PEER_NP] == 4, "read not released after the new write retired");
+    check(
+        peer_np_ids.size() == 4 && peer_np_ids[0] == 16'h0a01 && peer_np_ids[1] == 16'h0a02
+          && peer_np_ids[2] == 16'h0a03 && peer_np_ids[3] == 16'h0a04,
+        "reads out of order");
+    finish("held_read_many_posted");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ordering tests failed");
