@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
-reading of the plan added the cases S1 to S6. Each finding below was accepted,
-and the plan and this specification carry its fix. The last column names the
-test or run that covers the finding, or says that none does yet.
+reading of the plan added the cases S1 to S6, and a reading of the design
+added S7. Each finding below was accepted, and the plan and this
+specification carry its fix. The last column names the test or run that
+covers the finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -210,3 +211,17 @@ test or run that covers the finding, or says that none does yet.
        reports the link down, then starts afresh on the next link up.
      - top-level ``block_reset``; ``ctl`` unit test (disable held after reset
        until link down)
+   * - S7
+     - A peer read waits at a port whose target has no credits while 100,000
+       posted TLPs pass it. The 16-bit stamp comparison of the read behind it
+       wraps after 32,767 of them, so when the target frees the read is judged
+       against a wrapped retirement pointer and waits until the pointer comes
+       round again, or for ever if no more posted TLPs arrive.
+     - medium
+     - A waiting NP or CPL head latches "every earlier posted TLP retired" and
+       "issued" while the stamp is in range and keeps them until it leaves.
+       Entries still queued in ``tdy_rxq`` behind such a head are not covered
+       yet (README known issues).
+     - ``rx`` unit test ``held_read_many_posted``; assertions
+       ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
+       counts that never wrap

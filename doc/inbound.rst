@@ -419,6 +419,26 @@ Rules
   ID equals the completion's Completer ID.
 * NP and CPL heads never wait for each other.
 
+Head judgement
+~~~~~~~~~~~~~~
+
+Stamps and sequence numbers are ``STAMP_W`` bits wide (16 in ``tdy_port``)
+and are compared modulo that width, so a comparison is right only while the
+two values are less than half the range apart. A new NP or CPL head is judged
+from its stamp. While it waits at its first line, ``tdy_ord_rx`` keeps two
+bits for it: every earlier posted TLP has retired, and every earlier posted
+TLP has been issued. Each bit is set by the stamp comparison in the first
+cycle it holds and stays set until the head leaves. A head that waits at a
+full target while any number of posted TLPs pass it is therefore judged the
+same way when the target frees. The IDO match is used only while the retired
+bit is clear, when the stamp is at most 64 ahead of the retirement pointer.
+
+A TLP that has not yet reached the head of its queue carries only its stamp.
+If it was committed behind a head that then waits while more than half the
+stamp range of posted TLPs pass (32,767 at 16 bits), its stamp may read as
+ahead of the retirement pointer when it arrives, and it waits for up to half
+the range of further posted TLPs. It never leaves early.
+
 Link down
 ~~~~~~~~~
 

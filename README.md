@@ -294,7 +294,7 @@ Weaknesses:
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
-- The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
+- A NP request or completion queued in `tdy_rxq` behind a head that waits while more than 32,767 posted TLPs pass it reaches the head of `tdy_ord_rx` with an aged 16-bit stamp, which can read as ahead of the retirement pointer. It then waits for up to 32,768 further posted TLPs (never less than the ordering rules ask). The head itself keeps its judgement in latched bits (`rx` unit test `held_read_many_posted`); the queued entries need retirement state per entry in `tdy_rxq`.
 - `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
