@@ -14,7 +14,7 @@ RTL_MIN_F := rtl/tdy_rc_min.f
 VENV := $(BUILD)/venv
 PYTHON := $(VENV)/bin/python
 
-.PHONY: all ci lint elab test unit trace-check formal model mutants venv clean
+.PHONY: all ci lint elab test unit trace-check formal formal-tag model mutants venv clean
 
 # Verilator's C++ goes through ccache when it is installed. A rebuilt model,
 # a mutant's above all, then compiles only the files that changed.
@@ -105,11 +105,30 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 	[ $$failed -eq 0 ]
 
 # FORMAL
-# Bounded proof of tag exclusivity at four entries, depth in the .sby file
-formal:
+# Bounded proof of tag exclusivity at four entries, depth in the .sby file.
+# Receive and transmit ordering at small sizes are proved with abc pdr, each
+# property its own task, and their reachability covers run alongside. A run
+# that ends undecided or past its time-out fails like a failed proof.
+ORD_RX_PROOFS := np cpl msi p cover
+ORD_TX_PROOFS := np cpl p cover
+
+formal: formal-tag $(addprefix formal-ord_rx-,$(ORD_RX_PROOFS)) \
+	$(addprefix formal-ord_tx-,$(ORD_TX_PROOFS))
+
+formal-tag:
 	rm -rf $(BUILD)/formal/tag_bmc
 	mkdir -p $(BUILD)/formal
 	cd formal/tag && sby -f tag.sby -d $(abspath $(BUILD))/formal/tag_bmc bmc
+
+formal-ord_rx-%:
+	rm -rf $(BUILD)/formal/ord_rx_$*
+	mkdir -p $(BUILD)/formal
+	cd formal/ord_rx && sby -f ord_rx.sby -d $(abspath $(BUILD))/formal/ord_rx_$* $*
+
+formal-ord_tx-%:
+	rm -rf $(BUILD)/formal/ord_tx_$*
+	mkdir -p $(BUILD)/formal
+	cd formal/ord_tx && sby -f ord_tx.sby -d $(abspath $(BUILD))/formal/ord_tx_$* $*
 
 # MODEL CHECKING (outside CI)
 model:

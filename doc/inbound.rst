@@ -439,6 +439,16 @@ stamp range of posted TLPs pass (32,767 at 16 bits), its stamp may read as
 ahead of the retirement pointer when it arrives, and it waits for up to half
 the range of further posted TLPs. It never leaves early.
 
+The rules are proved with SymbiYosys (``make formal``, ``formal/ord_rx``) at
+four scoreboard slots and 4-bit stamps, with every head offered with the
+stamp of the posted TLPs received before it. The proofs cover four points:
+a NP request or completion without RO or IDO leaves only after every earlier
+posted TLP has retired, and as soon as they have once its output is free;
+the retirement pointer passes an MSI only after the B of every host write
+before it; and two copies that see the same posted stream but any NP and CPL
+heads keep the same posted side. The same points are concurrent assertions
+at the end of ``tdy_ord_rx``.
+
 Link down
 ~~~~~~~~~
 
@@ -502,6 +512,10 @@ Open points
 * A peer write without RO waits until every earlier posted TLP of the port
   has retired, peer writes included, so back-to-back peer writes leave a gap
   of about two cycles between them at the P head.
+* A NP request or completion still queued in ``tdy_rxq`` behind a head that
+  waits while more than half the stamp range of posted TLPs pass arrives
+  with an aged stamp (Head judgement). Latching the judgement for every
+  queued entry needs retirement state per entry in ``tdy_rxq``.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with
   4 KB buffers needs smaller advertised credits and completion buffer, or the
   elaboration check stops it.

@@ -148,6 +148,15 @@ waits. This keeps the free completions at the front of the queue as well.
 The counts cost one small counter per P slot and queue, and no compare grows
 with the time a TLP waits.
 
+The rule is proved with SymbiYosys (``make formal``, ``formal/ord_tx``) with
+two headers per queue, 16-line data queues and one-line TLPs of at most 16
+payload DWs. A NP head is granted only after every P TLP queued before it,
+and a completion without RO likewise. A P head that has its credits while the
+job FIFO has room is never left waiting for a NP or CPL head: some queue is
+granted in that cycle, and at most two grants of the other queues come before
+its own. The assertions ``a_np_after_p``, ``a_cpl_after_p``, ``a_p_not_held``
+and ``a_p_passed_bound`` check the same in simulation.
+
 Credits
 -------
 

@@ -3,6 +3,7 @@ module tdy_ord_rx
   import tdy_pkg::*;
 #(
     parameter int unsigned STAMP_W = 8,
+    parameter int unsigned SB_ENTRIES = 64,  // posted scoreboard, a power of two
     parameter bit HOST_RETIRE_EXT = 1'b0,  // host writes retire on i_p_retire, else when they leave
     parameter bit MSI_ISSUE_EXT = 1'b0  // held MSIs end on i_msi_issued, else none is held
 ) (
@@ -53,13 +54,12 @@ module tdy_ord_rx
     input  logic         i_cpl_ready,
 
     // RETIREMENT
-    input  logic               i_p_retire_valid,  // B of a host write
-    input  logic [        5:0] i_p_retire_slot,
-    input  logic               i_msi_issued,      // one held MSI issued
-    output logic [STAMP_W-1:0] o_retire_seq
+    input  logic                          i_p_retire_valid,  // B of a host write
+    input  logic [$clog2(SB_ENTRIES)-1:0] i_p_retire_slot,
+    input  logic                          i_msi_issued,      // one held MSI issued
+    output logic [           STAMP_W-1:0] o_retire_seq
 );
 
-  localparam int unsigned SB_ENTRIES = 64;
   localparam int unsigned SLOT_W = $clog2(SB_ENTRIES);
   localparam int unsigned HELD_W = SLOT_W + 1;
 
@@ -487,11 +487,38 @@ module tdy_ord_rx
       end
     end
 
+    // Slots whose B has come since their issue
+    logic [SB_ENTRIES-1:0] b_seen_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        b_seen_r <= '0;
+      end else begin
+        if (p_take && p_start) begin
+          b_seen_r[issue_seq_r[SLOT_W-1:0]] <= 1'b0;
+        end
+        if (i_p_retire_valid) begin
+          b_seen_r[i_p_retire_slot] <= 1'b1;
+        end
+      end
+    end
+
+    // The pointer passes a host write only after its B, so an MSI that
+    // tdy_msg holds until the pointer passes it follows every earlier B.
+    a_retire_after_b :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_go && host_r[retire_slot] |-> b_seen_r[retire_slot]);
+
     a_retire_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p_retire_valid |-> host_r[i_p_retire_slot] && !done_r[i_p_retire_slot]
                            && (STAMP_W'(SLOT_W'(i_p_retire_slot - retire_slot)) < in_flight));
   end
+
+  // Only the P head's own gate and output hold it
+  a_p_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_p_valid && !o_p_ready |-> (p_start && !p_gate) || (p_tgt != TGT_DISCARD && !p_out_free));
 
   a_no_issue_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_take && p_start |-> sb_room);

@@ -463,6 +463,28 @@ module tdy_ord_tx
   a_cpl_after_p :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant[Q_CPL] |-> cpl_order_ok);
 
+  // A P head that may go on its own terms is never held for a NP or CPL head:
+  // something is granted, and while it may go at most two other grants come
+  // before it.
+  logic p_alone;
+  logic [1:0] p_passed_r;
+
+  assign p_alone = head_valid[Q_P] && credit_ok[Q_P] && job_ready && !hard_flush && !stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || grant[Q_P] || !p_alone) begin
+      p_passed_r <= '0;
+    end else if (grant_any && p_passed_r != '1) begin
+      p_passed_r <= p_passed_r + 1'b1;
+    end
+  end
+
+  a_p_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_alone |-> grant_any);
+
+  a_p_passed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_passed_r <= 2'd2);
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 

@@ -116,7 +116,7 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
-| `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
+| `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20), and unbounded proofs of the receive and transmit ordering rules (see Proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
@@ -266,6 +266,36 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
 
+## Proofs
+
+The ordering rules are proved without a depth bound by SymbiYosys with
+`abc pdr` (`make formal`, one task per property, files in `formal/ord_rx`
+and `formal/ord_tx`). The receive unit is built with 4-bit stamps and four
+scoreboard slots, and every NP or CPL head is offered with the stamp of the
+posted TLPs received before it. The transmit unit is built with two headers
+per queue and 16-line data queues, and carries one-line TLPs of at most
+16 payload DWs. Each property is also a concurrent assertion in the unit,
+run in every simulation. Times are for one run on the shared 8-core machine
+under a load average of about 33, wall clock and CPU.
+
+| Property | Unit, task | Result | Time |
+|---|---|---|---|
+| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 56 s (13 s CPU) |
+| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 90 s (18 s CPU) |
+| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 281 s (53 s CPU) |
+| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 27 s (5 s CPU) |
+| A NP head is granted only after every P TLP queued before it | `tdy_ord_tx`, `np` | proved | 255 s (50 s CPU) |
+| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 279 s (32 s CPU) |
+| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 48 s (8 s CPU) |
+
+The `np` property fails on the receive unit as it was before the head
+judgement was latched (bounded run, counterexample at step 12), because a
+read that waits at a full output while eight posted TLPs pass it is then
+held back. The cover tasks (`ord_rx` and `ord_tx`, `cover`) reach a head
+released on its latched judgement, an MSI passed by the pointer, a posted
+TLP taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs
+are queued, and NP and CPL grants with P TLPs still queued behind them.
+
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness
@@ -273,7 +303,7 @@ found by a test, a model or by reading the design.
 
 Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
-- Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
+- Formal proof of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
