@@ -166,6 +166,16 @@ module tdy_ord_tx_fv
 `ifdef PROVE_NP
       // A NP TLP is granted only after every P TLP queued before it
       np_after_p : assert (!grant[Q_NP] || (np_count_r != '0 && np_before_r[0] == '0));
+`ifdef LEMMAS
+      // Helper invariants: the queue counts agree, and free requests have no
+      // P TLP left before them
+      np_counts : assert (32'(np_count_r) <= HDRS
+                          && p_open_r == COUNT_W'(u_dut.p_tail_r - u_dut.p_head_r)
+                          && 32'(np_count_r) == 32'(u_dut.np_free_r) + 32'(u_dut.np_attach_r[0])
+                          + 32'(u_dut.np_attach_r[1]));
+      np_free_front : assert ((u_dut.np_free_r == '0 || np_before_r[0] == '0)
+                              && (u_dut.np_free_r < 2'd2 || np_before_r[1] == '0));
+`endif
 `endif
 `ifdef PROVE_CPL
       // A completion without RO likewise

@@ -275,18 +275,21 @@ scoreboard slots, and every NP or CPL head is offered with the stamp of the
 posted TLPs received before it. The transmit unit is built with two headers
 per queue and 16-line data queues, and carries one-line TLPs of at most
 16 payload DWs. Each property is also a concurrent assertion in the unit,
-run in every simulation. Times are for one run on the shared 8-core machine
-under a load average of about 33, wall clock and CPU.
+run in every simulation. Times are wall clock and CPU from one
+`make JOBS=3 formal` run on a shared 8-core machine with a load average of
+about 33 (the transmit `np` task from a run of its own, after its helper
+invariants were added). The whole run took 907 s, most of it the bounded tag
+proof (714 s) and the first form of the transmit `np` task (691 s).
 
 | Property | Unit, task | Result | Time |
 |---|---|---|---|
-| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 56 s (13 s CPU) |
-| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 90 s (18 s CPU) |
-| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 281 s (53 s CPU) |
-| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 27 s (5 s CPU) |
-| A NP head is granted only after every P TLP queued before it | `tdy_ord_tx`, `np` | proved | 255 s (50 s CPU) |
-| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 279 s (32 s CPU) |
-| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 48 s (8 s CPU) |
+| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 114 s (12 s CPU) |
+| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 120 s (12 s CPU) |
+| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 320 s (63 s CPU) |
+| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 36 s (3 s CPU) |
+| A NP head is granted only after every P TLP queued before it (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `np` | proved | 16 s (14 s CPU) |
+| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 143 s (40 s CPU) |
+| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 20 s (8 s CPU) |
 
 The `np` property fails on the receive unit as it was before the head
 judgement was latched (bounded run, counterexample at step 12), because a
