@@ -32,7 +32,7 @@ module tdy_ord_rx_fv
     input logic       i_p_retire_valid,
     input logic [1:0] i_p_retire_slot,
     input logic       i_msi_issued,
-    input logic       i_watch,            // follow this MSI
+    input logic       i_watch,           // follow this MSI
 
     // Heads of the second copy, for the posted property only
     input logic               i_np2_valid,
@@ -113,19 +113,19 @@ module tdy_ord_rx_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      p_busy_r <= 1'b0;
-      np_busy_r <= 1'b0;
+      p_busy_r   <= 1'b0;
+      np_busy_r  <= 1'b0;
       cpl_busy_r <= 1'b0;
-      p_wait_r <= 1'b0;
-      np_wait_r <= 1'b0;
+      p_wait_r   <= 1'b0;
+      np_wait_r  <= 1'b0;
       cpl_wait_r <= 1'b0;
       received_r <= '0;
     end else begin
       if (i_p_valid && p_ready) p_busy_r <= !i_p_eop;
       if (i_np_valid && np_ready) np_busy_r <= !i_np_eop;
       if (i_cpl_valid && cpl_ready) cpl_busy_r <= !i_cpl_eop;
-      p_wait_r <= i_p_valid && !p_ready;
-      np_wait_r <= i_np_valid && !np_ready;
+      p_wait_r   <= i_p_valid && !p_ready;
+      np_wait_r  <= i_np_valid && !np_ready;
       cpl_wait_r <= i_cpl_valid && !cpl_ready;
       received_r <= received_r + STAMP_W'(p_new);
     end
@@ -172,15 +172,15 @@ module tdy_ord_rx_fv
   end
 
   // DESIGN
-  logic               host_wr_valid;
-  tdy_rx_line_t       host_wr;
-  logic [STAMP_W-1:0] host_wr_seq;
-  logic               msg_valid;
-  tdy_rx_line_t       msg;
-  logic [STAMP_W-1:0] msg_seq;
-  logic               peer_p_valid;
-  logic [STAMP_W-1:0] peer_p_seq;
-  logic [STAMP_W-1:0] retire_seq;
+  logic                       host_wr_valid;
+  tdy_rx_line_t               host_wr;
+  logic         [STAMP_W-1:0] host_wr_seq;
+  logic                       msg_valid;
+  tdy_rx_line_t               msg;
+  logic         [STAMP_W-1:0] msg_seq;
+  logic                       peer_p_valid;
+  logic         [STAMP_W-1:0] peer_p_seq;
+  logic         [STAMP_W-1:0] retire_seq;
 
   tdy_ord_rx #(
       .STAMP_W        (STAMP_W),
@@ -289,7 +289,7 @@ module tdy_ord_rx_fv
 
   // Followed MSI and the host writes before it still without their B
   logic                  watched_r;
-  logic [ STAMP_W-1:0]   watch_seq_r;
+  logic [   STAMP_W-1:0] watch_seq_r;
   logic [SB_ENTRIES-1:0] earlier_r;
   logic                  msi_start;
   logic                  watch_passed;
@@ -416,7 +416,8 @@ module tdy_ord_rx_fv
 `endif
 `ifdef PROVE_P
       // NP and CPL heads change nothing on the posted side
-      p_free : assert ({p_ready, host_wr_valid, msg_valid, peer_p_valid, retire_seq} ==
+      p_free :
+      assert ({p_ready, host_wr_valid, msg_valid, peer_p_valid, retire_seq} ==
                        {p2_ready, host_wr2_valid, msg2_valid, peer_p2_valid, retire2_seq}
                        && (!host_wr_valid || host_wr_seq == host_wr2_seq)
                        && (!msg_valid || msg_seq == msg2_seq)
@@ -428,8 +429,9 @@ module tdy_ord_rx_fv
   // REACHABILITY
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      cover (np_first && np_ordered && u_dut.np_seen_r && u_dut.np_retired_r
-             && !u_dut.reached(retire_seq, np_stamp));
+      cover (np_first && np_ordered && u_dut.np_seen_r && u_dut.np_retired_r && !u_dut.reached(
+          retire_seq, np_stamp
+      ));
       cover (watch_passed);
       cover (i_p_valid && p_ready && !p_busy_r && i_np_valid && !np_ready && i_cpl_valid
              && !cpl_ready);

@@ -3,19 +3,19 @@ module tdy_ord_tx_fv
   import tdy_pkg::*;
   import tdy_ord_tx_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_tick_1us,
-    input logic                                 i_dl_up,
-    input logic                                 i_flush,
-    input logic                                 i_txp_valid,
-    input tdy_tx_line_t                         i_txp,
-    input logic                                 i_txn_valid,
-    input tdy_tx_line_t                         i_txn,
-    input logic                                 i_txc_valid,
-    input tdy_tx_line_t                         i_txc,
-    input logic                                 i_tx_ready,
-    input tdy_fc_limit_t   [NUM_FC_TYPES-1:0]   i_fc_limit,
-    input logic            [  TIMER_US_W-1:0]   i_tx_stall_us
+    input logic                             i_clk,
+    input logic                             i_tick_1us,
+    input logic                             i_dl_up,
+    input logic                             i_flush,
+    input logic                             i_txp_valid,
+    input tdy_tx_line_t                     i_txp,
+    input logic                             i_txn_valid,
+    input tdy_tx_line_t                     i_txn,
+    input logic                             i_txc_valid,
+    input tdy_tx_line_t                     i_txc,
+    input logic                             i_tx_ready,
+    input tdy_fc_limit_t [NUM_FC_TYPES-1:0] i_fc_limit,
+    input logic          [  TIMER_US_W-1:0] i_tx_stall_us
 );
 
   localparam int unsigned HDRS = 2;
@@ -133,14 +133,20 @@ module tdy_ord_tx_fv
       cpl_count_r <= '0;
     end else begin
       p_open_r <= p_before + COUNT_W'(enq[Q_P]);
-      np_before_r <= advance(np_before_r, np_count_r, grant[Q_NP], enq[Q_NP], p_before,
-                             grant[Q_P]);
-      cpl_before_r <= advance(cpl_before_r, cpl_count_r, grant[Q_CPL], enq[Q_CPL],
-                              cpl_ro ? '0 : p_before, grant[Q_P]);
-      np_count_r <= np_count_r + (($clog2(HDRS + 1))'(enq[Q_NP]))
-          - (($clog2(HDRS + 1))'(grant[Q_NP]));
-      cpl_count_r <= cpl_count_r + (($clog2(HDRS + 1))'(enq[Q_CPL]))
-          - (($clog2(HDRS + 1))'(grant[Q_CPL]));
+      np_before_r <= advance(np_before_r, np_count_r, grant[Q_NP], enq[Q_NP], p_before, grant[Q_P]);
+      cpl_before_r <= advance(
+          cpl_before_r, cpl_count_r, grant[Q_CPL], enq[Q_CPL], cpl_ro ? '0 : p_before, grant[Q_P]
+      );
+      np_count_r <= np_count_r + (($clog2(
+          HDRS + 1
+      ))'(enq[Q_NP])) - (($clog2(
+          HDRS + 1
+      ))'(grant[Q_NP]));
+      cpl_count_r <= cpl_count_r + (($clog2(
+          HDRS + 1
+      ))'(enq[Q_CPL])) - (($clog2(
+          HDRS + 1
+      ))'(grant[Q_CPL]));
     end
   end
 
@@ -169,11 +175,13 @@ module tdy_ord_tx_fv
 `ifdef LEMMAS
       // Helper invariants: the queue counts agree, and free requests have no
       // P TLP left before them
-      np_counts : assert (32'(np_count_r) <= HDRS
+      np_counts :
+      assert (32'(np_count_r) <= HDRS
                           && p_open_r == COUNT_W'(u_dut.p_tail_r - u_dut.p_head_r)
                           && 32'(np_count_r) == 32'(u_dut.np_free_r) + 32'(u_dut.np_attach_r[0])
                           + 32'(u_dut.np_attach_r[1]));
-      np_free_front : assert ((u_dut.np_free_r == '0 || np_before_r[0] == '0)
+      np_free_front :
+      assert ((u_dut.np_free_r == '0 || np_before_r[0] == '0)
                               && (u_dut.np_free_r < 2'd2 || np_before_r[1] == '0));
 `endif
 `endif
@@ -183,10 +191,12 @@ module tdy_ord_tx_fv
 `ifdef LEMMAS
       // Helper invariants: the queue counts agree, and free completions have
       // no P TLP left before them
-      cpl_counts : assert (32'(cpl_count_r) <= HDRS
+      cpl_counts :
+      assert (32'(cpl_count_r) <= HDRS
                            && p_open_r == COUNT_W'(u_dut.p_tail_r - u_dut.p_head_r)
                            && cpl_count_r == u_dut.cpl_free_r + u_dut.cpl_wait_r);
-      cpl_free_front : assert ((u_dut.cpl_free_r == '0 || cpl_before_r[0] == '0)
+      cpl_free_front :
+      assert ((u_dut.cpl_free_r == '0 || cpl_before_r[0] == '0)
                                && (u_dut.cpl_free_r < 2'd2 || cpl_before_r[1] == '0));
 `endif
 `endif
