@@ -14,7 +14,7 @@ RTL_MIN_F := rtl/tdy_rc_min.f
 VENV := $(BUILD)/venv
 PYTHON := $(VENV)/bin/python
 
-.PHONY: all ci lint elab test unit trace-check formal model mutants venv clean
+.PHONY: all ci lint elab test unit trace-check formal formal-tag model mutants venv clean
 
 # Verilator's C++ goes through ccache when it is installed. A rebuilt model,
 # a mutant's above all, then compiles only the files that changed.
@@ -167,7 +167,8 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 # run, and a run that hangs is stopped by the time limit, so either fails.
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_LIMIT = timeout 900
-FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover
+FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover \
+  ord_rx/np ord_rx/cpl ord_rx/msi ord_rx/p ord_rx/cover ord_tx/np ord_tx/cpl ord_tx/p ord_tx/cover
 
 $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS))): $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(dir $@)
@@ -192,6 +193,16 @@ formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS)))
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+formal-ord_rx-%:
+	rm -rf $(BUILD)/formal/ord_rx_$*
+	mkdir -p $(BUILD)/formal
+	cd formal/ord_rx && sby -f ord_rx.sby -d $(abspath $(BUILD))/formal/ord_rx_$* $*
+
+formal-ord_tx-%:
+	rm -rf $(BUILD)/formal/ord_tx_$*
+	mkdir -p $(BUILD)/formal
+	cd formal/ord_tx && sby -f ord_tx.sby -d $(abspath $(BUILD))/formal/ord_tx_$* $*
 
 # MODEL CHECKING (outside CI)
 model:

@@ -3,10 +3,10 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
-reading of the plan added the cases S1 to S6, and D1 was found by reading the
-design. Each finding below was accepted, and the plan and this specification
-carry its fix. The last column names the
-test or run that covers the finding, or says that none does yet.
+reading of the plan added the cases S1 to S6, and a review of the design
+added D1 to D3. Each finding below was accepted, and the plan and this
+specification carry its fix. The last column names the test or run that
+covers the finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +235,7 @@ test or run that covers the finding, or says that none does yet.
        applied before a new error of the same cycle.
      - ``ctl`` unit test (two slots in one cycle and in two cycles running,
        both orders; clear in the cycle of a new error; masked repeat)
-   * - S7
+   * - D2
      - Host reads of a port wait for AXI data with a latency longer than a
        retrain, and the link is lost four times in a row. A two-bit link epoch
        on each request comes round to the value the reads were marked with,
@@ -248,3 +248,17 @@ test or run that covers the finding, or says that none does yet.
      - ``inb_rd`` unit test, phase lost-link reads (2,200-cycle AXI latency,
        four link losses and one containment, reads outstanding at each);
        assertions ``a_no_ar_when_dead`` and ``a_dead_no_cpl``
+   * - D3
+     - A peer read waits at a port whose target has no credits while 100,000
+       posted TLPs pass it. The 16-bit stamp comparison of the read behind it
+       wraps after 32,767 of them, so when the target frees the read is judged
+       against a wrapped retirement pointer and waits until the pointer comes
+       round again, or for ever if no more posted TLPs arrive.
+     - medium
+     - A waiting NP or CPL head latches "every earlier posted TLP retired" and
+       "issued" while the stamp is in range and keeps them until it leaves.
+       Entries still queued in ``tdy_rxq`` behind such a head are not covered
+       yet (README known issues).
+     - ``rx`` unit test ``held_read_many_posted``; assertions
+       ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
+       counts that never wrap

@@ -120,7 +120,7 @@ environment for cocotbext-pcie.
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
 | `make flops` | flop bits of the full build after Yosys `proc` and memory mapping, before any optimisation, per module type and per instance, with every memory left in flops (`build/flops/report.txt`, outside CI) |
-| `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the bounded CRS retry check, side by side (see Formal proofs) |
+| `make formal` | SymbiYosys proofs of tag exclusivity, the containment fence and the receive and transmit ordering rules, their cover runs and the bounded CRS retry check, side by side (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
@@ -306,6 +306,39 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
 
+## Proofs
+
+The ordering rules are proved without a depth bound by SymbiYosys with
+`abc pdr` (`make formal`, one task per property, files in `formal/ord_rx`
+and `formal/ord_tx`). The receive unit is built with 4-bit stamps and four
+scoreboard slots, and every NP or CPL head is offered with the stamp of the
+posted TLPs received before it. The transmit unit is built with two headers
+per queue and 16-line data queues, and carries one-line TLPs of at most
+16 payload DWs. Each property is also a concurrent assertion in the unit,
+run in every simulation. Times are wall clock and CPU from one
+`make JOBS=3 formal` run on a shared 8-core machine with a load average of
+about 33 (the transmit `np` task from a run of its own, after its helper
+invariants were added). The whole run took 907 s, most of it the bounded tag
+proof (714 s) and the first form of the transmit `np` task (691 s).
+
+| Property | Unit, task | Result | Time |
+|---|---|---|---|
+| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 114 s (12 s CPU) |
+| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 120 s (12 s CPU) |
+| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 320 s (63 s CPU) |
+| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 36 s (3 s CPU) |
+| A NP head is granted only after every P TLP queued before it (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `np` | proved | 16 s (14 s CPU) |
+| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 143 s (40 s CPU) |
+| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 20 s (8 s CPU) |
+
+The `np` property fails on the receive unit as it was before the head
+judgement was latched (bounded run, counterexample at step 12), because a
+read that waits at a full output while eight posted TLPs pass it is then
+held back. The cover tasks (`ord_rx` and `ord_tx`, `cover`) reach a head
+released on its latched judgement, an MSI passed by the pointer, a posted
+TLP taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs
+are queued, and NP and CPL grants with P TLPs still queued behind them.
+
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness
@@ -313,7 +346,6 @@ found by a test, a model or by reading the design.
 
 Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
-- Formal proofs of the ordering rules.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
@@ -336,7 +368,7 @@ Weaknesses:
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
-- The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
+- A NP request or completion queued in `tdy_rxq` behind a head that waits while more than 32,767 posted TLPs pass it reaches the head of `tdy_ord_rx` with an aged 16-bit stamp, which can read as ahead of the retirement pointer. It then waits for up to 32,768 further posted TLPs (never less than the ordering rules ask). The head itself keeps its judgement in latched bits (`rx` unit test `held_read_many_posted`); the queued entries need retirement state per entry in `tdy_rxq`.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
