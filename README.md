@@ -122,8 +122,11 @@ environment for cocotbext-pcie.
 | `make flops` | flop bits of the full build after Yosys `proc` and memory mapping, before any optimisation, per module type and per instance, with every memory left in flops (`build/flops/report.txt`, outside CI) |
 | `make formal` | SymbiYosys proofs of tag exclusivity, the containment fence and the receive and transmit ordering rules, their cover runs and the bounded CRS retry check, side by side (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
+| `make mutants-top` | the first mutant row of every unit (or the rows in `MUTANTS_TOP_IDS`) against the full build's top-level suite, one top-level model per row (outside CI) |
+| `make regress SEEDS=N` | every top-level test on seeds 1 to N on both builds, in parallel, with a command that repeats each failing run (outside CI) |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
+| `make pnr PNR_UNIT=PATH` | one unit of the two-port layout build through the stock OpenROAD flow, named by its instance path, and its report; `make pnr-report` tabulates every unit laid out (outside CI, see Layout) |
 | `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
