@@ -12,6 +12,9 @@ TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp 
 TB_KNOWN_FAIL ?= dpc_fatal_short
 # Peer-to-peer and ACS
 TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p2p_cpl p2p_s1 p2p_r8 p2p_linkdown p2p_stall p2p_source_dpc p2p_ecrc
+# Link epochs of inbound reads, peer reads at a target going down, read tracker
+# sharing, 10-bit tags of inbound reads, RO completions
+TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

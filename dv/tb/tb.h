@@ -251,13 +251,14 @@ struct Endpoint {
   void send_message(uint8_t code, int requester_id = -1, uint64_t delay = 0);  // Msg without data, routing from the code
   int dma_reads_open() const { return dma_open; }
   int dma_tag_limit = 256;
+  int dma_tag_first = 0, dma_tag_count = 256;  // own tags; 10-bit tags reach 1023
   std::function<void(int, const Bytes &)> on_sent;          // every new TLP, at its first transmission
   std::function<void(int, const Tlp &)> on_completion;      // completions received
   std::function<void(int, const Bytes &)> on_received;      // every new TLP from the block, digest included
   std::function<bool(const Tlp &)> on_memory_read;          // before a memory read is completed; false holds it back
   int completion_attr = -1;                                 // attributes of completions, -1 copies RO and IDO
   int completion_id = -1;                                   // Completer ID, -1 for the captured bus
-  std::vector<bool> dma_tag_busy = std::vector<bool>(256, false);
+  std::vector<bool> dma_tag_busy = std::vector<bool>(1024, false);
   int dma_open = 0;
   uint64_t dma_sent = 0, dma_completions = 0;
 

@@ -54,7 +54,7 @@ void DmaModel::forget_port(int port, bool block_reset) {
   for (auto it = reads_.begin(); it != reads_.end();)
     it = it->first.first == port ? reads_.erase(it) : std::next(it);
   Endpoint &ep = *sim_.eps[port];
-  ep.dma_tag_busy.assign(256, false);
+  ep.dma_tag_busy.assign(1024, false);
   ep.dma_open = 0;
 }
 
@@ -349,7 +349,7 @@ void DmaModel::on_completion(int port, const Tlp &c) {
   if (ended) {
     reads_.erase(found);
     Endpoint &ep = *sim_.eps[port];
-    if (c.tag < 256 && ep.dma_tag_busy[c.tag]) {
+    if (c.tag < ep.dma_tag_busy.size() && ep.dma_tag_busy[c.tag]) {
       ep.dma_tag_busy[c.tag] = false;
       ep.dma_open--;
     }

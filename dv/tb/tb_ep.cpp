@@ -451,8 +451,8 @@ uint64_t Endpoint::dma_write(uint64_t addr, const Bytes &data, const DmaAttr &at
 int Endpoint::dma_read(uint64_t addr, int bytes, const DmaAttr &attr) {
   if (dma_open >= dma_tag_limit) return -1;
   int tag = -1;
-  for (int i = 0; i < 256; i++) {
-    int candidate = int((dma_sent + i) % 256);
+  for (int i = 0; i < dma_tag_count; i++) {
+    int candidate = dma_tag_first + int((dma_sent + i) % dma_tag_count);
     if (!dma_tag_busy[candidate]) {
       tag = candidate;
       break;
@@ -493,8 +493,10 @@ int Endpoint::dma_raw(Tlp tlp) {
   int tag = tlp.tag;
   if (tlp.fc_type() == FC_NP) {
     tag = -1;
-    for (int i = 0; i < 256 && tag < 0; i++)
-      if (!dma_tag_busy[(dma_sent + i) % 256]) tag = int((dma_sent + i) % 256);
+    for (int i = 0; i < dma_tag_count && tag < 0; i++) {
+      int candidate = dma_tag_first + int((dma_sent + i) % dma_tag_count);
+      if (!dma_tag_busy[candidate]) tag = candidate;
+    }
     if (tag < 0) return -1;
     tlp.tag = uint16_t(tag);
     dma_tag_busy[tag] = true;

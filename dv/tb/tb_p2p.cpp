@@ -423,7 +423,7 @@ bool PeerModel::on_completion(int port, const Tlp &c) {
 void PeerModel::finish_read(std::map<uint32_t, Read>::iterator it) {
   Endpoint &ep = *sim_.eps[it->second.source];
   uint16_t tag = it->second.tlp.tag;
-  if (tag < 256 && ep.dma_tag_busy[tag]) {
+  if (tag < ep.dma_tag_busy.size() && ep.dma_tag_busy[tag]) {
     ep.dma_tag_busy[tag] = false;
     ep.dma_open--;
   }
@@ -440,6 +440,7 @@ void PeerModel::target_down(int port, bool contained, bool cpl_ca) {
     if (r.target != port) continue;
     if (r.arrived || r.left) {
       r.vanish_ok = true;
+      if (answer_left_reads) r.refuse_status = contained && cpl_ca ? CPL_CA : CPL_UR;
       continue;
     }
     r.refuse_status = contained && cpl_ca ? CPL_CA : CPL_UR;

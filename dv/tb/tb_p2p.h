@@ -45,6 +45,7 @@ class PeerModel {
   uint32_t acs_ctl[NUM_PORTS] = {}, acs_egress[NUM_PORTS] = {};
   uint64_t pref_base[NUM_PORTS] = {1, 1, 1, 1}, pref_limit[NUM_PORTS] = {};  // prefetchable windows, closed by default
   bool ur_allowed[NUM_PORTS] = {};  // UNC_UR may be logged by a request met by a target going down
+  bool answer_left_reads = false;   // a read already sent to a target that goes down may get the synthesized completion
 
   // statistics
   uint64_t writes_sent = 0, writes_arrived = 0, writes_lost = 0;
