@@ -46,37 +46,51 @@ void run_named(Sim &sim, const char *name) {
 
 // INBOUND READS ACROSS LINK EPOCHS
 // The host answers reads after 1,500 to 9,000 cycles, far longer than a link
-// loss and retrain, so reads of one link still wait for their data four and
-// five link epochs later. Each link draws its tags from its own range of 40,
-// so a completion of a read of an earlier link cannot pass for a live one.
+// loss and retrain, so reads of one link still wait for their data four link
+// epochs later. Containment comes first, because its BUSY waits for every
+// burst of the port. Each link draws its tags from its own range of 40, so a
+// completion of a read of an earlier link cannot pass for a live one.
 
 static void dma_rd_epoch(Sim &sim) {
   watchdog(sim, 600000);
   setup_dma(sim);
   const int port = 1;
-  const int events = 5, contain_at = 2, tags = 40, reads = 12;
+  const int events = 5, contain_at = 0, tags = 40, reads = 12;
   Endpoint &ep = *sim.eps[port];
   DpcModel dpc(sim);
   regs_set_mps(sim, port, 256);
   sim.mem->read_latency_min = 1500;
   sim.mem->read_latency_max = 9000;
 
-  // AR bursts of the port open on the manager
+  // AR bursts of the port open on the manager, and how many events lie
+  // between a burst's AR and its data arriving on a live link
+  int link = 0;
   int open = 0;
   uint64_t ars = 0;
+  std::map<uint8_t, std::deque<int>> ar_link;
+  std::map<int, int> late;
   auto prior_ar = sim.mem->on_ar;
   auto prior_r = sim.mem->on_r_last;
   sim.mem->on_ar = [&, prior_ar](const MemBurst &b) {
-    if (b.port == port) open++, ars++;
+    if (b.port == port) {
+      open++, ars++;
+      ar_link[b.id].push_back(link);
+    }
     prior_ar(b);
   };
   sim.mem->on_r_last = [&, prior_r](const MemBurst &b) {
-    if (b.port == port) open--;
+    if (b.port == port) {
+      open--;
+      auto &links = ar_link[b.id];
+      if (!links.empty()) {
+        if (sim.macs[port]->up() && !sim.dma->lenient[port] && link > links.front()) late[link - links.front()]++;
+        links.pop_front();
+      }
+    }
     prior_r(b);
   };
 
   // every completion belongs to a read of the current link
-  int link = 0;
   uint64_t stale = 0, received = 0;
   auto prior_cpl = ep.on_completion;
   ep.on_completion = [&, prior_cpl](int p, const Tlp &c) {
@@ -97,10 +111,10 @@ static void dma_rd_epoch(Sim &sim) {
     for (int i = 0; i < reads; i++)
       sim.check(random_read(sim, port, 512) >= 0, strf("link %d: no free tag for read %d", link, i));
     if (link == events) break;
-    sim.run_until([&] { return ars >= ars_before + reads; }, 20000, strf("link %d: reads on AXI", link));
-    sim.step(sim.rand_range(50, 400));
+    sim.run_until([&] { return ep.tl_out.empty(); }, 20000, strf("link %d: reads sent", link));
+    sim.step(sim.rand_range(100, 400));
     sim.check(open > 0, strf("link %d: no AR of the port open at the event", link));
-    opened += strf(" %d", open);
+    opened += strf(" %d (%llu new) at %llu,", open, (unsigned long long)(ars - ars_before), (unsigned long long)sim.cycle);
 
     bool contain = link == contain_at;
     if (contain) {
@@ -130,8 +144,12 @@ static void dma_rd_epoch(Sim &sim) {
   wait_dma_idle(sim, 10000);
   uint32_t unc = regs_unc_status(sim, port);
   sim.check(unc == TDY_RC_UNC_SURPRISE_DOWN, strf("port %d: UNC_STATUS %08x, expected surprise down only", port, unc));
-  sim.note(strf("AR bursts open at each event:%s; %llu completions received, %llu from an earlier link", opened.c_str(),
-                (unsigned long long)received, (unsigned long long)stale));
+  std::string spread;
+  for (auto &entry : late) spread += strf(" %d after %d events,", entry.second, entry.first);
+  sim.note(strf("AR bursts open at each event:%s; read data of earlier links on a live link:%s %llu completions "
+                "received, %llu from an earlier link",
+                opened.c_str(), spread.c_str(), (unsigned long long)received, (unsigned long long)stale));
+  sim.check(late.lower_bound(4) != late.end(), "no read's data arrived on a live link four or more events after its AR");
 }
 
 static RegisterTest reg_dma_rd_epoch("dma_rd_epoch", dma_rd_epoch);
@@ -426,10 +444,14 @@ static void rd_tracker_share(Sim &sim) {
   // the same workload behind 256 reads that port 1 never answers
   seen = 0;
   uint64_t issued = 0;
-  sim.cpu->on_issue = [&](const std::shared_ptr<AxiTxn> &) { issued++; };
+  auto prior_issue = sim.cpu->on_issue;
+  sim.cpu->on_issue = [&, prior_issue](const std::shared_ptr<AxiTxn> &txn) {
+    issued++;
+    prior_issue(txn);
+  };
   stall_reads(256);
   for (uint64_t wait = 0; issued < 256 && wait < 3000; wait++) sim.step();
-  sim.cpu->on_issue = nullptr;
+  sim.cpu->on_issue = prior_issue;
   sim.note(strf("%llu of the 256 reads to port 1 taken on AR before the workload", (unsigned long long)issued));
   Workload stalled;
   start_workload(sim, stalled, reads);
@@ -513,7 +535,7 @@ static void dma_rd_tag10(Sim &sim) {
     sim.check(done[p].size() == 768, strf("port %d: completions for %zu of the 768 tags 100h to 3FFh", p, done[p].size()));
     sim.dma->check_errors(p);
   }
-  sim.note(strf("%d reads per port, %d of them UR, %llu completions checked, every tag 100h to 3FFh completed on "
+  sim.note(strf("%d reads per port, %d UR in all, %llu completions checked, every tag 100h to 3FFh completed on "
                 "every port",
                 per_port, ur, (unsigned long long)sim.dma->completions_checked));
 }
