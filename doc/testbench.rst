@@ -177,7 +177,9 @@ Inbound DMA at the endpoint
 The endpoint sends MemWr and MemRd upstream with any address, length, byte
 enables, Relaxed Ordering, ID-Based Ordering, No Snoop, TC, AT, poison and
 requester ID, and can send a TLP exactly as built, malformed ones included.
-Its own requests use its captured bus number as requester ID and 8-bit tags.
+Its own requests use its captured bus number as requester ID and take their
+tags from a range the test sets, 00h to FFh by default, up to the 10-bit tags
+100h to 3FFh.
 The transmitter honours the block's credits per type: a posted TLP passes
 requests and completions that wait for credits, nothing passes a waiting
 posted TLP, and each type keeps its order. Every TLP is reported to the
@@ -402,6 +404,9 @@ the switch is judged where they leave the link, because the switch model
 delays requests to its functions but not completions. Each source endpoint draws its
 tags from its own quarter of the 256, because the endpoint's tag check does
 not tell requesters apart.
+A test can also let a read that had left for a target going down get the
+synthesized completion (``answer_left_reads``), and then judges by itself
+which of those reads must get one.
 
 Tests
 -----
@@ -975,6 +980,74 @@ tick every 4 cycles instead of every 320, and the table says where.
        completion for the corrupted read; in the reduced build GEN_EN reads
        0, no TLP from the block has TD, and every peer address is UR
      - digests on peer traffic
+
+   * - ``dma_rd_epoch``
+     - port 1, MPS 256, host read latency 1,500 to 9,000 cycles; 12 reads of
+       up to 512 bytes per link, then a software containment and four link
+       losses, each 100 to 400 cycles after the link's reads were sent
+       (containment first, because its BUSY waits for every burst of the
+       port); each link draws its tags from its own range of 40; 12 reads
+       on the last link
+     - every completion belongs to a live read of the current link, checked
+       against the inbound model, which forgets the port at each event; the
+       last link's reads answered exactly once; ARs open at every event, and
+       the data of some read arriving on a live link four events after its
+       AR; every earlier read's R data returned while the link was up; only
+       SURPRISE_DOWN logged
+     - link epochs of inbound reads
+   * - ``p2p_rd_linkdown``
+     - ports 0 and 3 send ten 64-byte peer reads each to port 2, whose
+       endpoint advertises 4 NP credits; port 2 then loses its link: once
+       with NP credits held (reads queued), eight times 60 to 400 cycles
+       after the reads with credits and Acks flowing and completions held
+       150 cycles, four times 150 to 1,200 cycles after them with the
+       endpoint withholding Acks and completions, and once contained by
+       software with CPL_CA; the reduced build runs the first and one
+       withholding run
+     - a monitor on port 2's MAC takes each read's sequence number and the
+       Acks that reach the block: every read queued or sent without an Ack
+       at the event gets exactly one completion (the peer model checks the
+       UR or CA fields), an acknowledged read its real completion or none
+       and never one from the root complex, no read two; each state met at
+       least once in the full build; UNC_STATUS of port 2 at most
+       SURPRISE_DOWN, of the sources at most UR
+     - peer reads at a target that goes down, from queue to wire
+   * - ``rd_tracker_share``
+     - containment off; the endpoint of port 1 never answers reads of
+       40000h to 80000h, completion timeout 30 us; first 96 one-line reads
+       to it alone; then 96 reads of 512 bytes to each of ports 0, 2 and 3
+       as the baseline; then 256 one-line reads to port 1 followed by the
+       same workload
+     - port 1 alone has exactly 64 reads at its endpoint (every tag busy);
+       each other port keeps at least 95 % of its baseline read throughput
+       (bytes over the cycles from the workload's start to its last R);
+       every response from the reference model, the held reads SLVERR at
+       their timeout
+     - read tracker shared between ports
+   * - ``dma_rd_tag10``
+     - every endpoint draws its own tags from 100h to 3FFh; 1,000 reads per
+       port of up to 256 or 1,024 bytes with random RO, IDO and No Snoop,
+       one in 20 outside every inbound window and one in 20 poisoned; MPS
+       128 and 256, MRRS 4 KB
+     - every completion carries the whole 10-bit tag (Tag[9:8] never 00b)
+       and matches its read in the inbound model; each port completed all
+       768 tags; UR completions, UNC_STATUS and the header log
+     - inbound reads with 10-bit tags
+   * - ``dma_rd_tput_tag10``, ``dma_random_tag10``
+     - ``dma_rd_tput`` and ``dma_random`` with the endpoints' tags taken
+       from 100h to 3FFh
+     - as the tests they run
+     - 10-bit tags under load
+   * - ``dma_cpl_ro_pass``
+     - writes land at their B, which comes 3,000 cycles after W; six rounds
+       per port of a CPU read of the endpoint status word, answered only
+       after a 128-byte host write without RO, first with a completion
+       without RO, then with RO
+     - without RO the write is in host memory when the R data reaches the
+       CPU; with RO the data arrives before the write's B (a completion with
+       RO does not wait, as the inbound receive path specification states
+       under ordering rules); host memory image
+     - Relaxed Ordering completion passing a posted write
 
 Results
 -------

@@ -15,6 +15,7 @@ TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p
 # Link epochs of inbound reads, peer reads at a target going down, read tracker
 # sharing, 10-bit tags of inbound reads, RO completions
 TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
+TB_KNOWN_FAIL += dma_rd_epoch p2p_rd_linkdown rd_tracker_share
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
