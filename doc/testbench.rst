@@ -983,7 +983,7 @@ tick every 4 cycles instead of every 320, and the table says where.
 
    * - ``dma_rd_epoch``
      - port 1, MPS 256, host read latency 1,500 to 9,000 cycles; 12 reads of
-       up to 512 bytes per link, then a software containment and four link
+       up to 508 bytes per link, then a software containment and four link
        losses, each 100 to 400 cycles after the link's reads were sent
        (containment first, because its BUSY waits for every burst of the
        port); each link draws its tags from its own range of 40; 12 reads
@@ -1165,6 +1165,18 @@ Test                        State      Notes
 ``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
                                        them with a digest; the corrupted write and read logged as
                                        UNC_ECRC, one UR completion
+
+``dma_rd_epoch``            fails      about 20 completions of reads of the second link leave on the
+                                       sixth, four events after their AR (known failure)
+``p2p_rd_linkdown``         fails      full build: two to four reads per run sent without an Ack get
+                                       no completion; reduced build passes (known failure)
+``rd_tracker_share``        fails      port 1 alone holds 64 reads; the other ports keep 28.3 % of
+                                       their baseline read throughput (known failure)
+``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
+``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
+``dma_random_tag10``        passes     1,088 bursts and 424 completions checked
+``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
+                                       it, the slowest 145 cycles after the read
 ==========================  =========  ================================================================
 
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to

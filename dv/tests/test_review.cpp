@@ -45,7 +45,8 @@ void run_named(Sim &sim, const char *name) {
 }  // namespace
 
 // INBOUND READS ACROSS LINK EPOCHS
-// The host answers reads after 1,500 to 9,000 cycles, far longer than a link
+// Reads stay within 508 bytes, so their DWs never exceed MRRS. The host
+// answers reads after 1,500 to 9,000 cycles, far longer than a link
 // loss and retrain, so reads of one link still wait for their data four link
 // epochs later. Containment comes first, because its BUSY waits for every
 // burst of the port. Each link draws its tags from its own range of 40, so a
@@ -109,7 +110,7 @@ static void dma_rd_epoch(Sim &sim) {
     ep.dma_tag_count = tags;
     uint64_t ars_before = ars;
     for (int i = 0; i < reads; i++)
-      sim.check(random_read(sim, port, 512) >= 0, strf("link %d: no free tag for read %d", link, i));
+      sim.check(random_read(sim, port, 508) >= 0, strf("link %d: no free tag for read %d", link, i));
     if (link == events) break;
     sim.run_until([&] { return ep.tl_out.empty(); }, 20000, strf("link %d: reads sent", link));
     sim.step(sim.rand_range(100, 400));
@@ -143,7 +144,11 @@ static void dma_rd_epoch(Sim &sim) {
   sim.step(2000);
   wait_dma_idle(sim, 10000);
   uint32_t unc = regs_unc_status(sim, port);
-  sim.check(unc == TDY_RC_UNC_SURPRISE_DOWN, strf("port %d: UNC_STATUS %08x, expected surprise down only", port, unc));
+  std::string logged;
+  for (int i = 0; i < 4; i++)
+    logged += strf(" %08x", sim.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(i)))));
+  sim.check(unc == TDY_RC_UNC_SURPRISE_DOWN,
+            strf("port %d: UNC_STATUS %08x, expected surprise down only (header log%s)", port, unc, logged.c_str()));
   std::string spread;
   for (auto &entry : late) spread += strf(" %d after %d events,", entry.second, entry.first);
   sim.note(strf("AR bursts open at each event:%s; read data of earlier links on a live link:%s %llu completions "
