@@ -1179,6 +1179,29 @@ Test                        State      Notes
                                        it, the slowest 145 cycles after the read
 ==========================  =========  ================================================================
 
+The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
+builds. ``dma_rd_epoch`` fails with every seed on both builds: completions of
+reads of the second link leave on the sixth, because the two-bit link epoch
+has come round again. Its first version placed the containment third and
+waited for each link's reads to reach AXI. The containment's BUSY then
+drained every older read, no read outlived more than two events, and the
+test passed without meeting its case. It now contains first, and checks that
+the data of some read arrives on a live link four events after its AR. On
+this RTL it stops at the stale completions, before that check.
+
+``p2p_rd_linkdown`` fails with every seed on the full build. Two to four
+reads per run that had left for port 2 without an Ack get no completion,
+while every queued read gets its UR. With seed 2 twelve queued reads of the
+fifth run also get none within 60,000 cycles. The reduced build passes, since
+every peer address is UR there. ``rd_tracker_share`` fails with every seed on
+both builds at 27.8 to 28.7 % of the baseline: port 1's reads take the whole
+tracker (248 of the 256 are taken on AR) and the other ports' reads wait for
+their timeout. Port 1 alone holds exactly 64 reads in every run.
+
+``dma_cpl_ro_pass`` passes with every seed: the 24 completions with RO reach
+the CPU 141 to 147 cycles after the read at the latest, long before the B of
+the write ahead of them, and the 24 without RO never before it.
+
 Two inbound tests first failed. In ``dma_wr_tput`` the ports reached 79 to
 82 % of link capacity, because the endpoints waited for posted credits: 256
 data credits (4 KB, 166 cycles of line time) did not cover two link

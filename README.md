@@ -286,7 +286,7 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
 - `dma_rd_epoch`: inbound reads whose host data is still outstanding four link losses or containments later are completed on the new link (the two-bit link epoch wraps), on both builds.
 - `p2p_rd_linkdown` (full build): a peer read that the target port had sent and its link partner had not acknowledged gets no completion when the target's link drops, so its requester waits for its own completion timeout. The reduced build, where every peer address is UR, passes.
-- `rd_tracker_share`: with containment off, 256 CPU reads to a port whose device stops answering take the whole read tracker, and the other ports keep 28 % of their baseline read throughput against 95 % until those reads time out, on both builds.
+- `rd_tracker_share`: with containment off, 256 CPU reads to a port whose device stops answering take the whole read tracker, and the other ports keep 27.8 to 28.7 % of their baseline read throughput against 95 % until those reads time out, on both builds (seeds 1 to 3).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
