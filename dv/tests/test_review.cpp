@@ -548,6 +548,7 @@ static void dma_rd_tag10(Sim &sim) {
 static RegisterTest reg_dma_rd_tag10("dma_rd_tag10", dma_rd_tag10);
 
 static void dma_rd_tput_tag10(Sim &sim) {
+  watchdog(sim, 400000);
   use_tag10(sim);
   run_named(sim, "dma_rd_tput");
 }
@@ -555,6 +556,7 @@ static void dma_rd_tput_tag10(Sim &sim) {
 static RegisterTest reg_dma_rd_tput_tag10("dma_rd_tput_tag10", dma_rd_tput_tag10);
 
 static void dma_random_tag10(Sim &sim) {
+  watchdog(sim, 400000);
   use_tag10(sim);
   run_named(sim, "dma_random");
 }
