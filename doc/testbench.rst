@@ -1180,7 +1180,8 @@ Test                        State      Notes
 ==========================  =========  ================================================================
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
-builds. ``dma_rd_epoch`` fails with every seed on both builds: completions of
+builds, seed 1 of the full build in ``make tb-test TB_CONFIGS=full`` and the
+others as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2 +verilator+seed+N``. ``dma_rd_epoch`` fails with every seed on both builds: completions of
 reads of the second link leave on the sixth, because the two-bit link epoch
 has come round again. Its first version placed the containment third and
 waited for each link's reads to reach AXI. The containment's BUSY then
