@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
-reading of the plan added the cases S1 to S6. Each finding below was accepted,
-and the plan and this specification carry its fix. The last column names the
+reading of the plan added the cases S1 to S6, and D1 was found by reading the
+design. Each finding below was accepted, and the plan and this specification
+carry its fix. The last column names the
 test or run that covers the finding, or says that none does yet.
 
 .. list-table::
@@ -102,11 +103,19 @@ test or run that covers the finding, or says that none does yet.
    * - R8
      - Peer reads from port 0 were queued in port 1's transmit NP queue when
        port 1 was contained. The flush discarded them without a completion.
+       The same holds for a read that port 1's link layer has taken and the
+       link partner has not acknowledged when the link is lost.
      - high
-     - The flush answers each queued peer request with a UR completion, or the
-       containment completion status, through the peer router.
-     - ``p2p`` unit test; top-level ``p2p_r8``, ``p2p_stall`` and
-       ``p2p_linkdown`` (the last a known failure)
+     - The flush answers each queued or granted peer request with a UR
+       completion, or the containment completion status, through the peer
+       router. The link layer keeps the header of every peer read until its
+       Ack and reports the unacknowledged ones when the link leaves
+       DL_Active. A read the partner has acknowledged is the device's to
+       answer.
+     - ``p2p`` unit test; ``ord_tx`` unit test; ``tdy_dll`` tests
+       ``peer_loss``, ``peer_partial_ack``, ``peer_replay`` and
+       ``peer_full``; top-level ``p2p_r8``, ``p2p_stall`` and
+       ``p2p_linkdown``
    * - R9
      - Port 0 stops returning credits with its link up. Its posted FIFO fills,
        the next write burst for it cannot drain, and the in-order W channel
@@ -120,11 +129,15 @@ test or run that covers the finding, or says that none does yet.
        answers every request at once, so it holds no W beat, tracker entry
        or B slot. Its inbound path finishes the bursts already issued and
        takes every R beat, so it holds no AXI manager either. With
-       containment off the tracker can still fill with reads to a stalled
-       port (README known issues).
+       containment off a port holds at most 96 read tracker entries and
+       every port keeps 32 of its own, and a read past its port's share
+       holds AR for at most the transmit stall limit before it is answered
+       SLVERR.
      - ``ord_tx`` unit test (stall timer and flush); top-level ``stall``
        (other ports resume within the limit); ``dpc`` unit test (stall
-       flush with and without containment)
+       flush with and without containment); ``axi_out`` unit test of the
+       port share (a port that stops answering, reads to the others keep
+       flowing)
    * - R10
      - At 90 % a port read its 256-byte write from the single-port receive
        buffer at half rate, so two ports on one manager needed 14 of every
@@ -210,3 +223,15 @@ test or run that covers the finding, or says that none does yet.
        reports the link down, then starts afresh on the next link up.
      - top-level ``block_reset``; ``ctl`` unit test (disable held after reset
        until link down)
+   * - D1
+     - Software clears the logged error in the cycle in which a new unmasked
+       error reaches ``tdy_err``. The log was judged taken in that cycle and
+       free after it, so the new error's header was lost. A masked error that
+       set the bit of an earlier, cleared log likewise made the stale log look
+       held, and the next unmasked error lost its header.
+     - medium
+     - ``tdy_err`` keeps a flag for the held log, set by the error it records
+       and cleared only by software clearing that error's bit, with the clear
+       applied before a new error of the same cycle.
+     - ``ctl`` unit test (two slots in one cycle and in two cycles running,
+       both orders; clear in the cycle of a new error; masked repeat)

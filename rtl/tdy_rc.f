@@ -22,6 +22,7 @@ tdy_crc16.sv
 tdy_crc32.sv
 tdy_dll.sv
 tdy_dll_rx.sv
+tdy_dll_peer.sv
 tdy_dll_tx.sv
 tdy_dpc.sv
 tdy_ecrc_gen.sv
@@ -49,6 +50,10 @@ tdy_p2p_conv.sv
 tdy_p2p_merge.sv
 tdy_p2p_ans.sv
 tdy_p2p.sv
+tdy_port_rx.sv
+tdy_port_tx.sv
+tdy_port_req.sv
+tdy_port_ctl.sv
 tdy_port.sv
 tdy_ram_1p.sv
 tdy_ram_1r1w.sv

@@ -186,7 +186,7 @@ module tdy_tag
   tdy_tlp_hdr_t tagged_hdr;
 
   always_comb begin
-    tagged_hdr = head_r.tlp.hdr;
+    tagged_hdr = head_r.hdr;
     tagged_hdr.dw0.tag9 = alloc_gen[3];
     tagged_hdr.dw0.tag8 = alloc_gen[2];
     tagged_hdr.dw1[15:8] = {alloc_gen[1:0], free_idx_r};
@@ -369,15 +369,9 @@ module tdy_tag
   );
 
   // FORWARDING
-  logic                       rs_send;
-  logic         [ENTRY_W-1:0] rs2_idx;
-  logic                       out_free;
-  tdy_tx_line_t               alloc_tlp;
-
-  always_comb begin
-    alloc_tlp = head_r.tlp;
-    alloc_tlp.hdr = tagged_hdr;
-  end
+  logic               rs_send;
+  logic [ENTRY_W-1:0] rs2_idx;
+  logic               out_free;
 
   tdy_tag_fwd #(
       .NUM_ENTRIES(NUM_ENTRIES)
@@ -387,7 +381,8 @@ module tdy_tag
       .i_alloc      (alloc),
       .i_alloc_idx  (free_idx_r),
       .i_alloc_cfg  (head_r.is_cfg),
-      .i_alloc_tlp  (alloc_tlp),
+      .i_alloc_hdr  (tagged_hdr),
+      .i_alloc_data (head_r.data),
       .i_resend     (resend_r),
       .i_flush_busy (flush_busy),
       .i_upd_valid  (upd_valid),
@@ -437,11 +432,14 @@ module tdy_tag
 
     if (upd_apply) begin
       unique case (upd_kind)
+        // A retry not yet sent is dropped with the request it belongs to
         EV_END, EV_TIMEOUT: begin
-          state_nxt[upd_idx] = to_quarantine ? ST_QUAR : ST_FREE;
-          stamp_nxt[upd_idx] = now;
+          state_nxt[upd_idx]  = to_quarantine ? ST_QUAR : ST_FREE;
+          stamp_nxt[upd_idx]  = now;
+          resend_nxt[upd_idx] = 1'b0;
         end
         EV_CRS: begin
+          resend_nxt[upd_idx] = 1'b0;
           if (answer) begin
             state_nxt[upd_idx] = ST_FREE;
           end else begin
@@ -566,6 +564,7 @@ module tdy_tag
   logic [LINES-1:0] busy_in_span;
   logic [NUM_ENTRIES-1:0] open_vec;
   logic [NUM_ENTRIES-1:0] free_all;
+  logic [NUM_ENTRIES-1:0] pend_vec;
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
@@ -576,6 +575,7 @@ module tdy_tag
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       open_vec[e] = (state_r[e] == ST_PEND) || (state_r[e] == ST_CRS_WAIT);
       free_all[e] = state_r[e] == ST_FREE;
+      pend_vec[e] = state_r[e] == ST_PEND;
     end
   end
 
@@ -629,6 +629,43 @@ module tdy_tag
   a_tag_free_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_free |-> o_np_ready);
 
+  // A CRS retry is only scheduled for, and sent by, a request still waiting
+  a_retry_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (resend_r & ~pend_vec) == '0);
+
+  a_retry_send_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rs_send |-> pend_vec[rs2_idx]);
+
+`endif
+
+  // Invariants of the tag proof, one expression each, also run in simulation
+`ifdef FORMAL
+  `define TDY_TAG_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_TAG_PROOF
+`endif
+`ifdef TDY_TAG_PROOF
+  logic [NUM_ENTRIES-1:0] walked_free;  // entries behind the walk are free
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      walked_free[e] = (32'(flush_ptr_r) <= e) || (state_r[e] == ST_FREE);
+    end
+  end
+
+  a_free_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !free_any_r || (32'(free_idx_r) < NUM_ENTRIES && state_r[free_idx_r] == ST_FREE));
+
+  a_alloc_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !alloc_valid_r || (32'(o_alloc_entry) < NUM_ENTRIES && state_r[o_alloc_entry] == ST_PEND));
+
+  a_walk_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !flush_active_r || (32'(flush_ptr_r) < NUM_ENTRIES && walked_free == '1));
+  `undef TDY_TAG_PROOF
 `endif
 
 endmodule

@@ -94,7 +94,7 @@ module tdy_tag_req
   logic         [BCNT_W:0] req_bytes;
   logic         [     6:0] req_lower_addr;
 
-  assign req_hdr = head_r.tlp.hdr;
+  assign req_hdr = head_r.hdr;
   assign first_be = req_hdr.dw1[3:0];
   assign last_be = req_hdr.dw1[7:5];
   assign req_read = head_r.lines != '0;
@@ -152,6 +152,20 @@ module tdy_tag_req
   a_mem_read_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid_r && req_mem && req_read |-> head_r.lane == req_lower_addr[5:0]);
+`endif
+
+  // Invariants of the tag proof, one expression each, also run in simulation
+`ifdef FORMAL
+  `define TDY_TAG_REQ_PROOF
+`elsif SYNTHESIS
+`else
+  `define TDY_TAG_REQ_PROOF
+`endif
+`ifdef TDY_TAG_REQ_PROOF
+  a_skid_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skid_valid_r || (head_valid_r && !ready_r));
+  `undef TDY_TAG_REQ_PROOF
 `endif
 
 endmodule

@@ -1,22 +1,27 @@
 [tasks]
-bmc
-prove
-cover
+kind2 kind small
+kind4 kind
+cover small
+retry
 
 [options]
-bmc: mode bmc
-bmc: depth 20
-prove: mode prove
+kind: mode prove
+kind2: depth 10
+kind4: depth 14
 cover: mode cover
-cover: depth 30
+cover: depth 24
+retry: mode bmc
+retry: depth 16
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-prove: abc pdr
+kind: smtbmc yices
+cover: smtbmc yices
+retry: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
+small: read_slang -D FORMAL -G ENTRIES=2 tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
+kind4: read_slang -D FORMAL -G ENTRIES=4 tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
+retry: read_slang -D FORMAL -D TAG_RETRY_CHECK -G ENTRIES=2 tdy_pkg.sv tdy_tag_pkg.sv fv_ram_1r1w.sv tdy_tag_req.sv tdy_tag_scan.sv tdy_tag_upd.sv tdy_tag_fwd.sv tdy_tag.sv tdy_tag_fv.sv --top tdy_tag_fv
 prep -top tdy_tag_fv
 memory_map
 opt -fast

@@ -43,7 +43,8 @@ still missing or failing.
 - Eight outbound windows to memory, I/O and configuration space, ECAM decode
   with the root ports' own Type 1 headers served locally, CfgRd0/CfgWr0 and
   CfgRd1/CfgWr1 through the ports, master abort and DECERR.
-- A 240-entry read tracker with per-ID return order, reads split per tag with
+- A 240-entry read tracker with per-ID return order and per-port shares (at
+  most 96 entries per port, 32 kept for each), reads split per tag with
   reserved completion-buffer lines, early B for posted writes and per-ID B
   order across early and late responses. Non-posted writes wait for a tag
   outside the W channel, under the transmit stall limit.
@@ -89,7 +90,9 @@ still missing or failing.
   queues at TLP boundaries, and the ordering a switch keeps between one source
   and one target. A peer write without RO waits for the B of every earlier
   host write of its port. Reads that cannot reach a port that is down,
-  contained or flushed get exactly one UR or CA completion.
+  contained or flushed get exactly one UR or CA completion, also when the
+  target's link is lost after its link layer took them and before the link
+  partner acknowledged them.
 - ACS per port (ACS_CTL, ACS_EGRESS): source validation, translation
   blocking, request redirect to the inbound windows and egress control, with
   UNC_ACS logged, refused posted writes dropped and refused reads answered
@@ -116,7 +119,8 @@ environment for cocotbext-pcie.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions on |
-| `make formal` | bounded SymbiYosys proof of tag exclusivity (depth 20) |
+| `make flops` | flop bits of the full build after Yosys `proc` and memory mapping, before any optimisation, per module type and per instance, with every memory left in flops (`build/flops/report.txt`, outside CI) |
+| `make formal` | SymbiYosys proofs of tag exclusivity and of the containment fence, their cover runs and the CRS retry check (see Formal proofs) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
@@ -161,6 +165,41 @@ holds yet, gives each line an operator from the list and appends the rows.
 `--test` names the unit testbench under `dv/unit` that must catch them. A row
 leaves the table only when its line is gone or it does not build, which
 `make mutants` reports as `line-gone` or `no-build`.
+
+### Formal proofs
+
+`make formal` runs SymbiYosys on the two harnesses under `formal/`. Both
+proofs are k-induction (smtbmc with yices), so a pass holds for every trace
+from reset and not only up to the induction depth. The invariants that close
+the induction are assertions. Those on a unit's own state sit in the unit's
+assertion section, one expression each, and run in every simulation as well;
+the files include them in sby when `FORMAL` is defined. Those that tie the
+harness's reference state to the design sit in the harness.
+
+| Property | Unit | Size | Engine | Result | Run time |
+|---|---|---|---|---|---|
+| No tag is handed out while its entry is open or in quarantine, every answer closes exactly one open request (or refuses the oldest request not yet allocated during a flush), and a flush held for 12 cycles without completion events leaves nothing open | `tdy_tag` (`formal/tag`, task `kind4`) | 4 entries, 4-bit timers, request numbers modulo 8 | smtbmc yices, k-induction depth 14 | proved | 163 s |
+| No TLP is committed into the receive buffer from the triggering TLP (or receiver overflow at trigger severity, or two cycles after any other trigger) until `tdy_dpc` accepts the release | `tdy_inb_chk`, `tdy_rxq`, `tdy_dpc` (`formal/fence`, task `prove`) | 8 buffer lines, descriptor queues of 2, 2 ports, no ECRC | smtbmc yices, k-induction depth 6 | proved | 46 s |
+| The fence is closed over the same window and opens only two cycles after an accepted release | as above | as above | as above | proved | same run |
+| The read side of `tdy_rxq` starts only committed TLPs and its heads pass on only started ones, so no TLP from behind the fence reaches `tdy_ord_rx` | as above | as above | as above | proved | same run |
+| Reachability: timeout, containment and CRS answers, refusal, reuse after a timeout, configuration request sent | `tdy_tag` (task `cover`) | 2 entries | smtbmc yices, cover depth 24 | all reached | 34 s |
+| Reachability: commit, trigger, release while contained, head output behind a closed fence, overflow trigger, fence opening | fence (task `cover`) | as the fence proof | smtbmc yices, cover depth 24 | all reached | 66 s |
+| A CRS retry leaves only for a request that is still open | `tdy_tag` (task `retry`) | 2 entries | smtbmc yices, bounded, depth 16 | fails at step 14 (known issue) | 42 s |
+
+The run times are those of one `make formal` (362 s in all), taken on the
+shared 8-core machine at a load average of about 35, so they overstate the
+time on 2 free cores. At a lower load, the tag proof took 86 s and the fence
+proof 25 s.
+
+The tag harness numbers requests in order and, like `tdy_axi_out`, does not
+reuse a number while its request is open. It takes flush statuses UR and
+containment only, completion events for real entries with the statuses
+`tdy_cpl` produces, and requests without completion-buffer lines. The fence
+harness wires the three units as `tdy_port` does and leaves every other input
+free (beats, control registers, `tdy_cpl` fence pulses, `tdy_err` triggers,
+register writes and head readies); only the RAM read data is cut. The fence
+proof ends at the heads of `tdy_rxq`, because every TLP reaches a host or peer
+target through `tdy_ord_rx`, which is not in the proof.
 
 ### Synthesis and timing
 
@@ -244,7 +283,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | 0 of 205 and 0 of 210 | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Containment: 64 outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64, the last 80 and 72 cycles after the trigger | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
-| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 100.3 % and 100.2 % over a workload of about 4,500 cycles (reduced build 98.1 and 99.2 %); 97.1 % and 99.0 % over about 2,200 cycles (reduced build 94.7 % and 97.2 %, missed for ERR_FATAL) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`) |
+| Containment: throughput of the other three ports against a run without the failure, worst port | at least 95 % | 100.4 % and 100.5 % over a workload of about 4,500 cycles (reduced build 99.2 and 99.2 %); 97.7 % and 96.9 % over about 2,200 cycles (reduced build 97.6 % and 95.5 %); seeds 1 to 5 of the short tests 94.7 % to 100.3 %, missed once (reduced build, `dpc_linkdown_short`, seed 5) | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_short`, `dpc_linkdown_short`), seeds 2 to 5 with `+seed=N` |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in both tests | `make tb-test` (`dpc_fatal`, `dpc_linkdown`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % (counted in whole bursts over a 4,000-cycle window) | `make tb-test` (`dma_wr_tput`) |
 | Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
@@ -261,7 +300,8 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Transmit queues, back-to-back 256-byte MemWr | one beat per cycle | 216 beats in 216 cycles | `make unit-ord_tx` |
 | ECRC generation, 200 back-to-back TLPs of random length with GEN_EN set | one beat per cycle, no bubble beyond the digest beats | 1,014 beats in 1,014 cycles (957 beats in, 57 digest beats) | `make unit-ecrc` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
-| Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | holds to depth 20 (bounded) | `make formal` |
+| Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | proved (k-induction) | `make formal` |
+| Containment fence, 8 buffer lines | no TLP committed or passed to `tdy_ord_rx` from the trigger until release | proved (k-induction) | `make formal` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows 19, 22 and 34 run again alone after their lines moved) | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
@@ -273,43 +313,47 @@ found by a test, a model or by reading the design.
 
 Not built:
 - `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
-- Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
+- Formal proofs of the ordering rules.
 Missed or unmeasured targets:
-- Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
+- Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
-- The tag proof is bounded (depth 20); the unbounded proof did not finish.
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
-- `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
+- `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
+- `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
+- `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
 - `dma_rd_epoch`: inbound reads whose host data is still outstanding four link losses or containments later are completed on the new link (the two-bit link epoch wraps), on both builds.
 - `p2p_rd_linkdown` (full build): a peer read that the target port had sent and its link partner had not acknowledged gets no completion when the target's link drops, so its requester waits for its own completion timeout. The reduced build, where every peer address is UR, passes.
 - `rd_tracker_share`: with containment off, 256 CPU reads to a port whose device stops answering take the whole read tracker, and the other ports keep 27.8 to 28.7 % of their baseline read throughput against 95 % until those reads time out, on both builds (seeds 1 to 3).
+Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
+- Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
+- A CRS retry that still waits for the transmit register when its request times out is sent after the timeout answer, while the tag is in quarantine, because the timeout leaves the entry's retry flag set. Its completion can then come back after the quarantine ends, when the tag may belong to a new request. The bounded check `make formal` (task `retry`) finds it at step 14 with 2 entries; no simulation test covers it.
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- With containment off, reads to a port whose transmit side is stalled, or whose device stops answering, keep taking tracker entries until the stall limit or the completion timeout. When the 240 read entries are all taken, AR stops for every port. With containment on at the stall's severity (the default), the first stall contains the port and its reads drain at once.
+- A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
-- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`) runs with seed 1 in the regular run. Not tested there: a slot event and its W1C in the same cycle, and a device inserted behind a switch.
+- Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`, `hp_w1c_race`, `hp_switch_insert`) runs with seed 1 in the regular run. `hp_w1c_race` places the event relative to the W1C with paths it measures on an idle subordinate, so a W1C under traffic is not placed to the cycle.
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
-- A peer read that `tdy_dll` has already taken from `tdy_ord_tx` and then loses with the link is not reported on `o_peer_np_drop`, so its requester waits for its own completion timeout.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
 - The receive ordering stamps are 16 bits, so a NP or completion head that waits while more than 32,767 posted TLPs pass it is judged against a wrapped retirement pointer and waits until the pointer comes round again.
-- `tdy_port` is about 830 lines, past the 600-line split, mostly instances and the transmit merges.
 - The inbound read path marks requests with a two-bit link epoch, so a read whose AXI data is still outstanding across four link losses or containments would be answered on the new link.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
-- When the write and read paths of one port log errors in two cycles running, the header of one event can be lost (its status bits are kept).
+- `tdy_inb` passes one error event per cycle for its write and read paths. When both log in one cycle and again in the next, the bits of the later read event are added to the held one without their header, so if they are the port's first unmasked error the header log holds the held event's header.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
 - A removal whose link loss comes before the presence detect change logs a surprise down (fatal by default, so it can trigger containment). The platform then masks SURPRISE_DOWN for that slot. `i_slot_present` is taken without a synchronizer and must be synchronous and debounced.
 - The ECRC stage adds 4 cycles to the transmit latency of every TLP in the full build, with or without GEN_EN.
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
-- `tdy_p2p` holds sixteen reported peer reads per target, sized for `tdy_ord_tx` reporting at most eleven per flush (eight queued, three granted) plus two reads handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports at most eleven.
-- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire; this byte order is not checked against cocotbext-pcie.
+- `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
+- A device may send the completion of a peer read before its Ack. If the link is lost in between, `tdy_dll` reports the read and `tdy_p2p` answers it too, so the requester gets a second completion (UR or CA) for the tag, which it may match to a later request that reuses the tag. Found by reading the design; no test covers it.
+- `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
+- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire. The trace check reads it as cocotbext-pcie reads a payload DW and fails (see the known failing trace checks); cocotbext-pcie has no packer for the message, so the check rests on its reading of data DWs, not on a packed message.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
