@@ -1315,20 +1315,23 @@ Test                        State      Notes
 
 ``dma_rd_epoch``            fails      about 20 completions of reads of the second link leave on the
                                        sixth, four events after their AR (known failure)
-``p2p_rd_linkdown``         fails      full build: two to four reads per run sent without an Ack get
-                                       no completion; reduced build passes (known failure)
-``rd_tracker_share``        fails      port 1 alone holds 64 reads; the other ports keep 28.3 % of
-                                       their baseline read throughput (known failure)
+``p2p_rd_linkdown``         passes     176 reads queued, 80 sent without an Ack and 24 acknowledged
+                                       at the 14 events; 256 answered by the root complex, 4 by the
+                                       target
+``rd_tracker_share``        fails      port 1 alone holds 64 reads; 104 of 256 reads to port 1 taken
+                                       on AR, the other ports keep 5.7 % of their baseline read
+                                       throughput (known failure)
 ``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
 ``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
-``dma_random_tag10``        passes     1,088 bursts and 424 completions checked
+``dma_random_tag10``        passes     758 bursts and 477 completions checked
 ``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
                                        it, the slowest 145 cycles after the read
 ==========================  =========  ================================================================
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
-builds, seed 1 of the full build in ``make tb-test TB_CONFIGS=full`` and the
-others as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2 +verilator+seed+N``. ``dma_rd_epoch`` fails with every seed on both builds: completions of
+builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2
++verilator+seed+N``. ``dma_rd_epoch`` fails with every seed on both builds:
+completions of
 reads of the second link leave on the sixth, because the two-bit link epoch
 has come round again. Its first version placed the containment third and
 waited for each link's reads to reach AXI. The containment's BUSY then
@@ -1337,14 +1340,18 @@ test passed without meeting its case. It now contains first, and checks that
 the data of some read arrives on a live link four events after its AR. On
 this RTL it stops at the stale completions, before that check.
 
-``p2p_rd_linkdown`` fails with every seed on the full build. Two to four
-reads per run that had left for port 2 without an Ack get no completion,
-while every queued read gets its UR. With seed 2 twelve queued reads of the
-fifth run also get none within 60,000 cycles. The reduced build passes, since
-every peer address is UR there. ``rd_tracker_share`` fails with every seed on
-both builds at 27.8 to 28.7 % of the baseline: port 1's reads take the whole
-tracker (248 of the 256 are taken on AR) and the other ports' reads wait for
-their timeout. Port 1 alone holds exactly 64 reads in every run.
+``p2p_rd_linkdown`` first failed with every seed on the full build. Two to
+four reads per run that had left for port 2 without an Ack got no
+completion, and with seed 2 twelve queued reads of the fifth run got none
+within 60,000 cycles. The peer path now reports the reads that the link
+layer holds unacknowledged at a link loss, and the test passes with seeds 1
+to 3 on both builds. ``rd_tracker_share`` first failed with every seed on
+both builds at 27.8 to 28.7 % of the baseline, because port 1's reads took
+the whole tracker (248 of the 256 were taken on AR). With the per-port
+tracker shares it fails with seeds 1 to 3 on the full build at 5.6 to 5.7 %:
+104 of the 256 reads are taken on AR, the next waits at the splitter, and AR
+waits behind it for every port until port 1's reads time out. Port 1 alone
+holds exactly 64 reads in every run.
 
 ``dma_cpl_ro_pass`` passes with every seed: the 24 completions with RO reach
 the CPU 141 to 147 cycles after the read at the latest, long before the B of
