@@ -1348,7 +1348,7 @@ layer holds unacknowledged at a link loss, and the test passes with seeds 1
 to 3 on both builds. ``rd_tracker_share`` first failed with every seed on
 both builds at 27.8 to 28.7 % of the baseline, because port 1's reads took
 the whole tracker (248 of the 256 were taken on AR). With the per-port
-tracker shares it fails with seeds 1 to 3 on the full build at 5.6 to 5.7 %:
+tracker shares it fails with seeds 1 to 3 on both builds at 5.6 to 5.7 %:
 104 of the 256 reads are taken on AR, the next waits at the splitter, and AR
 waits behind it for every port until port 1's reads time out. Port 1 alone
 holds exactly 64 reads in every run.
