@@ -16,6 +16,10 @@ TB_TRACE_KNOWN_FAIL ?= full/hp_events full/hp_reinsert full/ecrc_gen
 TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p2p_cpl p2p_s1 p2p_r8 p2p_linkdown p2p_stall p2p_source_dpc p2p_ecrc
 # Meeting points of the interface specification
 TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_dpc_out_burst meet_release meet_peer_ack
+# Link epochs of inbound reads, peer reads at a target going down, read tracker
+# sharing, 10-bit tags of inbound reads, RO completions
+TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
+TB_KNOWN_FAIL += dma_rd_epoch rd_tracker_share
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
