@@ -41,6 +41,8 @@ module tdy_dll
     input tdy_tlp_hdr_t i_tx_owe_hdr,
     output logic [$clog2(PEER_READS+1)-1:0] o_peer_free,  // peer reads that may be granted
     input logic i_peer_drop_hold,  // report path taken this cycle
+    input logic i_cpl_taken,  // a received completion goes on to a peer requester
+    input tdy_tlp_hdr_t i_cpl_taken_hdr,
     output logic o_peer_drop_valid,  // lost before its Ack
     output tdy_tlp_hdr_t o_peer_drop,
 
@@ -415,7 +417,8 @@ module tdy_dll
 
   // PEER READS
   // A peer read taken here is owed a completion until the partner
-  // acknowledges it, so the reads of a lost link are reported to tdy_p2p.
+  // acknowledges it or its completion goes on to the requester, so the
+  // unanswered reads of a lost link are reported to tdy_p2p.
   tdy_dll_peer #(
       .ENTRIES(PEER_READS)
   ) u_peer (
@@ -427,6 +430,8 @@ module tdy_dll
       .i_take_hdr    (i_tx_owe_hdr),
       .i_next_seq    (next_seq),
       .i_ackd_seq    (ackd_seq),
+      .i_answer      (i_cpl_taken),
+      .i_answer_hdr  (i_cpl_taken_hdr),
       .o_free        (o_peer_free),
       .i_hold        (i_peer_drop_hold),
       .o_report_valid(o_peer_drop_valid),

@@ -14,6 +14,9 @@ module tdy_dll_peer
     input logic         [SEQ_W-1:0] i_next_seq,  // NEXT_TRANSMIT_SEQ
     input logic         [SEQ_W-1:0] i_ackd_seq,  // ACKD_SEQ
 
+    input logic         i_answer,     // a received completion goes on to its requester
+    input tdy_tlp_hdr_t i_answer_hdr,
+
     output logic [$clog2(ENTRIES+1)-1:0] o_free,  // peer reads that may still be granted
     input logic i_hold,  // the report path is taken in this cycle
     output logic o_report_valid,
@@ -23,6 +26,18 @@ module tdy_dll_peer
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam logic [SEQ_W-1:0] SEQ_ONE = SEQ_W'(1);
+  localparam int unsigned KEY_W = 26;  // requester ID and 10-bit tag
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Each key takes the whole header for clarity at the call.
+  function automatic logic [KEY_W-1:0] request_key(input tdy_tlp_hdr_t hdr);
+    return {hdr.dw1[31:16], hdr.dw0.tag9, hdr.dw0.tag8, hdr.dw1[15:8]};
+  endfunction
+
+  function automatic logic [KEY_W-1:0] completion_key(input tdy_tlp_hdr_t hdr);
+    return {hdr.dw2[31:16], hdr.dw0.tag9, hdr.dw0.tag8, hdr.dw2[15:8]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   if ((ENTRIES & (ENTRIES - 1)) != 0 || ENTRIES < 2) begin : g_entries_check
     $error("ENTRIES must be a power of 2 and at least 2");
@@ -52,6 +67,7 @@ module tdy_dll_peer
   logic         [  SEQ_W-1:0] lost_distance;
   logic                       head_acked;
   logic                       head_owed;
+  logic                       head_answered;
   logic                       purge;
   logic                       step;
   logic         [    PTR_W:0] wr_nxt;
@@ -74,11 +90,54 @@ module tdy_dll_peer
   assign head_acked = head_distance >= held_now;
   assign purge = i_active && !walking && head_valid && head_acked;
 
+  // ANSWERS
+  // A completion handed on to its requester marks the read it answers, any
+  // split and any status. The input is registered, the ring is compared in
+  // the next cycle, and the hit is merged one cycle later. A push clears its
+  // slot in both stages, so a hit on the read that left a slot never lands
+  // on the read that takes it.
+  logic               answer_r;
+  logic [  KEY_W-1:0] answer_key_r;
+  logic [ENTRIES-1:0] hit_r;
+  logic [ENTRIES-1:0] answered_r;
+  logic [ENTRIES-1:0] pushed;
+  logic [ENTRIES-1:0] hit_nxt;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      pushed[e]  = push && (wr_slot == PTR_W'(e));
+      hit_nxt[e] = answer_r && (request_key(hdr_r[e]) == answer_key_r) && !pushed[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_r   <= 1'b0;
+      hit_r      <= '0;
+      answered_r <= '0;
+    end else begin
+      answer_r   <= i_answer;
+      hit_r      <= hit_nxt;
+      answered_r <= (answered_r | hit_r) & ~pushed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_answer) begin
+      answer_key_r <= completion_key(i_answer_hdr);
+    end
+  end
+
+  // An answer given in the last DL_Active cycle (loss cycle - 1) is compared
+  // in the loss cycle and its hit is read by the first walk step (loss cycle
+  // + 1), so the walk starts without a wait. Answers come only in DL_Active.
+  assign head_answered = answered_r[rd_slot] || hit_r[rd_slot];
+
   // WALK
   // The walk judges each entry against the window of the lost link, so an
   // entry acknowledged before the loss and not yet purged is not reported.
   assign lost_distance = seq_r[rd_slot] - lost_ackd_r - SEQ_ONE;
-  assign head_owed = walking && (lost_distance < lost_held_r);
+  assign head_owed = walking && (lost_distance < lost_held_r) && !head_answered;
   assign o_report_valid = head_owed && !i_hold;
   assign o_report = hdr_r[rd_slot];
   assign step = walking && !(head_owed && i_hold);
@@ -148,6 +207,31 @@ module tdy_dll_peer
 
   a_take_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_active || loss);
+
+  a_answer_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer |-> i_active);
+
+  // Unpipelined reference of the answers given before the walk began
+  logic [ENTRIES-1:0] answered_ref_r;
+  logic [ENTRIES-1:0] ref_hit;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ref_hit[e] = request_key(hdr_r[e]) == completion_key(i_answer_hdr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answered_ref_r <= '0;
+    end else begin
+      answered_ref_r <= (answered_ref_r | ((i_answer && !walking) ? ref_hit : '0)) & ~pushed;
+    end
+  end
+
+  a_answered_not_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> !answered_ref_r[rd_slot]);
 `endif
 
 endmodule

@@ -156,6 +156,8 @@ module tdy_port
   logic                                    link_hold;
   logic                                    link_drop_valid;
   tdy_tlp_hdr_t                            link_drop;
+  logic                                    cpl_taken;
+  tdy_tlp_hdr_t                            cpl_taken_hdr;
 
   tdy_dll #(
       .REPLAY_LINES(REPLAY_LINES),
@@ -193,6 +195,8 @@ module tdy_port
       .i_peer_drop_hold       (link_hold),
       .o_peer_drop_valid      (link_drop_valid),
       .o_peer_drop            (link_drop),
+      .i_cpl_taken            (cpl_taken),
+      .i_cpl_taken_hdr        (cpl_taken_hdr),
       .i_replay_timer_cycles  (i_port_ctl.replay_timer_cycles),
       .i_acknak_timer_cycles  (i_port_ctl.acknak_timer_cycles),
       .i_updatefc_timer_cycles(i_port_ctl.updatefc_timer_cycles),
@@ -293,7 +297,9 @@ module tdy_port
       .i_peer_np_ready (i_peer_np_ready),
       .o_peer_cpl_valid(o_peer_cpl_valid),
       .o_peer_cpl      (o_peer_cpl),
-      .i_peer_cpl_ready(i_peer_cpl_ready)
+      .i_peer_cpl_ready(i_peer_cpl_ready),
+      .o_cpl_taken     (cpl_taken),
+      .o_cpl_taken_hdr (cpl_taken_hdr)
   );
 
   // INBOUND DMA

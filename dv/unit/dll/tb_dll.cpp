@@ -5,6 +5,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <random>
@@ -140,6 +141,42 @@ static Bytes make_tlp(std::mt19937& rng, int max_dw) {
   return tlp;
 }
 
+// Completion of 3 header DWs for requester rid and 10-bit tag, one data DW
+// unless the status is not successful.
+static Bytes make_completion(uint16_t rid, int tag, int status, int byte_count) {
+  bool data = status == 0;
+  Bytes tlp = {uint8_t(data ? 0x4A : 0x0A),
+               uint8_t(((tag >> 2) & 0x80) | ((tag >> 5) & 0x08)),
+               0x00,
+               uint8_t(data ? 1 : 0),
+               0x00,
+               0x08,
+               uint8_t((status << 5) | ((byte_count >> 8) & 0x0F)),
+               uint8_t(byte_count),
+               uint8_t(rid >> 8),
+               uint8_t(rid),
+               uint8_t(tag),
+               0x00};
+  if (data)
+    for (int i = 0; i < 4; i++) tlp.push_back(uint8_t(0xA0 + i));
+  return tlp;
+}
+
+static uint32_t be_word(const Bytes& bytes, size_t offset) {
+  return (uint32_t(bytes[offset]) << 24) | (uint32_t(bytes[offset + 1]) << 16) | (uint32_t(bytes[offset + 2]) << 8) |
+         bytes[offset + 3];
+}
+
+// Requester ID and 10-bit tag, from the header words as tdy_tlp_hdr_t packs
+// them (word 3 is DW0)
+static uint32_t request_key(const uint32_t* hdr) {
+  return ((hdr[2] >> 16) << 10) | (((hdr[3] >> 23) & 1) << 9) | (((hdr[3] >> 19) & 1) << 8) | ((hdr[2] >> 8) & 0xFF);
+}
+
+static uint32_t completion_key(const uint32_t* hdr) {
+  return ((hdr[1] >> 16) << 10) | (((hdr[3] >> 23) & 1) << 9) | (((hdr[3] >> 19) & 1) << 8) | ((hdr[1] >> 8) & 0xFF);
+}
+
 static Bytes make_write(std::mt19937& rng, int dwords) {
   Bytes tlp = make_tlp(rng, 0);
   tlp[0] = 0x40;
@@ -231,6 +268,19 @@ struct Bench {
   bool link_was_up = false;
   int drop_hold_percent = 0;
   uint64_t owed_taken = 0, owed_reported = 0, free_waits = 0;
+  std::map<int, std::pair<uint32_t, uint32_t>> fixed_hdr;  // DW0 and DW1 of a peer read by id
+
+  // completions of the receive path handed on, standing in for tdy_port_rx:
+  // a read whose requester ID and tag they carry is answered, never reported
+  struct Answer {
+    uint64_t cycle;
+    uint32_t hdr[4];
+  };
+  std::deque<Answer> answers;  // in cycle order
+  std::map<int, uint16_t> answered;
+  uint64_t answers_given = 0;
+  int answer_percent = 0;  // random hand-overs in DL_Active, half for an owed read
+  Bytes rx_last;  // last TLP accepted on o_rx
 
   // wire monitor on o_mac_tx
   Bytes wire_bytes;
@@ -611,6 +661,7 @@ struct Bench {
       return;
     }
     Bytes tlp(rx_bytes.begin() + 4, rx_bytes.end() - 4);
+    rx_last = tlp;
     auto sent = peer_sent.find(rx_expect_seq);
     if (sent == peer_sent.end())
       fail("o_rx accepts TLP %03x that the peer never sent", rx_expect_seq);
@@ -643,7 +694,9 @@ struct Bench {
     if (top->o_peer_drop_valid) {
       int id = int(top->o_peer_drop[0]);
       auto entry = owed.find(id);
-      if (entry == owed.end()) {
+      if (answered.count(id)) {
+        fail("peer read %d (%03x) reported after its completion was handed on", id, answered[id]);
+      } else if (entry == owed.end()) {
         fail("report of peer read %d, not owed or already reported", id);
       } else {
         for (int i = 0; i < 4; i++)
@@ -675,6 +728,19 @@ struct Bench {
       if (!acked_any(entry.second.seq)) fail("peer read %d (%03x) lost with the link and not reported", entry.first,
                                              entry.second.seq);
     owed.clear();
+  }
+
+  void give_answer(const uint32_t* hdr) {
+    answers_given++;
+    uint32_t key = completion_key(hdr);
+    for (auto it = owed.begin(); it != owed.end();) {
+      if (request_key(it->second.hdr) == key) {
+        answered[it->first] = it->second.seq;
+        it = owed.erase(it);
+      } else {
+        ++it;
+      }
+    }
   }
 
   void queue_tx(const Bytes& tlp, int owe) {
@@ -727,6 +793,11 @@ struct Bench {
         tx_owe_queue.pop_front();
         tx_current_hdr[0] = uint32_t(tx_current_owe);
         for (int i = 1; i < 4; i++) tx_current_hdr[i] = uint32_t(rng());
+        auto fixed = fixed_hdr.find(tx_current_owe);
+        if (fixed != fixed_hdr.end()) {
+          tx_current_hdr[3] = fixed->second.first;
+          tx_current_hdr[2] = fixed->second.second;
+        }
       }
       tx_beat = 0;
       tx_active = true;
@@ -734,6 +805,30 @@ struct Bench {
     top->i_tx_owe = tx_active && tx_beat == 0 && tx_current_owe >= 0;
     for (int i = 0; i < 4; i++) top->i_tx_owe_hdr[i] = top->i_tx_owe ? tx_current_hdr[i] : 0;
     top->i_peer_drop_hold = drop_hold_percent && int(rng() % 100) < drop_hold_percent;
+    top->i_cpl_taken = 0;
+    for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = 0;
+    if (!answers.empty() && answers.front().cycle <= cycle) {
+      const Answer& answer = answers.front();
+      if (answer.cycle < cycle || !top->o_dl_up) {
+        fail("completion hand-over scheduled for cycle %llu outside DL_Active", (unsigned long long)answer.cycle);
+      } else {
+        top->i_cpl_taken = 1;
+        for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = answer.hdr[i];
+        give_answer(answer.hdr);
+      }
+      answers.pop_front();
+    } else if (answer_percent && top->o_dl_up && int(rng() % 100) < answer_percent) {
+      uint32_t hdr[4] = {0, uint32_t(rng()), uint32_t(rng()), uint32_t(rng()) & ~0x00880000u};
+      if (!owed.empty() && rng() % 2) {
+        auto it = owed.begin();
+        std::advance(it, rng() % owed.size());
+        hdr[3] |= it->second.hdr[3] & 0x00880000u;
+        hdr[1] = (it->second.hdr[2] & 0xFFFFFF00u) | (hdr[1] & 0xFFu);
+      }
+      top->i_cpl_taken = 1;
+      for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = hdr[i];
+      give_answer(hdr);
+    }
     if (tx_active) {
       size_t offset = tx_beat * 32;
       size_t count = std::min<size_t>(32, tx_current.size() - offset);
@@ -1696,6 +1791,104 @@ static void test_peer_full(Bench& bench) {
   bench.check(bench.top->o_peer_free == PEER_READS, "o_peer_free not back to the full room");
 }
 
+// Completions from the partner before its Ack: a read whose completion the
+// receive path hands on in one of the last cycles of DL_Active is not
+// reported, while completions for another tag or another requester leave
+// their reads reported. Round lead hands the matching completion on lead
+// cycles before i_link_up falls (0: in the cycle it falls).
+static void test_peer_answered(Bench& bench) {
+  const int READS = 5, LEADS = 6;
+  int next_id = 1;
+  bench.replay_timer = 4000;
+  bench.start();
+  for (int lead = 0; lead < LEADS; lead++) {
+    bench.peer_auto_ack = false;
+    bench.drop_hold_percent = lead % 2 ? 30 : 0;
+    int ids[READS];
+    uint16_t rids[READS];
+    int tags[READS];
+    for (int r = 0; r < READS; r++) {
+      ids[r] = next_id++;
+      rids[r] = uint16_t(0x0100 * (r + 1) + lead);
+      tags[r] = (lead * 37 + r * 101 + 0x100 * (r % 4)) & 0x3FF;
+      uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
+      uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
+      bench.fixed_hdr[ids[r]] = {dw0, dw1};
+      bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
+    }
+    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
+    bench.run(60);
+    bench.check(bench.owed.size() == size_t(READS), "peer reads not all taken before the completions");
+
+    // read 0: first of two splits, read 1: UR, read 2: other tag, read 3:
+    // other requester, read 4: no completion
+    Bytes completions[READS - 1] = {
+        make_completion(rids[0], tags[0], 0, 8),
+        make_completion(rids[1], tags[1], 1, 4),
+        make_completion(rids[2], tags[2] ^ (lead % 2 ? 0x001 : 0x200), 0, 4),
+        make_completion(uint16_t(rids[3] ^ 0x8000), tags[3], 0, 4),
+    };
+    Bytes accepted[READS - 1];
+    for (int c = READS - 2; c >= 0; c--) {
+      uint64_t before = bench.rx_delivered;
+      bench.peer_pending.push_back(completions[c]);
+      if (!bench.run_until([&] { return bench.rx_delivered > before; }, 500)) {
+        bench.fail("completion %d from the partner not accepted", c);
+        return;
+      }
+      accepted[c] = bench.rx_last;
+      if (accepted[c] != completions[c]) bench.fail("completion %d accepted with other contents", c);
+    }
+    uint64_t drop = bench.cycle + 20;
+    for (int c = READS - 2; c >= 0; c--) {
+      Bench::Answer answer;
+      answer.cycle = drop - uint64_t(lead) - uint64_t(c);
+      answer.hdr[3] = be_word(accepted[c], 0);
+      answer.hdr[2] = be_word(accepted[c], 4);
+      answer.hdr[1] = be_word(accepted[c], 8);
+      answer.hdr[0] = 0;
+      bench.answers.push_back(answer);
+    }
+    bench.run_until([&] { return bench.cycle >= drop; }, 200);
+    uint64_t reported = bench.owed_reported;
+    lose_link(bench);
+    bench.check(bench.answered.count(ids[0]) && bench.answered.count(ids[1]) && !bench.answered.count(ids[2]) &&
+                    !bench.answered.count(ids[3]) && !bench.answered.count(ids[4]),
+                "model did not mark exactly reads 0 and 1 answered");
+    bench.check(bench.answers.empty(), "completion hand-overs left over after the loss");
+    if (bench.owed_reported - reported != uint64_t(READS - 2))
+      bench.fail("%llu reports at the loss with lead %d, expected %d", (unsigned long long)(bench.owed_reported - reported),
+                 lead, READS - 2);
+    bench.peer_auto_ack = true;
+  }
+  bench.drop_hold_percent = 0;
+  bench.drain();
+  bench.check(bench.answers_given == uint64_t(LEADS * (READS - 1)), "not every completion handed on");
+}
+
+// Random completions handed on in DL_Active during the traffic of
+// peer_loss, half of them for a read still owed.
+static void test_peer_answered_random(Bench& bench) {
+  int next_id = 1;
+  bench.start();
+  bench.drop_hold_percent = 30;
+  bench.mac_ready_percent = 70;
+  bench.peer_ack_delay = 60;
+  bench.answer_percent = 4;
+  for (int round = 0; round < 30; round++) {
+    peer_mix(bench, 40, next_id);
+    bench.run(10 + int(bench.rng() % 150));
+    lose_link(bench);
+  }
+  bench.answer_percent = 0;
+  peer_mix(bench, 40, next_id);
+  bench.drain();
+  bench.check(bench.owed.empty(), "peer reads owed after the final drain");
+  printf("  %llu peer reads taken, %zu answered, %llu reported at a link loss\n", (unsigned long long)bench.owed_taken,
+         bench.answered.size(), (unsigned long long)bench.owed_reported);
+  bench.check(bench.answered.size() > 20 && bench.owed_reported > 20, "too few peer reads answered or reported");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1731,6 +1924,8 @@ static const TestCase TESTS[] = {
     {"peer_partial_ack", test_peer_partial_ack},
     {"peer_replay", test_peer_replay},
     {"peer_full", test_peer_full},
+    {"peer_answered", test_peer_answered},
+    {"peer_answered_random", test_peer_answered_random},
 };
 
 int main(int argc, char** argv) {

@@ -84,6 +84,8 @@ module tb_loop #(
         .i_tx_owe_hdr           ('0),
         .o_peer_free            (),
         .i_peer_drop_hold       (1'b0),
+        .i_cpl_taken            (1'b0),
+        .i_cpl_taken_hdr        ('0),
         .o_peer_drop_valid      (),
         .o_peer_drop            (),
         .i_replay_timer_cycles  (16'd512),
