@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6. Each finding below was accepted,
-and the plan and this specification carry its fix. The last column names the
-test or run that covers the finding, or says that none does yet.
+and the plan and this specification carry its fix. Case D1 was found later
+by reading the design. The last column names the test or run that covers
+the finding, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -218,3 +219,16 @@ test or run that covers the finding, or says that none does yet.
        reports the link down, then starts afresh on the next link up.
      - top-level ``block_reset``; ``ctl`` unit test (disable held after reset
        until link down)
+   * - D1
+     - A device sends the completion of a peer read before its Ack, and the
+       link is lost in between. ``tdy_dll`` reports the read and ``tdy_p2p``
+       answers it too, so the requester gets a second completion (UR or CA)
+       for the tag and may match it to a later request that reuses the tag.
+     - high
+     - ``tdy_port_rx`` flags a peer-routed completion when the receive
+       ordering takes its first line in DL_Active, after which it is always
+       delivered. ``tdy_dll_peer`` marks the read with that requester ID and
+       tag answered and does not report it. A completion handed over in the
+       last DL_Active cycle is seen by the first walk step.
+     - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
+       assertion ``a_answered_not_reported``; no top-level test

@@ -83,6 +83,8 @@ Port                           Dir    Use
                                       this cycle
 ``o_peer_drop_valid``,         out    a peer read lost with the link, and its header
 ``o_peer_drop``
+``i_cpl_taken``,               in     a received peer-routed completion goes on to
+``i_cpl_taken_hdr``                   its requester, and its header (DL_Active only)
 =============================  =====  ===============================================
 
 Every output is registered, except ``o_peer_drop_valid`` and ``o_peer_drop``,
@@ -487,6 +489,23 @@ left yet is passed over. ``i_peer_drop_hold`` stops the walk at an entry to
 report. ``tdy_ord_tx`` forwards the reports to ``tdy_p2p`` on
 ``o_peer_np_drop`` (Transmit queues and arbitration, Discarded peer reads).
 
+A read whose completion has gone on to its requester is not reported either.
+``tdy_port_rx`` raises ``i_cpl_taken`` with the header when the receive
+ordering takes the first line of a peer-routed completion in DL_Active,
+because from then on the completion is delivered even if the link is lost.
+``tdy_dll_peer`` registers the requester ID and 10-bit tag, compares them
+with every entry in the next cycle and marks the hits answered one cycle
+later. A split, a failed status and a completion for a read already
+acknowledged count alike. The walk passes over an answered entry, and it
+also reads the hits of the compare stage, so a completion handed over in
+the last cycle of DL_Active (the cycle before the loss cycle) is compared in
+the loss cycle and seen by the first walk step one cycle later. The walk
+therefore starts without a wait and still reports one entry per cycle. A
+push clears the answered mark and the pending hit of its slot, so a hit on
+a read that has left never marks the read that takes its slot. Because the
+requester reuses a tag only after the last completion, a completion never
+matches a later read with the same tag.
+
 ``o_peer_free`` is ``PEER_READS`` less the entries held, and 0 while the walk
 runs, so no new peer read joins the ring until every lost one is reported.
 ``tdy_ord_tx`` counts the peer reads it has granted but not yet handed over
@@ -500,7 +519,16 @@ the hold input is driven at random. Its tests are ``peer_loss`` (thirty link
 losses in random traffic), ``peer_partial_ack`` (one Ack for part of the
 reads, then the loss), ``peer_replay`` (the loss during the replay after a
 Nak) and ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
-the next ones wait for ``o_peer_free``).
+the next ones wait for ``o_peer_free``). The testbench also stands in for
+``tdy_port_rx`` on ``i_cpl_taken``, and a read whose requester ID and tag it
+has handed over must not be reported. ``peer_answered`` takes five reads
+without Acks in six rounds, receives completions from the partner (the first
+of two splits and a UR for two of the reads, one with another tag and one
+for another requester) and hands them over in the last four cycles before
+``i_link_up`` falls, the matching one 0 to 5 cycles before. Exactly the three
+unanswered reads must be reported. ``peer_answered_random`` repeats
+``peer_loss`` with random hand-overs in DL_Active, half of them for an owed
+read.
 
 Error events
 ------------
@@ -600,7 +628,10 @@ The RTL checks:
 * the output FIFO never overflows, and holds the next beat whenever a TLP is
   being sent,
 * the peer read ring never overflows, takes a read only with room, only in
-  DL_Active or the cycle after, and never during a walk.
+  DL_Active or the cycle after, and never during a walk,
+* ``i_cpl_taken`` is raised only in DL_Active, and no entry is reported whose
+  completion was handed over before the walk began, against an unpipelined
+  compare of every hand-over (``a_answered_not_reported``).
 
 Self-check
 ----------

@@ -195,9 +195,10 @@ device gets exactly one synthesized completion, wherever the flush finds it.
 * reads still queued, on a link-down, containment or transmit stall flush,
 * reads granted and not yet taken by ``tdy_dll`` (in the serialiser or the
   ECRC stage), on a link-down or containment flush,
-* reads that ``tdy_dll`` has taken and the link partner has not acknowledged
-  (in the link layer's pipeline, its output FIFO or its replay buffer, also
-  during a replay), when the link leaves DL_Active.
+* reads that ``tdy_dll`` has taken, that the link partner has not
+  acknowledged and whose completion has not gone on to the requester (in the
+  link layer's pipeline, its output FIFO or its replay buffer, also during a
+  replay), when the link leaves DL_Active.
 
 A containment flush disables the link, so the reads held by ``tdy_dll`` are
 reported when the link goes down, unless the partner acknowledges them first.
@@ -207,10 +208,15 @@ completion timeout covers the read, as behind any switch. No read is
 reported after its Ack, and none is reported twice (Transmit queues and
 arbitration, Discarded peer reads).
 
-Note that a device may send its completion before its Ack. When the link is
-lost in between, the read is reported and answered although the device's
-completion is already on its way to the requester, which then sees a second
-completion for the tag.
+A device may send its completion before its Ack, as Ack coalescing makes
+common. The receive ordering of the target delivers every completion whose
+first line it takes in DL_Active, and erases the ones still in the receive
+buffer at a link loss. ``tdy_port_rx`` therefore flags each peer-routed
+completion when that first line is taken, and ``tdy_dll`` marks the read with
+the same requester ID and tag as answered, for any split and any status. An
+answered read is not reported, so the requester gets the device's completion
+only. A completion that was still in the receive buffer is erased with the
+link, and its read is reported as before (Link layer, Peer reads).
 
 Each refused or reported read gets exactly one completion, built by the
 answer unit of its target and sent to ``o_txc`` of the port whose secondary

@@ -347,7 +347,7 @@ Weaknesses:
 - The root port's own INTA (MSI off) shares pin A of `o_intx` with the INTA wire of the link, so pin A can be high while the link is down.
 - `tdy_p2p` holds a peer read or completion until every earlier peer posted write of its source has left, whatever the write's target, and a waiting read holds the later reads of its source to every target. A posted write queue that drains slowly therefore slows the source's peer reads to the other ports too.
 - `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
-- A device may send the completion of a peer read before its Ack. If the link is lost in between, `tdy_dll` reports the read and `tdy_p2p` answers it too, so the requester gets a second completion (UR or CA) for the tag, which it may match to a later request that reuses the tag. Found by reading the design; no test covers it.
+- A peer read whose completion goes on to its requester before its Ack is kept out of the link-loss report (`tdy_dll` unit tests `peer_answered` and `peer_answered_random`, in which the testbench stands in for `tdy_port_rx`). No top-level test loses the link between a device's completion and its Ack, so the flag from `tdy_port_rx` rests on reading the receive ordering.
 - `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
 - The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire. The trace check reads it as cocotbext-pcie reads a payload DW and fails (see the known failing trace checks); cocotbext-pcie has no packer for the message, so the check rests on its reading of data DWs, not on a packed message.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
