@@ -76,8 +76,8 @@ Port                           Dir    Use
 ``i_acknak_timer_cycles``      in     AckNak latency limit in cycles
 ``i_updatefc_timer_cycles``    in     UpdateFC period in cycles
 ``o_err_evt``                  out    error events, one-cycle pulses
-``i_tx_owe``, ``i_tx_owe_hdr``  in     with a first beat on ``i_tx``, the TLP is a peer
-                                      read owed a report, and its header
+``i_tx_owe``,                  in     with a first beat on ``i_tx``, the TLP is a peer
+``i_tx_owe_hdr``                      read owed a report, and its header
 ``o_peer_free``                out    peer reads that may still be handed over
 ``i_peer_drop_hold``           in     the report path of ``tdy_ord_tx`` is taken in
                                       this cycle
