@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, and a review of the design
-added D1 to D3. Each finding below was accepted, and the plan and this
+added D1 to D4. Each finding below was accepted, and the plan and this
 specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -262,3 +262,16 @@ covers the finding, or says that none does yet.
      - ``rx`` unit test ``held_read_many_posted``; assertions
        ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
        counts that never wrap
+   * - D4
+     - A device sends the completion of a peer read before its Ack, and the
+       link is lost in between. ``tdy_dll`` reports the read and ``tdy_p2p``
+       answers it too, so the requester gets a second completion (UR or CA)
+       for the tag and may match it to a later request that reuses the tag.
+     - high
+     - ``tdy_port_rx`` flags a peer-routed completion when the receive
+       ordering takes its first line in DL_Active, after which it is always
+       delivered. ``tdy_dll_peer`` marks the read with that requester ID and
+       tag answered and does not report it. A completion handed over in the
+       last DL_Active cycle is seen by the first walk step.
+     - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
+       assertion ``a_answered_not_reported``; no top-level test
