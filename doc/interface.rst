@@ -332,10 +332,11 @@ A release while the CPU sends new requests          a request that ``tdy_axi_out
 A peer read and its target's link loss              a read the link partner had not acknowledged
                                                     when the link dropped, queued or sent, gets
                                                     exactly one completion from the block (UR, or
-                                                    CA when contained with CPL_CA); a read it had
-                                                    acknowledged is the device's to answer, and
-                                                    the requester's completion timeout covers a
-                                                    device that dies
+                                                    CA when contained with CPL_CA), unless a
+                                                    completion of the device for it was already
+                                                    passed on; a read it had acknowledged is the
+                                                    device's to answer, and the requester's
+                                                    completion timeout covers a device that dies
 ==================================================  ==============================================
 
 The tests that reach each meeting point are listed in the testbench

@@ -282,8 +282,9 @@ delivered when the link partner acknowledges it. The reported TLPs are:
 - NP lines that the input takes and drops during a flush and in the cycle
   after it,
 - peer reads that ``tdy_dll`` took and holds unacknowledged when the link
-  leaves DL_Active, which ``tdy_dll`` reports through this unit (Link layer,
-  Peer reads).
+  leaves DL_Active, except those whose completion from the device was already
+  passed on, which ``tdy_dll`` reports through this unit (Link layer, Peer
+  reads).
 
 Each of them is reported exactly once, one header per cycle from the cycle
 after the flush, in arrival order within each of the three records.
