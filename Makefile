@@ -74,10 +74,10 @@ synth-sta:
 # LAYOUT (release step, outside CI)
 # The layout build has two ports and 4 KB replay and read-return buffers. Each
 # unit is its own run of the stock flow, named by its instance path, for
-# example `make pnr PNR_UNIT=g_port[0].u_port.u_cpl`.
+# example `make pnr PNR_UNIT=g_port[0].u_port.u_req.u_cpl`.
 # The flow runs its steps one after another (-j1), because two of its
 # floorplan rules race under a parallel make.
-PNR_UNIT ?= g_port[0].u_port.u_dpc
+PNR_UNIT ?= g_port[0].u_port.u_ctl.u_dpc
 PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 RDBUF_BYTES=4096
 PNR_CORES ?= $(JOBS)
 PNR_TAG = $(subst ],,$(subst [,_,$(subst .,_,$(PNR_UNIT))))
