@@ -113,6 +113,7 @@ include dv/unit.mk
 include dv/tb.mk
 include dv/enum.mk
 include dv/regress.mk
+include dv/coverage.mk
 
 test: unit tb-test trace-check enum-expected-check
 

@@ -20,6 +20,10 @@ TB_VFLAGS := --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --to
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split 4000
 TB_CFLAGS := -std=c++17 -O2 -I$(abspath dv/tb) -I$(abspath $(TB_REGS_INC))
 TB_MIN_PARAMS := -GP2P_EN=0 -GECRC_EN=0 -GHOTPLUG_EN=0
+# Coverage builds (make coverage, COV=1) add their flags, bind files and output
+TB_COV_VFLAGS := $(if $(COV),--coverage-line --coverage-toggle --coverage-user)
+TB_COV_SRCS := $(if $(COV),$(sort $(wildcard dv/cover/*.sv)))
+TB_DEPS += $(if $(COV),$(wildcard dv/cover/*.sv))
 
 .PHONY: tb-build tb-test
 
@@ -27,12 +31,12 @@ tb-build: $(TB_BUILD)/full/Vtb $(TB_BUILD)/min/Vtb
 
 $(TB_BUILD)/full/Vtb: $(TB_DEPS) $(TB_FULL_F)
 	mkdir -p $(TB_BUILD)/full
-	+verilator $(TB_VFLAGS) -F $(TB_FULL_F) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" \
+	+verilator $(TB_VFLAGS) $(TB_COV_VFLAGS) -F $(TB_FULL_F) $(TB_COV_SRCS) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" \
 	  --Mdir $(TB_BUILD)/full -o Vtb $(abspath $(TB_SRCS))
 
 $(TB_BUILD)/min/Vtb: $(TB_DEPS) $(TB_MIN_F)
 	mkdir -p $(TB_BUILD)/min
-	+verilator $(TB_VFLAGS) -F $(TB_MIN_F) $(TB_MIN_PARAMS) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=0" \
+	+verilator $(TB_VFLAGS) $(TB_COV_VFLAGS) -F $(TB_MIN_F) $(TB_COV_SRCS) $(TB_MIN_PARAMS) -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=0" \
 	  --Mdir $(TB_BUILD)/min -o Vtb $(abspath $(TB_SRCS))
 
 # Every test runs alone from random initial state and leaves a log, a packet
@@ -43,7 +47,7 @@ TB_RUNS := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$(T
 $(addsuffix .result,$(TB_RUNS)): %.result: tb-build
 	@rm -f $@
 	@if $(dir $*)Vtb +test=$(notdir $*) +seed=$(TB_SEED) +trace=$*.trace \
-	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) > $*.log 2>&1; then \
+	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) $(if $(COV),+verilator+coverage+file+$*.dat) > $*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
 	  echo fail > $@; \

@@ -2,6 +2,9 @@
 #include <sstream>
 
 #include "tb.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TDY_FULL_BUILD
 #define TDY_FULL_BUILD 1
@@ -25,7 +28,25 @@ static std::string plusarg(VerilatedContext &ctx, const char *name, const std::s
   return std::string(match + 1 + prefix.size());
 }
 
-static bool run_one(VerilatedContext &ctx, const TestEntry &test, const Options &options) {
+// The model's coverage counters go when the Sim is destroyed, so they are
+// written before run_one returns, one file per test when several run.
+static void write_coverage(VerilatedContext &ctx, const TestEntry &test, bool several) {
+#if VM_COVERAGE
+  std::string file = ctx.coverageFilename();
+  if (several) {
+    size_t dot = file.rfind(".dat");
+    file = (dot == std::string::npos ? file : file.substr(0, dot)) + "." + test.name + ".dat";
+  }
+  ctx.coveragep()->write(file);
+  ctx.coveragep()->clear();
+#else
+  (void)ctx;
+  (void)test;
+  (void)several;
+#endif
+}
+
+static bool run_one(VerilatedContext &ctx, const TestEntry &test, const Options &options, bool several) {
   printf("RUN %s (seed %llu, %s build)\n", test.name, (unsigned long long)options.seed, TDY_FULL_BUILD ? "full" : "reduced");
   ctx.gotFinish(false);
   ctx.gotError(false);
@@ -44,6 +65,7 @@ static bool run_one(VerilatedContext &ctx, const TestEntry &test, const Options 
     reason = reason.empty() ? asserts : reason + ", " + asserts;
   }
   if (reason.empty() && sim.errors) reason = strf("%llu check(s) failed", (unsigned long long)sim.errors);
+  write_coverage(ctx, test, several);
   if (reason.empty()) {
     printf("PASS %s at cycle %llu (%llu R beats, %llu B, %llu TLPs checked)\n", test.name, (unsigned long long)sim.cycle,
            (unsigned long long)sim.ref->checked_r, (unsigned long long)sim.ref->checked_b,
@@ -92,7 +114,7 @@ int main(int argc, char **argv) {
   if (!options.trace_file.empty()) fclose(fopen(options.trace_file.c_str(), "w"));
   int passed = 0, failed = 0;
   for (const TestEntry *t : selected) {
-    if (run_one(*ctx, *t, options))
+    if (run_one(*ctx, *t, options, selected.size() > 1))
       passed++;
     else
       failed++;

@@ -16,11 +16,11 @@ for variant in ${VARIANTS:-flops macros}; do
     define=""
   fi
   mkdir -p "$BUILD"
-  verilator --binary --assert ${JOBS:+-j $JOBS} $define --top-module tb_common \
+  verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} $define --top-module tb_common \
     --Mdir "$BUILD/$variant" $SOURCES > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }
   echo "common $variant:"
-  "$BUILD/$variant/Vtb_common" +verilator+seed+1 > "$BUILD/$variant.run" 2>&1 || status=1
+  "$BUILD/$variant/Vtb_common" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/$variant.dat"} +verilator+seed+1 > "$BUILD/$variant.run" 2>&1 || status=1
   grep -v '^-' "$BUILD/$variant.run" || true
 done
 exit $status

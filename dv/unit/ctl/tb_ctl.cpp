@@ -7,6 +7,9 @@
 
 #include "Vtb_ctl.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 extern "C" {
 #include "tdy_rc_regs.h"
@@ -1160,5 +1163,8 @@ int main(int argc, char** argv) {
   test_hotplug(b);
 
   std::printf("%d passed, %d failed\n", b.passed(), b.failed());
+#if VM_COVERAGE
+  Verilated::defaultContextp()->coveragep()->write();
+#endif
   return b.failed() == 0 ? 0 : 1;
 }

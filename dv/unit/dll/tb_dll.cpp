@@ -14,6 +14,9 @@
 #include "Vtdy_dll.h"
 #include "dll_crc.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using Bytes = std::vector<uint8_t>;
 
@@ -1533,6 +1536,12 @@ int main(int argc, char** argv) {
       test.body(bench);
     } catch (const TestAbort&) {
     }
+#if VM_COVERAGE
+    // One file per test, because every test has its own model and context
+    std::string file = Verilated::defaultContextp()->coverageFilename();
+    size_t dot = file.rfind(".dat");
+    bench.context->coveragep()->write((dot == std::string::npos ? file : file.substr(0, dot)) + "." + test.name + ".dat");
+#endif
     if (bench.failures.empty()) {
       printf("PASS %s\n", test.name);
       passed++;

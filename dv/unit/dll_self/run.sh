@@ -15,7 +15,7 @@ dll=("$rtl/tdy_fifo.sv" "$rtl/tdy_ram_1p.sv" "$rtl/tdy_ram_1r1w.sv"
 
 # build_tb model top [verilator arguments and sources]
 build_tb() {
-  verilator --binary --assert ${jobs:+-j $jobs} -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} --binary --assert ${jobs:+-j $jobs} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$2" -Mdir "$build/$1" "${@:3}" >"$build/$1.log" 2>&1 ||
     { echo "build of $1 failed, see $build/$1.log"; exit 2; }
 }
@@ -41,10 +41,12 @@ runs=(
 
 passed=0
 failed=0
+index=0
 for run in "${runs[@]}"; do
   read -r tb args <<<"$run"
+  index=$((index + 1))
   # shellcheck disable=SC2086
-  if "$build/$tb/V${tb%_4k}" $args >"$build/run.log" 2>&1; then
+  if "$build/$tb/V${tb%_4k}" ${UNIT_COV:+"+verilator+coverage+file+$build/$tb.$index.dat"} $args >"$build/run.log" 2>&1; then
     passed=$((passed + 1))
     echo "pass  $run"
   else

@@ -6,7 +6,7 @@ RTL="$ROOT/rtl"
 mkdir -p "$BUILD"
 status=0
 
-verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+verilator ${UNIT_VFLAGS:-} --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_inb_rd --Mdir "$BUILD/tb_inb_rd" \
   "$RTL/tdy_pkg.sv" "$RTL/tdy_inb_rd_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_ram_1r1w.sv" \
   "$RTL/tdy_inb_cplgen.sv" "$RTL/tdy_inb_rd.sv" \
@@ -15,7 +15,7 @@ verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style 
 
 for seed in ${SEEDS:-1 2}; do
   echo "inb_rd seed $seed:"
-  "$BUILD/tb_inb_rd/Vtb_inb_rd" +verilator+seed+$seed > "$BUILD/tb_inb_rd.$seed.run" 2>&1 || status=1
+  "$BUILD/tb_inb_rd/Vtb_inb_rd" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/tb_inb_rd.$seed.dat"} +verilator+seed+$seed > "$BUILD/tb_inb_rd.$seed.run" 2>&1 || status=1
   grep -v '^-' "$BUILD/tb_inb_rd.$seed.run" | tail -30
 done
 exit $status

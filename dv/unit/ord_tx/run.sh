@@ -19,21 +19,21 @@ for variant in ${VARIANTS:-flops macros}; do
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx --Mdir "$BUILD/$variant" \
+  verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "ord_tx $variant seed $seed:"
-    "$BUILD/$variant/Vtb_ord_tx" +verilator+seed+$seed $plus > "$BUILD/$variant.$seed.run" 2>&1 || status=1
+    "$BUILD/$variant/Vtb_ord_tx" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/$variant.$seed.dat"} +verilator+seed+$seed $plus > "$BUILD/$variant.$seed.run" 2>&1 || status=1
     grep -v '^-' "$BUILD/$variant.$seed.run" | tail -2 || true
   done
 done
 # Merge in front of the queue inputs
-verilator --binary --assert ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_tx_merge \
+verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_tx_merge \
   --Mdir "$BUILD/merge" rtl/tdy_pkg.sv rtl/tdy_tx_merge.sv dv/unit/ord_tx/tb_tx_merge.sv \
   > "$BUILD/merge.log" 2>&1 || { tail -30 "$BUILD/merge.log"; exit 2; }
 for seed in ${SEEDS:-1 2 3}; do
   echo "tx_merge seed $seed:"
-  "$BUILD/merge/Vtb_tx_merge" +verilator+seed+$seed > "$BUILD/merge.$seed.run" 2>&1 || status=1
+  "$BUILD/merge/Vtb_tx_merge" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/merge.$seed.dat"} +verilator+seed+$seed > "$BUILD/merge.$seed.run" 2>&1 || status=1
   grep -v '^-' "$BUILD/merge.$seed.run" | tail -2 || true
 done
 exit $status

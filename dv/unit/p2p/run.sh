@@ -6,7 +6,7 @@ RTL="$ROOT/rtl"
 mkdir -p "$BUILD"
 status=0
 
-verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+verilator ${UNIT_VFLAGS:-} --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_p2p --Mdir "$BUILD/tb_p2p" \
   "$RTL/tdy_pkg.sv" "$RTL/tdy_p2p_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_p2p_conv.sv" \
   "$RTL/tdy_p2p_merge.sv" "$RTL/tdy_p2p_ans.sv" "$RTL/tdy_p2p.sv" \
@@ -15,7 +15,7 @@ verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style 
 
 for seed in ${SEEDS:-1 2 3}; do
   echo "p2p tb_p2p seed $seed:"
-  "$BUILD/tb_p2p/Vtb_p2p" +verilator+seed+$seed > "$BUILD/tb_p2p.$seed.run" 2>&1 || status=1
+  "$BUILD/tb_p2p/Vtb_p2p" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/tb_p2p.$seed.dat"} +verilator+seed+$seed > "$BUILD/tb_p2p.$seed.run" 2>&1 || status=1
   grep -v '^-' "$BUILD/tb_p2p.$seed.run" | tail -2 || true
 done
 exit $status

@@ -20,7 +20,7 @@ build() {
     return
   fi
   built="$built $name"
-  verilator --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" --Mdir "$BUILD/$name" "$@" > "$BUILD/$name.log" 2>&1 \
     || { tail -30 "$BUILD/$name.log"; exit 2; }
 }
@@ -33,6 +33,6 @@ build tb_ord_rx tb_ord_rx "rtl/tdy_pkg.sv" "rtl/tdy_ord_rx.sv" "dv/unit/tb_watch
 
 for tb in $built; do
   echo "rx $tb:"
-  "$BUILD/$tb/V$tb" +verilator+seed+1 || status=1
+  "$BUILD/$tb/V$tb" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/$tb.dat"} +verilator+seed+1 || status=1
 done
 exit $status

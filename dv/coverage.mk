@@ -1,0 +1,37 @@
+# COVERAGE (outside CI)
+# Every unit test and the top-level suite on both builds, rebuilt with line,
+# toggle and functional coverage (the cover points of dv/cover), merged into
+# one database with an lcov file per type and a per-unit table in report.txt.
+COV_DIR = $(abspath $(BUILD))/cov
+COV_TYPES := line branch toggle user
+
+ifneq ($(COV),)
+export UNIT_VFLAGS := --coverage-line --coverage-toggle --coverage-user
+export UNIT_COV := 1
+endif
+
+.PHONY: coverage coverage-report
+
+# The tests run with -k, so one failure costs only its own data; the target
+# still fails when a test failed.
+coverage:
+	mkdir -p $(COV_DIR)
+	find $(COV_DIR) -name '*.dat' ! -name '*__verFiles.dat' -delete
+	rm -f $(COV_DIR)/*.info $(COV_DIR)/report.txt
+	+status=0; \
+	$(MAKE) -k BUILD=$(COV_DIR) COV=1 unit tb-test > $(COV_DIR)/tests.log 2>&1 || status=$$?; \
+	grep -E '^(top level:|[0-9]+ passed, [0-9]+ failed)|FAIL' $(COV_DIR)/tests.log || true; \
+	$(MAKE) coverage-report; \
+	[ $$status -eq 0 ] || { echo "coverage: tests failed, see $(COV_DIR)/tests.log"; exit 1; }
+
+# Merge and report on the data already in $(COV_DIR)
+coverage-report:
+	find $(COV_DIR)/unit $(COV_DIR)/tb -name '*.dat' ! -name '*__verFiles.dat' | sort > $(COV_DIR)/files.txt
+	test -s $(COV_DIR)/files.txt
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/files.txt)
+	for type in $(COV_TYPES); do \
+	  verilator_coverage --filter-type $$type --write-info $(COV_DIR)/$$type.info $(COV_DIR)/merged.dat; \
+	done
+	python3 scripts/coverage.py --rtl rtl --dir $(COV_DIR) --files $(COV_DIR)/files.txt \
+	  > $(COV_DIR)/report.txt
+	cat $(COV_DIR)/report.txt
