@@ -1,7 +1,9 @@
 // Cover points of one root port: TLP types, completions, tags, messages and link events.
 module tdy_cov_port
   import tdy_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0  // keeps the points of each port apart
+) (
     input logic            i_clk,
     input logic            i_rst_n,
     input logic            i_rx_valid,
@@ -248,7 +250,9 @@ module tdy_cov_port
 
 endmodule
 
-bind tdy_port tdy_cov_port u_cov_port (
+bind tdy_port tdy_cov_port #(
+    .PORT(PORT)
+) u_cov_port (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_rx_valid      (rx_valid),
