@@ -2,8 +2,10 @@
 # Every unit test and the top-level suite on both builds, rebuilt with line,
 # toggle and functional coverage (the cover points of dv/cover), merged into
 # one database with an lcov file per type and a per-unit table in report.txt.
+# Verilator has no branch type of its own: the arms of every if and case are
+# line points, and the lcov line file carries them as branch records.
 COV_DIR = $(abspath $(BUILD))/cov
-COV_TYPES := line branch toggle user
+COV_TYPES := line toggle user
 
 ifneq ($(COV),)
 export UNIT_VFLAGS := --coverage-line --coverage-toggle --coverage-user
