@@ -14,14 +14,15 @@ endif
 
 .PHONY: coverage coverage-report
 
-# The tests run with -k, so one failure costs only its own data; the target
-# still fails when a test failed.
+# The top-level models are the longest builds, so they are started first.
+# The tests run with -k, so one failure costs only its own data, and the
+# target still fails when a test failed.
 coverage:
 	mkdir -p $(COV_DIR)
 	find $(COV_DIR) -name '*.dat' ! -name '*__verFiles.dat' -delete
 	rm -f $(COV_DIR)/*.info $(COV_DIR)/report.txt
 	+status=0; \
-	$(MAKE) -k BUILD=$(COV_DIR) COV=1 unit tb-test > $(COV_DIR)/tests.log 2>&1 || status=$$?; \
+	$(MAKE) -k BUILD=$(COV_DIR) COV=1 tb-build unit tb-test > $(COV_DIR)/tests.log 2>&1 || status=$$?; \
 	grep -E '^(top level:|[0-9]+ passed, [0-9]+ failed)|FAIL' $(COV_DIR)/tests.log || true; \
 	$(MAKE) coverage-report; \
 	[ $$status -eq 0 ] || { echo "coverage: tests failed, see $(COV_DIR)/tests.log"; exit 1; }
