@@ -19,7 +19,7 @@ endif
 # target still fails when a test failed.
 coverage:
 	mkdir -p $(COV_DIR)
-	find $(COV_DIR) -name '*.dat' ! -name '*__verFiles.dat' -delete
+	find $(COV_DIR) \( -name '*.dat' ! -name '*__verFiles.dat' \) -o -name '*.result' | xargs -r rm -f
 	rm -f $(COV_DIR)/*.info $(COV_DIR)/report.txt
 	+status=0; \
 	$(MAKE) -k BUILD=$(COV_DIR) COV=1 tb-build unit tb-test > $(COV_DIR)/tests.log 2>&1 || status=$$?; \
@@ -27,14 +27,22 @@ coverage:
 	$(MAKE) coverage-report; \
 	[ $$status -eq 0 ] || { echo "coverage: tests failed, see $(COV_DIR)/tests.log"; exit 1; }
 
-# Merge and report on the data already in $(COV_DIR)
+# Merge and report on the data already in $(COV_DIR). A top-level test counts
+# once its result is written, so a report during a run takes finished tests
+# only; a finished test without data is listed in missing.txt.
 coverage-report:
-	find $(COV_DIR)/unit $(COV_DIR)/tb -name '*.dat' ! -name '*__verFiles.dat' | sort > $(COV_DIR)/files.txt
+	find $(COV_DIR)/unit -name '*.dat' ! -name '*__verFiles.dat' | sort > $(COV_DIR)/files.txt
+	rm -f $(COV_DIR)/missing.txt
+	touch $(COV_DIR)/missing.txt
+	for result in $$(find $(COV_DIR)/tb -name '*.result' | sort); do \
+	  if [ -f $${result%.result}.dat ]; then echo $${result%.result}.dat; \
+	  else echo $${result%.result} >> $(COV_DIR)/missing.txt; fi; \
+	done >> $(COV_DIR)/files.txt
 	test -s $(COV_DIR)/files.txt
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/files.txt)
 	for type in $(COV_TYPES); do \
 	  verilator_coverage --filter-type $$type --write-info $(COV_DIR)/$$type.info $(COV_DIR)/merged.dat; \
 	done
 	python3 scripts/coverage.py --rtl rtl --dir $(COV_DIR) --files $(COV_DIR)/files.txt \
-	  > $(COV_DIR)/report.txt
+	  --missing $(COV_DIR)/missing.txt > $(COV_DIR)/report.txt
 	cat $(COV_DIR)/report.txt

@@ -30,6 +30,12 @@ def rtl_name(path):
     return match.group(1) if match else None
 
 
+def unit_of(owner, path):
+    if path.startswith("rtl/macros/"):
+        return "macro models"
+    return owner.get(path, path)
+
+
 # UNITS
 # A file belongs to the shortest name prefix that is a module above it in the
 # hierarchy (tdy_axi_out_rd under tdy_axi_out), a package to the unit of its
@@ -117,9 +123,11 @@ def main():
     parser.add_argument("--rtl", required=True)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--files", required=True)
+    parser.add_argument("--missing", required=True)
     args = parser.parse_args()
 
     data_files = [name for name in read_lines(args.files) if name]
+    missing = [name for name in read_lines(args.missing) if name]
     for name in data_files:
         if not os.path.isfile(name):
             fail(f"missing file {name}")
@@ -132,7 +140,7 @@ def main():
     # per unit
     table = {unit: [0, 0, 0, 0] for unit in owner.values()}
     for (path, _), count in lines.items():
-        unit = owner.get(path, path)
+        unit = unit_of(owner, path)
         table.setdefault(unit, [0, 0, 0, 0])
         table[unit][0] += 1
         table[unit][1] += count > 0
@@ -140,21 +148,25 @@ def main():
     for fields, count in merged:
         path = rtl_name(fields["f"])
         if fields["t"] == "line" and fields.get("o") in BRANCH_ARMS and path:
-            unit = owner.get(path, path)
+            unit = unit_of(owner, path)
             table.setdefault(unit, [0, 0, 0, 0])
             table[unit][2] += 1
             table[unit][3] += count > 0
 
-    print(f"Line and branch coverage by unit, {len(data_files)} data files merged")
+    tests = sum(1 for name in data_files if "/tb/" in name)
+    print(f"Line and branch coverage by unit, {len(data_files)} data files merged "
+          f"({tests} top-level tests, {len(data_files) - tests} unit runs)")
+    for name in missing:
+        print(f"no data from the finished test {name}")
     print()
-    print(f"{'unit':<16} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} {'branch %':>9}")
+    print(f"{'unit':<18} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} {'branch %':>9}")
     low = []
     totals = [0, 0, 0, 0]
     for unit in sorted(table):
         found, hit, branches, taken = table[unit]
         totals = [a + b for a, b in zip(totals, table[unit])]
         if not found and not branches:
-            print(f"{unit:<16} {'-':>6} {'-':>6} {'-':>7} {'-':>9} {'-':>6} {'-':>9}  no coverage points")
+            print(f"{unit:<18} {'-':>6} {'-':>6} {'-':>7} {'-':>9} {'-':>6} {'-':>9}  no coverage points")
             continue
         line_pct = percent(hit, found)
         flag = ""
@@ -162,8 +174,8 @@ def main():
             flag = "  below 90 % of lines"
             low.append(unit)
         branch_text = f"{percent(taken, branches):8.1f}%" if branches else f"{'-':>9}"
-        print(f"{unit:<16} {found:>6} {hit:>6} {line_pct:6.1f}% {branches:>9} {taken:>6} {branch_text}{flag}")
-    print(f"{'all':<16} {totals[0]:>6} {totals[1]:>6} {percent(totals[1], totals[0]):6.1f}% "
+        print(f"{unit:<18} {found:>6} {hit:>6} {line_pct:6.1f}% {branches:>9} {taken:>6} {branch_text}{flag}")
+    print(f"{'all':<18} {totals[0]:>6} {totals[1]:>6} {percent(totals[1], totals[0]):6.1f}% "
           f"{totals[2]:>9} {totals[3]:>6} {percent(totals[3], totals[2]):8.1f}%")
     print()
     print(f"units below 90 % of lines: {', '.join(low) if low else 'none'}")
@@ -173,7 +185,7 @@ def main():
     for fields, count in merged:
         if fields["t"] == "user" and "dv/cover/" in fields["f"]:
             name = fields.get("h", fields.get("o", "?"))
-            name = re.sub(r"^TOP\.", "", name)
+            name = re.sub(r"^(TOP)?\.", "", name)
             cover[name] = cover.get(name, 0) + count
     if not cover:
         fail("no functional cover points in merged.dat")
