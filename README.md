@@ -120,6 +120,7 @@ environment for cocotbext-pcie.
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against its unit tests |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
+| `make coverage` | every unit test and every top-level test on both builds rebuilt with line, toggle and functional coverage, merged, with the per-unit table and the cover points in `build/cov/report.txt` (outside CI, see Coverage) |
 | `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
@@ -234,6 +235,75 @@ Every other unit has at least +1,575 ps, among them `tdy_dll_tx` +1,709,
 `tdy_cpl` +1,962 and `tdy_axi_out_rd` +1,946. The full list is in
 `build/synth/report.txt`.
 
+### Coverage
+
+`make coverage` rebuilds the unit testbenches and both top-level models in
+`build/cov` with Verilator line, toggle and functional coverage, runs every
+unit test and every top-level test (seed 1), merges the data with
+`verilator_coverage` and writes lcov files per type and `report.txt`.
+`make coverage-report` merges and reports the data already in `build/cov`,
+taking the top-level tests that have finished. The functional cover points
+are SVA cover statements in the bind files of `dv/cover`, compiled into the
+coverage builds only; `doc/testbench.rst` lists them and says how units and
+branches are counted.
+
+One `make coverage JOBS=4` run was made on commit 560b3f7 (the RTL and tests
+of 026540a). Every unit run of the unit scripts wrote its data (89 files),
+but the compiles of both top-level coverage models were stopped twice by
+SIGTERM from outside the run while the machine was short of memory, and the
+models were not finished in time. The table therefore comes from the unit
+tests alone (`make coverage-report` on that data), and no functional cover
+point has been counted yet, because the bind files are part of the
+top-level models only. Verilator places line points on part of the
+statements only (17 lines in `tdy_dpc`), so the line counts are those of its
+points, not of the source lines.
+
+| Unit | Lines | Hit | Line % | Branch arms | Hit | Branch % |
+|---|---|---|---|---|---|---|
+| macro models | 9 | 9 | 100.0 % | 0 | 0 | - |
+| `tdy_axi_mst` | 13 | 13 | 100.0 % | 3 | 3 | 100.0 % |
+| `tdy_axi_out` | 474 | 468 | 98.7 % | 58 | 58 | 100.0 % |
+| `tdy_cfg` | 184 | 177 | 96.2 % | 448 | 287 | 64.1 % |
+| `tdy_cpl` | 79 | 76 | 96.2 % | 13 | 11 | 84.6 % |
+| `tdy_crc16` | 17 | 3 | 17.6 % | 0 | 0 | - |
+| `tdy_crc32` | 45 | 17 | 37.8 % | 5 | 5 | 100.0 % |
+| `tdy_dll` | 179 | 179 | 100.0 % | 74 | 74 | 100.0 % |
+| `tdy_dpc` | 17 | 11 | 64.7 % | 6 | 0 | 0.0 % |
+| `tdy_ecrc_gen` | 30 | 30 | 100.0 % | 3 | 3 | 100.0 % |
+| `tdy_err` | 55 | 52 | 94.5 % | 9 | 7 | 77.8 % |
+| `tdy_fifo` | 4 | 4 | 100.0 % | 41 | 41 | 100.0 % |
+| `tdy_id_list` | 4 | 4 | 100.0 % | 2 | 2 | 100.0 % |
+| `tdy_inb` | 256 | 246 | 96.1 % | 43 | 39 | 90.7 % |
+| `tdy_inb_chk` | 157 | 139 | 88.5 % | 59 | 45 | 76.3 % |
+| `tdy_msg` | 136 | 136 | 100.0 % | 66 | 44 | 66.7 % |
+| `tdy_ord_rx` | 75 | 73 | 97.3 % | 108 | 75 | 69.4 % |
+| `tdy_ord_tx` | 147 | 147 | 100.0 % | 21 | 20 | 95.2 % |
+| `tdy_p2p` | 212 | 212 | 100.0 % | 41 | 39 | 95.1 % |
+| `tdy_ram_1p` | 2 | 2 | 100.0 % | 0 | 0 | - |
+| `tdy_ram_1r1w` | 2 | 2 | 100.0 % | 0 | 0 | - |
+| `tdy_regs` | 179 | 171 | 95.5 % | 180 | 174 | 96.7 % |
+| `tdy_rxq` | 99 | 91 | 91.9 % | 9 | 9 | 100.0 % |
+| `tdy_tag` | 198 | 197 | 99.5 % | 28 | 27 | 96.4 % |
+| `tdy_tx_merge` | 23 | 23 | 100.0 % | 3 | 3 | 100.0 % |
+| all units | 2,596 | 2,482 | 95.6 % | 1,220 | 966 | 79.2 % |
+
+Units with no row (`tdy_port`, `tdy_rc`) are exercised by the top-level
+tests only, and `tdy_pkg` has no points. The RAM macro models are the
+behavioural models of the ASAP7 macros. Units below 90 % of lines, from the unit data:
+
+- `tdy_crc16` (17.6 %) and `tdy_crc32` (37.8 %): the unhit lines are the
+  functions that build the XOR matrices and the seed (`remainder`,
+  `data_matrix`, `zero_advance`, `zero_retreat`, `shift_matrix`), which
+  Verilator evaluates at elaboration, never in simulation.
+- `tdy_dpc` (64.7 %): the six case arms of `reason_rank` (lines 45 to 50)
+  show no hits although the function runs (its first line has 98). Verilator
+  appears to replace the case by a table; not analysed further.
+- `tdy_inb_chk` (88.5 %): the rx unit test sets one MPS and one MRRS, so the
+  other decode arms of `tdy_inb_chk_dec` (lines 108 to 124) stay unhit, and
+  it sends no PM_PME, PME_TO_Ack, PME_Turn_Off, Unlock or error messages
+  (lines 166 to 186) and no peer request to a port that is down
+  (`tdy_inb_chk` line 465). The top-level tests send all of these.
+
 ## Measured results
 
 Figures from the runs named in the last column, seed 1, on this release.
@@ -272,7 +342,7 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
+- `make pnr` target. The layout build with 4 KB buffers is not defined.
 - Formal proofs of the ordering rules and of the containment fence. The fence invariant is written as concurrent SVA (run in every simulation) and in one-expression form, but no SymbiYosys run uses it yet.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload in the reduced build: 94.7 % against 95 % after ERR_FATAL (`dpc_fatal_short`), seed 1. The same test gives 97.1 % in the full build, the link-loss variant 99.0 and 97.2 %, and the 4,500-cycle workloads of `dpc_fatal` and `dpc_linkdown` at least 98.1 % in both builds. Seeds 2 to 5 of the short tests were run on the full build only (95.0 to 98.1 %, outside `make tb-test`, before the peer router was connected). The R engine of the AXI subordinate describes the next split while the current one streams, so the 64 SLVERR answers of the contained port take 64 R cycles. In the trace of the failing run the rest of the loss is in the inbound writes and read completions of ports 2 and 3 on their own links, which end 32 to 74 cycles later than in the baseline run; no further cause has been found.
@@ -281,6 +351,9 @@ Missed or unmeasured targets:
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
+
+- Coverage of the top-level suite is not measured: the one `make coverage` run lost both top-level model compiles to SIGTERM from outside the run, so the line figures come from the unit tests only and no functional cover point of `dv/cover` has been counted. Units below 90 % of lines in that data: `tdy_crc16`, `tdy_crc32`, `tdy_dpc` and `tdy_inb_chk` (reasons under Coverage).
+- The functional cover points state only what the signals show: a DLLP lost on the wire is covered through the DLLPs discarded for their CRC and the replay timer, the transmit queues have no IDO rule and so no transmit IDO point, and the completion after a timeout is any unexpected completion on a port that has had a timeout.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short` (reduced build): the other ports keep 94.7 % of their baseline throughput against 95 % over the 2,200-cycle workload. It passes on the full build (97.1 %), and `dpc_linkdown_short` passes on both builds (99.0 and 97.2 %).
