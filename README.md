@@ -248,13 +248,16 @@ coverage builds only; `doc/testbench.rst` lists them and says how units and
 branches are counted.
 
 One `make coverage JOBS=4` run was made on commit 560b3f7 (the RTL and tests
-of 026540a). Every unit run of the unit scripts wrote its data (89 files),
-but the compiles of both top-level coverage models were stopped twice by
-SIGTERM from outside the run while the machine was short of memory, and the
-models were not finished in time. The table therefore comes from the unit
-tests alone (`make coverage-report` on that data), and no functional cover
-point has been counted yet, because the bind files are part of the
-top-level models only. Verilator places line points on part of the
+of 026540a). Every run listed in the unit scripts passed and wrote its data
+(89 files), although seven unit targets ended with a failure status after
+model builds of theirs were stopped. The compiles of both top-level coverage
+models were stopped by SIGTERM from outside the run, once inside the run and
+once when they were finished by hand with their generated makefiles, and at
+about 3 minutes for each of the largest files they could not be finished in
+the time given. The table therefore comes from the unit tests alone
+(`make coverage-report` on that data), and no functional cover point has
+been counted yet, because the bind files are part of the top-level models
+only. Verilator places line points on part of the
 statements only (17 lines in `tdy_dpc`), so the line counts are those of its
 points, not of the source lines.
 
@@ -352,7 +355,7 @@ Missed or unmeasured targets:
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
-- Coverage of the top-level suite is not measured: the one `make coverage` run lost both top-level model compiles to SIGTERM from outside the run, so the line figures come from the unit tests only and no functional cover point of `dv/cover` has been counted. Units below 90 % of lines in that data: `tdy_crc16`, `tdy_crc32`, `tdy_dpc` and `tdy_inb_chk` (reasons under Coverage).
+- Coverage of the top-level suite is not measured: the one `make coverage` run lost both top-level model compiles to SIGTERM from outside the run, and the coverage models (about 290 C++ files each, the largest taking about 3 minutes to compile) could not be finished in time, so the line figures come from the unit tests only and no functional cover point of `dv/cover` has been counted, hit or unhit. Units below 90 % of lines in that data: `tdy_crc16`, `tdy_crc32`, `tdy_dpc` and `tdy_inb_chk` (reasons under Coverage).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is covered through the DLLPs discarded for their CRC and the replay timer, the transmit queues have no IDO rule and so no transmit IDO point, and the completion after a timeout is any unexpected completion on a port that has had a timeout.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
