@@ -127,6 +127,7 @@ environment for cocotbext-pcie.
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full build at full buffer sizes with the ASAP7 cells and RAM macros, then OpenSTA at the slow corner, writing `build/synth/report.txt` (outside CI, see Synthesis and timing) |
 | `make pnr PNR_UNIT=PATH` | one unit of the two-port layout build through the stock OpenROAD flow, named by its instance path, and its report; `make pnr-report` tabulates every unit laid out (outside CI, see Layout) |
+| `make coverage` | every unit test and every top-level test on both builds rebuilt with line, toggle and functional coverage, merged, with the per-unit table and the cover points in `build/cov/report.txt` (outside CI, see Coverage) |
 | `bash .ci/run` | the CI run: installs what it needs, then `make -j$(nproc) ci` |
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`
@@ -276,6 +277,78 @@ Every other unit has at least +1,575 ps, among them `tdy_dll_tx` +1,709,
 `tdy_cpl` +1,962 and `tdy_axi_out_rd` +1,946. The full list is in
 `build/synth/report.txt`.
 
+### Coverage
+
+`make coverage` rebuilds the unit testbenches and both top-level models in
+`build/cov` with Verilator line, toggle and functional coverage, runs every
+unit test and every top-level test (seed 1), merges the data with
+`verilator_coverage` and writes lcov files per type and `report.txt`.
+`make coverage-report` merges and reports the data already in `build/cov`,
+taking the top-level tests that have finished. The functional cover points
+are SVA cover statements in the bind files of `dv/cover`, compiled into the
+coverage builds only; `doc/testbench.rst` lists them and says how units and
+branches are counted.
+
+One `make coverage JOBS=4` run was made on commit 560b3f7 (the RTL and tests
+of 026540a). Every run listed in the unit scripts passed and wrote its data
+(89 files), although seven unit targets ended with a failure status after
+model builds of theirs were stopped. The compiles of both top-level coverage
+models were stopped by SIGTERM from outside the run, once inside the run and
+once when they were finished by hand with their generated makefiles, and at
+about 3 minutes for each of the largest files they could not be finished in
+the time given. The table therefore comes from the unit tests alone
+(`make coverage-report` on that data), and no functional cover point has
+been counted yet, because the bind files are part of the top-level models
+only. Verilator places line points on part of the
+statements only (17 lines in `tdy_dpc`), so the line counts are those of its
+points, not of the source lines.
+
+| Unit | Lines | Hit | Line % | Branch arms | Hit | Branch % |
+|---|---|---|---|---|---|---|
+| macro models | 9 | 9 | 100.0 % | 0 | 0 | - |
+| `tdy_axi_mst` | 13 | 13 | 100.0 % | 3 | 3 | 100.0 % |
+| `tdy_axi_out` | 474 | 468 | 98.7 % | 58 | 58 | 100.0 % |
+| `tdy_cfg` | 184 | 177 | 96.2 % | 448 | 287 | 64.1 % |
+| `tdy_cpl` | 79 | 76 | 96.2 % | 13 | 11 | 84.6 % |
+| `tdy_crc16` | 17 | 3 | 17.6 % | 0 | 0 | - |
+| `tdy_crc32` | 45 | 17 | 37.8 % | 5 | 5 | 100.0 % |
+| `tdy_dll` | 179 | 179 | 100.0 % | 74 | 74 | 100.0 % |
+| `tdy_dpc` | 17 | 11 | 64.7 % | 6 | 0 | 0.0 % |
+| `tdy_ecrc_gen` | 30 | 30 | 100.0 % | 3 | 3 | 100.0 % |
+| `tdy_err` | 55 | 52 | 94.5 % | 9 | 7 | 77.8 % |
+| `tdy_fifo` | 4 | 4 | 100.0 % | 41 | 41 | 100.0 % |
+| `tdy_id_list` | 4 | 4 | 100.0 % | 2 | 2 | 100.0 % |
+| `tdy_inb` | 256 | 246 | 96.1 % | 43 | 39 | 90.7 % |
+| `tdy_inb_chk` | 157 | 139 | 88.5 % | 59 | 45 | 76.3 % |
+| `tdy_msg` | 136 | 136 | 100.0 % | 66 | 44 | 66.7 % |
+| `tdy_ord_rx` | 75 | 73 | 97.3 % | 108 | 75 | 69.4 % |
+| `tdy_ord_tx` | 147 | 147 | 100.0 % | 21 | 20 | 95.2 % |
+| `tdy_p2p` | 212 | 212 | 100.0 % | 41 | 39 | 95.1 % |
+| `tdy_ram_1p` | 2 | 2 | 100.0 % | 0 | 0 | - |
+| `tdy_ram_1r1w` | 2 | 2 | 100.0 % | 0 | 0 | - |
+| `tdy_regs` | 179 | 171 | 95.5 % | 180 | 174 | 96.7 % |
+| `tdy_rxq` | 99 | 91 | 91.9 % | 9 | 9 | 100.0 % |
+| `tdy_tag` | 198 | 197 | 99.5 % | 28 | 27 | 96.4 % |
+| `tdy_tx_merge` | 23 | 23 | 100.0 % | 3 | 3 | 100.0 % |
+| all units | 2,596 | 2,482 | 95.6 % | 1,220 | 966 | 79.2 % |
+
+Units with no row (`tdy_port`, `tdy_rc`) are exercised by the top-level
+tests only, and `tdy_pkg` has no points. The RAM macro models are the
+behavioural models of the ASAP7 macros. Units below 90 % of lines, from the unit data:
+
+- `tdy_crc16` (17.6 %) and `tdy_crc32` (37.8 %): the unhit lines are the
+  functions that build the XOR matrices and the seed (`remainder`,
+  `data_matrix`, `zero_advance`, `zero_retreat`, `shift_matrix`), which
+  Verilator evaluates at elaboration, never in simulation.
+- `tdy_dpc` (64.7 %): the six case arms of `reason_rank` (lines 45 to 50)
+  show no hits although the function runs (its first line has 98). Verilator
+  appears to replace the case by a table; not analysed further.
+- `tdy_inb_chk` (88.5 %): the rx unit test sets one MPS and one MRRS, so the
+  other decode arms of `tdy_inb_chk_dec` (lines 108 to 124) stay unhit, and
+  it sends no PM_PME, PME_TO_Ack, PME_Turn_Off, Unlock or error messages
+  (lines 166 to 186) and no peer request to a port that is down
+  (`tdy_inb_chk` line 465). The top-level tests send all of these.
+
 ## Measured results
 
 Figures from the runs named in the last column, seed 1, on this release.
@@ -348,13 +421,15 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
 Not built:
-- `make pnr` and `make coverage` targets. The layout build with 4 KB buffers is not defined.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
 - The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
+
+- Coverage of the top-level suite is not measured: the one `make coverage` run lost both top-level model compiles to SIGTERM from outside the run, and the coverage models (about 290 C++ files each, the largest taking about 3 minutes to compile) could not be finished in time, so the line figures come from the unit tests only and no functional cover point of `dv/cover` has been counted, hit or unhit. Units below 90 % of lines in that data: `tdy_crc16`, `tdy_crc32`, `tdy_dpc` and `tdy_inb_chk` (reasons under Coverage).
+- The functional cover points state only what the signals show: a DLLP lost on the wire is covered through the DLLPs discarded for their CRC and the replay timer, the transmit queues have no IDO rule and so no transmit IDO point, and the completion after a timeout is any unexpected completion on a port that has had a timeout.
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
