@@ -184,9 +184,10 @@ Set_Slot_Power_Limit
 In builds with ``HOTPLUG_EN`` the port sends one Set_Slot_Power_Limit each
 time ``i_dl_up`` rises, and each time software writes Slot Capabilities with
 any byte enable while the link is up. It is a MsgD with local routing, code
-50h and Length 1. The payload DW, in the bit order of the header figures
-(first byte on the wire in bits 31:24), carries the Slot Power Limit Value in
-bits 7:0 and the Scale in bits 9:8, from the fields of Slot Capabilities.
+50h and Length 1. The payload is a data DW like configuration write data, so
+its bits 7:0 are the first byte on the wire. It carries the Slot Power Limit
+Value in bits 7:0 (payload byte 0) and the Scale in bits 9:8 (bits 1:0 of
+payload byte 1), from the fields of Slot Capabilities. The other bits are zero.
 Those fields reset to zero and are written by platform firmware. Without
 ``HOTPLUG_EN`` no such message is sent.
 

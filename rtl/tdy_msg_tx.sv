@@ -107,9 +107,8 @@ module tdy_msg_tx
     line.hdr.dw0.typ    = routing;
     line.hdr.dw0.length = with_data ? LEN_W'(1) : '0;
     line.hdr.dw1        = {requester_id, 8'h00, code};
-    // The payload DW is built in the bit order of the header figures, so the
-    // first byte on the wire holds bits 31:24.
-    line.data[31:0]     = tdy_dw_swap(data_dw);
+    // The payload DW is a data DW, so bits 7:0 go first on the wire.
+    line.data[31:0]     = data_dw;
     return line;
   endfunction
 

@@ -72,9 +72,9 @@ void HpBench::hook_device(int port, bool to_reference) {
   ep.on_request = [this, next](int p, const Tlp &tlp) {
     if (tlp.kind() == K_MSG) {
       if (message_code(tlp) == MSG_SET_SLOT_POWER_LIMIT && tlp.payload.size() == 4) {
-        power_messages[p].push_back({sim_.cycle, tlp.payload[3], uint8_t(tlp.payload[2] & 0x3)});
-        sim_.check(tlp.fmt == 3 && tlp.type == 0x14 && tlp.length == 1 && tlp.payload[0] == 0 && tlp.payload[1] == 0 &&
-                       (tlp.payload[2] & 0xFC) == 0,
+        power_messages[p].push_back({sim_.cycle, tlp.payload[0], uint8_t(tlp.payload[1] & 0x3)});
+        sim_.check(tlp.fmt == 3 && tlp.type == 0x14 && tlp.length == 1 && (tlp.payload[1] & 0xFC) == 0 &&
+                       tlp.payload[2] == 0 && tlp.payload[3] == 0,
                    strf("port %d: Set_Slot_Power_Limit with fields other than the message document gives: %s", p, tlp.str().c_str()));
       } else {
         other_messages[p]++;

@@ -152,6 +152,16 @@ module tb_msg;
     return 8'(value);
   endfunction
 
+  // Set_Slot_Power_Limit payload bytes in wire order, byte 0 in bits 7:0
+  function automatic logic [31:0] spl_payload(input logic [7:0] value, input logic [1:0] scale);
+    logic [7:0] bytes[4];
+    bytes[0] = value;
+    bytes[1] = {6'd0, scale};
+    bytes[2] = 8'h00;
+    bytes[3] = 8'h00;
+    return {bytes[3], bytes[2], bytes[1], bytes[0]};
+  endfunction
+
   function automatic void item_clear(ref item_t item);
     item.kind = ITEM_HOST;
     item.ro = 1'b0;
@@ -576,7 +586,7 @@ module tb_msg;
     if (txp_seen.size() == 1) begin
       check(txp_seen[0].hdr == sent_header(MSG_SET_SPL, FMT_4DW_DATA, TYPE_MSG_LOCAL, 10'd1),
             "Set_Slot_Power_Limit header");
-      check(txp_seen[0].data[31:0] == tdy_dw_swap(32'h0000_02A5), "Set_Slot_Power_Limit data");
+      check(txp_seen[0].data[31:0] == spl_payload(8'hA5, 2'd2), "Set_Slot_Power_Limit data");
       check(txp_seen[0].sop && txp_seen[0].eop, "Set_Slot_Power_Limit is one line");
     end
     txp_seen.delete();
@@ -747,7 +757,7 @@ module tb_msg;
     if (txp_seen.size() == 2) begin
       check(txp_seen[0].hdr == sent_header(MSG_SET_SPL, FMT_4DW_DATA, TYPE_MSG_LOCAL, 10'd1),
             "Set_Slot_Power_Limit goes first");
-      check(txp_seen[0].data[31:0] == tdy_dw_swap(32'h0000_0155), "new slot power data");
+      check(txp_seen[0].data[31:0] == spl_payload(8'h55, 2'd1), "new slot power data");
       check(txp_seen[1].hdr == sent_header(MSG_PM_AS_NAK, FMT_4DW, TYPE_MSG_LOCAL, 10'd0),
             "PM_Active_State_Nak header");
     end
