@@ -11,7 +11,7 @@ TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp 
 # Known failing tests: run and reported, listed in the README, not failing the run
 TB_KNOWN_FAIL ?= dpc_fatal_short dpc_linkdown_short meet_cpu_wr_rd meet_peer_ack
 # Known failing trace checks, as config/test: listed in the README, not failing trace-check
-TB_TRACE_KNOWN_FAIL ?= full/hp_events full/hp_reinsert full/ecrc_gen
+TB_TRACE_KNOWN_FAIL ?=
 # Peer-to-peer and ACS
 TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p2p_cpl p2p_s1 p2p_r8 p2p_linkdown p2p_stall p2p_source_dpc p2p_ecrc
 # Meeting points of the interface specification

@@ -325,8 +325,6 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
 - `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
 - `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
-Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
-- Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
 - A CRS retry that still waits for the transmit register when its request times out is sent after the timeout answer, while the tag is in quarantine, because the timeout leaves the entry's retry flag set. Its completion can then come back after the quarantine ends, when the tag may belong to a new request. The bounded check `make formal` (task `retry`) finds it at step 14 with 2 entries; no simulation test covers it.
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
@@ -349,7 +347,6 @@ Weaknesses:
 - `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
 - A device may send the completion of a peer read before its Ack. If the link is lost in between, `tdy_dll` reports the read and `tdy_p2p` answers it too, so the requester gets a second completion (UR or CA) for the tag, which it may match to a later request that reuses the tag. Found by reading the design; no test covers it.
 - `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
-- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire. The trace check reads it as cocotbext-pcie reads a payload DW and fails (see the known failing trace checks); cocotbext-pcie has no packer for the message, so the check rests on its reading of data DWs, not on a packed message.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
