@@ -291,6 +291,12 @@ nor the ECRC stage is touched. A flush turns the live entries of a record into a
 a walk pointer steps through it one entry per cycle and reports the owed
 ones. The records are rings of flip-flops of 8 and 16 entries.
 
+The records keep only the fields of a read that its completion needs
+(``tdy_p2p_read_t``). ``o_link_owe_hdr`` and ``o_peer_np_drop`` carry them as
+a 3DW MemRd header with every other field zero, and a report from ``tdy_dll``
+is cut to the same fields before the report register. The requester ID in
+bits 31:16 of DW1 names the read as before.
+
 The third record sits in ``tdy_dll``. The reports leave in the order queued
 record, granted record, ``tdy_dll``, and ``o_link_hold`` stops the walk of
 ``tdy_dll`` in a cycle when one of the first two reports.

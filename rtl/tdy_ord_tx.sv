@@ -2,6 +2,7 @@
 module tdy_ord_tx
   import tdy_pkg::*;
   import tdy_ord_tx_pkg::*;
+  import tdy_p2p_pkg::*;
 #(
     parameter int unsigned PFIFO_LINES = 32,  // 2 KB posted data
     parameter int unsigned P_HDRS = 16,
@@ -359,6 +360,14 @@ module tdy_ord_tx
   );
 
   // DISCARDED PEER READS
+  // The record keeps the read fields only, and the headers to tdy_dll and
+  // tdy_p2p carry them with the other fields zero.
+  tdy_p2p_read_t link_owe_read;
+  tdy_p2p_read_t peer_np_drop;
+
+  assign o_link_owe_hdr = tdy_p2p_read_hdr(link_owe_read);
+  assign o_peer_np_drop = tdy_p2p_read_hdr(peer_np_drop);
+
   tdy_ord_tx_drop #(
       .NP_HDRS   (NP_HDRS),
       .LINK_READS(LINK_READS)
@@ -374,14 +383,14 @@ module tdy_ord_tx
       .i_grant_np       (grant[Q_NP]),
       .i_link_take      (i_link_take),
       .o_link_owe       (o_link_owe),
-      .o_link_owe_hdr   (o_link_owe_hdr),
+      .o_link_owe_read  (link_owe_read),
       .i_link_free      (i_link_free),
       .o_peer_room      (peer_room),
       .i_link_drop_valid(i_link_drop_valid),
-      .i_link_drop      (i_link_drop),
+      .i_link_drop      (tdy_p2p_read(i_link_drop)),
       .o_link_hold      (o_link_hold),
       .o_drop_valid     (o_peer_np_drop_valid),
-      .o_drop           (o_peer_np_drop)
+      .o_drop           (peer_np_drop)
   );
 
   // STALL TIMER

@@ -1,6 +1,7 @@
-// Report of the peer reads that the transmit queues and the link layer discard, one header per cycle.
+// Report of the peer reads that the transmit queues and the link layer discard, one per cycle.
 module tdy_ord_tx_drop
   import tdy_pkg::*;
+  import tdy_p2p_pkg::*;
 #(
     parameter int unsigned NP_HDRS = 8,
     parameter int unsigned LINK_READS = 16,  // peer reads granted or held by tdy_dll, power of two
@@ -13,7 +14,7 @@ module tdy_ord_tx_drop
 
     input logic         i_accept,   // NP line taken from the writer
     // verilator lint_off UNUSEDSIGNAL
-    // Only the first-line flag, the peer flag and the header are recorded.
+    // Only the first-line flag, the peer flag and the read fields are recorded.
     input tdy_tx_line_t i_line,
     // verilator lint_on UNUSEDSIGNAL
     input logic         i_enq,      // that line was kept by the queue
@@ -23,15 +24,15 @@ module tdy_ord_tx_drop
     // Hand-over to tdy_dll
     input logic i_link_take,  // first beat taken by tdy_dll
     output logic o_link_owe,  // that TLP is a granted peer read
-    output tdy_tlp_hdr_t o_link_owe_hdr,
+    output tdy_p2p_read_t o_link_owe_read,
     input logic [$clog2(LINK_READS+1)-1:0] i_link_free,  // peer reads tdy_dll can still take
     output logic o_peer_room,  // a peer read may be granted
     input logic i_link_drop_valid,  // peer read lost by tdy_dll
-    input tdy_tlp_hdr_t i_link_drop,
+    input tdy_p2p_read_t i_link_drop,
     output logic o_link_hold,  // tdy_dll may not report
 
-    output logic         o_drop_valid,
-    output tdy_tlp_hdr_t o_drop
+    output logic          o_drop_valid,
+    output tdy_p2p_read_t o_drop
 );
 
   localparam int unsigned QUEUED = 1 << $clog2(NP_HDRS);
@@ -40,44 +41,44 @@ module tdy_ord_tx_drop
   // QUEUED REQUESTS
   // A line the queue drops at its input arrives only while the queue is empty
   // after a flush, so it is walked at once like a flushed entry.
-  logic         queued_owe;
-  tdy_tlp_hdr_t queued_hdr;
-  logic         queued_report;
-  tdy_tlp_hdr_t queued_report_hdr;
+  logic          queued_owe;
+  tdy_p2p_read_t queued_read;
+  logic          queued_report;
+  tdy_p2p_read_t queued_report_read;
 
   // verilator lint_off PINCONNECTEMPTY
   // Emptiness and use are only checked inside the record.
   tdy_ord_tx_owe #(
       .ENTRIES(QUEUED)
   ) u_queued (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (i_accept && i_line.sop),
-      .i_push_hdr  (i_line.hdr),
-      .i_push_owe  (i_line.peer),
-      .i_push_gone (!i_enq),
-      .i_leave     (i_grant_np),
-      .i_flush     (i_hard_flush || i_drop_queued),
-      .i_hold      (1'b0),
-      .o_head_owe  (queued_owe),
-      .o_head_hdr  (queued_hdr),
-      .o_report    (queued_report),
-      .o_report_hdr(queued_report_hdr),
-      .o_empty     (),
-      .o_used      ()
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_accept && i_line.sop),
+      .i_push_read  (tdy_p2p_read(i_line.hdr)),
+      .i_push_owe   (i_line.peer),
+      .i_push_gone  (!i_enq),
+      .i_leave      (i_grant_np),
+      .i_flush      (i_hard_flush || i_drop_queued),
+      .i_hold       (1'b0),
+      .o_head_owe   (queued_owe),
+      .o_head_read  (queued_read),
+      .o_report     (queued_report),
+      .o_report_read(queued_report_read),
+      .o_empty      (),
+      .o_used       ()
   );
 
   // GRANTED PEER READS
   // Every grant records whether it was a peer read, so the TLPs that tdy_dll
   // takes can be told apart. A granted peer read leaves the record when
   // tdy_dll takes it, and from then on tdy_dll owes its report.
-  logic                            order_valid;
-  logic                            order_owe;
-  logic                            order_ready;
-  logic                            grant_owe;
-  logic                            granted_report;
-  tdy_tlp_hdr_t                    granted_report_hdr;
-  logic         [LINK_COUNT_W-1:0] granted_used;
+  logic                             order_valid;
+  logic                             order_owe;
+  logic                             order_ready;
+  logic                             grant_owe;
+  logic                             granted_report;
+  tdy_p2p_read_t                    granted_report_read;
+  logic          [LINK_COUNT_W-1:0] granted_used;
 
   assign grant_owe = i_grant_np && queued_owe;
 
@@ -100,21 +101,21 @@ module tdy_ord_tx_drop
   tdy_ord_tx_owe #(
       .ENTRIES(LINK_READS)
   ) u_granted (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (grant_owe),
-      .i_push_hdr  (queued_hdr),
-      .i_push_owe  (1'b1),
-      .i_push_gone (1'b0),
-      .i_leave     (i_link_take && order_owe),
-      .i_flush     (i_hard_flush),
-      .i_hold      (queued_report),
-      .o_head_owe  (),
-      .o_head_hdr  (o_link_owe_hdr),
-      .o_report    (granted_report),
-      .o_report_hdr(granted_report_hdr),
-      .o_empty     (),
-      .o_used      (granted_used)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (grant_owe),
+      .i_push_read  (queued_read),
+      .i_push_owe   (1'b1),
+      .i_push_gone  (1'b0),
+      .i_leave      (i_link_take && order_owe),
+      .i_flush      (i_hard_flush),
+      .i_hold       (queued_report),
+      .o_head_owe   (),
+      .o_head_read  (o_link_owe_read),
+      .o_report     (granted_report),
+      .o_report_read(granted_report_read),
+      .o_empty      (),
+      .o_used       (granted_used)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -137,9 +138,9 @@ module tdy_ord_tx_drop
 
   always_ff @(posedge i_clk) begin
     if (queued_report) begin
-      o_drop <= queued_report_hdr;
+      o_drop <= queued_report_read;
     end else if (granted_report) begin
-      o_drop <= granted_report_hdr;
+      o_drop <= granted_report_read;
     end else if (i_link_drop_valid) begin
       o_drop <= i_link_drop;
     end

@@ -1,24 +1,25 @@
-// Record of headers in queue order that walks the flushed ones and names those still owed.
+// Record of peer read fields in queue order that walks the flushed ones and names those still owed.
 module tdy_ord_tx_owe
   import tdy_pkg::*;
+  import tdy_p2p_pkg::*;
 #(
     parameter int unsigned ENTRIES = 8  // power of two
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic         i_push,
-    input tdy_tlp_hdr_t i_push_hdr,
-    input logic         i_push_owe,   // the entry must be reported if it is flushed
-    input logic         i_push_gone,  // the entry is flushed as it arrives
-    input logic         i_leave,      // oldest live entry left normally, nothing owed
-    input logic         i_flush,      // every live entry is flushed
-    input logic         i_hold,       // the walk may not report in this cycle
+    input logic          i_push,
+    input tdy_p2p_read_t i_push_read,
+    input logic          i_push_owe,   // the entry must be reported if it is flushed
+    input logic          i_push_gone,  // the entry is flushed as it arrives
+    input logic          i_leave,      // oldest live entry left normally, nothing owed
+    input logic          i_flush,      // every live entry is flushed
+    input logic          i_hold,       // the walk may not report in this cycle
 
     output logic o_head_owe,  // oldest live entry
-    output tdy_tlp_hdr_t o_head_hdr,
+    output tdy_p2p_read_t o_head_read,
     output logic o_report,  // flushed owed entry reported in this cycle
-    output tdy_tlp_hdr_t o_report_hdr,
+    output tdy_p2p_read_t o_report_read,
     output logic o_empty,  // no live entry
     output logic [$clog2(ENTRIES):0] o_used  // live entries and entries still to walk
 );
@@ -29,7 +30,7 @@ module tdy_ord_tx_owe
   // Entries from rep_r to live_r are flushed or left and are walked one per
   // cycle, and entries from live_r to wr_r are live. Leaving clears the owed
   // flag, so the walk reports only flushed entries.
-  tdy_tlp_hdr_t hdr_r[ENTRIES];
+  tdy_p2p_read_t read_r[ENTRIES];
   logic [ENTRIES-1:0] owe_r;
   logic [PTR_W:0] wr_r;
   logic [PTR_W:0] live_r;
@@ -80,15 +81,15 @@ module tdy_ord_tx_owe
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      hdr_r[wr_slot] <= i_push_hdr;
+      read_r[wr_slot] <= i_push_read;
     end
   end
 
-  assign o_head_owe   = owe_r[live_slot];
-  assign o_head_hdr   = hdr_r[live_slot];
-  assign o_report_hdr = hdr_r[rep_slot];
-  assign o_empty      = (live_r == wr_r);
-  assign o_used       = wr_r - rep_r;
+  assign o_head_owe    = owe_r[live_slot];
+  assign o_head_read   = read_r[live_slot];
+  assign o_report_read = read_r[rep_slot];
+  assign o_empty       = (live_r == wr_r);
+  assign o_used        = wr_r - rep_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -34,27 +34,6 @@ module tdy_p2p_ans
 
   localparam int unsigned COUNT_W = $clog2(HELD + 1);
 
-  // verilator lint_off UNUSEDSIGNAL
-  // A read keeps only the fields its completion needs.
-  function automatic tdy_p2p_read_t read_fields(input tdy_tlp_hdr_t hdr);
-    tdy_p2p_read_t read;
-    tdy_req_dw1_t  dw1;
-    dw1               = tdy_req_dw1_t'(hdr.dw1);
-    read.requester_id = dw1.requester_id;
-    read.tag          = dw1.tag;
-    read.tag9         = hdr.dw0.tag9;
-    read.tag8         = hdr.dw0.tag8;
-    read.tc           = hdr.dw0.tc;
-    read.ro           = hdr.dw0.ro;
-    read.ns           = hdr.dw0.ns;
-    read.length       = hdr.dw0.length;
-    read.last_be      = dw1.last_be;
-    read.first_be     = dw1.first_be;
-    read.addr         = tdy_fmt_is_4dw(hdr.dw0.fmt) ? hdr.dw3[6:2] : hdr.dw2[6:2];
-    return read;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Byte Count and Lower Address of the first completion of a memory read,
   // so the whole request counts and the address of its first byte
   function automatic tdy_tlp_hdr_t cpl_hdr(input tdy_p2p_read_t read, input logic [15:0] cid,
@@ -107,7 +86,7 @@ module tdy_p2p_ans
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(i_drop_valid),
-      .i_push_data (read_fields(i_drop)),
+      .i_push_data (tdy_p2p_read(i_drop)),
       .o_push_ready(held_push_ready),
       .o_pop_valid (held_valid),
       .o_pop_data  (held_head),
@@ -142,7 +121,7 @@ module tdy_p2p_ans
   assign o_refuse_ready = out_free && !held_valid;
   assign load           = held_pop || (i_refuse_valid && o_refuse_ready);
 
-  assign req            = held_valid ? held_head : read_fields(i_refuse);
+  assign req            = held_valid ? held_head : tdy_p2p_read(i_refuse);
   assign req_bus        = req.requester_id[15:8];
   assign status         = (i_contained && i_cpl_ca) ? CPL_CA : CPL_UR;
   assign completer_id   = {i_root_bus, 5'(TARGET), 3'd0};

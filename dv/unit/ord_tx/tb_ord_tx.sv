@@ -9,6 +9,14 @@ package tb_ord_tx_pkg;
   int unsigned checks = 0;
   int unsigned errors = 0;
 
+  // Fields of a peer read that its completion needs; the drop report and the
+  // hand-over carry only these
+  function automatic logic [32+7+LEN_W+5-1:0] read_fields(input tdy_tlp_hdr_t hdr);
+    logic [4:0] addr;
+    addr = hdr.dw0.fmt[0] ? hdr.dw3[6:2] : hdr.dw2[6:2];
+    return {hdr.dw1, hdr.dw0.tag9, hdr.dw0.tag8, hdr.dw0.tc, hdr.dw0.ro, hdr.dw0.ns, hdr.dw0.length, addr};
+  endfunction
+
   function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -497,7 +505,7 @@ module tb_ord_tx;
       check(!peer_reported.exists(id), $sformatf("peer read %h reported twice", id));
       check(peer_owed.exists(id), $sformatf("drop report of %h, not an owed peer read", id));
       if (peer_owed.exists(id)) begin
-        check(peer_owed[id] == np_drop, $sformatf("drop report header of %h", id));
+        check(read_fields(peer_owed[id]) == read_fields(np_drop), $sformatf("drop report header of %h", id));
         peer_owed.delete(id);
       end
       peer_reported[id] = 1'b1;
@@ -523,7 +531,7 @@ module tb_ord_tx;
       if (link_owe) begin
         check(peer_owed.exists(id), $sformatf("TLP %h handed over as a peer read, not owed", id));
         if (peer_owed.exists(id)) begin
-          check(peer_owed[id] == link_owe_hdr, $sformatf("hand-over header of %h", id));
+          check(read_fields(peer_owed[id]) == read_fields(link_owe_hdr), $sformatf("hand-over header of %h", id));
         end
         peer_owed.delete(id);
         link_held.push_back(id);
