@@ -99,7 +99,7 @@ module tdy_p2p_ans
   // held, so the refused reads wait only for those. A requester on the root
   // bus is the root port itself, which unconfigured bridges must not claim.
   logic                            out_valid_r;
-  tdy_tx_line_t                    out_r;
+  tdy_tlp_hdr_t                    out_hdr_r;
   logic            [   PORT_W-1:0] out_dest_r;
   logic                            out_none_r;  // no port holds the requester bus
 
@@ -114,7 +114,6 @@ module tdy_p2p_ans
   logic            [         15:0] completer_id;
 
   assign o_valid        = out_valid_r && !out_none_r;
-  assign o_line         = out_r;
   assign o_dest         = out_dest_r;
   assign out_free       = !out_valid_r || out_none_r || (o_valid && i_ready);
   assign held_pop       = out_free && held_valid;
@@ -147,21 +146,26 @@ module tdy_p2p_ans
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      out_r       <= '0;
+      out_hdr_r   <= '0;
       out_dest_r  <= '0;
       out_none_r  <= 1'b0;
     end else if (load) begin
       out_valid_r <= 1'b1;
-      out_r.sop   <= 1'b1;
-      out_r.eop   <= 1'b1;
-      out_r.peer  <= 1'b0;  // the root port's own TLP, which gets a digest
-      out_r.hdr   <= cpl_hdr(req, completer_id, status);
-      out_r.data  <= '0;
+      out_hdr_r   <= cpl_hdr(req, completer_id, status);
       out_dest_r  <= dest;
       out_none_r  <= !dest_found;
     end else if (out_free) begin
       out_valid_r <= 1'b0;
     end
+  end
+
+  // One line without data. The root port's own TLP gets a digest.
+  always_comb begin
+    o_line      = '0;
+    o_line.sop  = 1'b1;
+    o_line.eop  = 1'b1;
+    o_line.peer = 1'b0;
+    o_line.hdr  = out_hdr_r;
   end
 
   assign o_done       = out_valid_r && out_free;
