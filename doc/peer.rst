@@ -19,8 +19,8 @@ Structure
 
 The unit is split into four modules:
 
-- ``tdy_p2p`` holds the input FIFOs, the posted-write counts and the
-  assertions, and connects the parts below,
+- ``tdy_p2p`` holds the input skid buffers (``tdy_p2p_skid``), the
+  posted-write counts and the assertions, and connects the parts below,
 - ``tdy_p2p_conv``, one per source and stream (P, NP, CPL), turns
   receive-buffer lines into transmit-queue lines and holds reads and
   completions behind earlier posted writes,
@@ -29,13 +29,17 @@ The unit is split into four modules:
 - ``tdy_p2p_ans``, one per target, builds the completions for refused and
   reported reads.
 
-``tdy_p2p_pkg`` holds the record of a held read.
+``tdy_p2p_pkg`` holds the record of a held read and its cut from a header.
 
-Every input stream enters a FIFO of two lines, so the ready outputs depend on
-the FIFO counts only. A line then passes the converter register and the merge
-register: a line taken on an input in cycle n is offered on the output from
-cycle n + 3. Each source stream takes, and each target queue receives, one
-line per cycle.
+Every input stream passes a skid buffer of one line, so the ready outputs
+are registered and the ready chain of the merges and converters ends there. A
+line passes the buffer in the same cycle while the buffer is empty, and is
+kept there when the converter does not take it. The inputs come from the
+output registers of ``tdy_ord_rx``, so a second line of buffer would cover no
+latency. A line then passes the converter register and the merge register,
+which is the output register of the unit: a line taken on an input in cycle n
+is offered on the output from cycle n + 2. Each source stream takes, and each
+target queue receives, one line per cycle.
 
 Line formats
 ------------
@@ -133,7 +137,7 @@ or of a completion without RO enters its converter, the converter copies the
 four counts of its source, and from then on counts each of them down as the
 writes leave. Writes of one source leave one target in order, so the oldest
 leave first, and the first line waits until every copy is zero. The copy may
-include writes that arrived after the read while it sat in its input FIFO,
+include writes that arrived after the read while it sat in its input buffer,
 which only lengthens the wait. The rule needs no search and no stamp compare.
 The order between different source ports, and between peer traffic and the
 other writers of a queue, is free.
@@ -243,7 +247,7 @@ contained, its completion merge discards the completion.
 Reports go into a FIFO of 26 reads per target (``HELD``), which keeps only
 the fields a completion needs. The NP merge of a target starts no new read
 while that FIFO holds one, and the source's reads back up into its input
-FIFO. One burst of reports therefore holds at most:
+buffer. One burst of reports therefore holds at most:
 
 * the target's queued peer reads, eight at most,
 * the peer reads granted but not yet taken by ``tdy_dll`` together with those

@@ -45,7 +45,6 @@ module tdy_p2p
   // and two handed before the target is seen down or the first report blocks
   // the NP merge.
   localparam int unsigned HELD = 8 + 16 + 2;
-  localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned LINE_IN_W = $bits(tdy_rx_line_t);
   localparam int unsigned SRC_W = $clog2(NUM_PORTS);
   localparam int unsigned CPL_IN = 2 * NUM_PORTS;  // peer completions, then answers
@@ -55,8 +54,10 @@ module tdy_p2p
 
   assign live = i_port_up & ~i_contained;
 
-  // INPUT FIFOS
-  // The ready outputs come from the FIFO counts alone.
+  // INPUT SKID BUFFERS
+  // The ready outputs are registered, so the ready chain through the merges
+  // and converters stops here. Lines pass through while a buffer is empty,
+  // behind the output registers of tdy_ord_rx.
   logic         [NUM_PORTS-1:0] p_in_valid;
   tdy_rx_line_t [NUM_PORTS-1:0] p_in;
   logic         [NUM_PORTS-1:0] p_in_ready;
@@ -67,55 +68,44 @@ module tdy_p2p
   tdy_rx_line_t [NUM_PORTS-1:0] cpl_in;
   logic         [NUM_PORTS-1:0] cpl_in_ready;
 
-  // Unused FIFO counts and discard flags are left open
-  // verilator lint_off PINCONNECTEMPTY
   for (genvar s = 0; s < NUM_PORTS; s++) begin : g_in
-    tdy_fifo #(
-        .WIDTH(LINE_IN_W),
-        .DEPTH(IN_DEPTH)
-    ) u_p_fifo (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (1'b0),
-        .i_push_valid(i_peer_p_valid[s]),
-        .i_push_data (i_peer_p[s]),
-        .o_push_ready(o_peer_p_ready[s]),
-        .o_pop_valid (p_in_valid[s]),
-        .o_pop_data  (p_in[s]),
-        .i_pop_ready (p_in_ready[s]),
-        .o_count     ()
+    tdy_p2p_skid #(
+        .WIDTH(LINE_IN_W)
+    ) u_p_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_peer_p_valid[s]),
+        .i_data (i_peer_p[s]),
+        .o_ready(o_peer_p_ready[s]),
+        .o_valid(p_in_valid[s]),
+        .o_data (p_in[s]),
+        .i_ready(p_in_ready[s])
     );
 
-    tdy_fifo #(
-        .WIDTH(LINE_IN_W),
-        .DEPTH(IN_DEPTH)
-    ) u_np_fifo (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (1'b0),
-        .i_push_valid(i_peer_np_valid[s]),
-        .i_push_data (i_peer_np[s]),
-        .o_push_ready(o_peer_np_ready[s]),
-        .o_pop_valid (np_in_valid[s]),
-        .o_pop_data  (np_in[s]),
-        .i_pop_ready (np_in_ready[s]),
-        .o_count     ()
+    tdy_p2p_skid #(
+        .WIDTH(LINE_IN_W)
+    ) u_np_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_peer_np_valid[s]),
+        .i_data (i_peer_np[s]),
+        .o_ready(o_peer_np_ready[s]),
+        .o_valid(np_in_valid[s]),
+        .o_data (np_in[s]),
+        .i_ready(np_in_ready[s])
     );
 
-    tdy_fifo #(
-        .WIDTH(LINE_IN_W),
-        .DEPTH(IN_DEPTH)
-    ) u_cpl_fifo (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (1'b0),
-        .i_push_valid(i_peer_cpl_valid[s]),
-        .i_push_data (i_peer_cpl[s]),
-        .o_push_ready(o_peer_cpl_ready[s]),
-        .o_pop_valid (cpl_in_valid[s]),
-        .o_pop_data  (cpl_in[s]),
-        .i_pop_ready (cpl_in_ready[s]),
-        .o_count     ()
+    tdy_p2p_skid #(
+        .WIDTH(LINE_IN_W)
+    ) u_cpl_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_peer_cpl_valid[s]),
+        .i_data (i_peer_cpl[s]),
+        .o_ready(o_peer_cpl_ready[s]),
+        .o_valid(cpl_in_valid[s]),
+        .o_data (cpl_in[s]),
+        .i_ready(cpl_in_ready[s])
     );
   end
 
@@ -222,8 +212,6 @@ module tdy_p2p
         .i_pend_done(pend_done[s])
     );
   end
-
-  // verilator lint_on PINCONNECTEMPTY
 
   // ANSWERS
   logic         [NUM_PORTS-1:0]             ans_valid;

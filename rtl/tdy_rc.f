@@ -49,6 +49,7 @@ tdy_ord_tx_ser.sv
 tdy_p2p_conv.sv
 tdy_p2p_merge.sv
 tdy_p2p_ans.sv
+tdy_p2p_skid.sv
 tdy_p2p.sv
 tdy_port_rx.sv
 tdy_port_tx.sv

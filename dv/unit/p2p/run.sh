@@ -9,7 +9,7 @@ status=0
 verilator --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_p2p --Mdir "$BUILD/tb_p2p" \
   "$RTL/tdy_pkg.sv" "$RTL/tdy_p2p_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_p2p_conv.sv" \
-  "$RTL/tdy_p2p_merge.sv" "$RTL/tdy_p2p_ans.sv" "$RTL/tdy_p2p.sv" \
+  "$RTL/tdy_p2p_merge.sv" "$RTL/tdy_p2p_ans.sv" "$RTL/tdy_p2p_skid.sv" "$RTL/tdy_p2p.sv" \
   "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/p2p/tb_p2p.sv" > "$BUILD/tb_p2p.log" 2>&1 \
   || { tail -30 "$BUILD/tb_p2p.log"; exit 2; }
 
