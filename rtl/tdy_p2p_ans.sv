@@ -34,27 +34,6 @@ module tdy_p2p_ans
 
   localparam int unsigned COUNT_W = $clog2(HELD + 1);
 
-  // verilator lint_off UNUSEDSIGNAL
-  // A read keeps only the fields its completion needs.
-  function automatic tdy_p2p_read_t read_fields(input tdy_tlp_hdr_t hdr);
-    tdy_p2p_read_t read;
-    tdy_req_dw1_t  dw1;
-    dw1               = tdy_req_dw1_t'(hdr.dw1);
-    read.requester_id = dw1.requester_id;
-    read.tag          = dw1.tag;
-    read.tag9         = hdr.dw0.tag9;
-    read.tag8         = hdr.dw0.tag8;
-    read.tc           = hdr.dw0.tc;
-    read.ro           = hdr.dw0.ro;
-    read.ns           = hdr.dw0.ns;
-    read.length       = hdr.dw0.length;
-    read.last_be      = dw1.last_be;
-    read.first_be     = dw1.first_be;
-    read.addr         = tdy_fmt_is_4dw(hdr.dw0.fmt) ? hdr.dw3[6:2] : hdr.dw2[6:2];
-    return read;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Byte Count and Lower Address of the first completion of a memory read,
   // so the whole request counts and the address of its first byte
   function automatic tdy_tlp_hdr_t cpl_hdr(input tdy_p2p_read_t read, input logic [15:0] cid,
@@ -107,7 +86,7 @@ module tdy_p2p_ans
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(i_drop_valid),
-      .i_push_data (read_fields(i_drop)),
+      .i_push_data (tdy_p2p_read(i_drop)),
       .o_push_ready(held_push_ready),
       .o_pop_valid (held_valid),
       .o_pop_data  (held_head),
@@ -120,7 +99,7 @@ module tdy_p2p_ans
   // held, so the refused reads wait only for those. A requester on the root
   // bus is the root port itself, which unconfigured bridges must not claim.
   logic                            out_valid_r;
-  tdy_tx_line_t                    out_r;
+  tdy_tlp_hdr_t                    out_hdr_r;
   logic            [   PORT_W-1:0] out_dest_r;
   logic                            out_none_r;  // no port holds the requester bus
 
@@ -135,14 +114,13 @@ module tdy_p2p_ans
   logic            [         15:0] completer_id;
 
   assign o_valid        = out_valid_r && !out_none_r;
-  assign o_line         = out_r;
   assign o_dest         = out_dest_r;
   assign out_free       = !out_valid_r || out_none_r || (o_valid && i_ready);
   assign held_pop       = out_free && held_valid;
   assign o_refuse_ready = out_free && !held_valid;
   assign load           = held_pop || (i_refuse_valid && o_refuse_ready);
 
-  assign req            = held_valid ? held_head : read_fields(i_refuse);
+  assign req            = held_valid ? held_head : tdy_p2p_read(i_refuse);
   assign req_bus        = req.requester_id[15:8];
   assign status         = (i_contained && i_cpl_ca) ? CPL_CA : CPL_UR;
   assign completer_id   = {i_root_bus, 5'(TARGET), 3'd0};
@@ -168,21 +146,26 @@ module tdy_p2p_ans
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      out_r       <= '0;
+      out_hdr_r   <= '0;
       out_dest_r  <= '0;
       out_none_r  <= 1'b0;
     end else if (load) begin
       out_valid_r <= 1'b1;
-      out_r.sop   <= 1'b1;
-      out_r.eop   <= 1'b1;
-      out_r.peer  <= 1'b0;  // the root port's own TLP, which gets a digest
-      out_r.hdr   <= cpl_hdr(req, completer_id, status);
-      out_r.data  <= '0;
+      out_hdr_r   <= cpl_hdr(req, completer_id, status);
       out_dest_r  <= dest;
       out_none_r  <= !dest_found;
     end else if (out_free) begin
       out_valid_r <= 1'b0;
     end
+  end
+
+  // One line without data. The root port's own TLP gets a digest.
+  always_comb begin
+    o_line      = '0;
+    o_line.sop  = 1'b1;
+    o_line.eop  = 1'b1;
+    o_line.peer = 1'b0;
+    o_line.hdr  = out_hdr_r;
   end
 
   assign o_done       = out_valid_r && out_free;

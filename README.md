@@ -435,10 +435,7 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
 - `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
 - `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
-- `dma_rd_epoch`: inbound reads whose host data is still outstanding four link losses or containments later are completed on the new link (the two-bit link epoch wraps), on both builds.
 - `rd_tracker_share` (both builds, seeds 1 to 3): with containment off, a port whose device stops answering reads fills its 64 tags and its tracker share, and 104 of 256 reads to it are taken on AR. The next one waits at the splitter and AR waits behind it for every port, so the other ports keep 5.6 to 5.7 % of their baseline read throughput against 95 % until the stalled port's reads time out (no port may take the tracker entries the others need).
-Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
-- Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
@@ -459,7 +456,6 @@ Weaknesses:
 - `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
 - A peer read whose completion goes on to its requester before its Ack is kept out of the link-loss report (`tdy_dll` unit tests `peer_answered` and `peer_answered_random`, in which the testbench stands in for `tdy_port_rx`). No top-level test loses the link between a device's completion and its Ack, so the flag from `tdy_port_rx` rests on reading the receive ordering.
 - `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
-- The payload of Set_Slot_Power_Limit puts the Slot Power Limit Value in the last byte on the wire. The trace check reads it as cocotbext-pcie reads a payload DW and fails (see the known failing trace checks); cocotbext-pcie has no packer for the message, so the check rests on its reading of data DWs, not on a packed message.
 - The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
