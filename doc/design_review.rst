@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, and a review of the design
-added D1 to D4. Each finding below was accepted, and the plan and this
+added D1 to D7. Each finding below was accepted, and the plan and this
 specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -275,3 +275,37 @@ covers the finding, or says that none does yet.
        last DL_Active cycle is seen by the first walk step.
      - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
        assertion ``a_answered_not_reported``; no top-level test
+   * - D5
+     - A configuration request gets CRS and its retry is scheduled, but the
+       transmit register is busy. The request times out and is answered, and
+       the entry goes to quarantine with its retry still pending. The retry
+       is sent afterwards, and its completion can come back when the tag
+       belongs to a new request.
+     - high
+     - An end, a timeout or a new CRS event of an entry drops its pending
+       retry in ``tdy_tag``.
+     - ``make formal`` task ``tag/retry`` (bounded, depth 16; it failed at
+       step 14 before the fix); assertions ``a_retry_pending`` and
+       ``a_retry_send_pending``
+   * - D6
+     - The inbound write and read paths of a port both log an error in one
+       cycle and again in the next. ``tdy_inb`` passed one event per cycle
+       and added the later read event's bits to a held event without its
+       header, so the header log could hold another TLP's header for the
+       port's first error.
+     - medium
+     - The two paths are separate ``tdy_err`` sources (slots 6 and 8), each
+       with its own registered event.
+     - ``ctl`` unit test (two slots in one cycle and in two cycles running,
+       both orders)
+   * - D7
+     - A CPU write to a port is split into several MemWr TLPs, and a read of
+       the same bytes has its AR taken while the write's W beats still
+       arrive. The read left on the link between the write's TLPs and
+       returned partly old data.
+     - medium
+     - A read to a port waits at the splitter while an earlier write to that
+       port has TLPs still to queue. The interface specification states the
+       rule and what a manager must not do because of it.
+     - top-level ``meet_cpu_wr_rd``; ``axi_out`` unit test
+       ``test_read_after_write``

@@ -1121,6 +1121,9 @@ static void p2p_source_dpc(Sim &sim) {
   P2pBench b(sim, true);
   DpcModel dpc(sim);
   PeerModel &peer = *b.peer;
+  // reads of the other ports to port 0 that its partner had not acknowledged
+  // are answered by the block when port 0 is contained
+  peer.answer_unacked = true;
   const int source = 0;
   BlockCursor cursor;
   const Requester &r0 = b.requesters[0], &r1 = b.requesters[1];
