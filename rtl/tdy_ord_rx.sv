@@ -18,10 +18,14 @@ module tdy_ord_rx
     input  logic                       i_np_valid,
     input  tdy_rx_line_t               i_np,
     input  logic         [STAMP_W-1:0] i_np_stamp,
+    input  logic                       i_np_retired,  // marks of tdy_rxq, exact at any age
+    input  logic                       i_np_issued,
     output logic                       o_np_ready,
     input  logic                       i_cpl_valid,
     input  tdy_rx_line_t               i_cpl,
     input  logic         [STAMP_W-1:0] i_cpl_stamp,
+    input  logic                       i_cpl_retired,
+    input  logic                       i_cpl_issued,
     output logic                       o_cpl_ready,
 
     // POSTED TARGETS
@@ -57,7 +61,8 @@ module tdy_ord_rx
     input  logic                          i_p_retire_valid,  // B of a host write
     input  logic [$clog2(SB_ENTRIES)-1:0] i_p_retire_slot,
     input  logic                          i_msi_issued,      // one held MSI issued
-    output logic [           STAMP_W-1:0] o_retire_seq
+    output logic [           STAMP_W-1:0] o_retire_seq,
+    output logic [           STAMP_W-1:0] o_issue_seq
 );
 
   localparam int unsigned SLOT_W = $clog2(SB_ENTRIES);
@@ -252,12 +257,14 @@ module tdy_ord_rx
   end
 
   assign o_retire_seq = retire_seq_r;
+  assign o_issue_seq  = issue_seq_r;
 
   // HEAD JUDGEMENT
-  // A head waiting at its first line keeps its judgement in a latch: set while
-  // the pointer is within half the stamp range of the stamp, and kept however
-  // many posted TLPs pass later, because the stamp comparison wraps after
-  // 2**(STAMP_W-1) of them. A new head is judged from its stamp alone.
+  // The stamp comparison wraps after 2**(STAMP_W-1) posted TLPs, so a head
+  // that has aged in tdy_rxq comes with the marks of tdy_rxq set, and a head
+  // waiting at its first line keeps its judgement in a latch. The stamp
+  // decides for a head the pointer has not yet passed, which is always in
+  // range, and in the cycle the pointer passes it.
   logic np_seen_r;  // same NP head waiting in the cycle before
   logic cpl_seen_r;
   logic np_retired_r;
@@ -269,10 +276,13 @@ module tdy_ord_rx
   logic cpl_retired;
   logic cpl_issued;
 
-  assign np_retired  = (np_seen_r && np_retired_r) || reached(retire_seq_r, i_np_stamp);
-  assign np_issued   = (np_seen_r && np_issued_r) || reached(issue_seq_r, i_np_stamp);
-  assign cpl_retired = (cpl_seen_r && cpl_retired_r) || reached(retire_seq_r, i_cpl_stamp);
-  assign cpl_issued  = (cpl_seen_r && cpl_issued_r) || reached(issue_seq_r, i_cpl_stamp);
+  assign np_retired = i_np_retired || (np_seen_r && np_retired_r)
+      || reached(retire_seq_r, i_np_stamp);
+  assign np_issued = i_np_issued || (np_seen_r && np_issued_r) || reached(issue_seq_r, i_np_stamp);
+  assign cpl_retired = i_cpl_retired || (cpl_seen_r && cpl_retired_r)
+      || reached(retire_seq_r, i_cpl_stamp);
+  assign cpl_issued = i_cpl_issued || (cpl_seen_r && cpl_issued_r)
+      || reached(issue_seq_r, i_cpl_stamp);
 
   // IDO CHECK
   // A head with IDO waits for earlier scoreboard entries with its ID. The
@@ -529,7 +539,8 @@ module tdy_ord_rx
   end
 
   // Posted counts that never wrap, and the stamp of each head taken against
-  // them when it arrives
+  // them when it arrives. A head with a mark of tdy_rxq can carry an aged
+  // stamp, and tdy_rxq checks its marks against counts of its own.
   longint unsigned issued_total_r;
   longint unsigned retired_total_r;
   longint unsigned np_stamp_total_r;
@@ -564,29 +575,33 @@ module tdy_ord_rx
   // The judgement of a waiting head follows the whole posted counts
   a_np_retired_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_np_valid && np_start |-> np_retired == (retired_total_r >= np_stamp_total));
+    i_np_valid && np_start && !i_np_retired
+    |-> np_retired == (retired_total_r >= np_stamp_total));
 
   a_np_issued_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_np_valid && np_start |-> np_issued == (issued_total_r >= np_stamp_total));
+    i_np_valid && np_start && !i_np_retired && !i_np_issued
+    |-> np_issued == (issued_total_r >= np_stamp_total));
 
   a_cpl_retired_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid && cpl_start |-> cpl_retired == (retired_total_r >= cpl_stamp_total));
+    i_cpl_valid && cpl_start && !i_cpl_retired
+    |-> cpl_retired == (retired_total_r >= cpl_stamp_total));
 
   a_cpl_issued_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid && cpl_start |-> cpl_issued == (issued_total_r >= cpl_stamp_total));
+    i_cpl_valid && cpl_start && !i_cpl_retired && !i_cpl_issued
+    |-> cpl_issued == (issued_total_r >= cpl_stamp_total));
 
   a_np_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     np_take && np_start && i_dl_up && np_tgt != TGT_C && !i_np.desc.hdr.dw0.ido
-    |-> retired_total_r >= np_stamp_total);
+    |-> i_np_retired || retired_total_r >= np_stamp_total);
 
   a_cpl_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cpl_take && cpl_start && i_dl_up && !i_cpl.desc.hdr.dw0.ro && !i_cpl.desc.hdr.dw0.ido
-    |-> retired_total_r >= cpl_stamp_total);
+    |-> i_cpl_retired || retired_total_r >= cpl_stamp_total);
 
   a_host_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

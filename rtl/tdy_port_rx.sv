@@ -124,10 +124,15 @@ module tdy_port_rx
   logic                       rxq_np_valid;
   tdy_rx_line_t               rxq_np;
   logic         [STAMP_W-1:0] rxq_np_stamp;
+  logic                       rxq_np_retired;
+  logic                       rxq_np_issued;
   logic                       rxq_np_ready;
   logic                       rxq_cpl_valid;
   tdy_rx_line_t               rxq_cpl;
   logic         [STAMP_W-1:0] rxq_cpl_stamp;
+  logic                       rxq_cpl_retired;
+  logic                       rxq_cpl_issued;
+  logic         [STAMP_W-1:0] issue_seq;
   logic                       rxq_cpl_ready;
 
   tdy_rxq #(
@@ -156,11 +161,17 @@ module tdy_port_rx
       .o_np_valid      (rxq_np_valid),
       .o_np            (rxq_np),
       .o_np_stamp      (rxq_np_stamp),
+      .o_np_retired    (rxq_np_retired),
+      .o_np_issued     (rxq_np_issued),
       .i_np_ready      (rxq_np_ready),
       .o_cpl_valid     (rxq_cpl_valid),
       .o_cpl           (rxq_cpl),
       .o_cpl_stamp     (rxq_cpl_stamp),
+      .o_cpl_retired   (rxq_cpl_retired),
+      .o_cpl_issued    (rxq_cpl_issued),
       .i_cpl_ready     (rxq_cpl_ready),
+      .i_retire_seq    (o_retire_seq),
+      .i_issue_seq     (issue_seq),
       .o_err_evt       (o_rxq_err_evt)
   );
 
@@ -185,10 +196,14 @@ module tdy_port_rx
       .i_np_valid      (rxq_np_valid),
       .i_np            (rxq_np),
       .i_np_stamp      (rxq_np_stamp),
+      .i_np_retired    (rxq_np_retired),
+      .i_np_issued     (rxq_np_issued),
       .o_np_ready      (rxq_np_ready),
       .i_cpl_valid     (rxq_cpl_valid),
       .i_cpl           (rxq_cpl),
       .i_cpl_stamp     (rxq_cpl_stamp),
+      .i_cpl_retired   (rxq_cpl_retired),
+      .i_cpl_issued    (rxq_cpl_issued),
       .o_cpl_ready     (rxq_cpl_ready),
       .o_host_wr_valid (o_host_wr_valid),
       .o_host_wr       (o_host_wr),
@@ -217,7 +232,8 @@ module tdy_port_rx
       .i_p_retire_valid(i_p_retire_valid),
       .i_p_retire_slot (i_p_retire_slot),
       .i_msi_issued    (i_msi_issued),
-      .o_retire_seq    (o_retire_seq)
+      .o_retire_seq    (o_retire_seq),
+      .o_issue_seq     (issue_seq)
   );
   // verilator lint_on PINCONNECTEMPTY
 

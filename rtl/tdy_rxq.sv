@@ -37,12 +37,20 @@ module tdy_rxq
     input  logic                       i_p_ready,
     output logic                       o_np_valid,
     output tdy_rx_line_t               o_np,
-    output logic         [STAMP_W-1:0] o_np_stamp,   // posted TLPs committed before it
+    output logic         [STAMP_W-1:0] o_np_stamp,     // posted TLPs committed before it
+    output logic                       o_np_retired,   // every earlier posted TLP retired
+    output logic                       o_np_issued,    // every earlier posted TLP issued
     input  logic                       i_np_ready,
     output logic                       o_cpl_valid,
     output tdy_rx_line_t               o_cpl,
     output logic         [STAMP_W-1:0] o_cpl_stamp,
+    output logic                       o_cpl_retired,
+    output logic                       o_cpl_issued,
     input  logic                       i_cpl_ready,
+
+    // POINTERS FROM tdy_ord_rx
+    input logic [STAMP_W-1:0] i_retire_seq,
+    input logic [STAMP_W-1:0] i_issue_seq,
 
     output tdy_err_evt_t o_err_evt
 );
@@ -589,6 +597,146 @@ module tdy_rxq
   assign o_cpl = head_pop_entry[FC_CPL].line;
   assign o_cpl_stamp = head_pop_entry[FC_CPL].stamp;
 
+  // PASSED MARKS
+  // Every NP and CPL TLP keeps its stamp in a ring from its commit until its
+  // first line leaves the head queue. Stamps in a ring never decrease, so the
+  // TLPs that the retirement or the issue pointer has passed form a prefix,
+  // counted from the ring head. Only the first stamp after the prefix is
+  // compared, one step a cycle, and it is never more than the posted TLPs in
+  // flight away from the pointer, so the count stays exact however many
+  // posted TLPs pass a waiting head.
+  localparam int unsigned RING_DEPTH[NUM_REGIONS] = '{
+      1,
+      NP_DEPTH + HEAD_DEPTH,
+      CPL_DEPTH + HEAD_DEPTH
+  };
+
+  function automatic logic reached(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
+    logic [STAMP_W-1:0] diff;
+    diff = a - b;
+    return !diff[STAMP_W-1];
+  endfunction
+
+  logic [NUM_REGIONS-1:0] first_leave;  // first line of a TLP leaves a head queue
+  logic [NUM_REGIONS-1:0] ring_retired;
+  logic [NUM_REGIONS-1:0] ring_issued;
+
+  assign first_leave = {
+    o_cpl_valid && i_cpl_ready && o_cpl.sop,
+    o_np_valid && i_np_ready && o_np.sop,
+    o_p_valid && i_p_ready && o_p.sop
+  };
+
+  assign ring_retired[FC_P] = 1'b0;
+  assign ring_issued[FC_P]  = 1'b0;
+
+  for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring
+    localparam int unsigned DEPTH = RING_DEPTH[r];
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+    logic [STAMP_W-1:0] stamp_r[DEPTH];
+    logic [PTR_W-1:0] wr_ptr_r;
+    logic [PTR_W-1:0] start_ptr_r;  // next TLP the read side starts
+    logic [PTR_W-1:0] head_ptr_r;
+    logic [COUNT_W-1:0] count_r;
+    logic [COUNT_W-1:0] started_r;  // started, first line not yet left
+    logic [COUNT_W-1:0] retired_r;  // passed by the retirement pointer
+    logic [COUNT_W-1:0] issued_r;  // passed by the issue pointer
+    logic push;
+    logic read_start;
+    logic leave_now;
+    logic [PTR_W-1:0] retired_idx;
+    logic [PTR_W-1:0] issued_idx;
+    logic retired_step;
+    logic issued_step;
+    logic [COUNT_W-1:0] count_nxt;
+    logic [COUNT_W-1:0] started_nxt;
+    logic [COUNT_W-1:0] retired_nxt;
+    logic [COUNT_W-1:0] issued_nxt;
+
+    function automatic logic [PTR_W-1:0] ring_next(input logic [PTR_W-1:0] ptr);
+      return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
+    endfunction
+
+    function automatic logic [PTR_W-1:0] ring_index(input logic [PTR_W-1:0] head,
+                                                    input logic [COUNT_W-1:0] offset);
+      logic [COUNT_W:0] sum;
+      sum = (COUNT_W + 1)'(head) + (COUNT_W + 1)'(offset);
+      return (sum >= (COUNT_W + 1)'(DEPTH)) ? PTR_W'(sum - (COUNT_W + 1)'(DEPTH)) : PTR_W'(sum);
+    endfunction
+
+    // Count after the head leaves, never below zero
+    function automatic logic [COUNT_W-1:0] after_leave(input logic [COUNT_W-1:0] passed,
+                                                       input logic step, input logic leave);
+      logic [COUNT_W-1:0] sum;
+      sum = passed + COUNT_W'(step);
+      return (leave && sum != '0) ? sum - COUNT_W'(1) : sum;
+    endfunction
+
+    assign push = dq_push[r] && dq_push_ready[r];
+    assign read_start = dq_pop[r];
+    assign leave_now = first_leave[r];
+
+    assign retired_idx = ring_index(head_ptr_r, retired_r);
+    assign issued_idx = ring_index(head_ptr_r, issued_r);
+    assign retired_step = (retired_r != count_r) && reached(i_retire_seq, stamp_r[retired_idx]);
+    assign issued_step = (issued_r != count_r) && reached(i_issue_seq, stamp_r[issued_idx]);
+
+    assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(leave_now);
+    assign started_nxt = started_r + COUNT_W'(read_start) - COUNT_W'(leave_now);
+    assign retired_nxt = after_leave(retired_r, retired_step, leave_now);
+    assign issued_nxt = after_leave(issued_r, issued_step, leave_now);
+
+    // Stamps of TLPs erased at link loss go with them
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r <= '0;
+        start_ptr_r <= '0;
+        head_ptr_r <= '0;
+        count_r <= '0;
+        started_r <= '0;
+        retired_r <= '0;
+        issued_r <= '0;
+      end else begin
+        if (leave_now) begin
+          head_ptr_r <= ring_next(head_ptr_r);
+        end
+        if (read_start) begin
+          start_ptr_r <= ring_next(start_ptr_r);
+        end
+        started_r <= started_nxt;
+        if (!i_dl_up) begin
+          wr_ptr_r  <= read_start ? ring_next(start_ptr_r) : start_ptr_r;
+          count_r   <= started_nxt;
+          retired_r <= (retired_nxt > started_nxt) ? started_nxt : retired_nxt;
+          issued_r  <= (issued_nxt > started_nxt) ? started_nxt : issued_nxt;
+        end else begin
+          if (push) begin
+            wr_ptr_r <= ring_next(wr_ptr_r);
+          end
+          count_r   <= count_nxt;
+          retired_r <= retired_nxt;
+          issued_r  <= issued_nxt;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        stamp_r[wr_ptr_r] <= p_count_r;
+      end
+    end
+
+    assign ring_retired[r] = (retired_r != '0);
+    assign ring_issued[r]  = (issued_r != '0);
+  end
+
+  assign o_np_retired  = ring_retired[FC_NP];
+  assign o_np_issued   = ring_issued[FC_NP];
+  assign o_cpl_retired = ring_retired[FC_CPL];
+  assign o_cpl_issued  = ring_issued[FC_CPL];
+
   // verilator lint_off UNUSEDSIGNAL
   // Posted TLPs carry no stamp to the ordering unit.
   logic unused_p_stamp;
@@ -758,6 +906,117 @@ module tdy_rxq
     o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
+
+  // Posted counts that never wrap, for the passed marks
+  longint p_total_r;
+  longint p_popped_total_r;
+  longint retire_total_r;
+  longint issue_total_r;
+  logic [STAMP_W-1:0] retire_prev_r;
+  logic [STAMP_W-1:0] issue_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_total_r <= 0;
+      p_popped_total_r <= 0;
+      retire_total_r <= 0;
+      issue_total_r <= 0;
+      retire_prev_r <= '0;
+      issue_prev_r <= '0;
+    end else begin
+      if (!i_dl_up) begin
+        p_total_r <= p_popped_total_r;
+      end else if (store && cur_region == 2'(FC_P)) begin
+        p_total_r <= p_total_r + 1;
+      end
+      p_popped_total_r <= p_popped_total_r + longint'(dq_pop[FC_P]);
+      retire_total_r <= retire_total_r + longint'(STAMP_W'(i_retire_seq - retire_prev_r));
+      issue_total_r <= issue_total_r + longint'(STAMP_W'(i_issue_seq - issue_prev_r));
+      retire_prev_r <= i_retire_seq;
+      issue_prev_r <= i_issue_seq;
+    end
+  end
+
+  a_p_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) STAMP_W'(p_total_r) == p_count_r);
+
+  a_pointer_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    STAMP_W'(i_retire_seq - retire_prev_r) <= STAMP_W'(1)
+    && STAMP_W'(i_issue_seq - issue_prev_r) <= STAMP_W'(1));
+
+  a_retire_behind_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_total_r <= issue_total_r);
+
+  for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring_check
+    localparam int unsigned DEPTH = RING_DEPTH[r];
+    localparam longint HALF = longint'(1) << (STAMP_W - 1);
+    longint total_r[DEPTH];
+    longint head_total;
+    longint retired_total;
+    longint issued_total;
+    logic head_first;
+    tdy_rx_line_t head_line;
+    logic [STAMP_W-1:0] head_stamp;
+
+    always_ff @(posedge i_clk) begin
+      if (g_ring[r].push) begin
+        total_r[g_ring[r].wr_ptr_r] <= p_total_r;
+      end
+    end
+
+    assign head_total = total_r[g_ring[r].head_ptr_r];
+    assign retired_total = total_r[g_ring[r].retired_idx];
+    assign issued_total = total_r[g_ring[r].issued_idx];
+    assign head_line = head_pop_entry[r].line;
+    assign head_stamp = head_pop_entry[r].stamp;
+    assign head_first = head_pop_valid[r] && head_line.sop;
+
+    a_ring_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(g_ring[r].count_r) <= DEPTH && g_ring[r].started_r <= g_ring[r].count_r
+      && g_ring[r].retired_r <= g_ring[r].count_r && g_ring[r].issued_r <= g_ring[r].count_r);
+
+    a_ring_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].push |-> 32'(g_ring[r].count_r) < DEPTH);
+
+    a_ring_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_first |-> g_ring[r].count_r != '0
+                     && g_ring[r].stamp_r[g_ring[r].head_ptr_r] == head_stamp);
+
+    // The compared stamp is within half the stamp range of the pointer
+    a_retired_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].retired_r != g_ring[r].count_r
+      |-> retired_total > retire_total_r - HALF && retired_total <= retire_total_r + HALF);
+
+    a_issued_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].issued_r != g_ring[r].count_r
+      |-> issued_total > issue_total_r - HALF && issued_total <= issue_total_r + HALF);
+
+    // A mark is set only for a TLP the pointer has passed
+    a_retired_sound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].retired_r != '0 |-> head_total <= retire_total_r);
+
+    a_issued_sound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].issued_r != '0 |-> head_total <= issue_total_r);
+
+    // and at most a ring depth of posted TLPs after it passed
+    a_retired_prompt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].count_r != '0 && retire_total_r > head_total + longint'(DEPTH)
+      |-> g_ring[r].retired_r != '0);
+
+    a_issued_prompt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_ring[r].count_r != '0 && issue_total_r > head_total + longint'(DEPTH)
+      |-> g_ring[r].issued_r != '0);
+  end
 
   a_pend_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -107,11 +107,17 @@ module tdy_fence_fv
       .o_np_valid      (np_valid),
       .o_np            (np_line),
       .o_np_stamp      (),
+      .o_np_retired    (),
+      .o_np_issued     (),
       .i_np_ready      (i_np_ready),
       .o_cpl_valid     (cpl_valid),
       .o_cpl           (cpl_line),
       .o_cpl_stamp     (),
+      .o_cpl_retired   (),
+      .o_cpl_issued    (),
       .i_cpl_ready     (i_cpl_ready),
+      .i_retire_seq    ('0),
+      .i_issue_seq     ('0),
       .o_err_evt       ()
   );
 

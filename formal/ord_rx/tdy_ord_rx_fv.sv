@@ -197,10 +197,14 @@ module tdy_ord_rx_fv
       .i_np_valid      (i_np_valid),
       .i_np            (np_line),
       .i_np_stamp      (np_stamp),
+      .i_np_retired    (1'b0),
+      .i_np_issued     (1'b0),
       .o_np_ready      (np_ready),
       .i_cpl_valid     (i_cpl_valid),
       .i_cpl           (cpl_line),
       .i_cpl_stamp     (cpl_stamp),
+      .i_cpl_retired   (1'b0),
+      .i_cpl_issued    (1'b0),
       .o_cpl_ready     (cpl_ready),
       .o_host_wr_valid (host_wr_valid),
       .o_host_wr       (host_wr),
@@ -229,7 +233,8 @@ module tdy_ord_rx_fv
       .i_p_retire_valid(i_p_retire_valid),
       .i_p_retire_slot (i_p_retire_slot),
       .i_msi_issued    (i_msi_issued),
-      .o_retire_seq    (retire_seq)
+      .o_retire_seq    (retire_seq),
+      .o_issue_seq     ()
   );
 
   // B RESPONSES
@@ -340,10 +345,14 @@ module tdy_ord_rx_fv
       .i_np_valid      (i_np2_valid),
       .i_np            (i_np2),
       .i_np_stamp      (i_np2_stamp),
+      .i_np_retired    (1'b0),
+      .i_np_issued     (1'b0),
       .o_np_ready      (),
       .i_cpl_valid     (i_cpl2_valid),
       .i_cpl           (i_cpl2),
       .i_cpl_stamp     (i_cpl2_stamp),
+      .i_cpl_retired   (1'b0),
+      .i_cpl_issued    (1'b0),
       .o_cpl_ready     (),
       .o_host_wr_valid (host_wr2_valid),
       .o_host_wr       (),
@@ -372,7 +381,8 @@ module tdy_ord_rx_fv
       .i_p_retire_valid(i_p_retire_valid),
       .i_p_retire_slot (i_p_retire_slot),
       .i_msi_issued    (i_msi_issued),
-      .o_retire_seq    (retire2_seq)
+      .o_retire_seq    (retire2_seq),
+      .o_issue_seq     ()
   );
 `else
   assign {p2_ready, host_wr2_valid, host_wr2_seq, msg2_valid, msg2_seq} = '0;

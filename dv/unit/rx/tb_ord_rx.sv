@@ -56,10 +56,14 @@ module tb_ord_rx;
       .i_np_valid      (np_valid),
       .i_np            (np_line),
       .i_np_stamp      (np_stamp),
+      .i_np_retired    (1'b0),
+      .i_np_issued     (1'b0),
       .o_np_ready      (np_ready),
       .i_cpl_valid     (cpl_valid),
       .i_cpl           (cpl_line),
       .i_cpl_stamp     (cpl_stamp),
+      .i_cpl_retired   (1'b0),
+      .i_cpl_issued    (1'b0),
       .o_cpl_ready     (cpl_ready),
       .o_host_wr_valid (out_valid[T_HOST_WR]),
       .o_host_wr       (out_line[T_HOST_WR]),
@@ -88,7 +92,8 @@ module tb_ord_rx;
       .i_p_retire_valid(retire_valid),
       .i_p_retire_slot (retire_slot),
       .i_msi_issued    (msi_issued),
-      .o_retire_seq    (retire_seq)
+      .o_retire_seq    (retire_seq),
+      .o_issue_seq     ()
   );
 
   // CHECKS

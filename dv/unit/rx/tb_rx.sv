@@ -138,6 +138,8 @@ module tb_rx;
   tdy_rx_line_t p_line, np_line, cpl_line;
   logic [7:0] np_stamp, cpl_stamp;
   logic [7:0] retire_seq;
+  logic [7:0] issue_seq;
+  logic np_retired, np_issued, cpl_retired, cpl_issued;
   logic [7:0] host_wr_seq, msg_seq, peer_p_seq;
   logic out_valid[NUM_TARGETS];
   logic out_ready[NUM_TARGETS];
@@ -190,11 +192,17 @@ module tb_rx;
       .o_np_valid      (np_valid),
       .o_np            (np_line),
       .o_np_stamp      (np_stamp),
+      .o_np_retired    (np_retired),
+      .o_np_issued     (np_issued),
       .i_np_ready      (np_ready),
       .o_cpl_valid     (cpl_valid),
       .o_cpl           (cpl_line),
       .o_cpl_stamp     (cpl_stamp),
+      .o_cpl_retired   (cpl_retired),
+      .o_cpl_issued    (cpl_issued),
       .i_cpl_ready     (cpl_ready),
+      .i_retire_seq    (retire_seq),
+      .i_issue_seq     (issue_seq),
       .o_err_evt       (rxq_err)
   );
 
@@ -208,10 +216,14 @@ module tb_rx;
       .i_np_valid      (np_valid),
       .i_np            (np_line),
       .i_np_stamp      (np_stamp),
+      .i_np_retired    (np_retired),
+      .i_np_issued     (np_issued),
       .o_np_ready      (np_ready),
       .i_cpl_valid     (cpl_valid),
       .i_cpl           (cpl_line),
       .i_cpl_stamp     (cpl_stamp),
+      .i_cpl_retired   (cpl_retired),
+      .i_cpl_issued    (cpl_issued),
       .o_cpl_ready     (cpl_ready),
       .o_host_wr_valid (out_valid[T_HOST_WR]),
       .o_host_wr       (out_line[T_HOST_WR]),
@@ -240,7 +252,8 @@ module tb_rx;
       .i_p_retire_valid(1'b0),
       .i_p_retire_slot (6'd0),
       .i_msi_issued    (1'b0),
-      .o_retire_seq    (retire_seq)
+      .o_retire_seq    (retire_seq),
+      .o_issue_seq     (issue_seq)
   );
 
   // CHECK BOOKKEEPING
