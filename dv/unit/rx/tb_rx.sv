@@ -1412,6 +1412,56 @@ module tb_rx;
               9);
   endtask
 
+  // Reads and completions wait at targets without credits while more posted
+  // writes pass than the stamps can count, then go as soon as the targets take
+  // them. The count leaves the aged stamps of the queued ones reading as ahead
+  // of the retirement pointer.
+  task automatic test_held_many_posted(input int writes);
+    Tlp t;
+    int waited;
+    reset_dut(2'd0);
+    set_ready(100);
+    ready_pct[T_HOST_RD] = 0;
+    ready_pct[T_CPL] = 0;
+    for (int n = 0; n < 3; n++) begin
+      t = mem_req(1'b0, HOST64_BASE, 8, 1'b1);
+      t.ro = 1'b0;
+      consume(t);
+      send(t, 0);
+      t = cpl_tlp(1);
+      t.rid = 16'h0000;
+      t.ro = 1'b0;
+      t.ido = 1'b0;
+      send(t, 0);
+    end
+    for (int n = 0; n < writes; n++) begin
+      t = mem_req(1'b1, HOST64_BASE, 1, 1'b1);
+      t.ro = 1'b0;
+      while (!has_credit(t)) idle(1);
+      consume(t);
+      send(t, 0);
+    end
+    waited = 0;
+    while (expect_q[T_HOST_WR].size() != 0 && waited < DRAIN_LIMIT) begin
+      idle(1);
+      waited++;
+    end
+    idle(20);
+    check(expect_q[T_HOST_WR].size() == 0, "held_many_posted: writes not drained");
+    check(expect_q[T_HOST_RD].size() == 3 && expect_q[T_CPL].size() == 3,
+          "held_many_posted: reads or completions left while held");
+    ready_pct[T_HOST_RD] = 100;
+    ready_pct[T_CPL] = 100;
+    idle(40);
+    check(expect_q[T_HOST_RD].size() == 0, $sformatf(
+          "held_many_posted: %0d reads still wait 40 cycles after release",
+          expect_q[T_HOST_RD].size()));
+    check(expect_q[T_CPL].size() == 0, $sformatf(
+          "held_many_posted: %0d completions still wait 40 cycles after release",
+          expect_q[T_CPL].size()));
+    finish_test("held_many_posted", 1'b0);
+  endtask
+
   // CONFIGURATION
   initial begin
     glb_ctl = '0;
@@ -1470,6 +1520,7 @@ module tb_rx;
     test_fence(2, 2'd2);
     test_reset_mid();
     test_acs();
+    test_held_many_posted(70016);
     $display("completions routed to a peer port: %0d", cpl_peer_seen);
     check(cpl_peer_seen > 20, "too few completions routed by requester bus");
     $display("%0d passed, %0d failed", passed, failed);
