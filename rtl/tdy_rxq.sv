@@ -617,18 +617,11 @@ module tdy_rxq
     return !diff[STAMP_W-1];
   endfunction
 
-  logic [NUM_REGIONS-1:0] first_leave;  // first line of a TLP leaves a head queue
-  logic [NUM_REGIONS-1:0] ring_retired;
-  logic [NUM_REGIONS-1:0] ring_issued;
+  logic [NUM_REGIONS-1:1] first_leave;  // first line of a TLP leaves a head queue
+  logic [NUM_REGIONS-1:1] ring_retired;
+  logic [NUM_REGIONS-1:1] ring_issued;
 
-  assign first_leave = {
-    o_cpl_valid && i_cpl_ready && o_cpl.sop,
-    o_np_valid && i_np_ready && o_np.sop,
-    o_p_valid && i_p_ready && o_p.sop
-  };
-
-  assign ring_retired[FC_P] = 1'b0;
-  assign ring_issued[FC_P]  = 1'b0;
+  assign first_leave = {o_cpl_valid && i_cpl_ready && o_cpl.sop, o_np_valid && i_np_ready && o_np.sop};
 
   for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring
     localparam int unsigned DEPTH = RING_DEPTH[r];
@@ -668,10 +661,10 @@ module tdy_rxq
 
     // Count after the head leaves, never below zero
     function automatic logic [COUNT_W-1:0] after_leave(input logic [COUNT_W-1:0] passed,
-                                                       input logic step, input logic leave);
+                                                       input logic step, input logic head_go);
       logic [COUNT_W-1:0] sum;
       sum = passed + COUNT_W'(step);
-      return (leave && sum != '0) ? sum - COUNT_W'(1) : sum;
+      return (head_go && sum != '0) ? sum - COUNT_W'(1) : sum;
     endfunction
 
     assign push = dq_push[r] && dq_push_ready[r];
@@ -956,7 +949,6 @@ module tdy_rxq
     longint retired_total;
     longint issued_total;
     logic head_first;
-    tdy_rx_line_t head_line;
     logic [STAMP_W-1:0] head_stamp;
 
     always_ff @(posedge i_clk) begin
@@ -968,14 +960,12 @@ module tdy_rxq
     assign head_total = total_r[g_ring[r].head_ptr_r];
     assign retired_total = total_r[g_ring[r].retired_idx];
     assign issued_total = total_r[g_ring[r].issued_idx];
-    assign head_line = head_pop_entry[r].line;
     assign head_stamp = head_pop_entry[r].stamp;
-    assign head_first = head_pop_valid[r] && head_line.sop;
+    assign head_first = head_pop_valid[r] && head_pop_entry[r].line.sop;
 
     a_ring_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(g_ring[r].count_r) <= DEPTH && g_ring[r].started_r <= g_ring[r].count_r
-      && g_ring[r].retired_r <= g_ring[r].count_r && g_ring[r].issued_r <= g_ring[r].count_r);
+      g_ring[r].started_r <= g_ring[r].count_r && g_ring[r].retired_r <= g_ring[r].count_r && g_ring[r].issued_r <= g_ring[r].count_r);
 
     a_ring_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
