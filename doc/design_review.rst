@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, and a review of the design
-added D1 to D3. Each finding below was accepted, and the plan and this
+added D1 to D4. Each finding below was accepted, and the plan and this
 specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -257,8 +257,24 @@ covers the finding, or says that none does yet.
      - medium
      - A waiting NP or CPL head latches "every earlier posted TLP retired" and
        "issued" while the stamp is in range and keeps them until it leaves.
-       Entries still queued in ``tdy_rxq`` behind such a head are not covered
-       yet (README known issues).
+       Entries still queued in ``tdy_rxq`` behind such a head are covered by
+       D4.
      - ``rx`` unit test ``held_read_many_posted``; assertions
        ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
        counts that never wrap
+   * - D4
+     - Reads and completions wait at targets without credits, with more of
+       each queued in ``tdy_rxq`` behind them, while 70,016 posted writes
+       pass. The queued ones reach the head with 16-bit stamps that read as
+       ahead of the retirement pointer, and wait until it comes round again,
+       or for ever if no posted TLP follows.
+     - medium
+     - ``tdy_rxq`` counts per NP and CPL queue the TLPs from the head that
+       the retirement and the issue pointer have passed, one stamp
+       comparison per cycle on the first TLP not yet counted, and hands the
+       head to ``tdy_ord_rx`` with both marks. Nothing compares a stamp that
+       can have aged.
+     - ``rx`` unit test ``held_many_posted`` (8-bit stamps, three reads and
+       three completions, released with no posted TLP after them);
+       assertions ``a_retired_in_range``, ``a_retired_sound`` and
+       ``a_retired_prompt`` against posted counts that never wrap

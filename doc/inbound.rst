@@ -425,20 +425,45 @@ Head judgement
 
 Stamps and sequence numbers are ``STAMP_W`` bits wide (16 in ``tdy_port``)
 and are compared modulo that width, so a comparison is right only while the
-two values are less than half the range apart. A new NP or CPL head is judged
-from its stamp. While it waits at its first line, ``tdy_ord_rx`` keeps two
-bits for it: every earlier posted TLP has retired, and every earlier posted
-TLP has been issued. Each bit is set by the stamp comparison in the first
-cycle it holds and stays set until the head leaves. A head that waits at a
-full target while any number of posted TLPs pass it is therefore judged the
-same way when the target frees. The IDO match is used only while the retired
-bit is clear, when the stamp is at most 64 ahead of the retirement pointer.
+two values are less than half the range apart. A TLP can wait in ``tdy_rxq``
+behind a held head while any number of posted TLPs pass, so its stamp alone
+cannot judge it when it reaches the head.
 
-A TLP that has not yet reached the head of its queue carries only its stamp.
-If it was committed behind a head that then waits while more than half the
-stamp range of posted TLPs pass (32,767 at 16 bits), its stamp may read as
-ahead of the retirement pointer when it arrives, and it waits for up to half
-the range of further posted TLPs. It never leaves early.
+``tdy_rxq`` therefore keeps the stamp of every NP and CPL TLP in a ring per
+region, from its commit until its first line leaves the head queue, and
+counts for each ring the TLPs from its head that the retirement pointer has
+passed, and likewise for the issue pointer. Stamps in a ring never decrease,
+so the passed TLPs are always a prefix of the ring. Each cycle one
+comparator per ring and pointer tests the first stamp after the prefix and
+extends the prefix by one. The pointers move by at most one posted TLP a
+cycle, so the prefix keeps up, and the stamp it tests has not been passed and
+is never more than the posted TLPs in flight ahead of the pointer. The count
+drops by one when a first line leaves. The head goes to ``tdy_ord_rx`` with
+two marks, set while the count is not zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``tdy_rxq``
+     - Meaning for the NP or CPL head
+   * - ``o_np_retired``, ``o_cpl_retired``
+     - every earlier posted TLP has retired
+   * - ``o_np_issued``, ``o_cpl_issued``
+     - every earlier posted TLP has been issued
+
+``tdy_ord_rx`` judges a head as passed when its mark is set or when the stamp
+comparison says so, which covers the cycle in which the pointer reaches a
+head the ring has not yet counted. While a head waits at its first line,
+``tdy_ord_rx`` also latches both results until it leaves. A stamp that has
+aged past half the range always comes with the retired mark set, because
+the ring counts a TLP within one cycle per TLP ahead of it once the pointer
+passes it. The IDO match is used only while the retired result is clear,
+when the stamp is at most 64 ahead of the retirement pointer.
+
+The rings hold 15 NP and ``CPL_DEPTH`` + 3 CPL stamps beside the descriptor
+queues, with pointers for commit, read start and head. At link loss the
+commit pointer goes back to the read start, as the descriptor queues are
+erased, and the counts are clipped to the TLPs left.
 
 The rules are proved with SymbiYosys (``make formal``, ``formal/ord_rx``) at
 four scoreboard slots and 4-bit stamps, with every head offered with the
@@ -513,10 +538,9 @@ Open points
 * A peer write without RO waits until every earlier posted TLP of the port
   has retired, peer writes included, so back-to-back peer writes leave a gap
   of about two cycles between them at the P head.
-* A NP request or completion still queued in ``tdy_rxq`` behind a head that
-  waits while more than half the stamp range of posted TLPs pass arrives
-  with an aged stamp (Head judgement). Latching the judgement for every
-  queued entry needs retirement state per entry in ``tdy_rxq``.
+* The stamp rings of ``tdy_rxq`` repeat the stamps that the descriptor
+  queues also carry. Reading the stamp from the ring at the read start would
+  remove the copy in the descriptor and head queues.
 * A 4 KB buffer (64 lines) cannot hold the credits above, so a build with
   4 KB buffers needs smaller advertised credits and completion buffer, or the
   elaboration check stops it.
