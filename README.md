@@ -368,7 +368,6 @@ Weaknesses:
 - Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - The receive completion region counts completions of the port's own outbound requests only (at most 4 outstanding configuration or I/O writes per port); completions of peer reads forwarded to the port are outside its bound.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of the port has retired, earlier peer writes included, so back-to-back peer writes could leave a gap of about two cycles. Measured with 256-byte peer writes (`p2p_tput`) the targets still reach 99.3 to 99.9 % of link capacity.
-- A NP request or completion queued in `tdy_rxq` behind a head that waits while more than 32,767 posted TLPs pass it reaches the head of `tdy_ord_rx` with an aged 16-bit stamp, which can read as ahead of the retirement pointer. It then waits for up to 32,768 further posted TLPs (never less than the ordering rules ask). The head itself keeps its judgement in latched bits (`rx` unit test `held_read_many_posted`); the queued entries need retirement state per entry in `tdy_rxq`.
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) each staging slot holds a short burst, so posted-write throughput falls below the target; the target assumes MAX_BURST 2 or 3.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
 - A port has one interrupt write outstanding at a time, so MSIs of one port are delivered at about one per AXI write latency; no MSI rate is specified or measured.
