@@ -18,7 +18,7 @@ module tdy_ord_rx
     input  logic                       i_np_valid,
     input  tdy_rx_line_t               i_np,
     input  logic         [STAMP_W-1:0] i_np_stamp,
-    input  logic                       i_np_retired,  // marks of tdy_rxq, exact at any age
+    input  logic                       i_np_retired,   // marks of tdy_rxq, exact at any age
     input  logic                       i_np_issued,
     output logic                       o_np_ready,
     input  logic                       i_cpl_valid,
@@ -276,13 +276,16 @@ module tdy_ord_rx
   logic cpl_retired;
   logic cpl_issued;
 
-  assign np_retired = i_np_retired || (np_seen_r && np_retired_r)
-      || reached(retire_seq_r, i_np_stamp);
+  assign np_retired = i_np_retired || (np_seen_r && np_retired_r) || reached(
+      retire_seq_r, i_np_stamp
+  );
   assign np_issued = i_np_issued || (np_seen_r && np_issued_r) || reached(issue_seq_r, i_np_stamp);
-  assign cpl_retired = i_cpl_retired || (cpl_seen_r && cpl_retired_r)
-      || reached(retire_seq_r, i_cpl_stamp);
-  assign cpl_issued = i_cpl_issued || (cpl_seen_r && cpl_issued_r)
-      || reached(issue_seq_r, i_cpl_stamp);
+  assign cpl_retired = i_cpl_retired || (cpl_seen_r && cpl_retired_r) || reached(
+      retire_seq_r, i_cpl_stamp
+  );
+  assign cpl_issued = i_cpl_issued || (cpl_seen_r && cpl_issued_r) || reached(
+      issue_seq_r, i_cpl_stamp
+  );
 
   // IDO CHECK
   // A head with IDO waits for earlier scoreboard entries with its ID. The

@@ -621,7 +621,9 @@ module tdy_rxq
   logic [NUM_REGIONS-1:1] ring_retired;
   logic [NUM_REGIONS-1:1] ring_issued;
 
-  assign first_leave = {o_cpl_valid && i_cpl_ready && o_cpl.sop, o_np_valid && i_np_ready && o_np.sop};
+  assign first_leave = {
+    o_cpl_valid && i_cpl_ready && o_cpl.sop, o_np_valid && i_np_ready && o_np.sop
+  };
 
   for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring
     localparam int unsigned DEPTH = RING_DEPTH[r];
