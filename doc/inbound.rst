@@ -463,7 +463,10 @@ when the stamp is at most 64 ahead of the retirement pointer.
 The rings hold 15 NP and ``CPL_DEPTH`` + 3 CPL stamps beside the descriptor
 queues, with pointers for commit, read start and head. At link loss the
 commit pointer goes back to the read start, as the descriptor queues are
-erased, and the counts are clipped to the TLPs left.
+erased, and the counts are clipped to the TLPs left. The proofs below hold
+both marks clear, so they cover the stamp path only, and the marks are
+checked in simulation by the assertions at the end of ``tdy_rxq`` against
+posted counts that never wrap.
 
 The rules are proved with SymbiYosys (``make formal``, ``formal/ord_rx``) at
 four scoreboard slots and 4-bit stamps, with every head offered with the
