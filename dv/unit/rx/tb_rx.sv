@@ -138,6 +138,8 @@ module tb_rx;
   tdy_rx_line_t p_line, np_line, cpl_line;
   logic [7:0] np_stamp, cpl_stamp;
   logic [7:0] retire_seq;
+  logic [7:0] issue_seq;
+  logic np_retired, np_issued, cpl_retired, cpl_issued;
   logic [7:0] host_wr_seq, msg_seq, peer_p_seq;
   logic out_valid[NUM_TARGETS];
   logic out_ready[NUM_TARGETS];
@@ -190,11 +192,17 @@ module tb_rx;
       .o_np_valid      (np_valid),
       .o_np            (np_line),
       .o_np_stamp      (np_stamp),
+      .o_np_retired    (np_retired),
+      .o_np_issued     (np_issued),
       .i_np_ready      (np_ready),
       .o_cpl_valid     (cpl_valid),
       .o_cpl           (cpl_line),
       .o_cpl_stamp     (cpl_stamp),
+      .o_cpl_retired   (cpl_retired),
+      .o_cpl_issued    (cpl_issued),
       .i_cpl_ready     (cpl_ready),
+      .i_retire_seq    (retire_seq),
+      .i_issue_seq     (issue_seq),
       .o_err_evt       (rxq_err)
   );
 
@@ -208,10 +216,14 @@ module tb_rx;
       .i_np_valid      (np_valid),
       .i_np            (np_line),
       .i_np_stamp      (np_stamp),
+      .i_np_retired    (np_retired),
+      .i_np_issued     (np_issued),
       .o_np_ready      (np_ready),
       .i_cpl_valid     (cpl_valid),
       .i_cpl           (cpl_line),
       .i_cpl_stamp     (cpl_stamp),
+      .i_cpl_retired   (cpl_retired),
+      .i_cpl_issued    (cpl_issued),
       .o_cpl_ready     (cpl_ready),
       .o_host_wr_valid (out_valid[T_HOST_WR]),
       .o_host_wr       (out_line[T_HOST_WR]),
@@ -240,7 +252,8 @@ module tb_rx;
       .i_p_retire_valid(1'b0),
       .i_p_retire_slot (6'd0),
       .i_msi_issued    (1'b0),
-      .o_retire_seq    (retire_seq)
+      .o_retire_seq    (retire_seq),
+      .o_issue_seq     (issue_seq)
   );
 
   // CHECK BOOKKEEPING
@@ -1399,6 +1412,56 @@ module tb_rx;
               9);
   endtask
 
+  // Reads and completions wait at targets without credits while more posted
+  // writes pass than the stamps can count, then go as soon as the targets take
+  // them. The count leaves the aged stamps of the queued ones reading as ahead
+  // of the retirement pointer.
+  task automatic test_held_many_posted(input int writes);
+    Tlp t;
+    int waited;
+    reset_dut(2'd0);
+    set_ready(100);
+    ready_pct[T_HOST_RD] = 0;
+    ready_pct[T_CPL] = 0;
+    for (int n = 0; n < 3; n++) begin
+      t = mem_req(1'b0, HOST64_BASE, 8, 1'b1);
+      t.ro = 1'b0;
+      consume(t);
+      send(t, 0);
+      t = cpl_tlp(1);
+      t.rid = 16'h0000;
+      t.ro = 1'b0;
+      t.ido = 1'b0;
+      send(t, 0);
+    end
+    for (int n = 0; n < writes; n++) begin
+      t = mem_req(1'b1, HOST64_BASE, 1, 1'b1);
+      t.ro = 1'b0;
+      while (!has_credit(t)) idle(1);
+      consume(t);
+      send(t, 0);
+    end
+    waited = 0;
+    while (expect_q[T_HOST_WR].size() != 0 && waited < DRAIN_LIMIT) begin
+      idle(1);
+      waited++;
+    end
+    idle(20);
+    check(expect_q[T_HOST_WR].size() == 0, "held_many_posted: writes not drained");
+    check(expect_q[T_HOST_RD].size() == 3 && expect_q[T_CPL].size() == 3,
+          "held_many_posted: reads or completions left while held");
+    ready_pct[T_HOST_RD] = 100;
+    ready_pct[T_CPL] = 100;
+    idle(40);
+    check(expect_q[T_HOST_RD].size() == 0, $sformatf(
+          "held_many_posted: %0d reads still wait 40 cycles after release",
+          expect_q[T_HOST_RD].size()));
+    check(expect_q[T_CPL].size() == 0, $sformatf(
+          "held_many_posted: %0d completions still wait 40 cycles after release",
+          expect_q[T_CPL].size()));
+    finish_test("held_many_posted", 1'b0);
+  endtask
+
   // CONFIGURATION
   initial begin
     glb_ctl = '0;
@@ -1457,6 +1520,7 @@ module tb_rx;
     test_fence(2, 2'd2);
     test_reset_mid();
     test_acs();
+    test_held_many_posted(70016);
     $display("completions routed to a peer port: %0d", cpl_peer_seen);
     check(cpl_peer_seen > 20, "too few completions routed by requester bus");
     $display("%0d passed, %0d failed", passed, failed);
