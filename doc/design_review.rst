@@ -4,11 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, and a review of the design
-<<<<<<< ours
-added D1 to D7. Each finding below was accepted, and the plan and this
-=======
-added D1 to D4. Each finding below was accepted, and the plan and this
->>>>>>> theirs
+added D1 to D8. Each finding below was accepted, and the plan and this
 specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -267,7 +263,6 @@ covers the finding, or says that none does yet.
        ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
        counts that never wrap
    * - D4
-<<<<<<< ours
      - A device sends the completion of a peer read before its Ack, and the
        link is lost in between. ``tdy_dll`` reports the read and ``tdy_p2p``
        answers it too, so the requester gets a second completion (UR or CA)
@@ -314,7 +309,7 @@ covers the finding, or says that none does yet.
        rule and what a manager must not do because of it.
      - top-level ``meet_cpu_wr_rd``; ``axi_out`` unit test
        ``test_read_after_write``
-=======
+   * - D8
      - Reads and completions wait at targets without credits, with more of
        each queued in ``tdy_rxq`` behind them, while 70,016 posted writes
        pass. The queued ones reach the head with 16-bit stamps that read as
@@ -330,4 +325,3 @@ covers the finding, or says that none does yet.
        three completions, released with no posted TLP after them);
        assertions ``a_retired_in_range``, ``a_retired_sound`` and
        ``a_retired_prompt`` against posted counts that never wrap
->>>>>>> theirs
