@@ -258,7 +258,7 @@ covers the finding, or says that none does yet.
      - A waiting NP or CPL head latches "every earlier posted TLP retired" and
        "issued" while the stamp is in range and keeps them until it leaves.
        Entries still queued in ``tdy_rxq`` behind such a head are covered by
-       D4.
+       D8.
      - ``rx`` unit test ``held_read_many_posted``; assertions
        ``a_np_retired_exact`` and ``a_cpl_retired_exact`` against posted
        counts that never wrap
