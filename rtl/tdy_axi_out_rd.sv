@@ -360,14 +360,17 @@ module tdy_axi_out_rd
     end
   end
 
-  // WAIT LIMIT
-  // A burst whose port is at its share waits at the splitter, and so AR
-  // waits behind it. The wait is bounded like a non-posted write in its
-  // queue: past the port's transmit stall limit the burst is answered SLVERR.
+  // REFUSALS
+  // A burst whose splits do not fit in what is left of its port's limit is
+  // answered SLVERR at once, so AR never waits on a port at its share. A
+  // burst short only of shared entries waits, and that wait is bounded like
+  // a non-posted write in its queue by the port's transmit stall limit.
   logic [TIMER_US_W-1:0] wait_us_r;
   logic                  blocked;
+  logic                  share_full;
 
   assign blocked = split_busy_r && split_tlp && !room_ok && !split_started_r;
+  assign share_full = (32'(class_used_r[CLASS_W'(cmd.port)]) + 32'(splits_left_r)) > PORT_LIMIT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !split_busy_r) begin
@@ -380,6 +383,9 @@ module tdy_axi_out_rd
       end
       if (blocked && i_tick_1us && (wait_us_r != '1)) begin
         wait_us_r <= wait_us_r + 1'b1;
+      end
+      if (blocked && share_full) begin
+        refuse_r <= 1'b1;
       end
       if (blocked && (i_tx_stall_us[cmd.port] != '0) && (wait_us_r > i_tx_stall_us[cmd.port])) begin
         refuse_r <= 1'b1;
@@ -796,6 +802,10 @@ module tdy_axi_out_rd
   a_refuse_before_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     split_go && refuse_r |-> !split_started_r && split_last);
+
+  a_share_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blocked && share_full |=> refuse_r || !split_busy_r);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_share_check
     a_port_limit :
