@@ -1340,6 +1340,15 @@ module tb_axi_out;
     return r;
   endfunction
 
+  // Eight lines, four splits at 128-byte MRRS
+  function automatic req_t mem_burst(int id, int port, int index);
+    req_t r;
+    r = mem_read(id, port, 0);
+    r.addr = AXI_MEM32 + 64'(mem_base(port)) + 64'h8000 + 64'(index * 512);
+    r.len = 7;
+    return r;
+  endfunction
+
   // Full-strobe bursts of 64 beats are cut at the split size, and W and the
   // posted queue run at one beat per cycle
   task automatic test_write_stream();
@@ -1400,11 +1409,12 @@ module tb_axi_out;
   endtask
 
   // A port whose device stops answering holds at most its share of the
-  // tracker. Reads past the share wait at most the port's stall limit and are
-  // answered SLVERR, and reads to the other ports keep flowing.
+  // tracker. A read whose splits do not fit in what is left of the share is
+  // answered SLVERR at once without a TLP, in AXI order per ID, so AR never
+  // waits for the port and reads to the other ports keep flowing.
   localparam int PORT_SHARE = 96;  // 64 tags and one 4 KB burst of 128-byte splits
   localparam int READ_ENTRIES = TRACKS - 16;
-  localparam int TICK_CYCLES = 9;
+  localparam int SHARE_AR_LIMIT = 40;  // AR handshake with the command queue full of refusals
 
   longint ar_wait_worst;
 
@@ -1436,15 +1446,13 @@ module tb_axi_out;
   endfunction
 
   task automatic test_port_share();
-    int stall, extra, refused_id_reads;
-    longint ar_limit, t0, took;
+    int extra, refused_id_reads;
+    longint t0, took;
     bit others_done;
     setup_config(0);
-    stall = 4;
-    stall_us[0] = 24'(stall);
+    // No stall limit, so only the share can end a read's wait
+    stall_us[0] = '0;
     rsp_hold[0] = 1'b1;
-    // Per read past the share: the wait limit and the tick that starts it
-    ar_limit = longint'((stall + 2) * TICK_CYCLES + 40);
     // Enough reads for the port alone to have taken every read entry before
     extra = READ_ENTRIES - PORT_SHARE + 20;
     refused_id_reads = 4;
@@ -1455,13 +1463,13 @@ module tb_axi_out;
     end
     // Fresh IDs, so the refused reads can return at once
     for (int i = 0; i < extra; i++) begin
-      issue_ar_timed(mem_read(104 + i % 8, 0, PORT_SHARE + i), 1, ar_limit);
+      issue_ar_timed(mem_read(104 + i % 8, 0, PORT_SHARE + i), 1, SHARE_AR_LIMIT);
     end
     $display("port share: %0d reads past the share refused, worst AR wait %0d cycles", extra,
              ar_wait_worst);
     // Refused reads behind held reads of the same ID keep their order
     for (int i = 0; i < refused_id_reads; i++) begin
-      issue_ar_timed(mem_read(100 + i, 0, PORT_SHARE + extra + i), 1, ar_limit);
+      issue_ar_timed(mem_read(100 + i, 0, PORT_SHARE + extra + i), 1, SHARE_AR_LIMIT);
     end
 
     // Reads to ports 1 to 3, one in ten to the held port
@@ -1469,9 +1477,9 @@ module tb_axi_out;
     ar_wait_worst = 0;
     for (int i = 0; i < 200; i++) begin
       if (i % 10 == 9) begin
-        issue_ar_timed(mem_read(104 + i % 8, 0, 400 + i), 1, ar_limit);
+        issue_ar_timed(mem_read(104 + i % 8, 0, 400 + i), 1, SHARE_AR_LIMIT);
       end else begin
-        issue_ar_timed(mem_read(120 + i % 8, 1 + i % 3, i), 0, ar_limit);
+        issue_ar_timed(mem_read(120 + i % 8, 1 + i % 3, i), 0, SHARE_AR_LIMIT);
       end
     end
     others_done = 0;
@@ -1484,17 +1492,29 @@ module tb_axi_out;
     $display("port share: 180 reads to other ports and 20 refused in %0d cycles, worst AR wait %0d",
              took, ar_wait_worst);
     check(others_done, "reads to ports 1 to 3 or refused reads held behind the held port");
-    // Reads to the other ports only wait for the refused reads ahead of them
-    check(took <= 20 * ar_limit + 2000, $sformatf("other ports slowed to %0d cycles", took));
+    check(took <= 200 * SHARE_AR_LIMIT, $sformatf("other ports slowed to %0d cycles", took));
     for (int id = 100; id < 104; id++) begin
       check(exp_r[id].size() != 0, $sformatf("read ID %0d ended while its port does not answer",
                                              id));
     end
 
+    // A burst that needs more splits than the share has left is refused whole
+    rsp_hold[0] = 1'b0;
+    drain(50000);
+    bridge[0].mrrs = 3'd0;
+    rsp_hold[0] = 1'b1;
+    for (int i = 0; i < PORT_SHARE - 2; i++) begin
+      issue_ar_timed(mem_read(100 + i % 4, 0, i), 0, 200);
+    end
+    issue_ar_timed(mem_burst(108, 0, 8), 1, SHARE_AR_LIMIT);
+    issue_ar_timed(mem_read(109, 0, PORT_SHARE), 0, SHARE_AR_LIMIT);
+    issue_ar_timed(mem_read(110, 0, PORT_SHARE + 1), 0, SHARE_AR_LIMIT);
+    issue_ar_timed(mem_read(111, 0, PORT_SHARE + 2), 1, SHARE_AR_LIMIT);
+    repeat (100) @(negedge clk);
+
     // The port answers again: its held reads end, then the refused ones of the same IDs
     rsp_hold[0] = 1'b0;
     drain(50000);
-    stall_us[0] = '0;
   endtask
 
   // A read whose AR comes while the W beats of an earlier posted write to its
