@@ -130,14 +130,14 @@ covers the finding, or says that none does yet.
        or B slot. Its inbound path finishes the bursts already issued and
        takes every R beat, so it holds no AXI manager either. With
        containment off a port holds at most 96 read tracker entries and
-       every port keeps 32 of its own, and a read past its port's share
-       holds AR for at most the transmit stall limit before it is answered
-       SLVERR.
+       every port keeps 32 of its own, and a read past its port's share is
+       answered SLVERR at once without holding AR.
      - ``ord_tx`` unit test (stall timer and flush); top-level ``stall``
        (other ports resume within the limit); ``dpc`` unit test (stall
        flush with and without containment); ``axi_out`` unit test of the
-       port share (a port that stops answering, reads to the others keep
-       flowing)
+       port share (a port that stops answering, reads past its share
+       refused in ID order, reads to the others keep flowing); top-level
+       ``rd_tracker_share``
    * - R10
      - At 90 % a port read its 256-byte write from the single-port receive
        buffer at half rate, so two ports on one manager needed 14 of every

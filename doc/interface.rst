@@ -237,6 +237,8 @@ ECAM root bus, device above the port count     as UR, no TLP
 Configuration or I/O access wider than 1 DW    SLVERR, no TLP
 Port whose link is not in DL_Active            as UR at once, no TLP
 Port under containment                         SLVERR at once, no TLP
+Read burst that would take its port past 96    SLVERR at once, no TLP
+outstanding read splits
 Completion with UR status                      configuration: OKAY with all-ones data (mode 0)
                                                or SLVERR (mode 1); memory and I/O: SLVERR
                                                (mode 1, the default) or OKAY with all ones
@@ -291,6 +293,10 @@ A write and a read to one address                   free on AXI (see above); in 
                                                     write goes first if its AW came first
 A configuration write and reads holding every tag   the write waits outside the W channel and is
                                                     answered SLVERR after the transmit stall limit
+Reads to a port that stops answering (containment  the port holds at most 96 read splits; a burst
+off) and reads to the other ports                   past that gets SLVERR at once without holding
+                                                    AR, and returns after the earlier reads of its
+                                                    ID; the other ports keep 32 entries each
 ==================================================  ==============================================
 
 On the inbound side, and where peer traffic or containment is involved, the

@@ -379,21 +379,26 @@ keep at least 32 each.
 
 The splitter counts the splits of a burst when it loads the burst and starts
 the burst only when every split fits in its class, so a burst never stops
-between splits. A burst that does not fit waits at the splitter. Because AR
-is one channel in AXI order, the command queue behind the burst and then AR
-wait with it. The wait is bounded in the way a non-posted write is bounded in
-its queue: once more than ``i_tx_stall_us[p]`` microseconds have passed, the
-burst is answered SLVERR as one split without a TLP, in the class of reads
-without a TLP. With the limit at 0 the burst waits for entries of its port.
+between splits. A burst whose splits do not fit in what is left of its port's
+limit is answered SLVERR at once as one split without a TLP, in the class of
+reads without a TLP, like a read to a contained port. The limit of 96 entries
+is therefore a limit on outstanding reads: a CPU may keep up to 96 splits
+outstanding to one port (96 bursts of one split each), and a burst that would
+take the port past 96 gets SLVERR. The check uses the port's own count only,
+so one port at its limit never holds AR for the others.
 
-We chose a bounded wait on the channel over holding such bursts aside.
-AXI4 has no ready per ID, so a burst held aside would still have to keep
-AXI order against every later burst of its ID, and its storage would fill
-in the same way. With a device that answers, a port at its limit frees an
-entry within a completion latency, so the wait is short. With a device that
-stops answering, or a transmit side that stalls, each read to that port past
-its share holds AR for at most the stall limit, the bound that W already has
-for a full posted queue, and the reads of the other ports never lack entries.
+A burst that is within its port's limit but short of shared entries, because
+the other classes hold them, waits at the splitter. Because AR is one channel
+in AXI order, the command queue behind the burst and then AR wait with it.
+The wait is bounded in the way a non-posted write is bounded in its queue:
+once more than ``i_tx_stall_us[p]`` microseconds have passed, the burst is
+answered SLVERR as one split without a TLP. With the limit at 0 it waits for
+entries. Such a wait needs the shared entries to be held by other ports or by
+refused reads, so a single port that stops answering never causes it.
+
+A refused read still returns in AXI order for its ID. Its entry is released
+after its beats, and those wait until every earlier read of the same ID has
+returned.
 
 Responses
 ~~~~~~~~~
@@ -528,14 +533,18 @@ Limits
   waits for its completion holds the B of later writes with the same ID, and
   when all 32 response slots are held that way AW stops.
 * Reads of different IDs interleave on R at split boundaries.
-* A read to a port at its share holds AR for every port for up to the port's
-  transmit stall limit before it is answered SLVERR.
+* A port holds at most 96 read splits. A burst that would take it past 96 is
+  answered SLVERR without a TLP.
+* A burst within its port's limit that lacks shared entries holds AR for every
+  port for up to the port's transmit stall limit before it is answered SLVERR.
 * A read that waits for an earlier posted write to its port holds the reads
   behind it. While the read is still in the command queue, a slot whose write
   ends and that a later AW takes again keeps the read waiting for that later
   write too.
 * A refused read keeps its entry until the earlier reads of its ID have
   returned. Refused reads that share an ID with the reads of a port that
-  stopped answering therefore fill the class of reads without a TLP (its 16
-  reserved entries and the shared entries left), after which AR waits for
-  that port's completion timeout.
+  stopped answering therefore fill the class of reads without a TLP, which
+  holds its 16 reserved entries and the shared entries left (32 with one port
+  at its limit and the others idle). The next read without a TLP then waits
+  at the splitter, and AR waits for every port, until the earliest held read
+  of those IDs ends, at the latest at that port's completion timeout.

@@ -366,7 +366,7 @@ Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make
 - Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
+- A port holds at most 96 read tracker entries (one per split), and each port keeps 32 that no other port can take. A read burst that would take its port past 96 is answered SLVERR at once without a TLP. A burst within its limit that lacks shared entries waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP (16 reserved plus the shared ones left, 32 with one port at its limit), AR waits for every port until the earliest of those held reads ends, at the latest at that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`, `hp_w1c_race`, `hp_switch_insert`) runs with seed 1 in the regular run. `hp_w1c_race` places the event relative to the W1C with paths it measures on an idle subordinate, so a W1C under traffic is not placed to the cycle.
