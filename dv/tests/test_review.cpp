@@ -426,9 +426,18 @@ static void rd_tracker_share(Sim &sim) {
     if (t.kind() == K_MRD && t.addr >= ep.bar0() + STALL_AREA && t.addr < ep.bar0() + 2 * STALL_AREA) seen++;
     prior(p, t);
   };
+  // Every read to the stalled port ends in SLVERR: past its 96 outstanding
+  // splits at once without a TLP, the others at their completion timeout.
+  int stall_done = 0, stall_okay = 0;
   auto stall_reads = [&](int count) {
-    for (int i = 0; i < count; i++)
-      axi_read(sim, uint8_t(0x41 + i % 4), port_mem_base(STALLED) + STALL_AREA + 0x40 * uint64_t(i), 1, 6);
+    for (int i = 0; i < count; i++) {
+      auto txn = axi_read(sim, uint8_t(0x41 + i % 4), port_mem_base(STALLED) + STALL_AREA + 0x40 * uint64_t(i), 1, 6);
+      txn->done = [&](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &resp) {
+        stall_done++;
+        for (int r : resp)
+          if (r != 2) stall_okay++;
+      };
+    }
   };
 
   // one port alone keeps all 64 tags busy
@@ -473,6 +482,8 @@ static void rd_tracker_share(Sim &sim) {
   }
   sim.note(strf("port 1 held %llu reads at its endpoint during the stall", (unsigned long long)seen));
   wait_idle(sim, 400000);
+  sim.check(stall_done == 96 + 256, strf("%d of %d reads to port 1 answered", stall_done, 96 + 256));
+  sim.check(stall_okay == 0, strf("%d beats of reads to port 1 not answered SLVERR", stall_okay));
 }
 
 static RegisterTest reg_rd_tracker_share("rd_tracker_share", rd_tracker_share);

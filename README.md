@@ -361,7 +361,7 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
 - `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
 - `dma_rd_epoch`: inbound reads whose host data is still outstanding four link losses or containments later are completed on the new link (the two-bit link epoch wraps), on both builds.
-- `rd_tracker_share` (both builds, seeds 1 to 3): with containment off, a port whose device stops answering reads fills its 64 tags and its tracker share, and 104 of 256 reads to it are taken on AR. The next one waits at the splitter and AR waits behind it for every port, so the other ports keep 5.6 to 5.7 % of their baseline read throughput against 95 % until the stalled port's reads time out (no port may take the tracker entries the others need).
+- `rd_tracker_share` (both builds, seed 1): with containment off, a port whose device stops answering reads fills its 64 tags and its limit of 96 read splits, and the reads past the limit are answered SLVERR without holding AR. They share IDs 41h to 44h with the held reads, so they keep their entries until those reads time out, and after about 48 of them the entries for reads without a TLP are full. 152 of the 256 reads to the port are then taken on AR, AR waits for every port until the port's completion timeout, and the other ports keep 9.4 to 9.5 % of their baseline read throughput against 95 %.
 Known failing trace checks (`TB_TRACE_KNOWN_FAIL` in `dv/tb.mk`, listed by `make trace-check`, not failing the run):
 - Set_Slot_Power_Limit with a non-zero Value or Scale: the block sends the payload as `00 00 Scale Value` (Value in the last byte on the wire, as the message document states), while cocotbext-pcie reads a payload DW little-endian (as for configuration write data), so the check wants `Value Scale 00 00`. The traces of `hp_events`, `hp_reinsert` and `ecrc_gen` in the full build fail for this alone (8, 2 and 16 messages).
 Weaknesses:
