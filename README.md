@@ -435,10 +435,10 @@ Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on bot
 - `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
 - `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
 - `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
-- `rd_tracker_share` (both builds, seeds 1 to 3): with containment off, a port whose device stops answering reads fills its 64 tags and its tracker share, and 104 of 256 reads to it are taken on AR. The next one waits at the splitter and AR waits behind it for every port, so the other ports keep 5.6 to 5.7 % of their baseline read throughput against 95 % until the stalled port's reads time out (no port may take the tracker entries the others need).
+- `rd_tracker_share` (both builds, seed 1): with containment off, a port whose device stops answering reads fills its 64 tags and its limit of 96 read splits, and the reads past the limit are answered SLVERR without holding AR. They share IDs 41h to 44h with the held reads, so they keep their entries until those reads time out, and after about 48 of them the entries for reads without a TLP are full. 152 of the 256 reads to the port are then taken on AR, AR waits for every port until the port's completion timeout, and the other ports keep 9.4 to 9.5 % of their baseline read throughput against 95 %.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
-- A port holds at most 96 read tracker entries, and each port keeps 32 that no other port can take. A read to a port at its share waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for the port's entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP, AR waits for that port's completion timeout.
+- A port holds at most 96 read tracker entries (one per split), and each port keeps 32 that no other port can take. A read burst that would take its port past 96 is answered SLVERR at once without a TLP. A burst within its limit that lacks shared entries waits at the splitter, and AR waits behind it for every port, for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for entries. Refused reads that share an ID with reads held by a port that stopped answering keep their entries until those reads end, and once they fill the entries left for reads without a TLP (16 reserved plus the shared ones left, 32 with one port at its limit), AR waits for every port until the earliest of those held reads ends, at the latest at that port's completion timeout.
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - Hot-plug at the top level (`hp_events`, `hp_surprise`, `hp_edges`, `hp_reinsert`, `hp_w1c_race`, `hp_switch_insert`) runs with seed 1 in the regular run. `hp_w1c_race` places the event relative to the W1C with paths it measures on an idle subordinate, so a W1C under traffic is not placed to the cycle.
