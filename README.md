@@ -433,8 +433,6 @@ Missed or unmeasured targets:
 
 Known failing tests (`TB_KNOWN_FAIL` in `dv/tb.mk`, run by `make tb-test` on both builds, not failing the run):
 - `dpc_fatal_short` and `dpc_linkdown_short`: both pass with seed 1 on both builds, but `dpc_linkdown_short` with seed 5 in the reduced build keeps 94.7 % of the baseline throughput against 95 %, so the pair stays listed until seeds 1 to 5 pass on both builds.
-- `meet_cpu_wr_rd` (both builds): a CPU read whose AR is taken while the W beats of an earlier write to the same bytes still arrive leaves on the link between that write's MemWr TLPs and returns old data, against "in link order the write goes first if its AW came first" (interface specification, meeting points).
-- `meet_peer_ack` (full build): a peer read that reached its target but was not acknowledged when the target's link dropped gets no completion from the block, against the meeting point of the interface specification; its requester is left to its completion timeout.
 - `rd_tracker_share` (both builds, seed 1): with containment off, a port whose device stops answering reads fills its 64 tags and its limit of 96 read splits, and the reads past the limit are answered SLVERR without holding AR. They share IDs 41h to 44h with the held reads, so they keep their entries until those reads time out, and after about 48 of them the entries for reads without a TLP are full. 152 of the 256 reads to the port are then taken on AR, AR waits for every port until the port's completion timeout, and the other ports keep 9.4 to 9.5 % of their baseline read throughput against 95 %.
 Weaknesses:
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
