@@ -1301,8 +1301,8 @@ Test                        State      Notes
 ``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
                                        them with a digest; the corrupted write and read logged as
                                        UNC_ECRC, one UR completion
-``meet_cpu_wr_rd``          fails      the read leaves on the link between the MemWr TLPs of the write
-                                       before it and returns old data, in both builds
+``meet_cpu_wr_rd``          passes     the read waits for the write's last TLP and returns the new data
+                                       (it failed before the read-after-write hold, D7)
 ``meet_inb_wr_rd``          passes     96 pairs, 238 bursts and 138 completions checked
 ``meet_inb_two_ports``      passes     of 32 lines 18 end with the first port's data, 14 with the
                                        second's, none mixed
@@ -1310,17 +1310,17 @@ Test                        State      Notes
                                        (reduced build: all 24 the CPU's)
 ``meet_dpc_out_burst``      passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
 ``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
-``meet_peer_ack``           fails      full build: the four unacknowledged reads get no completion;
-                                       the four acknowledged ones correctly get none
+``meet_peer_ack``           passes     full build: the four unacknowledged reads get one UR each, the
+                                       four acknowledged ones none
 
-``dma_rd_epoch``            fails      about 20 completions of reads of the second link leave on the
-                                       sixth, four events after their AR (known failure)
+``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
+                                       with the two-bit link epoch, D2)
 ``p2p_rd_linkdown``         passes     176 reads queued, 80 sent without an Ack and 24 acknowledged
                                        at the 14 events; 256 answered by the root complex, 4 by the
                                        target
-``rd_tracker_share``        fails      port 1 alone holds 64 reads; 104 of 256 reads to port 1 taken
-                                       on AR, the other ports keep 5.7 % of their baseline read
-                                       throughput (known failure)
+``rd_tracker_share``        fails      port 1 alone holds 64 reads; reads past its share are refused,
+                                       but the refused ones keep their entries behind held reads of
+                                       the same IDs, and the other ports keep 9.4 % (known failure)
 ``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
 ``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
@@ -1330,15 +1330,14 @@ Test                        State      Notes
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2
-+verilator+seed+N``. ``dma_rd_epoch`` fails with every seed on both builds:
-completions of
-reads of the second link leave on the sixth, because the two-bit link epoch
-has come round again. Its first version placed the containment third and
++verilator+seed+N``. ``dma_rd_epoch`` failed with every seed on both builds
+before the read path marked its requests dead at a link loss: completions
+of reads of the second link left on the sixth, because the two-bit link
+epoch had come round again. Its first version placed the containment third and
 waited for each link's reads to reach AXI. The containment's BUSY then
 drained every older read, no read outlived more than two events, and the
 test passed without meeting its case. It now contains first, and checks that
-the data of some read arrives on a live link four events after its AR. On
-this RTL it stops at the stale completions, before that check.
+the data of some read arrives on a live link four events after its AR.
 
 ``p2p_rd_linkdown`` first failed with every seed on the full build. Two to
 four reads per run that had left for port 2 without an Ack got no
@@ -1351,7 +1350,10 @@ the whole tracker (248 of the 256 were taken on AR). With the per-port
 tracker shares it fails with seeds 1 to 3 on both builds at 5.6 to 5.7 %:
 104 of the 256 reads are taken on AR, the next waits at the splitter, and AR
 waits behind it for every port until port 1's reads time out. Port 1 alone
-holds exactly 64 reads in every run.
+holds exactly 64 reads in every run. With reads past a port's share refused
+at once it still fails at 9.4 %, because the refused reads share IDs with
+the held ones and keep their entries until those time out (README known
+issues).
 
 ``dma_cpl_ro_pass`` passes with every seed: the 24 completions with RO reach
 the CPU 141 to 147 cycles after the read at the latest, long before the B of
