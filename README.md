@@ -44,7 +44,8 @@ still missing or failing.
   with the root ports' own Type 1 headers served locally, CfgRd0/CfgWr0 and
   CfgRd1/CfgWr1 through the ports, master abort and DECERR.
 - A 240-entry read tracker with per-ID return order and per-port shares (at
-  most 96 entries per port, 32 kept for each), reads split per tag with
+  most 96 entries per port, 32 kept for each, and a burst past its port's 96
+  answered SLVERR at once), reads split per tag with
   reserved completion-buffer lines, early B for posted writes and per-ID B
   order across early and late responses. Non-posted writes wait for a tag
   outside the W channel, under the transmit stall limit.
@@ -172,8 +173,9 @@ leaves the table only when its line is gone or it does not build, which
 
 ### Formal proofs
 
-`make formal` runs SymbiYosys on the two harnesses under `formal/`. Both
-proofs are k-induction (smtbmc with yices), so a pass holds for every trace
+`make formal` runs SymbiYosys on the four harnesses under `formal/`, every
+task as a make target of its own. The tag and fence proofs are k-induction
+(smtbmc with yices), so a pass holds for every trace
 from reset and not only up to the induction depth. The invariants that close
 the induction are assertions. Those on a unit's own state sit in the unit's
 assertion section, one expression each, and run in every simulation as well;
@@ -204,6 +206,36 @@ free (beats, control registers, `tdy_cpl` fence pulses, `tdy_err` triggers,
 register writes and head readies); only the RAM read data is cut. The fence
 proof ends at the heads of `tdy_rxq`, because every TLP reaches a host or peer
 target through `tdy_ord_rx`, which is not in the proof.
+
+The ordering rules are proved without a depth bound with `abc pdr` (`make formal`, one task per property, files in `formal/ord_rx`
+and `formal/ord_tx`). The receive unit is built with 4-bit stamps and four
+scoreboard slots, and every NP or CPL head is offered with the stamp of the
+posted TLPs received before it. The transmit unit is built with two headers
+per queue and 16-line data queues, and carries one-line TLPs of at most
+16 payload DWs. Each property is also a concurrent assertion in the unit,
+run in every simulation. Times are wall clock and CPU from one
+`make JOBS=3 formal` run on a shared 8-core machine with a load average of
+about 33 (the transmit `np` task from a run of its own, after its helper
+invariants were added). The whole run took 907 s, most of it the bounded tag
+proof (714 s) and the first form of the transmit `np` task (691 s).
+
+| Property | Unit, task | Result | Time |
+|---|---|---|---|
+| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 114 s (12 s CPU) |
+| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 120 s (12 s CPU) |
+| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 320 s (63 s CPU) |
+| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 36 s (3 s CPU) |
+| A NP head is granted only after every P TLP queued before it (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `np` | proved | 16 s (14 s CPU) |
+| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 143 s (40 s CPU) |
+| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 20 s (8 s CPU) |
+
+The `np` property fails on the receive unit as it was before the head
+judgement was latched (bounded run, counterexample at step 12), because a
+read that waits at a full output while eight posted TLPs pass it is then
+held back. The cover tasks (`ord_rx` and `ord_tx`, `cover`) reach a head
+released on its latched judgement, an MSI passed by the pointer, a posted
+TLP taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs
+are queued, and NP and CPL grants with P TLPs still queued behind them.
 
 ### Synthesis and timing
 
@@ -289,19 +321,14 @@ are SVA cover statements in the bind files of `dv/cover`, compiled into the
 coverage builds only; `doc/testbench.rst` lists them and says how units and
 branches are counted.
 
-One `make coverage JOBS=4` run was made on commit 560b3f7 (the RTL and tests
-of 026540a). Every run listed in the unit scripts passed and wrote its data
-(89 files), although seven unit targets ended with a failure status after
-model builds of theirs were stopped. The compiles of both top-level coverage
-models were stopped by SIGTERM from outside the run, once inside the run and
-once when they were finished by hand with their generated makefiles, and at
-about 3 minutes for each of the largest files they could not be finished in
-the time given. The table therefore comes from the unit tests alone
-(`make coverage-report` on that data), and no functional cover point has
-been counted yet, because the bind files are part of the top-level models
-only. Verilator places line points on part of the
-statements only (17 lines in `tdy_dpc`), so the line counts are those of its
-points, not of the source lines.
+One `make coverage JOBS=4` run was made on the RTL and tests before this
+release's review fixes. Every unit test wrote its data, but the two
+top-level coverage models were not finished compiling in the session, so
+the table comes from the unit tests alone (`make coverage-report`) and no
+functional cover point has been counted yet, because the bind files are
+compiled into the top-level models only. Verilator places line points on
+part of the statements only (17 lines in `tdy_dpc`), so the line counts are
+those of its points, not of the source lines.
 
 | Unit | Lines | Hit | Line % | Branch arms | Hit | Branch % |
 |---|---|---|---|---|---|---|
@@ -382,45 +409,17 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
 
-## Proofs
-
-The ordering rules are proved without a depth bound by SymbiYosys with
-`abc pdr` (`make formal`, one task per property, files in `formal/ord_rx`
-and `formal/ord_tx`). The receive unit is built with 4-bit stamps and four
-scoreboard slots, and every NP or CPL head is offered with the stamp of the
-posted TLPs received before it. The transmit unit is built with two headers
-per queue and 16-line data queues, and carries one-line TLPs of at most
-16 payload DWs. Each property is also a concurrent assertion in the unit,
-run in every simulation. Times are wall clock and CPU from one
-`make JOBS=3 formal` run on a shared 8-core machine with a load average of
-about 33 (the transmit `np` task from a run of its own, after its helper
-invariants were added). The whole run took 907 s, most of it the bounded tag
-proof (714 s) and the first form of the transmit `np` task (691 s).
-
-| Property | Unit, task | Result | Time |
-|---|---|---|---|
-| A NP request without IDO leaves only after every earlier posted TLP of the port has retired, and as soon as they have once its output is free | `tdy_ord_rx`, `np` | proved | 114 s (12 s CPU) |
-| A completion without RO or IDO likewise | `tdy_ord_rx`, `cpl` | proved | 120 s (12 s CPU) |
-| The retirement pointer, which releases an MSI in `tdy_msg`, passes it only after the B of every host write before it | `tdy_ord_rx`, `msi` | proved | 320 s (63 s CPU) |
-| Two copies with the same posted stream and any NP and CPL heads keep the same P ready, posted outputs, sequence numbers and retirement pointer | `tdy_ord_rx`, `p` | proved | 36 s (3 s CPU) |
-| A NP head is granted only after every P TLP queued before it (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `np` | proved | 16 s (14 s CPU) |
-| A completion without RO likewise (with two helper invariants on the queue counts, proved in the same run) | `tdy_ord_tx`, `cpl` | proved | 143 s (40 s CPU) |
-| A P head with its credits and room in the job FIFO is never held by a NP or CPL head: a queue is granted, and at most two others while it waits | `tdy_ord_tx`, `p` | proved | 20 s (8 s CPU) |
-
-The `np` property fails on the receive unit as it was before the head
-judgement was latched (bounded run, counterexample at step 12), because a
-read that waits at a full output while eight posted TLPs pass it is then
-held back. The cover tasks (`ord_rx` and `ord_tx`, `cover`) reach a head
-released on its latched judgement, an MSI passed by the pointer, a posted
-TLP taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs
-are queued, and NP and CPL grants with P TLPs still queued behind them.
-
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test, a model or by reading the design.
 
-Not built:
+Not built or not run:
+- The mutant table has 48 rows, not one row per 100 lines of RTL (about 210), and rows have not been drawn for the files added in this release (`tdy_port_*`, `tdy_dll_peer`, `tdy_fifo_ram`, `tdy_p2p_skid`). `make mutants-top` exists but has not been run.
+- `make regress SEEDS=20` exists but has not been run; every top-level test runs with seed 1 in `make test`, and only the tests named in `doc/testbench.rst` were run with more seeds.
+- `make synth` has not been run on this release's RTL (see Synthesis and timing).
+- `make pnr` has laid out only the units in the Layout table; the other units of the layout build are not laid out yet.
+- The synthesized netlist is not simulated: no top-level test runs on it, and its leaving reset with known control outputs from X in Icarus is not checked.
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
@@ -453,12 +452,12 @@ Weaknesses:
 - `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued reads, sixteen granted or held unacknowledged by `tdy_dll` (`PEER_READS`) and two handed before the first report arrives. A larger report count would overflow it (`a_held_no_overflow`); the unit test reports 24 in one burst, so the two reads handed late are not combined with a full link layer there.
 - A peer read whose completion goes on to its requester before its Ack is kept out of the link-loss report (`tdy_dll` unit tests `peer_answered` and `peer_answered_random`, in which the testbench stands in for `tdy_port_rx`). No top-level test loses the link between a device's completion and its Ack, so the flag from `tdy_port_rx` rests on reading the receive ordering.
 - `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a target whose partner acknowledges slowly holds further peer reads at its NP queue head, and the host's NP requests behind them wait too. No peer read rate is specified or measured.
-- The testbench endpoint uses 8-bit tags for its own requests and never sends a completion with Relaxed Ordering ahead of a waiting posted TLP, so those cases of the inbound path are not exercised at the top level. The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests only.
+- The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents in the producer and consumer tests and in `dma_cpl_ro_pass` only.
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high; the Liberty files do not say.
-- The synthesis and timing figures were measured before the request queue of the inbound read path moved from flip-flops into a RAM (four `fakeregfile_32x46` per port) and before its completion output queue went from 4 to 3 lines; `make synth` has not been run again.
+- The request queue of the completion builder of the inbound read path is 32 deep, so a port keeps 128 AXI reads outstanding only when its requests are split into several bursts; requests of one burst each stop at about 34 outstanding. `dma_rd_tput` (512-byte requests at MPS 256) is not limited by it.
+- `tdy_dll_peer` keeps the whole 128-bit header of each of its sixteen unacknowledged peer reads, although the report needs only the fields of a peer read record (about 4,700 flop bits over four ports). The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues already hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders. The link-layer timer defaults come from the usual latency formula, not from the base specification's tables.
-- The stock flow's synthesis script calls `renames -wire`, which the installed Yosys does not have (it has `rename -wire`), so `make pnr` will need its own synthesis step; `make synth` uses `syn/synth.tcl`.
 - The 64-to-1 tag table lookup in `tdy_cpl`, the transmit-ready decision in `tdy_dll_tx` and the read-return pick of `tdy_axi_out` are timed in the full run with at least +1,149 ps before wires (see Synthesis and timing). The worst of them, from the current entry of the read return through the round-robin pick and the tracker lookup of `tdy_axi_out_rd` back to `id_r`, has about 38 cell levels, so it is the first to need a register stage if the wires of the layout take that margin.
 
 ## Documents
