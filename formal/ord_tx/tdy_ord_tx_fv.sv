@@ -15,7 +15,11 @@ module tdy_ord_tx_fv
     input tdy_tx_line_t                     i_txc,
     input logic                             i_tx_ready,
     input tdy_fc_limit_t [NUM_FC_TYPES-1:0] i_fc_limit,
-    input logic          [  TIMER_US_W-1:0] i_tx_stall_us
+    input logic          [  TIMER_US_W-1:0] i_tx_stall_us,
+    input logic                             i_link_take,
+    input logic          [             4:0] i_link_free,
+    input logic                             i_link_drop_valid,
+    input tdy_tlp_hdr_t                     i_link_drop
 );
 
   localparam int unsigned HDRS = 2;
@@ -78,6 +82,13 @@ module tdy_ord_tx_fv
       .i_tx_stall_us       (i_tx_stall_us),
       .o_stall             (),
       .o_err_evt           (),
+      .i_link_take         (i_link_take),
+      .o_link_owe          (),
+      .o_link_owe_hdr      (),
+      .i_link_free         (i_link_free),
+      .i_link_drop_valid   (i_link_drop_valid),
+      .i_link_drop         (i_link_drop),
+      .o_link_hold         (),
       .o_peer_np_drop_valid(),
       .o_peer_np_drop      ()
   );

@@ -309,6 +309,33 @@ Every other unit has at least +1,575 ps, among them `tdy_dll_tx` +1,709,
 `tdy_cpl` +1,962 and `tdy_axi_out_rd` +1,946. The full list is in
 `build/synth/report.txt`.
 
+### Layout
+
+`make pnr PNR_UNIT=PATH` lays out one unit of the layout build (two ports,
+4 KB replay and read-return buffers) through the stock OpenROAD flow, with
+one config (`syn/pnr.mk`) and one SDC (`syn/pnr.sdc`) for every unit. The
+unit is named by its instance path below `tdy_rc`, for example
+`g_port[0].u_port.u_req.u_cpl`. `syn/synth.tcl` elaborates the whole layout
+build, keeps only that instance with the parameters it has there, flattens
+and maps it, and the flow takes the netlist through `SYNTH_NETLIST_FILES`,
+because the flow's own synthesis script calls `renames -wire`, which the
+installed Yosys does not have. `syn/pnr_size.py` sizes the die for 40 %
+utilisation or for the unit's pins, whichever is larger. After the flow,
+`syn/pnr_sta.tcl` times the routed unit with its extracted parasitics at the
+slow (WC) and fast (BC) corners, and `syn/pnr_report.py` writes the unit's
+line of figures, failing on a missing report or an unparsed line and
+returning an error when the unit misses a target. `make pnr-report` lists
+every unit laid out so far.
+
+- The receive buffer keeps 16 KB in the layout build, because its completion
+  region is sized by the outstanding reads of the 4 KB completion buffer
+  (132 lines) and does not fit in 4 KB.
+- The port delays of a unit are taken from the clock at one of its own
+  flip-flops, since its neighbours hang on the same clock tree. Taken from
+  the clock port, the hold repair of `tdy_axi_out_rret` ran out of buffers.
+
+LAYOUT_TABLE
+
 ### Coverage
 
 `make coverage` rebuilds the unit testbenches and both top-level models in
