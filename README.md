@@ -432,6 +432,12 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity, 4 entries | no tag outstanding twice, one answer per request | proved (k-induction) | `make formal` |
 | Containment fence, 8 buffer lines | no TLP committed or passed to `tdy_ord_rx` from the trigger until release | proved (k-induction) | `make formal` |
+| Receive and transmit ordering rules, 4-bit stamps and 4 scoreboard slots, 2 headers per transmit queue | no NP or CPL without RO or IDO before every earlier posted TLP retired (receive) or granted (transmit), posted never held, MSI after the B of every earlier write | proved (`abc pdr`), 7 properties | `make formal` |
+| Completions of inbound reads across link losses (AXI read latency 1,500 to 9,000 cycles, four link losses and one containment) | none of an earlier link leaves on a later one, every new read answered once | holds, seeds 1 to 3, both builds | `make tb-test` (`dma_rd_epoch`) |
+| Peer reads at a target whose link drops, queued, on the wire or unacknowledged (14 events) | exactly one completion for every read the partner had not acknowledged | 256 answered by the block, 4 by the target, none twice | `make tb-test` (`p2p_rd_linkdown`, `meet_peer_ack`) |
+| Outbound reads of the other ports while port 1 stops answering, containment off | at least 95 % of their baseline | 9.4 to 9.5 % (missed, see known issues); port 1 alone keeps 64 tags busy | `make tb-test` (`rd_tracker_share`) |
+| Inbound reads with 10-bit tags, MRRS 512 on all four ports | as with 8-bit tags | all 768 tags 100h to 3FFh completed, 97.9 to 98.2 % of link capacity | `make tb-test` (`dma_rd_tag10`, `dma_rd_tput_tag10`) |
+| Flop bits of the full build after `proc` and memory mapping | none given | 386,714 (421,143 before this release's area changes) | `make flops` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows 19, 22 and 34 run again alone after their lines moved) | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
