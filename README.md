@@ -269,9 +269,12 @@ such as an unconstrained endpoint.
   block's port delays, which is pessimistic for ports driven by registers.
 
 The figures below come from one `make synth` run of the full build (four
-ports, full buffer sizes) on the RTL before the peer router, the ECRC stage,
-the hot-plug removal rule and the three-stage read return of this release
-were added, so those units are not timed yet. It was followed by `make synth-sta` on the
+ports, full buffer sizes) on an earlier RTL, before the peer router, the ECRC
+stage, the hot-plug removal rule, the three-stage read return and every
+change of this release, so those are not timed yet. A second run, on the RTL
+at the start of this release, was stopped after three hours still in Yosys
+on a machine shared with the layout and test runs, and gave no figures. The
+first run was followed by `make synth-sta` on the
 same netlist once the reset net was made ideal in `syn/tdy_rc.sdc`. The run
 took 2 h 05 min on a loaded 8-core machine (about 100 minutes of one core,
 most of it in ABC), and Yosys peaked at 4.0 GB.
