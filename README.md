@@ -337,7 +337,17 @@ every unit laid out so far.
   flip-flops, since its neighbours hang on the same clock tree. Taken from
   the clock port, the hold repair of `tdy_axi_out_rret` ran out of buffers.
 
-LAYOUT_TABLE
+Layouts of this release (`make pnr`, RTL of this release for both units):
+
+| Unit | Cells after synthesis | Die | Result |
+|---|---|---|---|
+| `g_port[0].u_port.u_req.u_cpl` (`tdy_cpl`) | 36,239 and 24 `fakeregfile_32x46` | 134 x 134 um | first attempt stopped in global route (GRT-0183, heap underflow during 3D maze routing) after CTS had left 91 hold endpoints to repair, worst -46 ps at a completion-buffer macro input; no second attempt yet |
+| `u_axi_out.u_rret` (`tdy_axi_out_rret`) | 19,114 and its RAM macros | 158 x 158 um | CTS met setup (worst +0.09 ps before routing); detailed routing had not finished when this release was cut, so no routed figures |
+
+A trial of the flow on `tdy_dpc`, on the RTL and SDC before this release's
+changes, went through routing with no DRC violation and met setup and hold
+at both corners (234 cells, worst setup +1,967 ps and hold +7.9 ps at WC).
+Every other unit of the layout build is not laid out yet.
 
 ### Coverage
 
@@ -443,7 +453,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Flop bits of the full build after `proc` and memory mapping | none given | 386,714 (421,143 before this release's area changes) | `make flops` |
 | One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows 19, 22 and 34 run again alone after their lines moved) | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
-| Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 15 minutes on 8 cores | 19.8 minutes (1,190 s) on 8 cores (missed) | `bash .ci/run` |
+| Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 20 minutes on 8 cores | 30.6 minutes (1,838 s) on 8 cores with two layout runs beside it (missed) | `bash .ci/run` |
 
 ## Known issues
 
@@ -459,7 +469,7 @@ Not built or not run:
 Missed or unmeasured targets:
 - Containment throughput of the other ports over the 2,200-cycle workload: seed 5 of `dpc_linkdown_short` in the reduced build gives 94.7 % against 95 %. The other 19 runs of seeds 1 to 5 of `dpc_fatal_short` and `dpc_linkdown_short` on both builds give 95.3 % to 100.3 %, and `dpc_fatal` and `dpc_linkdown` (4,500 cycles) at least 99.2 % on both builds. The 94.7 % that `dpc_fatal_short` gave with seed 1 in the reduced build came from the testbench: the host memory model drew every port's latencies and ready cycles from one random stream, so the healthy ports met other latencies in the failure run than in the baseline. In the trace of that run the inbound writes of port 3 ended 32 cycles and its last read request 120 cycles later than in the baseline; with a random stream per port, restarted at the start of each workload, the same run gives 97.6 %. The 2,200-cycle measure cannot show the 95 % target on its own: with a local change, not kept, that ran the baseline a second time in place of the failure run, the worst healthy port of `dpc_fatal_short` in the reduced build kept 94.7, 94.1, 96.2, 96.6 and 94.8 % (seeds 1 to 5) without any failure. In those runs the second workload is the slower one, and the trace shows why: the inbound write streams are paced by the posted-credit loop, and the 128-cycle UpdateFC timer meets the start of the second workload at another phase, so fewer credits come back early (in the seed 1 trace of `dpc_fatal_short` before the per-port streams, port 2 got 9 UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in the baseline). Giving the link model, endpoints and CPU driver random streams of their own as well left the same spread (94.2 to 96.7 % for `dpc_linkdown_short`, seeds 1 and 5) and was not kept. The 4,500-cycle tests give 99.2 % or more.
 - 320 MHz at the ASAP7 slow corner: the peer router, the ECRC stage and the new read-return stages are not yet timed, because the one full run took about two hours and started before they existed. On the earlier RTL, `make synth` of the full block meets the clock on every data path (worst slack +1,149 ps), but eight synchronous-reset endpoints in `tdy_ord_rx` fail by up to 181 ps because the reset net has no buffer tree before layout. The SDC now times that net as ideal, and the layout must time the built tree. The timing has no wire delays.
-- The CI run takes 19.8 minutes on 8 cores against 15. Most of it is the Verilator builds of the two top-level models and of the unit testbenches; the 138 top-level runs and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly four times as long, inside the 120-minute limit.
+- The CI run took 30.6 minutes (1,838 s) on 8 cores against the 20-minute target, measured with `bash .ci/run` on a fresh clone while two layout runs took six of the cores. Most of it is the Verilator builds of the two top-level models (17 minutes each under that load); the 170 top-level runs, their trace checks, the 14 formal tasks and the 48 mutants run in parallel behind them. A machine with 2 cores will need roughly three to four times as long, inside the 120-minute limit.
 - The containment figures come from seed 1 (seeds 2 to 5 of `dpc_fatal` and `dpc_linkdown` also pass on the full build). The 64 reads of the acceptance tests are one line each, so the R-channel part of the 4,000-cycle bound is exercised with 64 beats, not with the 512 beats of 512-byte reads.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate; the inbound test (`dma_link_err`) loads all four ports.
 
