@@ -363,7 +363,7 @@ branches are counted.
 
 One `make coverage JOBS=4` run was made on the RTL and tests before this
 release's review fixes. Every unit test wrote its data, but the two
-top-level coverage models were not finished compiling in the session, so
+top-level coverage models were not finished compiling for this release, so
 the table comes from the unit tests alone (`make coverage-report`) and no
 functional cover point has been counted yet, because the bind files are
 compiled into the top-level models only. Verilator places line points on
@@ -451,7 +451,7 @@ Targets are the customer's acceptance figures. Link TLP capacity is
 | Outbound reads of the other ports while port 1 stops answering, containment off | at least 95 % of their baseline | 9.4 to 9.5 % (missed, see known issues); port 1 alone keeps 64 tags busy | `make tb-test` (`rd_tracker_share`) |
 | Inbound reads with 10-bit tags, MRRS 512 on all four ports | as with 8-bit tags | all 768 tags 100h to 3FFh completed, 97.9 to 98.2 % of link capacity | `make tb-test` (`dma_rd_tag10`, `dma_rd_tput_tag10`) |
 | Flop bits of the full build after `proc` and memory mapping | none given | 386,714 (421,143 before this release's area changes) | `make flops` |
-| One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows 19, 22 and 34 run again alone after their lines moved) | `make mutants` |
+| One-line RTL faults (deliberate test bugs) caught by their unit tests | every row killed or proved equivalent, at most 2 waived | 48 rows, 48 killed, none waived (rows whose lines moved in this release followed by their text) | `make mutants` |
 | Timing at 320 MHz, ASAP7 slow corner, after synthesis of the full block (no wires), RTL before the peer router and ECRC stage | no negative setup slack | WNS -181 ps on 8 reset endpoints through the unbuffered reset net (missed); with the reset net ideal, no failing endpoint and worst slack +1,149 ps | `make synth`, then `make synth-sta` |
 | Whole CI run from a fresh clone (`lint`, `elab`, `test`, `formal`, `mutants`) | 20 minutes on 8 cores | 30.6 minutes (1,838 s) on 8 cores with two layout runs beside it (missed) | `bash .ci/run` |
 
