@@ -48,25 +48,39 @@ flops:
 
 # SYNTHESIS AND TIMING (release step, outside CI)
 # Full build at full buffer sizes, ASAP7 slow corner, report in $(SYNTH_DIR)/report.txt.
-# SYNTH_TOP names one unit for a run of that unit alone at its default parameters.
+# The design is split into its distinct units (syn/units.py), each unit is
+# mapped by a Yosys job of its own, SYNTH_JOBS at a time, and OpenSTA times the
+# linked netlist. SYNTH_TOP names one unit for a run of that unit alone at its
+# default parameters.
 SYNTH_TOP ?= tdy_rc
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
-define SYNTH_STA
-cd $(SYNTH_DIR) && SYNTH_TOP=$(SYNTH_TOP) sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
-python3 syn/report.py $(SYNTH_DIR) $(SYNTH_TOP)
+SYNTH_JOBS ?= 3
+SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
+
+# Split and map the design with parameters $(2) in folder $(1)
+define SYNTH_UNITS
+test -d "$(SYNTH_PLATFORM)"
+rm -rf $(1)
+mkdir -p $(1)
+date +%s > $(1)/start.txt
+cd $(1) && SYNTH_SPLIT=1 SYNTH_PARAMS='$(2)' yosys -q -l split.log -c $(CURDIR)/syn/synth.tcl -- \
+  $(CURDIR)/$(RTL_F) $(SYNTH_PLATFORM) $(SYNTH_TOP)
+python3 syn/units.py $(1) $(SYNTH_TOP)
+$(MAKE) -j$(SYNTH_JOBS) -f syn/synth.mk SYNTH_DIR=$(1) SYNTH_SCRIPT=$(CURDIR)/syn/synth.tcl \
+  SYNTH_FLIST=$(CURDIR)/$(RTL_F) SYNTH_PLATFORM=$(SYNTH_PLATFORM) $(1)/netlist.v
 endef
 
-.PHONY: synth
+define SYNTH_STA
+cd $(SYNTH_DIR) && SYNTH_TOP=$(SYNTH_TOP) sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > sta.log
+python3 syn/report.py $(SYNTH_DIR)
+endef
+
+.PHONY: synth synth-sta
 synth:
-	test -d "$(FLOW_HOME)/platforms/asap7"
-	rm -rf $(SYNTH_DIR)
-	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- \
-	  $(CURDIR)/$(RTL_F) $(FLOW_HOME)/platforms/asap7 $(SYNTH_TOP)
+	$(call SYNTH_UNITS,$(SYNTH_DIR),)
 	$(SYNTH_STA)
 
 # Timing and report again on the netlist of the last synthesis run
-.PHONY: synth-sta
 synth-sta:
 	test -f $(SYNTH_DIR)/netlist.v
 	$(SYNTH_STA)
@@ -109,6 +123,45 @@ pnr:
 # Table of every unit laid out so far
 pnr-report:
 	python3 syn/pnr_report.py --table $(abspath $(BUILD))/pnr
+
+# GATE-LEVEL CHECKS (release step, outside CI)
+# The layout build's netlist from the same per-unit synthesis, every unit's
+# netlist in place of its RTL.
+GATE_DIR ?= $(abspath $(BUILD))/gate
+
+GATE_CELLS = $(addprefix $(SYNTH_PLATFORM)/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_MACROS = $(shell sed -n 's|^macros/|rtl/macros/|p' rtl/macros.f)
+GATE_SOURCES = rtl/tdy_pkg.sv $(GATE_DIR)/tdy_rc_gate.v $(GATE_CELLS) $(GATE_MACROS)
+
+.PHONY: gate-netlist gate-test gate-x
+gate-netlist:
+	$(call SYNTH_UNITS,$(GATE_DIR)/synth,$(PNR_PARAMS))
+
+# The netlist's top is renamed, because the testbench shell takes its name.
+$(GATE_DIR)/tdy_rc_gate.v: $(GATE_DIR)/synth/netlist.v
+	sed 's/^module tdy_rc(/module tdy_rc_gate(/' $< > $@
+	grep -q '^module tdy_rc_gate(' $@
+
+# Top-level test on the netlist with the ASAP7 cell models and the RAM macro models
+$(GATE_DIR)/tb/Vtb: $(GATE_DIR)/tdy_rc_gate.v dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
+	mkdir -p $(GATE_DIR)/tb
+	+verilator $(TB_VFLAGS) -Wno-SPECIFYIGN $(GATE_SOURCES) dv/gate/tdy_rc.sv \
+	  -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_DIR)/tb -o Vtb $(abspath $(TB_SRCS))
+
+gate-test: $(GATE_DIR)/tb/Vtb
+	$< +test=gate_smoke +seed=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	  > $(GATE_DIR)/gate_smoke.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_smoke.log; exit 1; }
+	grep '^PASS' $(GATE_DIR)/gate_smoke.log
+
+# Reset from X in Icarus, which starts every net and flop unknown
+gate-x: $(GATE_DIR)/tdy_rc_gate.v
+	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tdy_gate_x $(GATE_SOURCES) dv/gate/tdy_gate_x.sv \
+	  > $(GATE_DIR)/gate_x_build.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x_build.log; exit 1; }
+	vvp -n $(GATE_DIR)/gate_x.vvp > $(GATE_DIR)/gate_x.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x.log; exit 1; }
+	cat $(GATE_DIR)/gate_x.log
+	grep -q '^PASS' $(GATE_DIR)/gate_x.log
 
 # PYTHON TOOLS
 venv: $(VENV)/.done

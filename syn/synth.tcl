@@ -1,6 +1,7 @@
 set flist [lindex $argv 0]
 set platform [lindex $argv 1]
 set top [lindex $argv 2]
+set unit_file [lindex $argv 3]
 
 # LIBRARIES
 # RVT cells at the slow corner, and the macros named in macros.f as black boxes
@@ -25,18 +26,31 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 yosys read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 
 # READ
-# SYNTH_PARAMS overrides top parameters (NAME=VALUE ...), as the layout build does.
-set param_args {}
-if {[info exists ::env(SYNTH_PARAMS)]} {
-  foreach param $::env(SYNTH_PARAMS) {
-    lappend param_args -G $param
+# A fourth argument names one unit's RTLIL file from syn/units.py, which is
+# read in place of the sources. SYNTH_PARAMS overrides top parameters
+# (NAME=VALUE ...), as the layout build does.
+if {$unit_file ne ""} {
+  yosys read_rtlil $unit_file
+  yosys hierarchy -check -top $top
+} else {
+  set param_args {}
+  if {[info exists ::env(SYNTH_PARAMS)]} {
+    foreach param $::env(SYNTH_PARAMS) {
+      lappend param_args -G $param
+    }
   }
+  yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top $top {*}$param_args
+  yosys hierarchy -check -top $top
+  yosys setattr -unset init
 }
-yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -F $flist --top $top {*}$param_args
-yosys hierarchy -check -top $top
-yosys setattr -unset init
 
-# Module names carry their instance path, which the report uses to group endpoints.
+# SYNTH_SPLIT stops after reading and leaves the design to syn/units.py.
+if {[info exists ::env(SYNTH_SPLIT)] && $::env(SYNTH_SPLIT) ne ""} {
+  yosys write_rtlil design.il
+  exit
+}
+
+# Module names carry their instance path, by which SYNTH_UNIT is found.
 yosys tee -q -o modules.txt ls
 
 # UNIT SELECTION
@@ -65,10 +79,13 @@ if {[info exists ::env(SYNTH_UNIT)] && $::env(SYNTH_UNIT) ne ""} {
   yosys tee -q -o unit.txt ls
 }
 
+# A unit keeps its child units as black boxes and takes its wrappers in.
+if {$unit_file ne ""} {
+  yosys flatten
+  yosys hierarchy -top $top
+}
+
 # GENERIC SYNTHESIS
-# The hierarchy is kept through mapping, so ABC optimises one unit instance at
-# a time. Its run time grows much faster than the size of the logic it is
-# given, and the flattened block did not map in two hours.
 yosys synth -top $top -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys chformal -remove
 yosys delete t:\$print
