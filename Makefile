@@ -50,11 +50,13 @@ flops:
 # Full build at full buffer sizes, ASAP7 slow corner, report in $(SYNTH_DIR)/report.txt.
 # The design is split into its distinct units (syn/units.py), each unit is
 # mapped by a Yosys job of its own, SYNTH_JOBS at a time, and OpenSTA times the
-# linked netlist. SYNTH_TOP names one unit for a run of that unit alone at its
-# default parameters.
+# linked netlist. Mapped units are kept in SYNTH_CACHE and reused while their
+# RTLIL and syn/synth.tcl stay the same. SYNTH_TOP names one unit for a run of
+# that unit alone at its default parameters.
 SYNTH_TOP ?= tdy_rc
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
 SYNTH_JOBS ?= 3
+SYNTH_CACHE ?= $(abspath $(BUILD))/synth_cache
 SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 
 # Split and map the design with parameters $(2) in folder $(1)
@@ -67,7 +69,7 @@ cd $(1) && SYNTH_SPLIT=1 SYNTH_PARAMS='$(2)' yosys -q -l split.log -c $(CURDIR)/
   $(CURDIR)/$(RTL_F) $(SYNTH_PLATFORM) $(SYNTH_TOP)
 python3 syn/units.py $(1) $(SYNTH_TOP)
 $(MAKE) -j$(SYNTH_JOBS) -f syn/synth.mk SYNTH_DIR=$(1) SYNTH_SCRIPT=$(CURDIR)/syn/synth.tcl \
-  SYNTH_FLIST=$(CURDIR)/$(RTL_F) SYNTH_PLATFORM=$(SYNTH_PLATFORM) $(1)/netlist.v
+  SYNTH_FLIST=$(CURDIR)/$(RTL_F) SYNTH_PLATFORM=$(SYNTH_PLATFORM) SYNTH_CACHE=$(SYNTH_CACHE) $(1)/netlist.v
 endef
 
 define SYNTH_STA

@@ -146,10 +146,10 @@ def main():
         f"Cells: {cells}, flops: {flops}, area: {area:.0f} um2",
         f"Macros: {sum(macros.values())} ("
         + ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) + ")",
-        f"Units: {len(units)} distinct units mapped for {len(instances)} unit instances",
-        f"Run: {minutes:.0f} min from split to report, Yosys {sum(entry[0] for entry in jobs.values()) / 60:.0f} min "
-        f"over all unit jobs, longest job {longest} {jobs[longest][0] / 60:.1f} min, "
-        f"largest job {largest} {jobs[largest][1] / 1024:.1f} GB peak",
+        f"Units: {len(units)} distinct units mapped for {len(instances)} unit instances, "
+        f"{sum((work / 'units' / unit / 'cached').is_file() for unit in units)} of them taken from the cache",
+        f"Run: {minutes:.0f} min from split to report, longest unit job {longest} {jobs[longest][0] / 60:.1f} min, "
+        f"largest unit job {largest} {jobs[largest][1] / 1024:.2f} GB peak",
         "",
         "Cells, flops and area of an instance are its own, child units left out.",
         "",

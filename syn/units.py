@@ -106,19 +106,24 @@ def main():
     if class_of[top] != top:
         fail(f"top class {class_of[top]} is not named {top}")
 
+    # Source locations are left out and auto-numbered names renumbered, so a
+    # unit's file is the same in every run and build where its logic is.
     def text(name, blackbox=False):
         attributes, body = modules[name]
-        out = [line for line in attributes if "keep_hierarchy" not in line and "\\top " not in line]
+        out = [line for line in attributes if not re.match(r"attribute \\(keep_hierarchy|top|src) ", line)]
         if blackbox:
             out.append("attribute \\blackbox 1")
         out.append(f"module \\{class_of[name]}")
+        numbers = {}
         for line in body:
             if blackbox and not re.match(r"  wire .*\b(input|output|inout) \d+ ", line):
+                continue
+            if NOISE.match(line):
                 continue
             match = re.match(r"  cell \\(\S+) ", line)
             if match and match.group(1) in class_of:
                 line = line.replace(match.group(1), class_of[match.group(1)], 1)
-            out.append(line)
+            out.append(AUTO_NAME.sub(lambda m: numbers.setdefault(m.group(0), f"${len(numbers) + 1}"), line))
         out.append("end")
         return out
 
