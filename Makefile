@@ -135,7 +135,6 @@ GATE_CELLS = $(addprefix $(SYNTH_PLATFORM)/verilog/stdcell/,asap7sc7p5t_AO_RVT_T
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GATE_MACROS = $(shell sed -n 's|^macros/|rtl/macros/|p' rtl/macros.f)
-GATE_SOURCES = rtl/tdy_pkg.sv $(GATE_DIR)/tdy_rc_gate.v $(GATE_CELLS) $(GATE_MACROS)
 
 .PHONY: gate-netlist gate-test gate-x
 gate-netlist:
@@ -146,20 +145,36 @@ $(GATE_DIR)/tdy_rc_gate.v: $(GATE_DIR)/synth/netlist.v
 	sed 's/^module tdy_rc(/module tdy_rc_gate(/' $< > $@
 	grep -q '^module tdy_rc_gate(' $@
 
-# Top-level test on the netlist with the ASAP7 cell models and the RAM macro models
-$(GATE_DIR)/tb/Vtb: $(GATE_DIR)/tdy_rc_gate.v dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
-	mkdir -p $(GATE_DIR)/tb
-	+verilator $(TB_VFLAGS) -Wno-SPECIFYIGN $(GATE_SOURCES) dv/gate/tdy_rc.sv \
-	  -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_DIR)/tb -o Vtb $(abspath $(TB_SRCS))
+# Top-level test on the netlist with the ASAP7 cell models and the RAM macro
+# models. GATE_UNITS=all takes the whole netlist; a list of units takes their
+# netlists and keeps the RTL of the rest, top included. A listed unit must be
+# a unit of its own module, with every unit below it listed too.
+GATE_UNITS ?= all
+space := $(subst ,, )
+GATE_PART = $(if $(filter all,$(GATE_UNITS)),$(GATE_DIR)/tdy_rc_gate.v,\
+  $(GATE_DIR)/tdy_rc_rtl.sv $(filter-out rtl/tdy_pkg.sv rtl/tdy_rc.sv $(GATE_UNITS:%=rtl/%.sv),$(addprefix rtl/,$(shell cat $(RTL_F)))) \
+  $(foreach unit,$(GATE_UNITS),$(GATE_DIR)/synth/units/$(unit)/netlist.v))
+GATE_TB_DIR = $(GATE_DIR)/tb_$(subst $(space),_,$(GATE_UNITS))
 
-gate-test: $(GATE_DIR)/tb/Vtb
+
+$(GATE_DIR)/tdy_rc_rtl.sv: rtl/tdy_rc.sv
+	sed 's/^module tdy_rc$$/module tdy_rc_gate/' $< > $@
+	grep -q '^module tdy_rc_gate$$' $@
+
+$(GATE_TB_DIR)/Vtb: $(GATE_PART) dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
+	mkdir -p $(GATE_TB_DIR)
+	+verilator $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_CELLS) $(GATE_MACROS) \
+	  dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb $(abspath $(TB_SRCS))
+
+gate-test: $(GATE_TB_DIR)/Vtb
 	$< +test=gate_smoke +seed=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
-	  > $(GATE_DIR)/gate_smoke.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_smoke.log; exit 1; }
-	grep '^PASS' $(GATE_DIR)/gate_smoke.log
+	  > $(GATE_TB_DIR)/gate_smoke.log 2>&1 || { tail -n 20 $(GATE_TB_DIR)/gate_smoke.log; exit 1; }
+	grep '^PASS' $(GATE_TB_DIR)/gate_smoke.log
 
 # Reset from X in Icarus, which starts every net and flop unknown
 gate-x: $(GATE_DIR)/tdy_rc_gate.v
-	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tdy_gate_x $(GATE_SOURCES) dv/gate/tdy_gate_x.sv \
+	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tdy_gate_x rtl/tdy_pkg.sv $(GATE_DIR)/tdy_rc_gate.v \
+	  $(GATE_CELLS) $(GATE_MACROS) dv/gate/tdy_gate_x.sv \
 	  > $(GATE_DIR)/gate_x_build.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x_build.log; exit 1; }
 	vvp -n $(GATE_DIR)/gate_x.vvp > $(GATE_DIR)/gate_x.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x.log; exit 1; }
 	cat $(GATE_DIR)/gate_x.log

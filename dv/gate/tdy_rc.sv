@@ -131,9 +131,12 @@ module tdy_rc
     output logic [NUM_PORTS-1:0][3:0] o_intx
 );
 
-  // The netlist is the layout build with two ports. Ports 2 and 3 of the
-  // testbench see a link that never comes up.
+  // The netlist is the layout build (PNR_PARAMS in the Makefile). Ports 2 and
+  // 3 of the testbench see a link that never comes up. The parameters only
+  // reach an RTL top, which a partial gate-level build keeps.
   localparam int unsigned GATE_PORTS = 2;
+  localparam int unsigned GATE_REPLAY_BYTES = 4096;
+  localparam int unsigned GATE_RDBUF_BYTES = 4096;
 
   logic [GATE_PORTS-1:0]                         mac_tx_valid;
   logic [GATE_PORTS-1:0]                         mac_tx_sop;
@@ -147,7 +150,11 @@ module tdy_rc
   logic [GATE_PORTS-1:0]                         link_disable;
   logic [GATE_PORTS-1:0][                   3:0] intx;
 
-  tdy_rc_gate u_gate (
+  tdy_rc_gate #(
+      .NUM_PORTS   (GATE_PORTS),
+      .REPLAY_BYTES(GATE_REPLAY_BYTES),
+      .RDBUF_BYTES (GATE_RDBUF_BYTES)
+  ) u_gate (
       .i_mac_rx_valid  (i_mac_rx_valid[GATE_PORTS-1:0]),
       .i_mac_rx_sop    (i_mac_rx_sop[GATE_PORTS-1:0]),
       .i_mac_rx_eop    (i_mac_rx_eop[GATE_PORTS-1:0]),

@@ -1,0 +1,130 @@
+Synthesis and gate-level checks
+===============================
+
+We synthesize the block one unit at a time. A unit is one module instance
+with its parameters, and the FIFO and RAM wrappers it contains. Identical
+units are mapped once, each distinct unit is a Yosys job of its own, and the
+jobs run side by side under ``make -j``. OpenSTA then times the linked
+netlist of the whole block at the slow corner. The same flow gives the
+netlist of the layout build, on which the gate-level checks run.
+
+Mapping the whole block in one Yosys process did not finish: ABC time grows
+much faster than the size of the logic it is given, and even with the
+hierarchy kept, one process maps every instance of every port in turn.
+
+Flow
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Script
+     - Output in ``build/synth``
+   * - Elaborate the build with read_slang, hierarchy kept
+     - ``syn/synth.tcl`` with ``SYNTH_SPLIT=1``
+     - ``design.il``
+   * - Find the distinct units and write one RTLIL file per unit
+     - ``syn/units.py``
+     - ``units/<unit>.il``, ``units.json``, ``units.mk``
+   * - Map each unit to ASAP7 RVT cells and RAM macros
+     - ``syn/synth.tcl`` with the unit file, from ``syn/synth.mk``
+     - ``units/<unit>/netlist.v``, ``stat.txt``
+   * - Link the unit netlists
+     - ``syn/synth.mk``
+     - ``netlist.v``
+   * - Time the block at the slow corner
+     - ``syn/sta.tcl`` with ``syn/tdy_rc.sdc``
+     - ``endpoints.txt``, ``summary.txt``, ``check_setup.txt``
+   * - Write the table per unit instance
+     - ``syn/report.py``
+     - ``report.txt``
+
+read_slang names every module after its instance path, so the elaborated
+design has one module per instance. ``syn/units.py`` hashes the modules from
+the leaves up. Source locations are left out, Yosys's auto-numbered names are
+renumbered within the module, and a submodule counts by the hash of its own
+class. Instances with the same hash form one unit, named after the module and
+numbered when a module has several different units (``tdy_crc32_1`` to
+``tdy_crc32_3``). The four ports of the full build differ in a few constants,
+so most port units come in one class per port and the rest in one class for
+all four.
+
+A unit file holds the unit's module, the wrappers below it (``tdy_fifo``,
+``tdy_fifo_ram``, ``tdy_ram_1p``, ``tdy_ram_1r1w``) and its child units as
+black boxes with their ports only. The job flattens the wrappers into the
+unit and maps it. Child units stay as cells, so the unit's netlist names them
+by unit and the linker only has to concatenate the netlists. Nothing is
+optimised across a unit boundary, which costs a little area at the
+boundaries and keeps each job small.
+
+Jobs are started largest first. ``make synth`` runs ``SYNTH_JOBS`` (default 3)
+at a time, and Yosys needs about 0.25 GB per job. A unit file is the same in
+every run and build where the unit's logic is the same, so mapped units are
+kept in ``build/synth_cache`` by the hash of the unit file and of
+``syn/synth.tcl``. A second run after an RTL change maps only the units that
+changed, and the layout build takes the units it shares with the full build.
+
+``make pnr`` still calls ``syn/synth.tcl`` with ``SYNTH_UNIT`` and
+``SYNTH_PARAMS``, which flattens one instance with everything below it. That
+interface is unchanged.
+
+Report
+------
+
+``build/synth/report.txt`` has one line per unit instance, with the cells,
+flip-flops, area and RAM macros of the instance's own logic (child units left
+out), its endpoint count and the worst setup slack among its endpoints with
+the start and end point of that path. Endpoints at block outputs count for the
+top. The last line is the total, and the header gives WNS, TNS, the number of
+distinct units, how many came from the cache, the wall time from the split to
+the report and the longest and largest unit jobs.
+
+The report fails when a file is missing, when a line of the endpoint or
+summary report is not understood, when a cell count of a unit does not add
+up, when an endpoint lies in an instance that is not a unit instance, and
+when ``check_setup`` finds a problem such as an unconstrained endpoint.
+
+Timing
+------
+
+The SDC is ``syn/tdy_rc.sdc`` (320 MHz, 900 ps outside the block on every
+port, reset net ideal until the layout builds its tree). The netlist has no
+wires, so the delays are those of the cells with pin loads only. A data path
+that fails 320 MHz is fixed in the RTL by pipelining or restructuring, never
+by easing the SDC.
+
+Gate-level checks
+-----------------
+
+``make gate-netlist`` runs the same split and unit jobs on the layout build
+(``PNR_PARAMS``: two ports, 4 KB replay and read-return buffers) in
+``build/gate/synth``. The netlist's top is renamed ``tdy_rc_gate`` and is
+simulated with the platform's RVT cell models
+(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT``, ``empty.v``) and the RAM
+macro models of ``rtl/macros``.
+
+- Verilator 5.052 accepts the cell models as they are, including the UDP
+  tables of the flip-flops, and ignores their specify blocks
+  (``-Wno-SPECIFYIGN``). A small testbench of ``DFFHQx4``, ``DFFHQNx1`` and
+  ``AO21x1`` against their functions passed in Verilator and in Icarus.
+- Icarus 13 reads the same files and reports that it does not support
+  ``ifnone`` with an edge-sensitive path in the flip-flops' specify blocks,
+  which it ignores. Timing checks are off, so the delayed data and clock nets
+  of the flip-flops follow their inputs.
+
+``make gate-test`` builds the top-level testbench around the netlist and runs
+``gate_smoke`` (``dv/tests/test_gate.cpp``). The testbench is written for four
+ports, so ``dv/gate/tdy_rc.sv`` wraps the two-port netlist in a four-port shell
+whose ports 2 and 3 never bring their link up. The test sets up ports 0 and 1
+alone, checks the BUILD register for two ports, reads the root port and
+endpoint IDs through ECAM, makes outbound writes and reads to both endpoints,
+which the reference model checks beat by beat, and sends inbound DMA writes
+from both endpoints, which the DMA model checks against host memory.
+
+``make gate-x`` compiles the netlist in Icarus with ``dv/gate/tdy_gate_x.sv``.
+Every net, flip-flop and RAM word starts unknown, as nothing has an initial
+value. The testbench holds reset for 64 cycles with every input known and
+idle, releases it and checks for 512 cycles that no control output is X or
+Z: the AXI valid and ready outputs, APB ready, MAC transmit valid, the link
+retrain, hot reset and disable requests, the RAS interrupt and INTx.
