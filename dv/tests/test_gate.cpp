@@ -71,19 +71,24 @@ static void gate_smoke(Sim &sim) {
               strf("port %d: endpoint ID %08x (response %d), expected %08x", p, id.data, id.resp, ep_id));
   }
 
-  // OUTBOUND WRITES AND READS
+  // OUTBOUND WRITES, THEN READS
   // The reference model predicts every read beat from the endpoint memory.
+  // Writes and reads of different IDs are not ordered, so the reads wait.
+  std::vector<std::pair<uint64_t, std::pair<int, int>>> bursts;
   for (int i = 0; i < 24; i++) {
     int port = i % GATE_PORTS;
     uint64_t page = port_mem_base(port) + 0x1000 * uint64_t(sim.rand_range(0, 7));
     int size = sim.chance(0.5) ? 6 : int(sim.rand_range(2, 6));
     int beats = int(sim.rand_range(1, std::min<uint64_t>(16, 4096 >> size)));
     uint64_t offset = sim.rand_range(0, (4096 - (uint64_t(beats) << size)) >> size) << size;
+    bursts.push_back({page + offset, {beats, size}});
     if (i % 3 == 0) axi_write(sim, uint8_t(sim.rand_range(0, 15)), page + offset, beats, size, 1.0);
-    axi_read(sim, uint8_t(sim.rand_range(0, 15)), page + offset, beats, size);
   }
   wait_idle(sim, 200000);
   sim.run_until([&] { return sim.ref->writes_drained(); }, 100000, "posted writes to reach the endpoints");
+  for (const auto &burst : bursts)
+    axi_read(sim, uint8_t(sim.rand_range(0, 15)), burst.first, burst.second.first, burst.second.second);
+  wait_idle(sim, 200000);
 
   // INBOUND DMA WRITES
   InWindow host;
