@@ -20,6 +20,9 @@ TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_
 # sharing, 10-bit tags of inbound reads, RO completions
 TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
 TB_KNOWN_FAIL += rd_tracker_share
+# Containment with 512-byte reads held and R backpressure, and the throughput
+# measure against itself
+TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
@@ -79,5 +82,5 @@ tb-test: $(addsuffix .result,$(TB_RUNS))
 	    fi; \
 	  done; \
 	done; \
-	echo "top level: $$passed passed, $$failed failed, $$known skipped"; \
+	echo "top level: $$passed passed, $$failed failed, $$known known failures"; \
 	[ $$failed -eq 0 ]

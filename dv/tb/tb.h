@@ -689,6 +689,7 @@ class Sim {
   void check(bool cond, const std::string &what);
   void note(const std::string &what);
   void start_links();
+  void stop_trace() { trace_ = nullptr; }  // a forked copy writes no trace, and never closes the parent's file
 
   VerilatedContext *ctx;
   std::unique_ptr<Vtdy_rc> top;
@@ -744,6 +745,12 @@ std::shared_ptr<AxiTxn> axi_write(Sim &sim, uint8_t id, uint64_t addr, int beats
 void wait_idle(Sim &sim, uint64_t timeout);
 void wait_link_active(Sim &sim, int port, uint64_t timeout = 100000);
 int find_cap(Sim &sim, int bus, int dev, int cap_id);
+
+// Runs body in a forked copy of the process, which starts from exactly the
+// present state of the model and every testbench model, and returns the bytes
+// the body returned. The copy writes no trace and no coverage; its checks that
+// failed, its exception and its RTL assertion failures fail the caller.
+std::string run_forked(Sim &sim, const std::string &what, const std::function<std::string()> &body);
 
 // register programming through the register header
 void regs_setup_basic(Sim &sim);

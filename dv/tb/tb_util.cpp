@@ -1,5 +1,9 @@
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <algorithm>
 #include <cstdarg>
+#include <cstring>
 
 #include "tb.h"
 
@@ -253,4 +257,92 @@ void set_bit(CData &word, int bit, bool value) {
 
 bool get_bit(uint64_t word, int bit) { return (word >> bit) & 1; }
 
+// FORKED RUNS
+
+// The copy sends a fixed record, then the body's bytes.
+struct ForkRecord {
+  uint64_t errors = 0, assert_failures = 0, cycle = 0, length = 0;
+  int done = 0;
+  char reason[480] = {};
+};
+
+static void write_all(int fd, const void *data, size_t size) {
+  const char *p = static_cast<const char *>(data);
+  while (size) {
+    ssize_t n = write(fd, p, size);
+    if (n <= 0) return;
+    p += n;
+    size -= size_t(n);
+  }
+}
+
+static bool read_all(int fd, void *data, size_t size) {
+  char *p = static_cast<char *>(data);
+  while (size) {
+    ssize_t n = read(fd, p, size);
+    if (n <= 0) return false;
+    p += n;
+    size -= size_t(n);
+  }
+  return true;
+}
+
+std::string run_forked(Sim &sim, const std::string &what, const std::function<std::string()> &body) {
+  fflush(stdout);
+  fflush(stderr);
+  int fds[2];
+  if (pipe(fds) != 0) fail(what + ": pipe failed");
+  pid_t pid = fork();
+  if (pid < 0) fail(what + ": fork failed");
+  if (pid == 0) {
+    close(fds[0]);
+    sim.stop_trace();
+    printf("  forked copy for %s from cycle %llu\n", what.c_str(), (unsigned long long)sim.cycle);
+    ForkRecord record;
+    std::string out;
+    uint64_t errors_before = sim.errors, asserts_before = sim.assert_failures;
+    try {
+      out = body();
+      record.done = 1;
+    } catch (const TestFail &e) {
+      snprintf(record.reason, sizeof record.reason, "%s", e.what());
+    } catch (const std::exception &e) {
+      snprintf(record.reason, sizeof record.reason, "exception: %s", e.what());
+    }
+    if (record.done && sim.ctx->gotError()) {
+      record.done = 0;
+      snprintf(record.reason, sizeof record.reason, "RTL assertion failed");
+    }
+    record.errors = sim.errors - errors_before;
+    record.assert_failures = sim.assert_failures - asserts_before;
+    record.cycle = sim.cycle;
+    record.length = out.size();
+    printf("  forked copy for %s ended at cycle %llu\n", what.c_str(), (unsigned long long)sim.cycle);
+    fflush(stdout);
+    write_all(fds[1], &record, sizeof record);
+    write_all(fds[1], out.data(), out.size());
+    close(fds[1]);
+    _exit(0);
+  }
+  close(fds[1]);
+  ForkRecord record;
+  std::string out;
+  bool whole = read_all(fds[0], &record, sizeof record);
+  if (whole) {
+    out.resize(record.length);
+    whole = read_all(fds[0], &out[0], out.size());
+  }
+  close(fds[0]);
+  int status = 0;
+  waitpid(pid, &status, 0);
+  if (!whole || !WIFEXITED(status) || WEXITSTATUS(status) != 0)
+    fail(strf("%s: the forked copy ended without its result (status %d)", what.c_str(), status));
+  sim.errors += record.errors;
+  sim.assert_failures += record.assert_failures;
+  if (!record.done) fail(strf("%s, in the forked copy at cycle %llu: %s", what.c_str(), (unsigned long long)record.cycle, record.reason));
+  if (record.errors) sim.note(strf("%s: %llu check(s) failed in the forked copy", what.c_str(), (unsigned long long)record.errors));
+  return out;
+}
+
 }  // namespace tdy
+

@@ -1,3 +1,6 @@
+#include <cstring>
+#include <set>
+
 #include "tb_dpc.h"
 #include "tdy_rc_regs.h"
 
@@ -109,9 +112,20 @@ static constexpr int OTHER_INBOUND = 128;   // per unit of workload: 128-byte Me
 static constexpr int FAILING_STREAM = 400;  // one 128-byte MemWr every 10 cycles
 static constexpr uint64_t TRIGGER_AFTER = 250;
 static constexpr uint64_t HOLD_READS = 4000;  // completions of the 64 reads wait this long at the endpoint
+static constexpr int HELD_READS = 64;
+static constexpr int CBUF_BYTES = 4096;  // completion buffer of a port
 
-static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure failure, int phase, int workload) {
+// The workload of one acceptance test. The long variants hold reads of 512
+// bytes and apply random R backpressure.
+struct Workload {
+  int units = 2;          // other-port traffic, in units of OTHER_WRITES
+  int read_bytes = 64;    // each held read of the failing port
+  double r_backpressure = 0;
+};
+
+static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure failure, int phase, const Workload &load) {
   const int f = FAILING;
+  const int workload = load.units;
   PhaseResult result;
   Endpoint &ep = *sim.eps[f];
   MacPort &mac = *sim.macs[f];
@@ -124,13 +138,29 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
   for (int i = 0; i < FAILING_STREAM; i++) bench.write(f, 10 * i);
   sim.step(1500);
 
-  // 64 one-line reads, so every tag of the port is in use, held at the endpoint
+  // 64 reads held at the endpoint. One-line reads take every tag of the
+  // port; 512-byte reads take eight tags and the whole completion buffer, and
+  // the other 56 wait in the read tracker.
   ep.regions = {{read_region, read_region + 0x10000, Behaviour::DELAY, HOLD_READS}};
   std::vector<Tracked> held;
   uint64_t seen = bench.reads_seen[f];
-  for (int i = 0; i < 64; i++) track(axi_read(sim, uint8_t(0x08 + i % 8), port_mem_base(f) + read_region + 0x40 * i, 1, 6), held);
+  std::set<const AxiTxn *> taken;
+  auto prior_issue = sim.cpu->on_issue;
+  sim.cpu->on_issue = [&taken, prior_issue](const std::shared_ptr<AxiTxn> &txn) {
+    prior_issue(txn);
+    taken.insert(txn.get());
+  };
+  int beats = load.read_bytes / AXI_BYTES;
+  for (int i = 0; i < HELD_READS; i++)
+    track(axi_read(sim, uint8_t(0x08 + i % 8), port_mem_base(f) + read_region + uint64_t(load.read_bytes) * i, beats, 6), held);
   record_answers(sim, held);
-  sim.run_until([&] { return bench.reads_seen[f] >= seen + 64; }, 20000, name + ": 64 reads on the failing port's link");
+  uint64_t on_link = std::min(HELD_READS, CBUF_BYTES / load.read_bytes);
+  sim.run_until([&] {
+    size_t issued = 0;
+    for (const Tracked &t : held) issued += taken.count(t.txn.get());
+    return issued == held.size() && bench.reads_seen[f] >= seen + on_link;
+  }, 20000, strf("%s: 64 ARs taken and %llu reads on the failing port's link", name.c_str(), (unsigned long long)on_link));
+  sim.cpu->on_issue = prior_issue;
 
   // Traffic on the other three ports. Each port's memory stream starts
   // afresh here, so the healthy ports draw the same latencies in the
@@ -192,8 +222,8 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
     sim.run_until([&] { return all_answered(held) || sim.cycle - trigger > ANSWER_LIMIT + 2000; }, ANSWER_LIMIT + 4000, "");
     for (const Tracked &t : held) result.failed_responses += t.answered && t.txn->resp.back() != OKAY;
     result.answer_cycles = all_answered(held) ? last_answer(held) - trigger : UINT64_MAX;
-    sim.note(strf("FIGURE answers: %zu of 64 outstanding reads answered with an error, the last %lld cycles after the trigger",
-                  result.failed_responses, all_answered(held) ? (long long)result.answer_cycles : -1ll));
+    sim.note(strf("FIGURE answers: %zu of 64 outstanding reads of %d bytes answered with an error, the last %lld cycles after the trigger",
+                  result.failed_responses, load.read_bytes, all_answered(held) ? (long long)result.answer_cycles : -1ll));
     sim.check(all_answered(held), strf("%s: %zu of 64 outstanding reads never answered", name.c_str(),
                                        64 - std::count_if(held.begin(), held.end(), [](const Tracked &t) { return t.answered; })));
     sim.check(result.answer_cycles <= ANSWER_LIMIT, strf("%s: last outstanding read answered %llu cycles after the trigger",
@@ -228,7 +258,7 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
 
   // the failing port
   if (failure == Failure::NONE) {
-    wait_idle(sim, 20000);
+    wait_idle(sim, 20000 + (HOLD_READS + 1000) * uint64_t(HELD_READS / on_link));
     auto landed = [&] {
       size_t n = 0;
       for (size_t i = stream_first; i < bench.writes[f].size(); i++) n += bench.landed_whole(*bench.writes[f][i]);
@@ -253,21 +283,47 @@ static PhaseResult run_phase(Sim &sim, DpcBench &bench, DpcModel &dpc, Failure f
   return result;
 }
 
-static void acceptance(Sim &sim, Failure failure, int workload) {
-  const int f = FAILING;
-  DpcBench bench(sim);
-  DpcModel dpc(sim);
+static std::string pack_result(const PhaseResult &result) {
+  return std::string(reinterpret_cast<const char *>(&result), sizeof result);
+}
+
+static PhaseResult unpack_result(const std::string &bytes) {
+  PhaseResult result;
+  if (bytes.size() != sizeof result) fail("baseline: result of the forked copy has the wrong size");
+  memcpy(&result, bytes.data(), sizeof result);
+  return result;
+}
+
+static void acceptance_setup(Sim &sim, DpcBench &bench, DpcModel &dpc, const Workload &load) {
   common_setup(sim, bench);
   sim.cpu->max_reads = 192;
   sim.cpu->max_writes = 128;
-  sim.cpu->r_backpressure = 0;  // the 4,000-cycle bound assumes rready high
-  dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_FATAL, false, true);
-  sim.apb->write(TDY_RC_GLB_RAS_ENABLE, 1u << f);
+  sim.cpu->r_backpressure = load.r_backpressure;  // 0 in the tests whose bound assumes rready high
+  dpc.set_ctl(FAILING, TDY_RC_DPC_TRIGGER_FATAL, false, true);
+  sim.apb->write(TDY_RC_GLB_RAS_ENABLE, 1u << FAILING);
+}
+
+// The baseline runs in a forked copy of the simulation and the failure run in
+// the simulation itself, both from the state after the setup. The healthy
+// ports therefore see the same stimulus, the same UpdateFC timer phases and
+// the same memory latencies up to the trigger.
+static PhaseResult forked_baseline(Sim &sim, DpcBench &bench, DpcModel &dpc, const Workload &load) {
+  return unpack_result(run_forked(sim, "baseline", [&] {
+    PhaseResult base = run_phase(sim, bench, dpc, Failure::NONE, 0, load);
+    dpc.check_status(FAILING, "after the baseline");
+    return pack_result(base);
+  }));
+}
+
+static void acceptance(Sim &sim, Failure failure, const Workload &load) {
+  const int f = FAILING;
+  DpcBench bench(sim);
+  DpcModel dpc(sim);
+  acceptance_setup(sim, bench, dpc, load);
   std::string name = failure == Failure::ERR_FATAL ? "ERR_FATAL" : "link down";
 
-  PhaseResult base = run_phase(sim, bench, dpc, Failure::NONE, 0, workload);
-  dpc.check_status(f, "after the baseline");
-  PhaseResult hit = run_phase(sim, bench, dpc, failure, 1, workload);
+  PhaseResult base = forked_baseline(sim, bench, dpc, load);
+  PhaseResult hit = run_phase(sim, bench, dpc, failure, 0, load);
 
   // throughput of the other ports
   double worst = 1e9;
@@ -325,15 +381,52 @@ static void acceptance(Sim &sim, Failure failure, int workload) {
 // The other ports' throughput is measured over about 4,500 cycles, and in the
 // short variants over about 2,200 cycles, where the early disturbance of the
 // trigger weighs twice as much.
-static void dpc_fatal(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, 2); }
-static void dpc_linkdown(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, 2); }
-static void dpc_fatal_short(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, 1); }
-static void dpc_linkdown_short(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, 1); }
+static const Workload ONE_LINE{2, 64, 0};
+static const Workload SHORT{1, 64, 0};
+static const Workload LONG_READS{2, 512, 0.3};
+
+static void dpc_fatal(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, ONE_LINE); }
+static void dpc_linkdown(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, ONE_LINE); }
+static void dpc_fatal_short(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, SHORT); }
+static void dpc_linkdown_short(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, SHORT); }
+static void dpc_fatal_long(Sim &sim) { acceptance(sim, Failure::ERR_FATAL, LONG_READS); }
+static void dpc_linkdown_long(Sim &sim) { acceptance(sim, Failure::LINK_DOWN, LONG_READS); }
+
+// The measure against itself: the baseline in a forked copy and again in the
+// simulation, from the same state. Both runs are the same simulation, so every
+// port's rate must be equal to the last bit, and any difference is a fault of
+// the measure or of the testbench's determinism.
+static void self_measure(Sim &sim, const Workload &load) {
+  const int f = FAILING;
+  DpcBench bench(sim);
+  DpcModel dpc(sim);
+  acceptance_setup(sim, bench, dpc, load);
+  PhaseResult first = forked_baseline(sim, bench, dpc, load);
+  PhaseResult second = run_phase(sim, bench, dpc, Failure::NONE, 0, load);
+  double worst = 1e9, best = 0;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (p == f) continue;
+    sim.check(first.rate[p] > 0, strf("port %d: no throughput in the first baseline", p));
+    double ratio = first.rate[p] > 0 ? second.rate[p] / first.rate[p] : 0;
+    sim.note(strf("port %d: %.4f and %.4f bytes per cycle (%.3f %%)", p, first.rate[p], second.rate[p], 100 * ratio));
+    sim.check(second.rate[p] == first.rate[p], strf("port %d: baseline against itself gives %.3f %%, not 100 %%", p, 100 * ratio));
+    worst = std::min(worst, ratio);
+    best = std::max(best, ratio);
+  }
+  sim.note(strf("FIGURE baseline against itself: %.3f to %.3f %% on the other ports", 100 * worst, 100 * best));
+}
+
+static void dpc_short_self(Sim &sim) { self_measure(sim, SHORT); }
+static void dpc_long_self(Sim &sim) { self_measure(sim, LONG_READS); }
 
 static RegisterTest reg_dpc_fatal("dpc_fatal", dpc_fatal);
 static RegisterTest reg_dpc_linkdown("dpc_linkdown", dpc_linkdown);
 static RegisterTest reg_dpc_fatal_short("dpc_fatal_short", dpc_fatal_short);
 static RegisterTest reg_dpc_linkdown_short("dpc_linkdown_short", dpc_linkdown_short);
+static RegisterTest reg_dpc_fatal_long("dpc_fatal_long", dpc_fatal_long);
+static RegisterTest reg_dpc_linkdown_long("dpc_linkdown_long", dpc_linkdown_long);
+static RegisterTest reg_dpc_short_self("dpc_short_self", dpc_short_self);
+static RegisterTest reg_dpc_long_self("dpc_long_self", dpc_long_self);
 
 }  // namespace tdy
 
