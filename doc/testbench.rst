@@ -648,7 +648,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        and a stream of 128-byte MemWr runs through the trigger; ports 0, 2
        and 3 each carry 128 writes of 256 bytes, 64 reads of 512 bytes and
        256 inbound MemWr of 128 bytes, from 250 cycles before the trigger;
-       the same run without the failure first, as the baseline
+       the same run without the failure as the baseline, in a forked copy
+       of the simulation from the same state
      - no MemWr accepted after the ERR_FATAL reaches AXI, memory sees a
        prefix of the stream; each of the 64 reads answered once with SLVERR
        within 4,000 cycles of the trigger; the other ports keep 95 % of
@@ -670,6 +671,20 @@ tick every 4 cycles instead of every 320, and the table says where.
      - as ``dpc_fatal`` and ``dpc_linkdown``, with the throughput of the
        other ports taken over the shorter workload
      - containment acceptance test, short window
+   * - ``dpc_fatal_long``, ``dpc_linkdown_long``
+     - as ``dpc_fatal`` and ``dpc_linkdown`` with 64 reads of 512 bytes held
+       on port 1 (eight on the link, filling its completion buffer, and 56 in
+       the read tracker) and R backpressure on 30 % of cycles in both runs
+     - as ``dpc_fatal`` and ``dpc_linkdown``: all 64 ARs taken before the
+       trigger, 512 R beats of error responses within 4,000 cycles
+     - containment acceptance test with the R-channel part of the bound
+   * - ``dpc_short_self``, ``dpc_long_self``
+     - the workload of ``dpc_fatal_short`` and of ``dpc_fatal_long`` without
+       a failure, run in a forked copy and again in the simulation, both
+       from the state after the setup
+     - every other port's rate equal in both runs (tolerance 0), so the
+       throughput measure gives 100 % against itself
+     - soundness of the containment throughput measure
    * - ``dpc_fence``
      - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
        a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
@@ -1080,6 +1095,30 @@ tick every 4 cycles instead of every 320, and the table says where.
        unacknowledged read, none for the acknowledged ones, only
        SURPRISE_DOWN in port 2; in the reduced build UR from port 0
      - meeting point: a peer read's completion and its target's link loss
+   * - ``p2p_cpl_ack_loss``
+     - 18 rounds: port 0 sends a 64-byte peer read to port 2, whose endpoint
+       completes it at once and holds the Ack of the read (Acks of earlier
+       TLPs go out); the link of port 2 is lost 0 to 300 cycles after the
+       completion left the endpoint, then comes back
+     - with ``answer_unacked``: exactly one completion per read, the
+       device's or one UR from the block, never both and never none, also
+       500 cycles after the link is back; both kinds met; only SURPRISE_DOWN
+       in port 2 and nothing logged elsewhere; in the reduced build UR from
+       port 0
+     - a link lost between a device's completion of a peer read and its Ack
+   * - ``p2p_cpl_region``
+     - port 1's endpoint returns no posted credits and 40 CPU writes of 256
+       bytes fill its P queue; port 2's endpoint sends four host writes whose
+       AW is held 6,000 cycles, then answers 64 one-line CPU reads, whose
+       completions (128 lines of the 133-line completion region) wait behind
+       those writes; port 1's endpoint sends eight 512-byte peer reads to
+       port 2; after the AW hold 32 more CPU reads to port 2, and 4,000
+       cycles later port 1's credits return
+     - no UNC or COR status on any port, receiver overflow included; all
+       eight peer reads completed once by the device with its data; every
+       CPU read and write by the reference model; in the reduced build UR
+       from port 1
+     - peer completions into a nearly full completion region
 
 Meeting points
 --------------
@@ -1176,6 +1215,16 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
        RO does not wait, as the inbound receive path specification states
        under ordering rules); host memory image
      - Relaxed Ordering completion passing a posted write
+   * - ``dma_rd_depth``
+     - port 1 alone, AXI read latency 6,000 cycles, AR always ready; 160
+       MemRd of 64 bytes, then 48 MemRd of 512 bytes (the largest read
+       that is one burst at MAX_BURST 3)
+     - ARs of port 1 open at the manager at once, counted from AR to the
+       last R: exactly 128 with 64-byte reads (the read slots) and exactly
+       16 with 512-byte reads (128 buffer lines of 8 beats each); every
+       completion checked by the inbound model and arriving in request
+       order
+     - inbound read depth
 
 Results
 -------

@@ -220,6 +220,10 @@ struct Endpoint {
 
   // modes
   bool send_acks = true;
+  // Acks and Naks stop short of the first TLP for which hold_acks_at returns
+  // true, and of every later one, until the link goes down
+  std::function<bool(const Tlp &)> hold_acks_at;
+  int ack_hold_seq = -1;  // sequence number of that TLP, -1 while none is held
   bool return_credits = true;
   bool hold_np_credits = false;  // NP credits are not returned, P credits still are
   bool finite_credits = false;

@@ -88,6 +88,7 @@ void Endpoint::reset_link() {
   ack_now = false;
   ack_pending = 0;
   ack_timer = 0;
+  ack_hold_seq = -1;
   dllp_out.clear();
   for (int t = 0; t < 3; t++) {
     peer_seen_fc1[t] = false;
@@ -173,17 +174,19 @@ bool Endpoint::pull(Packet &out) {
 
   // ACK AND NAK
   if (send_acks && dl_state == 3) {
+    uint16_t last = uint16_t((next_rcv + SEQ_MOD - 1) % SEQ_MOD);
+    if (ack_hold_seq >= 0 && (last - ack_hold_seq + SEQ_MOD) % SEQ_MOD < SEQ_MOD / 2) last = uint16_t((ack_hold_seq + SEQ_MOD - 1) % SEQ_MOD);
     if (nak_pending) {
       nak_pending = false;
       naks_sent++;
-      out = seq_dllp(0x10, (next_rcv + SEQ_MOD - 1) % SEQ_MOD);
+      out = seq_dllp(0x10, last);
       return true;
     }
     if (ack_now || (ack_pending > 0 && (ack_timer >= ack_latency || ack_pending >= ACK_COALESCE))) {
       ack_now = false;
       ack_pending = 0;
       ack_timer = 0;
-      out = seq_dllp(0x00, (next_rcv + SEQ_MOD - 1) % SEQ_MOD);
+      out = seq_dllp(0x00, last);
       return true;
     }
   }
@@ -362,6 +365,7 @@ void Endpoint::receive(const Packet &packet) {
   if (on_received) on_received(port, tlp);
   check_digest(tlp);
   Tlp t = Tlp::unpack(tlp);
+  if (ack_hold_seq < 0 && hold_acks_at && hold_acks_at(t)) ack_hold_seq = seq;
   int type = t.fc_type();
   if (finite_credits && type != FC_CPL) {
     hdr_used[type]++;
