@@ -1098,8 +1098,9 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``p2p_cpl_ack_loss``
      - 18 rounds: port 0 sends a 64-byte peer read to port 2, whose endpoint
        completes it at once and holds the Ack of the read (Acks of earlier
-       TLPs go out); the link of port 2 is lost 0 to 300 cycles after the
-       completion left the endpoint, then comes back
+       TLPs go out); the link of port 2 is lost 0 to 300 cycles (plus 0 to
+       9 drawn per round) after the completion left the endpoint, then
+       comes back
      - with ``answer_unacked``: exactly one completion per read, the
        device's or one UR from the block, never both and never none, also
        500 cycles after the link is back; both kinds met; only SURPRISE_DOWN

@@ -8,7 +8,8 @@ TB_MIN_F ?= $(RTL_MIN_F)
 TB_REGS_INC ?= include
 TB_SEED ?= 1
 TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall enum_model enum_link enum dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch dpc_isolation dpc_fatal_short dpc_linkdown_short msi_4k msi_multi intx pme root_irq ecrc_rx ecrc_gen ecrc_replay hp_events hp_surprise hp_edges hp_reinsert hp_w1c_race hp_switch_insert
-# Known failing tests: run and reported, listed in the README, not failing the run
+# Known failing tests, as test (both builds) or config/test: run and reported,
+# listed in the README, counted as known failures, not failing the run
 TB_KNOWN_FAIL ?=
 # Known failing trace checks, as config/test: listed in the README, not failing trace-check
 TB_TRACE_KNOWN_FAIL ?=
@@ -26,7 +27,7 @@ TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
 # Inbound read depth, peer completions into a full completion region and a
 # link lost between a peer read's completion and its Ack
 TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss
-TB_KNOWN_FAIL += dma_rd_depth p2p_cpl_region
+TB_KNOWN_FAIL += dma_rd_depth full/p2p_cpl_region
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
@@ -73,7 +74,7 @@ tb-test: $(addsuffix .result,$(TB_RUNS))
 	for config in $(TB_CONFIGS); do \
 	  for test in $(TB_TESTS); do \
 	    out=$(TB_BUILD)/$$config/$$test; \
-	    case " $(TB_KNOWN_FAIL) " in *" $$test "*) expect=fail ;; *) expect=pass ;; esac; \
+	    case " $(TB_KNOWN_FAIL) " in *" $$test "*|*" $$config/$$test "*) expect=fail ;; *) expect=pass ;; esac; \
 	    if [ "$$(cat $$out.result 2>/dev/null)" = pass ]; then \
 	      echo "PASS $$config $$test"; passed=$$((passed + 1)); \
 	      [ $$expect = pass ] || echo "  known failure passed: update the known-issues list"; \

@@ -182,7 +182,7 @@ static void p2p_cpl_ack_loss(Sim &sim) {
 
   int by_device = 0, by_block = 0, device_late = 0;
   for (size_t round = 0; round < sizeof offsets / sizeof offsets[0]; round++) {
-    int offset = offsets[round];
+    int offset = offsets[round] + int(sim.rand_range(0, 9));  // each seed places the loss a little differently
     uint64_t forwarded = peer->completions_forwarded, refused = peer->reads_refused;
     completion_sent = 0;
     tag = src.dma_read(port_mem_base(target) + area + 0x40 * uint64_t(round), 64);
@@ -209,8 +209,9 @@ static void p2p_cpl_ack_loss(Sim &sim) {
     sim.step(500);
     sim.check(peer->completions_forwarded - forwarded + peer->reads_refused - refused == 1,
               strf("round %zu: a second completion after the link returned", round));
-    uint32_t unc = regs_unc_status(sim, target);
+    uint32_t unc = regs_unc_status(sim, target), cor = regs_cor_status(sim, target);
     sim.check((unc & ~TDY_RC_UNC_SURPRISE_DOWN) == 0, strf("round %zu: port %d UNC_STATUS %08x after the link loss", round, target, unc));
+    sim.check(cor == 0, strf("round %zu: port %d COR_STATUS %08x after the link loss", round, target, cor));
     regs_clear_status(sim, target);
   }
   ep.hold_acks_at = nullptr;
