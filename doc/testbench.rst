@@ -30,7 +30,7 @@ File                     Contents
 ``dv/tb/tb_ref.cpp``     reference model and scoreboard of the outbound path
 ``dv/tb/tb_dma.cpp``     reference model of the inbound path, DMA setup helpers
 ``dv/tb/tb_regs.cpp``    register programming through ``include/tdy_rc_regs.h``
-``dv/tb/tb_util.cpp``    LCRC, DLLP CRC, TLP packing and framing
+``dv/tb/tb_util.cpp``    LCRC, DLLP CRC, TLP packing and framing, forked runs
 ``dv/tests/*.cpp``       the tests, each registered by name
 =======================  ====================================================================================================
 
@@ -102,7 +102,10 @@ sequence number, drops nullified TLPs silently, acknowledges with coalescing
 (after 24 cycles or 8 TLPs), acknowledges duplicates at once and sends one Nak
 per episode. It checks every DLLP CRC from the block, every Ack and Nak
 against its own window, and the credits it advertised (infinite by default).
-Modes stop its Acks or its credit returns.
+Modes stop its Acks or its credit returns. A test can also name a TLP at
+which the Acks stop: from its arrival until the link goes down, Acks and
+Naks carry the sequence number before it, so earlier TLPs are still
+acknowledged.
 
 The function has a Type 0 header with Vendor and Device ID, a 1 MB memory BAR0
 backed by a byte array and a 4 KB BAR1, both with the standard sizing
@@ -155,6 +158,19 @@ do not depend on another port's traffic. A test can restart every stream,
 and the containment acceptance tests do so at the start of the other ports'
 workload in both runs, so the healthy ports meet the same latencies in the
 baseline and in the failure run.
+
+Forked runs
+~~~~~~~~~~~
+
+``run_forked`` runs part of a test in a forked copy of the process. The copy
+starts from exactly the state of the model and of every testbench model at
+the fork, random streams included, and returns its result through a pipe.
+It writes no packet trace and no coverage, and its failed checks, its
+exception and its RTL assertion failures count against the test. The
+containment acceptance tests run their baseline this way and the failure
+run in the simulation itself, both from the state after the setup, so the
+two see the same stimulus up to the trigger. The model has no threads of
+its own, which fork needs.
 
 Write data reaches the memory image at one of three points, chosen per
 test:
@@ -416,8 +432,10 @@ that the block receives and the sequence number of each peer read it
 transmits. A read that had left but whose sequence number the partner had
 not acknowledged when the target went down is then owed exactly one
 completion from the root complex, like a read that never left, and only an
-acknowledged read may go unanswered. ``meet_peer_ack`` sets it, the other
-peer tests do not yet.
+acknowledged read may go unanswered. ``meet_peer_ack`` and
+``p2p_cpl_ack_loss`` set it, the other peer tests do not yet. A read whose
+completion from the device reaches its requester is then answered, and a
+completion from the root complex for it as well is an error.
 
 A transmit stall flush of a target that stays up is told the same way, but
 writes may then be lost from the middle of a stream, the rest in order, and
@@ -1146,7 +1164,8 @@ A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_link
 A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
 A release while the CPU sends new requests             ``meet_release``
 A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
-                                                       reads that never left
+                                                       reads that never left; ``p2p_cpl_ack_loss``
+                                                       for a completion passed on before the Ack
 =====================================================  ==========================================
 
    * - ``dma_rd_epoch``
@@ -1236,8 +1255,10 @@ on. Both builds give the same result, except where a note says otherwise.
 The peer-to-peer tests are described after the table. Seeds 2 to 6 of every
 test except ``stall`` and the enumeration tests were also run on the full
 build and passed before the memory model drew a random stream per port;
-since then seeds 2 to 5 were run for ``dpc_fatal_short`` and
-``dpc_linkdown_short`` only.
+since then seeds 1 to 5 were run on both builds for the containment
+acceptance tests (``dpc_fatal`` to ``dpc_long_self``) and for the tests
+added with them (``dma_rd_depth``, ``p2p_cpl_region`` and
+``p2p_cpl_ack_loss``) only.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
@@ -1279,15 +1300,26 @@ Test                        State      Notes
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       80 cycles, other ports at 100.4 % (reduced build 99.2 %), 4 of 4
-                                       configuration reads after the release
-``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 100.5 % (reduced build
-                                       99.2 %), 4 of 4
-``dpc_fatal_short``         passes     other ports at 97.7 % of baseline (reduced build 97.6 %); seeds 2
-                                       to 5 give 96.2 to 100.3 %; listed as a known failure with
-                                       ``dpc_linkdown_short``
-``dpc_linkdown_short``      passes     96.9 % (reduced build 95.5 %); seeds 2 to 5 give 95.3 to 99.8 %
-                                       except seed 5 in the reduced build, 94.7 % (fails)
+                                       80 cycles, other ports at 100.1 % (reduced build 99.2 %), 4 of 4
+                                       configuration reads after the release; seeds 1 to 5 on both
+                                       builds 99.2 to 100.9 %
+``dpc_linkdown``            passes     0 of 209 (reduced build 210), 64 SLVERR within 72 cycles, 100.6 %
+                                       (reduced build 100.7 %), 4 of 4; seeds 1 to 5 on both builds 99.9
+                                       to 100.7 %
+``dpc_fatal_short``         passes     other ports at 98.1 % of baseline (reduced build 97.7 %); seeds 1
+                                       to 5 on both builds 97.7 to 101.6 %
+``dpc_linkdown_short``      passes     99.4 % (reduced build 98.7 %); seeds 1 to 5 on both builds 97.6 to
+                                       100.5 %
+``dpc_fatal_long``          passes     64 reads of 512 bytes answered SLVERR, the last 752 cycles after
+                                       the trigger (reduced build 747); 0 of 213 writes after the
+                                       trigger reach AXI; other ports at 99.9 % (reduced build 96.9 %);
+                                       seeds 1 to 5 on both builds 96.9 to 102.3 %, last answer 728 to
+                                       783 cycles after the trigger
+``dpc_linkdown_long``       passes     last answer 752 cycles after the loss (reduced build 748); 0 of
+                                       217; 99.6 % (reduced build 98.8 %); seeds 1 to 5 on both builds
+                                       98.8 to 103.3 %, 719 to 773 cycles
+``dpc_short_self``          passes     100.000 % on every other port, seeds 1 to 5 on both builds
+``dpc_long_self``           passes     100.000 % on every other port, seeds 1 to 5 on both builds
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
@@ -1362,6 +1394,14 @@ Test                        State      Notes
 ``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
 ``meet_peer_ack``           passes     full build: the four unacknowledged reads get one UR each, the
                                        four acknowledged ones none
+``p2p_cpl_ack_loss``        passes     full build, seeds 1 to 5: 11 to 13 of the 18 reads answered by
+                                       the device (those lost from about 55 cycles after the completion
+                                       left the endpoint), the others by one UR from the block, none
+                                       twice or never
+``p2p_cpl_region``          fails      full build, seeds 1 to 5: UNC_RX_OVERFLOW on port 2 during the B
+                                       hold, a split of a peer read lost, eight peer reads left without
+                                       their completions (known failure, full build only); passes
+                                       without the peer reads; the reduced build passes
 
 ``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
                                        with the two-bit link epoch, D2)
@@ -1376,6 +1416,9 @@ Test                        State      Notes
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
 ``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
                                        it, the slowest 145 cycles after the read
+``dma_rd_depth``            fails      at most 34 ARs of port 1 open with 64-byte reads against 128
+                                       (seeds 1 to 5, both builds), 16 of 16 with 512-byte reads; data
+                                       and order correct (known failure)
 ==========================  =========  ================================================================
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
@@ -1440,6 +1483,21 @@ UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in
 the baseline. Random streams of their own for the link model, endpoints
 and CPU driver left the same spread and were not kept. ``dpc_fatal`` and
 ``dpc_linkdown`` (4,500 cycles) give 99.2 % or more.
+
+The fault was in the measure, not in the design. The baseline then ran
+first and the failure run after it in the same simulation, so the two
+workloads started at different phases of the UpdateFC timer and of every
+random stream. The baseline now runs in a forked copy of the simulation
+and the failure run in the simulation itself, both from the state after
+the setup (Forked runs), so the healthy ports see the same stimulus up to
+the trigger. ``dpc_short_self`` and ``dpc_long_self`` run the baseline
+twice in this way and require equal rates on every other port, with no
+tolerance: seeds 1 to 5 give 100.000 % on both builds. With the new
+measure ``dpc_fatal_short`` and ``dpc_linkdown_short`` keep 97.6 to
+101.6 % on seeds 1 to 5 of both builds and have left the known failures.
+After the trigger the runs still differ in the random draws of the CPU
+driver, the MAC models and the endpoints, which share one stream, so a
+ratio above 100 % is the spread of that tail.
 
 The containment tests first failed on two faults. After a release, requests
 for the port were answered as UR for up to 150 cycles after LINK_STATUS
