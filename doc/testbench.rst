@@ -169,8 +169,9 @@ It writes no packet trace and no coverage, and its failed checks, its
 exception and its RTL assertion failures count against the test. The
 containment acceptance tests run their baseline this way and the failure
 run in the simulation itself, both from the state after the setup, so the
-two see the same stimulus up to the trigger. The model has no threads of
-its own, which fork needs.
+two see the same stimulus up to the trigger. The model is built without
+``--threads`` and evaluates on the thread that calls it, which fork needs,
+because the copy has that thread only.
 
 Write data reaches the memory image at one of three points, chosen per
 test:
