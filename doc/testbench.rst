@@ -59,6 +59,13 @@ Every test ends with ``PASS`` or ``FAIL`` and the reason, and the run ends with
 ``N passed, N failed``. The exit code is non-zero when a test failed. A failing
 concurrent assertion in the RTL fails the test that is running.
 
+``make tb-test`` ends with ``top level: N passed, N failed, N known
+failures``. A known failure is a test listed in ``TB_KNOWN_FAIL`` of
+``dv/tb.mk``, by name for both builds or as ``full/NAME`` or ``min/NAME``
+for one. It is run like every other test, reported with its reason and
+counted apart, and it does not fail the run. A known failure that passes
+counts as passed and is printed with a request to update the list.
+
 The trace holds one packet per line as ``<cycle> <port> <rx|tx> <tlp|dllp>
 <hex bytes>``, with rx meaning into the block. A TLP is given from the STP
 token through the LCRC and a DLLP as its six bytes, first byte on the wire
