@@ -5,7 +5,7 @@ module tdy_inb
     parameter int unsigned PORT = 0,
     parameter int unsigned STAMP_W = 8,
     parameter int unsigned STAGE_BYTES = 1024,
-    parameter int unsigned RDBUF_BYTES = 8192,
+    parameter int unsigned RDBUF_BYTES = 65536,
     parameter int unsigned READ_SLOTS = 128
 ) (
     input logic            i_clk,

@@ -4,8 +4,8 @@ module tdy_inb_cplgen
   import tdy_inb_rd_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned RD_LINES = 128,
-    parameter int unsigned REQ_DEPTH = 32,
+    parameter int unsigned RD_LINES = 1024,
+    parameter int unsigned REQ_DEPTH = 128,
     localparam int unsigned LINE_IDX_W = $clog2(RD_LINES),
     localparam int unsigned LPTR_W = LINE_IDX_W + 1
 ) (

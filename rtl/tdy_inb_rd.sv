@@ -4,7 +4,7 @@ module tdy_inb_rd
   import tdy_inb_rd_pkg::*;
 #(
     parameter int unsigned PORT = 0,  // root port number, for the Completer ID device field
-    parameter int unsigned RDBUF_BYTES = 8192,  // read-return buffer, LINE_BYTES per line
+    parameter int unsigned RDBUF_BYTES = 65536,  // read-return buffer, LINE_BYTES per line
     parameter int unsigned READ_SLOTS = 128
 ) (
     input logic            i_clk,
@@ -51,8 +51,11 @@ module tdy_inb_rd
   localparam int unsigned SPTR_W = SLOT_W + 1;
   localparam int unsigned RQ_DEPTH = 8;
   localparam int unsigned RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
-  localparam int unsigned REQ_DEPTH = 32;  // requests between split and completion
+  // A request enters the builder's queue with its last AR, so one entry per
+  // slot lets every slot carry a one-burst request.
+  localparam int unsigned REQ_DEPTH = READ_SLOTS;
   localparam int unsigned BURST_LINES_W = 4;
+  localparam int unsigned BURST_LEN_W = 3;  // lines of a burst, minus 1
 
   // LINK STATE
   logic down;
@@ -321,7 +324,7 @@ module tdy_inb_rd
 
   // SLOT TABLE
   logic           [       LPTR_W-1:0] slot_line_r [READ_SLOTS];  // first line
-  logic           [       LPTR_W-1:0] slot_end_r  [READ_SLOTS];  // line after the last
+  logic           [  BURST_LEN_W-1:0] slot_len_r  [READ_SLOTS];  // lines, minus 1
   logic           [BURST_LINES_W-1:0] slot_beat_r [READ_SLOTS];
   logic           [   READ_SLOTS-1:0] slot_done_r;
   logic           [   READ_SLOTS-1:0] slot_err_r;
@@ -386,7 +389,7 @@ module tdy_inb_rd
       end
       if (scan_go) begin
         scan_ptr_r <= scan_ptr_r + 1'b1;
-        done_line_r <= slot_end_r[scan_slot];
+        done_line_r <= slot_line_r[scan_slot] + LPTR_W'(slot_len_r[scan_slot]) + 1'b1;
         slot_done_r[scan_slot] <= 1'b0;
         slot_err_r[scan_slot] <= 1'b0;
         if (slot_err_r[scan_slot]) begin
@@ -415,7 +418,7 @@ module tdy_inb_rd
   always_ff @(posedge i_clk) begin
     if (issue) begin
       slot_line_r[slot_head_r[SLOT_W-1:0]] <= line_head_r;
-      slot_end_r[slot_head_r[SLOT_W-1:0]]  <= line_head_r + LPTR_W'(sp_blines);
+      slot_len_r[slot_head_r[SLOT_W-1:0]]  <= BURST_LEN_W'(sp_blines - 1'b1);
     end
   end
 
@@ -514,6 +517,9 @@ module tdy_inb_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_used <= SPTR_W'(READ_SLOTS));
 
   // R beats only for outstanding slots, never past the lines of their burst
+  logic [LPTR_W-1:0] r_end;  // line after the burst
+  assign r_end = slot_line_r[r_slot] + LPTR_W'(slot_len_r[r_slot]) + 1'b1;
+
   a_r_slot_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_valid_r |-> ((SPTR_W'(r_slot) - scan_ptr_r[SLOT_W-1:0]) & SPTR_W'(READ_SLOTS - 1))
@@ -521,11 +527,11 @@ module tdy_inb_rd
 
   a_r_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_valid_r |-> (r_line != slot_end_r[r_slot]));
+    r_valid_r |-> (r_line != r_end));
 
   a_r_last_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_valid_r && r_r.last |-> (r_line + 1'b1) == slot_end_r[r_slot]);
+    r_valid_r && r_r.last |-> (r_line + 1'b1) == r_end);
 
   a_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_line_r - line_tail) <= lines_used);

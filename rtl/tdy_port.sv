@@ -10,7 +10,7 @@ module tdy_port
     parameter int unsigned REPLAY_BYTES = 16384,
     parameter int unsigned RXQ_BYTES = 16384,
     parameter int unsigned PFIFO_BYTES = 2048,
-    parameter int unsigned RDBUF_BYTES = 8192,
+    parameter int unsigned RDBUF_BYTES = 65536,
     parameter int unsigned STAGE_BYTES = 1024
 ) (
     input logic i_clk,

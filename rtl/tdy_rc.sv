@@ -9,7 +9,7 @@ module tdy_rc
     parameter bit HOTPLUG_EN = 1'b1,
     parameter int unsigned REPLAY_BYTES = 16384,
     parameter int unsigned RXQ_BYTES = 16384,
-    parameter int unsigned RDBUF_BYTES = 8192,
+    parameter int unsigned RDBUF_BYTES = 65536,
     // verilator lint_off UNUSEDPARAM
     // The completion buffer is fixed at 64 lines.
     parameter int unsigned CBUF_BYTES = 4096,

@@ -5,11 +5,15 @@ module tb_inb_rd;
   // FIGURES OF THE SPECIFICATION
   localparam int PORT = 2;
   localparam int READ_SLOTS = 128;
+  localparam int RDBUF_BYTES = 65536;
+  localparam int OUTSTANDING_TARGET = 128;  // AXI reads of one port outstanding at once
+  localparam int OUTSTANDING_LATENCY = 3000;
   localparam real READ_TARGET = 19.4;  // payload bytes per cycle, MRRS 512 reads at 85 %
   localparam int THROUGHPUT_LATENCY = 300;
   localparam int LOSS_LATENCY = 2200;  // AXI read latency across five link losses
   localparam int LOSS_UP_CYCLES = 300;
   localparam int RETRAIN_CYCLES = 200;
+  localparam int LOSS_READS = 40;  // per link, enough to fill the read slots across the losses
   localparam logic [7:0] ROOT_BUS = 8'h00;
 
   logic clk = 1'b0;
@@ -42,7 +46,7 @@ module tb_inb_rd;
 
   tdy_inb_rd #(
       .PORT(PORT),
-      .RDBUF_BYTES(8192),
+      .RDBUF_BYTES(RDBUF_BYTES),
       .READ_SLOTS(READ_SLOTS)
   ) u_dut (
       .i_clk          (clk),
@@ -392,6 +396,9 @@ module tb_inb_rd;
   bit interleave = 1;
   int cur_burst = -1;
   int max_outstanding = 0;
+  int most_outstanding = 0;  // over the whole run
+  bit check_order = 0;
+  int order_q[$];  // request keys in arrival order
 
   // CYCLE PROCESS
   tdy_tx_line_t cpl_lines[$];
@@ -441,6 +448,7 @@ module tb_inb_rd;
         bursts.push_back(b);
         if (trace) $display("%0d AR slot %0d addr %h beats %0d", cycle, b.slot, b.addr, b.beats);
         if (bursts.size() > max_outstanding) max_outstanding = bursts.size();
+        if (bursts.size() > most_outstanding) most_outstanding = bursts.size();
       end
 
       // the link state reaches the DUT one cycle after this process may see it
@@ -549,6 +557,9 @@ module tb_inb_rd;
       return;
     end
     q = outstanding[key];
+    if (check_order) begin
+      if (order_q.size() == 0 || order_q[0] != key) fail({who, ": out of request order"});
+    end
     if (q.cut && link_is_up) fail({who, ": request of a lost link answered on the new link"});
     c = outstanding[key].cpls.pop_front();
     errs = 0;
@@ -614,6 +625,7 @@ module tb_inb_rd;
     if (outstanding[key].cpls.size() == 0) begin
       outstanding.delete(key);
       keys_in_use.delete(key);
+      if (check_order && order_q.size() != 0 && order_q[0] == key) void'(order_q.pop_front());
     end
     if (errs == 0) passed++;
     cpl_lines.delete();
@@ -731,7 +743,7 @@ module tb_inb_rd;
     lat_min = LOSS_LATENCY;
     lat_max = LOSS_LATENCY + 50;
     for (int loss = 0; loss < 5; loss++) begin
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; i < LOSS_READS; i++) begin
         if ($urandom_range(0, 99) < 10) gen_ur();
         else gen_read(128, 0);
       end
@@ -791,6 +803,47 @@ module tb_inb_rd;
     random_phase("after lost-link reads", 200, 128, 10);
     $display("phase lost-link reads (%0d and %0d losses with queued requests): %0d failures",
              split_dead, built_dead, failed - start_fail);
+  endtask
+
+  // Reads behind a long AXI read latency, of one burst each or split into
+  // several: every slot is outstanding at once, and the completions leave in
+  // request order.
+  task automatic outstanding_phase(input string name, input int len_dw, input int burst);
+    int start_fail;
+    tdy_tlp_hdr_t h;
+    logic [63:0] a;
+    start_fail = failed;
+    set_modes(1, burst);
+    lat_min = OUTSTANDING_LATENCY;
+    lat_max = OUTSTANDING_LATENCY;
+    ar_ready_pct = 100;
+    txc_ready_pct = 100;
+    in_valid_pct = 100;
+    max_outstanding = 0;
+    check_order = 1;
+    for (int i = 0; i < OUTSTANDING_TARGET + 72; i++) begin
+      a = win_base[0] + 64'($urandom_range(0, (1 << 20) / (4 * len_dw) - 1) * (4 * len_dw));
+      h = make_req(TYPE_MEM, 1'b0, a, len_dw, 4'hF, 4'hF);
+      model_read(h, a);
+      order_q.push_back(key_of(h.dw1[31:16], {h.dw0.tag9, h.dw0.tag8, h.dw1[15:8]}));
+      rd_queue.push_back(h);
+      n_reads++;
+    end
+    wait_idle(400000);
+    $display("%s: most AXI reads outstanding %0d, target %0d", name, max_outstanding,
+             OUTSTANDING_TARGET);
+    if (max_outstanding < OUTSTANDING_TARGET)
+      fail($sformatf("%s: %0d AXI reads outstanding at most, target %0d", name, max_outstanding,
+                     OUTSTANDING_TARGET));
+    if (order_q.size() != 0) fail($sformatf("%s: %0d requests not answered", name, order_q.size()));
+    check_order = 0;
+    order_q.delete();
+    lat_min = 1;
+    lat_max = 40;
+    ar_ready_pct = 80;
+    txc_ready_pct = 80;
+    in_valid_pct = 70;
+    $display("phase %s: %0d failures", name, failed - start_fail);
   endtask
 
   task automatic throughput_phase();
@@ -925,10 +978,13 @@ module tb_inb_rd;
     link_loss_phase(4, 0);
     link_loss_phase(3, 1);
     long_latency_loss_phase();
+    outstanding_phase("64-byte reads outstanding", 16, 3);
+    outstanding_phase("512-byte reads outstanding", 128, 3);
+    outstanding_phase("512-byte reads in 64-byte bursts outstanding", 128, 0);
     throughput_phase();
 
     $display("reads %0d, refused requests %0d, most bursts outstanding %0d", n_reads, n_urs,
-             max_outstanding);
+             most_outstanding);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_inb_rd failed");
     $finish;
