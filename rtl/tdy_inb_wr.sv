@@ -58,7 +58,6 @@ module tdy_inb_wr
   localparam int unsigned XLAT_W = AXI_ADDR_W - 12;
   localparam int unsigned INFO_DEPTH = 4;
   localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
-  localparam int unsigned SKID_DEPTH = 3;
   localparam int unsigned BURSTS = 64;
   localparam int unsigned BURST_COUNT_W = $clog2(BURSTS + 1);
   localparam int unsigned STAGE_W = LINE_W + AXI_STRB_W;
@@ -300,119 +299,38 @@ module tdy_inb_wr
   );
 
   // WINDOW TRANSLATION
-  typedef struct packed {
-    logic [XLAT_W-1:0]     high;    // translated address bits 63:12
-    logic                  hit;
-    logic [AXI_USER_W-1:0] user;
-    logic                  ns;
-    logic                  ro;
-    logic                  strict;
-    logic [5:0]            slot;
-  } info_t;
-
-  logic x1_valid_r;
-  logic [AXI_ADDR_W-1:0] x1_addr_r;
-  info_t x1_info_r;
-  logic x2_valid_r;
-  logic [AXI_ADDR_W-1:0] x2_addr_r;
-  logic [NUM_IN_WINDOWS-1:0] x2_hit_r;
-  info_t x2_info_r;
-  logic x3_valid_r;
-  logic [XLAT_W-1:0] x3_base_r;
-  logic [XLAT_W-1:0] x3_offset_r;
-  info_t x3_info_r;
-  logic [NUM_IN_WINDOWS-1:0] x1_hit;
-  logic [XLAT_W-1:0] x2_base;
-  logic [XLAT_W-1:0] x2_offset;
-  info_t info_push;
-  info_t info;
   logic info_valid;
+  logic [XLAT_W-1:0] info_high;
+  logic info_hit;
+  logic [AXI_USER_W-1:0] info_user;
+  logic info_ns;
+  logic info_ro;
+  logic info_strict;
+  logic [5:0] info_slot;
 
-  // The hit is taken on the stage 1 address and the offset on stage 2
-  for (genvar w = 0; w < NUM_IN_WINDOWS; w++) begin : g_win
-    // verilator lint_off UNUSEDSIGNAL
-    // The offset of this match is taken one stage later.
-    tdy_win_match_t match;
-    // verilator lint_on UNUSEDSIGNAL
-    assign match = tdy_win_match(
-        x1_addr_r, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2
-    );
-    assign x1_hit[w] = i_glb_ctl.in_win[w].enable && match.hit;
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The hit of this match was registered one stage earlier.
-  always_comb begin
-    tdy_win_match_t match;
-    x2_base   = '0;
-    x2_offset = '0;
-    for (int w = NUM_IN_WINDOWS - 1; w >= 0; w--) begin
-      match = tdy_win_match(x2_addr_r, i_glb_ctl.in_win[w].base, i_glb_ctl.in_win[w].size_log2);
-      if (x2_hit_r[w]) begin
-        x2_base   = i_glb_ctl.in_win[w].translation[AXI_ADDR_W-1:12];
-        x2_offset = match.offset;
-      end
-    end
-  end
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x1_valid_r <= 1'b0;
-      x2_valid_r <= 1'b0;
-      x3_valid_r <= 1'b0;
-    end else begin
-      x1_valid_r <= in_load && i_host_wr.sop;
-      x2_valid_r <= x1_valid_r;
-      x3_valid_r <= x2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_load && i_host_wr.sop) begin
-      x1_addr_r <= in_full_addr;
-      x1_info_r <= '{
-          high: '0,
-          hit: 1'b0,
-          user: in_hdr.dw1[31:16],
-          ns: in_hdr.dw0.ns,
-          ro: in_hdr.dw0.ro,
-          strict: i_glb_ctl.strict_order,
-          slot: i_host_wr_seq[5:0]
-      };
-    end
-    x2_addr_r <= x1_addr_r;
-    x2_hit_r <= x1_hit;
-    x2_info_r <= x1_info_r;
-    x3_base_r <= x2_base;
-    x3_offset_r <= x2_offset;
-    x3_info_r <= x2_info_r;
-    x3_info_r.hit <= x2_hit_r != '0;
-  end
-
-  always_comb begin
-    info_push = x3_info_r;
-    info_push.high = x3_base_r + x3_offset_r;
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  // The credit counter info_count_r bounds the occupancy
-  tdy_fifo #(
-      .WIDTH($bits(info_t)),
-      .DEPTH(INFO_DEPTH)
-  ) u_info (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(x3_valid_r),
-      .i_push_data (info_push),
-      .o_push_ready(),
-      .o_pop_valid (info_valid),
-      .o_pop_data  (info),
-      .i_pop_ready (info_pop),
-      .o_count     ()
+  tdy_inb_wr_xlat #(
+      .INFO_DEPTH(INFO_DEPTH)
+  ) u_xlat (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_glb_ctl(i_glb_ctl),
+      .i_valid  (in_load && i_host_wr.sop),
+      .i_addr   (in_full_addr),
+      .i_user   (in_hdr.dw1[31:16]),
+      .i_ns     (in_hdr.dw0.ns),
+      .i_ro     (in_hdr.dw0.ro),
+      .i_strict (i_glb_ctl.strict_order),
+      .i_slot   (i_host_wr_seq[5:0]),
+      .o_valid  (info_valid),
+      .o_high   (info_high),
+      .o_hit    (info_hit),
+      .o_user   (info_user),
+      .o_ns     (info_ns),
+      .o_ro     (info_ro),
+      .o_strict (info_strict),
+      .o_slot   (info_slot),
+      .i_pop    (info_pop)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // AW OFFER
   logic aw_valid_r;
@@ -429,7 +347,7 @@ module tdy_inb_wr
   logic head_discard;
   logic head_go;
   logic msi_valid_r;
-  logic msi_w_pending_r;
+  logic msi_w_pending;
   tdy_msi_wr_t msi_r;
   logic msi_strict_wait;
   logic msi_issue;
@@ -449,14 +367,14 @@ module tdy_inb_wr
 
   logic aw_slot_r;
   assign head_ready = staged_r[aw_slot_r] && info_valid;
-  assign head_strict_wait = slot_first_r[aw_slot_r] && info.strict && !info.ro
+  assign head_strict_wait = slot_first_r[aw_slot_r] && info_strict && !info_ro
       && (burst_count != '0);
   assign msi_strict_wait = i_glb_ctl.strict_order && (burst_count != '0);
   assign msi_issue = !aw_valid_r && msi_valid_r && bursts_room && !msi_strict_wait;
-  assign head_issue = !aw_valid_r && !msi_issue && head_ready && !discard && info.hit
+  assign head_issue = !aw_valid_r && !msi_issue && head_ready && !discard && info_hit
       && bursts_room && !head_strict_wait;
-  assign end_valid = !aw_valid_r && head_ready && (discard || !info.hit) && slot_last_r[aw_slot_r];
-  assign head_discard = !aw_valid_r && head_ready && (discard || !info.hit)
+  assign end_valid = !aw_valid_r && head_ready && (discard || !info_hit) && slot_last_r[aw_slot_r];
+  assign head_discard = !aw_valid_r && head_ready && (discard || !info_hit)
       && (!slot_last_r[aw_slot_r] || end_ready);
   assign head_go = (aw_take && !aw_msi_r) || head_discard;
   assign info_pop = head_go && slot_last_r[aw_slot_r];
@@ -500,10 +418,10 @@ module tdy_inb_wr
     end else if (head_issue) begin
       aw_r <= '{
           slot: '0,
-          addr: {info.high, slot_line_r[aw_slot_r], 6'd0},
+          addr: {info_high, slot_line_r[aw_slot_r], 6'd0},
           len: 8'(slot_len_r[aw_slot_r]),
-          cache: info.ns ? 4'b0001 : 4'b0011,
-          user: info.user
+          cache: info_ns ? 4'b0001 : 4'b0011,
+          user: info_user
       };
     end
   end
@@ -542,7 +460,7 @@ module tdy_inb_wr
   end
 
   // INTERRUPT WRITES
-  assign o_msi_wr_ready = !msi_valid_r && !msi_w_pending_r;
+  assign o_msi_wr_ready = !msi_valid_r && !msi_w_pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -564,111 +482,31 @@ module tdy_inb_wr
     end
   end
 
-  // W ORDER OF ISSUED BURSTS
-  typedef struct packed {
-    logic                    msi;
-    logic                    slot;
-    logic [BURST_LINE_W-1:0] len;
-  } wq_t;
-
-  wq_t  wq_push;
-  wq_t  wq_head;
-  logic wq_valid;
-  logic wq_ready;
-  logic wq_pop;
-
-  assign wq_push = '{msi: aw_msi_r, slot: aw_slot_r, len: aw_r.len[BURST_LINE_W-1:0]};
-
-  // verilator lint_off PINCONNECTEMPTY
-  // Two slots and one interrupt write are the most that can wait here
-  tdy_fifo #(
-      .WIDTH($bits(wq_t)),
-      .DEPTH(4)
-  ) u_wq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(aw_take),
-      .i_push_data (wq_push),
-      .o_push_ready(wq_ready),
-      .o_pop_valid (wq_valid),
-      .o_pop_data  (wq_head),
-      .i_pop_ready (wq_pop),
-      .o_count     ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
   // W BEATS
-  logic [BURST_LINE_W-1:0] rd_line_r;
-  logic rd_valid_r;
-  logic rd_msi_r;
-  logic rd_last_r;
-  logic rd_issue;
-  logic rd_line_last;
-  logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
-  tdy_axi_wbeat_t skid_push;
-  logic skid_ready;
-  logic [LINE_W-1:0] msi_line;
-  logic [AXI_STRB_W-1:0] msi_strb;
+  logic w_idle;
 
-  assign rd_issue = wq_valid && (32'(skid_count) + 32'(rd_valid_r) < SKID_DEPTH);
-  assign rd_line_last = wq_head.msi || (rd_line_r == wq_head.len);
-  assign wq_pop = rd_issue && rd_line_last;
-  assign stage_re = rd_issue && !wq_head.msi;
-  assign stage_raddr = {wq_head.slot, SLOT_LINE_W'(rd_line_r)};
-  assign rd_free = rd_issue && !wq_head.msi && rd_line_last;
-  assign rd_free_slot = wq_head.slot;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_line_r <= '0;
-      rd_valid_r <= 1'b0;
-      rd_msi_r <= 1'b0;
-      rd_last_r <= 1'b0;
-      msi_w_pending_r <= 1'b0;
-    end else begin
-      if (rd_issue) begin
-        rd_line_r <= rd_line_last ? '0 : rd_line_r + BURST_LINE_W'(1);
-      end
-      rd_valid_r <= rd_issue;
-      rd_msi_r   <= rd_issue && wq_head.msi;
-      rd_last_r  <= rd_line_last;
-      if (aw_take && aw_msi_r) begin
-        msi_w_pending_r <= 1'b1;
-      end else if (rd_valid_r && rd_msi_r) begin
-        msi_w_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  assign msi_line = LINE_W'(msi_r.data) << {msi_r.lane, 3'b000};
-  assign msi_strb = msi_r.strb;
-
-  always_comb begin
-    skid_push.last = rd_last_r;
-    if (rd_msi_r) begin
-      skid_push.data = msi_line;
-      skid_push.strb = msi_strb;
-    end else begin
-      skid_push.data = stage_rdata[LINE_W-1:0];
-      skid_push.strb = stage_rdata[STAGE_W-1:LINE_W];
-    end
-  end
-
-  tdy_fifo #(
-      .WIDTH($bits(tdy_axi_wbeat_t)),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(rd_valid_r),
-      .i_push_data (skid_push),
-      .o_push_ready(skid_ready),
-      .o_pop_valid (o_w_valid),
-      .o_pop_data  (o_w),
-      .i_pop_ready (i_w_ready),
-      .o_count     (skid_count)
+  tdy_inb_wr_w #(
+      .STAGE_LINES(STAGE_LINES)
+  ) u_w (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_aw_valid   (aw_take),
+      .i_aw_msi     (aw_msi_r),
+      .i_aw_slot    (aw_slot_r),
+      .i_aw_len     (aw_r.len[BURST_LINE_W-1:0]),
+      .i_msi_data   (msi_r.data),
+      .i_msi_lane   (msi_r.lane),
+      .i_msi_strb   (msi_r.strb),
+      .o_msi_pending(msi_w_pending),
+      .o_stage_re   (stage_re),
+      .o_stage_raddr(stage_raddr),
+      .i_stage_rdata(stage_rdata),
+      .o_free       (rd_free),
+      .o_free_slot  (rd_free_slot),
+      .o_w_valid    (o_w_valid),
+      .o_w          (o_w),
+      .i_w_ready    (i_w_ready),
+      .o_idle       (w_idle)
   );
 
   // RETIREMENT AND ERRORS
@@ -683,14 +521,14 @@ module tdy_inb_wr
       .i_push_valid    (aw_take),
       .i_push_msi      (aw_msi_r),
       .i_push_last     (slot_last_r[aw_slot_r]),
-      .i_push_slot     (info.slot),
+      .i_push_slot     (info_slot),
       .o_count         (burst_count),
       .i_b_valid       (i_b_valid),
       .i_b             (i_b),
       .i_end_valid     (end_valid),
-      .i_end_slot      (info.slot),
+      .i_end_slot      (info_slot),
       .i_end_cut       (issued_any_r),
-      .i_end_miss      (!info.hit),
+      .i_end_miss      (!info_hit),
       .o_end_ready     (end_ready),
       .i_zero_valid    (i_host_wr_valid && i_host_wr.sop && in_zero),
       .i_zero_slot     (i_host_wr_seq[5:0]),
@@ -704,9 +542,8 @@ module tdy_inb_wr
       .o_idle          (ret_idle)
   );
 
-  assign o_idle = ret_idle && !s2_valid_r && (info_count_r == '0) && (staged_r == '0)
-      && (issued_r == '0) && !aw_valid_r && !wq_valid && !o_w_valid && !rd_valid_r
-      && !msi_valid_r && !msi_w_pending_r;
+  assign o_idle = ret_idle && w_idle && !s2_valid_r && (info_count_r == '0) && (staged_r == '0)
+      && (issued_r == '0) && !aw_valid_r && !msi_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -724,18 +561,13 @@ module tdy_inb_wr
       o_aw
   )));
 
-  // A staged burst leaves for W without a gap once started
-  a_w_gapless :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && i_w_ready && !o_w.last |=> o_w_valid);
-
   a_stage_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_we |-> !staged_r[wr_slot_r] && !issued_r[wr_slot_r]);
 
   a_read_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_re |-> issued_r[wq_head.slot] && !staged_r[wq_head.slot]);
+    stage_re |-> issued_r[rd_free_slot] && !staged_r[rd_free_slot]);
 
   a_virtual_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -755,11 +587,6 @@ module tdy_inb_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_take && i_host_wr.sop && in_zero |-> i_host_wr.eop);
 
-  a_wq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> wq_ready);
-
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> skid_ready);
 
   a_host_wr_sop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,6 +35,8 @@ tdy_inb_chk_dec.sv
 tdy_inb.sv
 tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
+tdy_inb_wr_w.sv
+tdy_inb_wr_xlat.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
 tdy_msg_irq.sv
