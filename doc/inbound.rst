@@ -53,6 +53,23 @@ The beats, the descriptor and the commit flag reach ``tdy_rxq`` four cycles
 after the beat entered. A one-beat TLP has its end beat in its first beat, so
 the header results and the end-beat result meet in cycle 3 in every case.
 
+``tdy_inb_chk`` holds the pipeline registers, the window compares and the
+route. Three submodules carry the rest:
+
+=======================  =====  ====================================================
+Module                   Cycle  Work
+=======================  =====  ====================================================
+``tdy_inb_chk_dec``      1      decode and every header check, combinational
+``tdy_inb_chk_ecrc``     0, 1   ECRC over the beats and the received digest (full
+                                build only)
+``tdy_inb_chk_fence``    3      outcome by error and flow-control type, containment
+                                trigger, fence, commit flag and error log
+=======================  =====  ====================================================
+
+The error class of a TLP (the first of the list under Errors and outcome) is
+found in ``tdy_inb_chk`` and passed to ``tdy_inb_chk_fence`` as one bit of the
+uncorrectable status.
+
 Header checks
 ~~~~~~~~~~~~~
 
@@ -194,9 +211,10 @@ each trigger of the stage and for each overflow at the trigger severity, with
 fence also closes on ``i_fence_close`` (errors found later by ``tdy_cpl``, or
 ``tdy_dpc`` at its trigger) in the same cycle, and on a receiver overflow at
 the trigger severity reported by ``tdy_rxq``. Only ``i_fence_release`` from
-``tdy_dpc`` opens it. Assertions at the end of the stage check that no TLP is
-committed in the cycle after the fence closed or a TLP triggered, the second
-form written as one expression over registers for a formal proof.
+``tdy_dpc`` opens it. Assertions at the end of ``tdy_inb_chk_fence`` check
+that no TLP is committed in the cycle after the fence closed or a TLP
+triggered, the second form written as one expression over registers for a
+formal proof.
 
 A receiver overflow is detected by ``tdy_rxq`` at the end beat. The buffer
 refuses the commit of the TLP right behind it by itself, and the stage folds

@@ -126,77 +126,19 @@ module tdy_inb_chk
   logic ecrc_bad;  // valid with the end beat in stage 2
 
   if (ECRC_EN) begin : g_ecrc
-    localparam int unsigned COV_W = DW_CNT_W + 1;  // signed DWs left to cover
-    localparam int unsigned CRC_CNT_W = $clog2(MAC_DWORDS + 1);
-
-    logic signed [COV_W-1:0] cov_r;
-    logic signed [COV_W-1:0] cov_now;
-    logic [CRC_CNT_W-1:0] crc_dwords;
-    logic [MAC_W-1:0] crc_data;
-    logic [31:0] crc_state;
-    logic [31:0] digest1_r;
-    logic [31:0] digest2_r;
-    logic [31:0] ecrc_wire;
-    logic [2:0] digest_index;
-
-    assign cov_now = i_rx.sop ? $signed(COV_W'(stp_len_in)) - COV_W'(2) : cov_r;
-    assign digest_index = cov_now[2:0];
-
-    always_comb begin
-      if (cov_now <= 0) begin
-        crc_dwords = '0;
-      end else if (cov_now >= COV_W'(MAC_DWORDS)) begin
-        crc_dwords = CRC_CNT_W'(MAC_DWORDS);
-      end else begin
-        crc_dwords = CRC_CNT_W'(cov_now);
-      end
-    end
-
-    // Type bit 0 and EP are variant bits and enter the ECRC as ones.
-    always_comb begin
-      crc_data = i_rx.data;
-      if (i_rx.sop) begin
-        crc_data[32] = 1'b1;
-        crc_data[54] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cov_r <= '0;
-      end else if (beat_in) begin
-        cov_r <= cov_now - COV_W'(MAC_DWORDS);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (beat_in && cov_now >= 0 && cov_now < COV_W'(MAC_DWORDS)) begin
-        digest1_r <= i_rx.data[32*digest_index+:32];
-      end
-      if (b1_valid_r && b1_r.eop) begin
-        digest2_r <= digest1_r;
-      end
-    end
-
-    tdy_crc32 #(
-        .DWORDS    (MAC_DWORDS),
-        .SKIP_BYTES(4)
+    tdy_inb_chk_ecrc #(
+        .DW_CNT_W (DW_CNT_W),
+        .STP_LEN_W(STP_LEN_W)
     ) u_ecrc (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (beat_in),
-        .i_start (i_rx.sop),
-        .i_data  (crc_data),
-        .i_dwords(crc_dwords),
-        .o_state (crc_state)
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (beat_in),
+        .i_sop    (i_rx.sop),
+        .i_data   (i_rx.data),
+        .i_stp_len(stp_len_in),
+        .i_end    (b1_valid_r && b1_r.eop),
+        .o_bad    (ecrc_bad)
     );
-
-    // The digest is sent like the LCRC, the complemented reflected remainder
-    // with its low byte first.
-    assign ecrc_wire = ~crc_state;
-
-    assign ecrc_bad  = (ecrc_wire != digest2_r);
-
   end else begin : g_no_ecrc
     assign ecrc_bad = 1'b0;
   end
@@ -487,32 +429,23 @@ module tdy_inb_chk
     end
   end
 
-  // STAGE 3: ERROR AND OUTCOME
-  logic [31:0] mask_r;  // local copies for the trigger
-  logic [31:0] severity_r;
-  logic [1:0] dpc_en_r;
-  logic fence_r;
+  // STAGE 3: ERROR CLASS
   err_kind_e err_kind;
   logic [31:0] err_bit;
   logic acs_violation;
   logic ur_error;
-  logic drop;
   logic poisoned;
   tdy_route_e route_final;
   logic is_end;
   logic accepted;
-  logic fence_open;
-  logic err_trigger;
-  logic msg_trigger;
-  logic trigger;
-  logic commit;
+  logic trigger;  // also read by the fence proof harness
 
   assign is_end = b3_valid_r && b3_r.eop;
   assign accepted = is_end && b3_r.ok;
-  assign fence_open = !fence_r && !i_fence_close && !i_ovf_fence;
 
   assign acs_violation = h3_src_bad_r || (h3_at_bad_r && translation_block) || route_acs;
   assign ur_error = (route_base == ROUTE_UR) && !acs_violation;
+  assign poisoned = h3_hdr_r.dw0.ep || b3_ecrc_bad_r;
 
   always_comb begin
     if (b3_ecrc_bad_r) begin
@@ -542,81 +475,41 @@ module tdy_inb_chk
     endcase
   end
 
-  // Outcome by error and flow-control type
-  always_comb begin
-    drop = 1'b0;
-    poisoned = h3_hdr_r.dw0.ep || b3_ecrc_bad_r;
-    route_final = route_base;
-    if (err_kind == ERR_MALFORMED || route_base == ROUTE_DROP) begin
-      drop = 1'b1;
-    end else if (err_kind != ERR_NONE) begin
-      case (h3_fc_type_r)
-        FC_P: drop = 1'b1;
-        FC_NP: route_final = ROUTE_UR;
-        default: route_final = route_base;
-      endcase
-    end
-  end
-
-  // Containment trigger
-  assign err_trigger = (dpc_en_r != 2'd0) && |(err_bit & ~mask_r & (severity_r |{32{dpc_en_r[1]}}));
-  assign msg_trigger = (dpc_en_r != 2'd0) && (err_kind == ERR_NONE)
-      && ((h3_err_msg_sev_r == SEV_FATAL) || (h3_err_msg_sev_r == SEV_NONFATAL && dpc_en_r[1]));
-  assign trigger = accepted && fence_open && (err_trigger || msg_trigger);
-  assign commit = accepted && fence_open && !trigger && !drop;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mask_r <= '0;
-      severity_r <= '0;
-      dpc_en_r <= '0;
-      o_ovf_trigger_en <= 1'b0;
-    end else begin
-      mask_r <= i_port_ctl.unc_mask;
-      severity_r <= i_port_ctl.unc_severity;
-      dpc_en_r <= i_port_ctl.dpc_trigger_en;
-      o_ovf_trigger_en <= (dpc_en_r != 2'd0) && !mask_r[UNC_RX_OVERFLOW]
-          && (severity_r[UNC_RX_OVERFLOW] || dpc_en_r[1]);
-    end
-  end
-
-  // FENCE
-  tdy_dpc_reason_e trigger_reason;
-
-  always_comb begin
-    if (trigger && msg_trigger) begin
-      trigger_reason = (h3_err_msg_sev_r == SEV_FATAL) ? DPC_ERR_FATAL : DPC_ERR_NONFATAL;
-    end else begin
-      trigger_reason = DPC_UNC_ERROR;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_r <= 1'b0;
-      o_dpc_trigger <= 1'b0;
-      o_dpc_reason <= DPC_UNC_ERROR;
-    end else begin
-      if (trigger || i_fence_close || i_ovf_fence) begin
-        fence_r <= 1'b1;
-      end else if (i_fence_release) begin
-        fence_r <= 1'b0;
-      end
-      o_dpc_trigger <= trigger || i_ovf_fence;
-      o_dpc_reason  <= trigger_reason;
-    end
-  end
-
-  assign o_fence = fence_r;
+  // STAGE 3: OUTCOME AND FENCE
+  tdy_inb_chk_fence u_fence (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dl_up         (i_dl_up),
+      .i_unc_mask      (i_port_ctl.unc_mask),
+      .i_unc_severity  (i_port_ctl.unc_severity),
+      .i_dpc_trigger_en(i_port_ctl.dpc_trigger_en),
+      .i_accepted      (accepted),
+      .i_err_bit       (err_bit),
+      .i_fc_type       (h3_fc_type_r),
+      .i_route         (route_base),
+      .i_err_msg_sev   (h3_err_msg_sev_r),
+      .i_hdr           (h3_hdr_r),
+      .o_route         (route_final),
+      .o_trigger       (trigger),
+      .o_commit        (o_commit),
+      .o_ovf_trigger_en(o_ovf_trigger_en),
+      .i_fence_close   (i_fence_close),
+      .i_ovf_fence     (i_ovf_fence),
+      .i_fence_release (i_fence_release),
+      .o_fence         (o_fence),
+      .o_dpc_trigger   (o_dpc_trigger),
+      .o_dpc_reason    (o_dpc_reason),
+      .o_err_evt       (o_err_evt),
+      .o_err_msg_valid (o_err_msg_valid),
+      .o_err_msg       (o_err_msg)
+  );
 
   // OUTPUTS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_dl_up) begin
       o_beat_valid <= 1'b0;
-      o_commit <= 1'b0;
     end else begin
       o_beat_valid <= b3_valid_r;
-      o_commit <= commit;
     end
   end
 
@@ -631,26 +524,6 @@ module tdy_inb_chk
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err_evt <= '0;
-      o_err_msg_valid <= 1'b0;
-      o_err_msg <= '0;
-    end else begin
-      o_err_evt.cor <= '0;
-      o_err_evt.advisory <= 1'b0;
-      o_err_evt.unc <= (accepted && fence_open) ? err_bit : '0;
-      o_err_evt.hdr_valid <= accepted && fence_open && (err_kind != ERR_NONE);
-      if (accepted && fence_open && (err_kind != ERR_NONE)) begin
-        o_err_evt.hdr <= h3_hdr_r;
-      end
-      o_err_msg_valid <= accepted && fence_open && (h3_err_msg_sev_r != SEV_NONE)
-          && (err_kind == ERR_NONE);
-      o_err_msg.severity <= h3_err_msg_sev_r;
-      o_err_msg.source_id <= h3_hdr_r.dw1[31:16];
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_sop_outside_tlp :
@@ -661,79 +534,13 @@ module tdy_inb_chk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit |-> o_beat_valid && o_beat.eop && o_beat.ok);
 
-  a_no_commit_fenced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_r |-> !commit);
-
-  a_fence_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_r && !i_fence_release |=> fence_r);
-
   a_trigger_closes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |=> fence_r && o_dpc_trigger);
-
-  // Fence invariant: no TLP is committed into the receive buffer in the cycle
-  // after the fence was closed, the triggering TLP included. The one-expression
-  // form (a_fence_invariant) is below, for the proof in formal/fence.
-  a_fence_blocks_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_r || trigger |=> !o_commit);
-
-  a_release_opens :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fence_release && !(trigger || i_fence_close || i_ovf_fence) |=> !fence_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |=> o_fence && o_dpc_trigger);
 
   a_cpl_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b3_valid_r && h3_is_cpl_r |-> route_base == ROUTE_CPL
         || route_base != tdy_route_e'(4'(ROUTE_PEER0) + 4'(PORT)) && P2P_EN != 1'b0);
-
-  a_one_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_err_evt.unc));
-
-  a_no_error_unless_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !accepted |=> o_err_evt.unc == '0 && !o_err_msg_valid);
-`endif
-
-  // Fence properties of the proof in formal/fence, one expression each, also
-  // run in simulation
-`ifdef FORMAL
-  `define TDY_INB_CHK_PROOF
-`elsif SYNTHESIS
-`else
-  `define TDY_INB_CHK_PROOF
-`endif
-`ifdef TDY_INB_CHK_PROOF
-  logic fence_past_r;  // fence closed or a TLP triggered one cycle ago
-  logic close_past_r;  // any close request one cycle ago
-  logic release_past_r;
-  logic fence_prev_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fence_past_r   <= 1'b0;
-      close_past_r   <= 1'b0;
-      release_past_r <= 1'b0;
-      fence_prev_r   <= 1'b0;
-    end else begin
-      fence_past_r   <= fence_r || trigger;
-      close_past_r   <= trigger || i_fence_close || i_ovf_fence;
-      release_past_r <= i_fence_release;
-      fence_prev_r   <= fence_r;
-    end
-  end
-
-  a_fence_invariant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && fence_past_r));
-
-  a_trigger_not_committed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trigger && commit));
-
-  a_fence_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_past_r || fence_r);
-
-  a_fence_opens_on_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(fence_prev_r && !fence_r) || release_past_r);
-  `undef TDY_INB_CHK_PROOF
 `endif
 
 endmodule

@@ -32,6 +32,8 @@ tdy_fifo_ram.sv
 tdy_id_list.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_inb_chk_ecrc.sv
+tdy_inb_chk_fence.sv
 tdy_inb.sv
 tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
