@@ -325,3 +325,17 @@ covers the finding, or says that none does yet.
        three completions, released with no posted TLP after them);
        assertions ``a_retired_in_range``, ``a_retired_sound`` and
        ``a_retired_prompt`` against posted counts that never wrap
+   * - D9
+     - One endpoint sends MemRd of 64 bytes, each one AXI burst, behind a
+       long AXI read latency. The port stopped at 34 ARs outstanding against
+       the 128 of the requirements, because the completion builder's request
+       queue held 32 requests and its plan stages two more. With 512-byte
+       reads of one burst the 8 KB read-return buffer stopped it at 16.
+     - medium
+     - The request queue has one entry per read slot (128, in a RAM) and the
+       read-return buffer holds 128 bursts of 512 bytes (64 KB), so the
+       slots, ARIDs, buffer lines and queue entries each hold 128 bursts
+       whatever the split (Inbound writes and reads, Outstanding reads).
+     - ``inb_rd`` unit test, outstanding phases (64-byte and 512-byte reads
+       of one burst, 512-byte reads in 64-byte bursts, 3,000-cycle
+       latency: 128 ARs outstanding at once, completions in request order)

@@ -8,9 +8,15 @@ instance per port. It takes ``o_host_wr``, ``o_host_rd`` and ``o_ur`` from
 and builds the completions. ``tdy_axi_mst`` has one instance per manager
 (manager 0 serves ports 0 and 1, manager 1 ports 2 and 3) and arbitrates the
 two ports onto the AXI channels. ``tdy_inb`` is a thin top over the write path
-(``tdy_inb_wr``, with ``tdy_inb_wr_ret`` for B responses, retirement and the
-error log) and the read path (``tdy_inb_rd``, with the completion builder
-``tdy_inb_cplgen``).
+and the read path:
+
+* ``tdy_inb_wr`` takes the lines, rotates them into the staging buffer and
+  offers AW. ``tdy_inb_wr_xlat`` looks up and translates the window of each
+  TLP, ``tdy_inb_wr_w`` reads the staged lines onto W in AW order, and
+  ``tdy_inb_wr_ret`` handles B responses, retirement and the error log.
+* ``tdy_inb_rd`` splits the reads, issues AR and writes R into the
+  read-return buffer, and its completion builder ``tdy_inb_cplgen`` builds
+  every completion of the port.
 
 The receive ordering rules decide when a TLP reaches ``tdy_inb``
 (Inbound receive path, Ordering and dispatch). ``tdy_inb`` never reorders the
@@ -184,7 +190,8 @@ Read slots and the read-return buffer
 The head request is split into bursts by the rule above, applied to
 ``[S, E)``, one burst per cycle. Every burst needs one of ``READ_SLOTS``
 (128) read slots and as many lines of the read-return buffer
-(``RDBUF_BYTES``, 8 KB, 128 lines of one ``tdy_ram_1r1w``) as it has beats.
+(``RDBUF_BYTES``, one ``tdy_ram_1r1w`` of 64-byte lines) as it has beats.
+The buffer holds ``RDBUF_BYTES`` = 64 KB, 1,024 lines, by default.
 Both are allocated as rings in AR order, so the slot of the n-th burst of a
 port is n mod 128, and the lines of one request are consecutive in the ring.
 A burst whose slot or lines are still in use waits, and so do the bursts
@@ -252,11 +259,49 @@ accept any interleaving. Completions enter ``i_txc`` of the port's
 shares ``i_txc`` with the peer completions of ``tdy_p2p`` and merges the two at
 TLP boundaries, round robin.
 
-A request queue of 32 entries lies between the splitter and the builder, so
-at most 32 read requests are split and not yet fully answered, and 8 more
-wait in front of the splitter. An entry holds the request header for the
-completions and the error log, 163 bits in all, so the queue is kept in a
-``tdy_ram_1r1w`` through ``tdy_fifo_ram`` (see Memories and FIFOs).
+A request queue of ``READ_SLOTS`` (128) entries lies between the splitter and
+the builder, and 8 more requests wait in front of the splitter. A request
+enters the queue with its last AR and leaves it when its last completion is
+planned. An entry holds the request header for the completions and the error
+log, 163 bits in all, so the queue is kept in a ``tdy_ram_1r1w`` through
+``tdy_fifo_ram`` (see Memories and FIFOs).
+
+Outstanding reads
+~~~~~~~~~~~~~~~~~
+
+A port can have 128 AXI reads outstanding at once, whatever the burst size
+and however its requests split into bursts. R is never back-pressured, so
+every structure between the splitter and the completion that a burst holds
+from its AR until its data is consumed is sized for 128 bursts:
+
+===============================  ===========================  ==========================================
+Structure                        Size                         Holds
+===============================  ===========================  ==========================================
+Read slots, ARID bits 6:0        128                          one burst each, from AR to the scan
+Slot table (flip-flops)          128 x 20 bits                first line, length, beat count, done, error
+Read-return buffer               1,024 lines (64 KB)          128 bursts of 8 lines (512 bytes)
+Request queue of the builder     128 x 163 bits (RAM)         one request per slot
+Plan stages of the builder       2                            the completions being planned
+AR path of ``tdy_axi_mst``       one register per channel     no count, R routed by RID bit 7
+===============================  ===========================  ==========================================
+
+The worst cases are these:
+
+* Requests of one burst each (64 bytes, or up to 512 bytes aligned to the
+  burst size with MAX_BURST 3). Each outstanding AR belongs to a request in
+  the request queue or in the plan stages. A request with several
+  completions stays in the queue until its last completion is planned, so
+  128 outstanding requests can need all 128 entries. With 512-byte bursts
+  they also take all 1,024 lines.
+* Requests of several bursts (up to 64 bursts of 64 bytes for a 4 KB read).
+  They take fewer queue entries than slots, and the slots and lines bound
+  them as above.
+
+The bound holds while the completions keep up with the returned data.
+Requests whose data is back but whose completions wait for ``i_txc`` keep
+their queue entry and their lines. The link is then the limit, not the AXI
+latency. A buffer below ``READ_SLOTS`` x 512 bytes (the 4 KB of the layout
+build) bounds the outstanding bursts by its lines instead.
 
 UR completions
 ~~~~~~~~~~~~~~
@@ -416,7 +461,8 @@ B and R carry no ready towards the port. Peer completions from ``tdy_p2p``
 join ``i_txc`` when that unit is built.
 
 ``tdy_inb_rd`` has the parameters ``PORT``, ``RDBUF_BYTES`` (a power of two
-of lines) and ``READ_SLOTS`` (a power of two, at most 128), and these ports:
+of lines, 64 KB by default) and ``READ_SLOTS`` (a power of two, at most 128,
+also the depth of the request queue), and these ports:
 
 ====================================  =====  ============================================
 Signal (``tdy_inb_rd``)               Dir    Meaning
@@ -443,12 +489,14 @@ Figure                                         Value
 Writes in flight, 256 B at 200-cycle latency   about 16 TLPs per port, inside the 64-entry
                                                scoreboard and B FIFO
 W channel use, two ports at 90 %               8 of every 12.6 cycles
-Reads in flight, MRRS 512 at 300 cycles        about 6.6 KB of the 8 KB buffer, 80 cycles
-                                               of margin
+Reads in flight, MRRS 512 at 300 cycles        about 6.6 KB of the 64 KB buffer
 Read completion payload, one port, MRRS 512,   target 19.4 B/cycle (85 % of the link);
-MPS 256, 300-cycle R latency, ``i_txc``        25.5 B/cycle measured by
-always ready                                   ``make unit-inb_rd``
+MPS 256, 300-cycle R latency, ``i_txc``        62.7 to 62.9 B/cycle measured by
+always ready                                   ``make unit-inb_rd`` (seeds 1 to 4)
 ARs outstanding with 64-byte bursts            about 100 of 128 slots
+ARs outstanding, 64-byte and 512-byte reads    target 128; 128 measured by
+of one burst and 512-byte reads in 64-byte     ``make unit-inb_rd`` (seeds 1 to 4)
+bursts, 3,000-cycle R latency
 =============================================  ==========================================
 
 Assertions

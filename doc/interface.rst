@@ -20,7 +20,7 @@ Parameter         Default  Meaning
 ``HOTPLUG_EN``    1        Slot registers with presence and link-state change
 ``REPLAY_BYTES``  16384    Replay buffer per port
 ``RXQ_BYTES``     16384    Receive buffer per port
-``RDBUF_BYTES``   8192     Inbound read-return buffer per port
+``RDBUF_BYTES``   65536    Inbound read-return buffer per port
 ``CBUF_BYTES``    4096     Completion buffer per port
 ``PFIFO_BYTES``   2048     Transmit posted FIFO per port
 ``STAGE_BYTES``   1024     Inbound write staging buffer per port
@@ -98,6 +98,14 @@ Port                        Dir    Width  Notes
 The AR fields take the values of their AW counterparts: ``arlen``,
 ``arsize`` and ``arburst`` as above, ``arcache`` 0011b (0001b with No Snoop)
 and ``arprot`` 010b.
+
+A port has up to 128 reads outstanding on its manager, one for each ARID of
+its half (bits 6:0 from 0 to 127), with bursts of 64 to 512 bytes and however
+its TLPs are split. ``rready`` never falls for them, because the port
+reserves the space for the R data of every burst before its AR. The default
+``RDBUF_BYTES`` of 64 KB holds 128 bursts of 512 bytes. A smaller buffer (the
+layout build uses 4 KB) lowers the number of reads outstanding when the
+bursts are long.
 
 Every posted write of a port, with or without Relaxed Ordering, uses the
 port's single AWID and is issued in arrival order. The block therefore relies
