@@ -30,8 +30,8 @@ RAMs of one port
      - ``tdy_ram_1p``
    * - Read-return buffer
      - ``tdy_inb``
-     - 8 KB
-     - 128 x 512 bit
+     - 64 KB
+     - 1,024 x 512 bit
      - ``tdy_ram_1r1w``
    * - Completion buffer
      - ``tdy_cpl``
@@ -55,12 +55,13 @@ RAMs of one port
      - ``tdy_ram_1r1w``
    * - Read request queue
      - ``tdy_inb``
-     - 5,216 bit
-     - 32 x 163 bit
+     - 20,864 bit
+     - 128 x 163 bit
      - ``tdy_ram_1r1w`` in ``tdy_fifo_ram``
 
 The sizes are parameters of the units. The layout build uses two ports with
-every buffer at 4 KB.
+every buffer at 4 KB. The read request queue has one entry per read slot in
+every build.
 
 Wrapper behaviour
 -----------------
@@ -155,7 +156,7 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
      - 2 x ``fakeram7_256x256`` (two columns)
      - 2 x ``fakeram7_64x256``
    * - Read-return buffer
-     - 8 x ``fakeregfile_128x64``
+     - 64 x ``fakeregfile_128x64`` (8 columns, 8 rows)
      - 8 x ``fakeregfile_64x64``
    * - Completion buffer
      - 8 x ``fakeregfile_64x64``
@@ -170,8 +171,8 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
      - 12 x ``fakeregfile_32x46`` (half the words unused)
      - 8 x ``fakeregfile_64x64``
    * - Read request queue
-     - 4 x ``fakeregfile_32x46`` (21 bits unused)
-     - 4 x ``fakeregfile_32x46``
+     - 3 x ``fakeregfile_128x64`` (29 bits unused)
+     - 3 x ``fakeregfile_128x64``
 
 The Verilog models shipped with the platform do not match the ``fakeregfile``
 Liberty and LEF views, which have separate read and write ports (``rclk``,
@@ -261,7 +262,10 @@ port RAM. The same testbench is built twice, once with flip-flops and once with
      rtl/macros/*.sv rtl/tdy_fifo.sv rtl/tdy_fifo_ram.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv \
      dv/unit/common/tb_common.sv && /tmp/build_tx/common/Vtb_common +verilator+seed+1
 
-Add ``-DTDY_RAM_MACROS`` for the macro build. The assertions in ``tdy_fifo``
+Add ``-DTDY_RAM_MACROS`` for the macro build. The ``inb_rd`` unit test is
+also built both ways, so the read-return buffer (1,024 x 512 bit, eight rows
+of macros) and the read request queue run on the macro models under the
+read path's own traffic. The assertions in ``tdy_fifo``
 check the count bounds, that nothing is pushed when full or popped when empty,
 and that the count agrees with the pointers. For ``tdy_fifo_ram`` the model
 accepts a word up to two cycles late on the pop side and flags a longer wait.
