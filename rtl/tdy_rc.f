@@ -61,6 +61,8 @@ tdy_ram_1p.sv
 tdy_ram_1r1w.sv
 tdy_rc.sv
 tdy_regs.sv
+tdy_rxq_mark.sv
+tdy_rxq_fc.sv
 tdy_rxq.sv
 tdy_tag.sv
 tdy_tag_fwd.sv

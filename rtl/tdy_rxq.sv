@@ -598,134 +598,42 @@ module tdy_rxq
   assign o_cpl_stamp = head_pop_entry[FC_CPL].stamp;
 
   // PASSED MARKS
-  // Every NP and CPL TLP keeps its stamp in a ring from its commit until its
-  // first line leaves the head queue. Stamps in a ring never decrease, so the
-  // TLPs that the retirement or the issue pointer has passed form a prefix,
-  // counted from the ring head. Only the first stamp after the prefix is
-  // compared, one step a cycle, and it is never more than the posted TLPs in
-  // flight away from the pointer, so the count stays exact however many
-  // posted TLPs pass a waiting head.
-  localparam int unsigned RING_DEPTH[NUM_REGIONS] = '{
-      1,
-      NP_DEPTH + HEAD_DEPTH,
-      CPL_DEPTH + HEAD_DEPTH
-  };
-
-  function automatic logic reached(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
-    logic [STAMP_W-1:0] diff;
-    diff = a - b;
-    return !diff[STAMP_W-1];
-  endfunction
-
   logic [NUM_REGIONS-1:1] first_leave;  // first line of a TLP leaves a head queue
   logic [NUM_REGIONS-1:1] ring_retired;
   logic [NUM_REGIONS-1:1] ring_issued;
+  logic [NUM_REGIONS-1:1] ring_head_first;
+  logic [NUM_REGIONS-1:1][STAMP_W-1:0] ring_head_stamp;
 
   assign first_leave = {
     o_cpl_valid && i_cpl_ready && o_cpl.sop, o_np_valid && i_np_ready && o_np.sop
   };
+  assign ring_head_first = {
+    head_pop_valid[FC_CPL] && head_pop_entry[FC_CPL].line.sop,
+    head_pop_valid[FC_NP] && head_pop_entry[FC_NP].line.sop
+  };
+  assign ring_head_stamp = {head_pop_entry[FC_CPL].stamp, head_pop_entry[FC_NP].stamp};
 
-  for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring
-    localparam int unsigned DEPTH = RING_DEPTH[r];
-    localparam int unsigned PTR_W = $clog2(DEPTH);
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-
-    logic [STAMP_W-1:0] stamp_r[DEPTH];
-    logic [PTR_W-1:0] wr_ptr_r;
-    logic [PTR_W-1:0] start_ptr_r;  // next TLP the read side starts
-    logic [PTR_W-1:0] head_ptr_r;
-    logic [COUNT_W-1:0] count_r;
-    logic [COUNT_W-1:0] started_r;  // started, first line not yet left
-    logic [COUNT_W-1:0] retired_r;  // passed by the retirement pointer
-    logic [COUNT_W-1:0] issued_r;  // passed by the issue pointer
-    logic push;
-    logic read_start;
-    logic leave_now;
-    logic [PTR_W-1:0] retired_idx;
-    logic [PTR_W-1:0] issued_idx;
-    logic retired_step;
-    logic issued_step;
-    logic [COUNT_W-1:0] count_nxt;
-    logic [COUNT_W-1:0] started_nxt;
-    logic [COUNT_W-1:0] retired_nxt;
-    logic [COUNT_W-1:0] issued_nxt;
-
-    function automatic logic [PTR_W-1:0] ring_next(input logic [PTR_W-1:0] ptr);
-      return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
-    endfunction
-
-    function automatic logic [PTR_W-1:0] ring_index(input logic [PTR_W-1:0] head,
-                                                    input logic [COUNT_W-1:0] offset);
-      logic [COUNT_W:0] sum;
-      sum = (COUNT_W + 1)'(head) + (COUNT_W + 1)'(offset);
-      return (sum >= (COUNT_W + 1)'(DEPTH)) ? PTR_W'(sum - (COUNT_W + 1)'(DEPTH)) : PTR_W'(sum);
-    endfunction
-
-    // Count after the head leaves, never below zero
-    function automatic logic [COUNT_W-1:0] after_leave(input logic [COUNT_W-1:0] passed,
-                                                       input logic step, input logic head_go);
-      logic [COUNT_W-1:0] sum;
-      sum = passed + COUNT_W'(step);
-      return (head_go && sum != '0) ? sum - COUNT_W'(1) : sum;
-    endfunction
-
-    assign push = dq_push[r] && dq_push_ready[r];
-    assign read_start = dq_pop[r];
-    assign leave_now = first_leave[r];
-
-    assign retired_idx = ring_index(head_ptr_r, retired_r);
-    assign issued_idx = ring_index(head_ptr_r, issued_r);
-    assign retired_step = (retired_r != count_r) && reached(i_retire_seq, stamp_r[retired_idx]);
-    assign issued_step = (issued_r != count_r) && reached(i_issue_seq, stamp_r[issued_idx]);
-
-    assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(leave_now);
-    assign started_nxt = started_r + COUNT_W'(read_start) - COUNT_W'(leave_now);
-    assign retired_nxt = after_leave(retired_r, retired_step, leave_now);
-    assign issued_nxt = after_leave(issued_r, issued_step, leave_now);
-
-    // Stamps of TLPs erased at link loss go with them
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        wr_ptr_r <= '0;
-        start_ptr_r <= '0;
-        head_ptr_r <= '0;
-        count_r <= '0;
-        started_r <= '0;
-        retired_r <= '0;
-        issued_r <= '0;
-      end else begin
-        if (leave_now) begin
-          head_ptr_r <= ring_next(head_ptr_r);
-        end
-        if (read_start) begin
-          start_ptr_r <= ring_next(start_ptr_r);
-        end
-        started_r <= started_nxt;
-        if (!i_dl_up) begin
-          wr_ptr_r  <= read_start ? ring_next(start_ptr_r) : start_ptr_r;
-          count_r   <= started_nxt;
-          retired_r <= (retired_nxt > started_nxt) ? started_nxt : retired_nxt;
-          issued_r  <= (issued_nxt > started_nxt) ? started_nxt : issued_nxt;
-        end else begin
-          if (push) begin
-            wr_ptr_r <= ring_next(wr_ptr_r);
-          end
-          count_r   <= count_nxt;
-          retired_r <= retired_nxt;
-          issued_r  <= issued_nxt;
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        stamp_r[wr_ptr_r] <= p_count_r;
-      end
-    end
-
-    assign ring_retired[r] = (retired_r != '0);
-    assign ring_issued[r]  = (issued_r != '0);
-  end
+  tdy_rxq_mark #(
+      .NP_DEPTH (NP_DEPTH + HEAD_DEPTH),
+      .CPL_DEPTH(CPL_DEPTH + HEAD_DEPTH),
+      .STAMP_W  (STAMP_W)
+  ) u_mark (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dl_up      (i_dl_up),
+      .i_push       (dq_push[NUM_REGIONS-1:1] & dq_push_ready[NUM_REGIONS-1:1]),
+      .i_read_start (dq_pop[NUM_REGIONS-1:1]),
+      .i_first_leave(first_leave),
+      .i_stamp      (p_count_r),
+      .i_retire_seq (i_retire_seq),
+      .i_issue_seq  (i_issue_seq),
+      .o_retired    (ring_retired),
+      .o_issued     (ring_issued),
+      .i_p_store    (store && cur_region == 2'(FC_P)),
+      .i_p_start    (dq_pop[FC_P]),
+      .i_head_first (ring_head_first),
+      .i_head_stamp (ring_head_stamp)
+  );
 
   assign o_np_retired  = ring_retired[FC_NP];
   assign o_np_issued   = ring_issued[FC_NP];
@@ -739,58 +647,22 @@ module tdy_rxq
   // verilator lint_on UNUSEDSIGNAL
 
   // CREDIT RETURN
-  // Returns gather per type, and each cycle one header credit goes out with
-  // every data credit gathered for its type.
-  logic [HDR_FC_W-1:0] hdr_pend_r[NUM_REGIONS];
-  logic [DATA_FC_W-1:0] data_pend_r[NUM_REGIONS];
-  logic [NUM_REGIONS-1:0] ret_sel;
-  logic ret_any;
-  logic [1:0] ret_type;
-
-  always_comb begin
-    ret_any  = 1'b0;
-    ret_type = '0;
-    for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
-      if (hdr_pend_r[r] != '0) begin
-        ret_any  = 1'b1;
-        ret_type = 2'(r);
-      end
-    end
-    ret_sel = '0;
-    ret_sel[ret_type] = ret_any;
-  end
-
-  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_pend
-    logic add_drop;
-    logic add_leave;
-    logic [DATA_FC_W-1:0] data_add;
-
-    assign add_drop = drop_return && (cur_region == 2'(r));
-    assign add_leave = leave[r] && !rd_old_r[r];
-    assign data_add = (add_drop && DATA_FINITE[r] ? DATA_FC_W'(tlp_credits) : '0)
-        + (add_leave && DATA_FINITE[r] ? DATA_FC_W'(pick_meta.credits) : '0);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_dl_up || !(HDR_FINITE[r] || DATA_FINITE[r])) begin
-        hdr_pend_r[r]  <= '0;
-        data_pend_r[r] <= '0;
-      end else begin
-        hdr_pend_r[r] <= hdr_pend_r[r] + HDR_FC_W'(add_drop) + HDR_FC_W'(add_leave)
-            - HDR_FC_W'(ret_sel[r]);
-        data_pend_r[r] <= (ret_sel[r] ? '0 : data_pend_r[r]) + data_add;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_dl_up) begin
-      o_fc_return <= '0;
-    end else begin
-      o_fc_return.valid <= ret_any;
-      o_fc_return.fc_type <= tdy_fc_type_e'(ret_type);
-      o_fc_return.data_credits <= data_pend_r[ret_type];
-    end
-  end
+  // A TLP that was being read when the link went down returns nothing.
+  tdy_rxq_fc #(
+      .HDR_FINITE (HDR_FINITE),
+      .DATA_FINITE(DATA_FINITE),
+      .CREDIT_W   (CREDIT_W)
+  ) u_fc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dl_up        (i_dl_up),
+      .i_drop_region  (cur_region),
+      .i_drop         (drop_return),
+      .i_drop_credits (tlp_credits),
+      .i_leave        (leave & ~rd_old_r),
+      .i_leave_credits(pick_meta.credits),
+      .o_fc_return    (o_fc_return)
+  );
 
   // OVERFLOW EVENT
   always_ff @(posedge i_clk) begin
@@ -902,117 +774,6 @@ module tdy_rxq
       o_cpl
   ));
 
-  // Posted counts that never wrap, for the passed marks
-  longint p_total_r;
-  longint p_popped_total_r;
-  longint retire_total_r;
-  longint issue_total_r;
-  logic [STAMP_W-1:0] retire_prev_r;
-  logic [STAMP_W-1:0] issue_prev_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p_total_r <= 0;
-      p_popped_total_r <= 0;
-      retire_total_r <= 0;
-      issue_total_r <= 0;
-      retire_prev_r <= '0;
-      issue_prev_r <= '0;
-    end else begin
-      if (!i_dl_up) begin
-        p_total_r <= p_popped_total_r;
-      end else if (store && cur_region == 2'(FC_P)) begin
-        p_total_r <= p_total_r + 1;
-      end
-      p_popped_total_r <= p_popped_total_r + longint'(dq_pop[FC_P]);
-      retire_total_r <= retire_total_r + longint'(STAMP_W'(i_retire_seq - retire_prev_r));
-      issue_total_r <= issue_total_r + longint'(STAMP_W'(i_issue_seq - issue_prev_r));
-      retire_prev_r <= i_retire_seq;
-      issue_prev_r <= i_issue_seq;
-    end
-  end
-
-  a_p_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) STAMP_W'(p_total_r) == p_count_r);
-
-  a_pointer_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    STAMP_W'(i_retire_seq - retire_prev_r) <= STAMP_W'(1)
-    && STAMP_W'(i_issue_seq - issue_prev_r) <= STAMP_W'(1));
-
-  a_retire_behind_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_total_r <= issue_total_r);
-
-  for (genvar r = 1; r < NUM_REGIONS; r++) begin : g_ring_check
-    localparam int unsigned DEPTH = RING_DEPTH[r];
-    localparam longint HALF = longint'(1) << (STAMP_W - 1);
-    longint total_r[DEPTH];
-    longint head_total;
-    longint retired_total;
-    longint issued_total;
-    logic head_first;
-    logic [STAMP_W-1:0] head_stamp;
-
-    always_ff @(posedge i_clk) begin
-      if (g_ring[r].push) begin
-        total_r[g_ring[r].wr_ptr_r] <= p_total_r;
-      end
-    end
-
-    assign head_total = total_r[g_ring[r].head_ptr_r];
-    assign retired_total = total_r[g_ring[r].retired_idx];
-    assign issued_total = total_r[g_ring[r].issued_idx];
-    assign head_stamp = head_pop_entry[r].stamp;
-    assign head_first = head_pop_valid[r] && head_pop_entry[r].line.sop;
-
-    a_ring_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].started_r <= g_ring[r].count_r && g_ring[r].retired_r <= g_ring[r].count_r && g_ring[r].issued_r <= g_ring[r].count_r);
-
-    a_ring_push_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].push |-> 32'(g_ring[r].count_r) < DEPTH);
-
-    a_ring_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_first |-> g_ring[r].count_r != '0
-                     && g_ring[r].stamp_r[g_ring[r].head_ptr_r] == head_stamp);
-
-    // The compared stamp is within half the stamp range of the pointer
-    a_retired_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].retired_r != g_ring[r].count_r
-      |-> retired_total > retire_total_r - HALF && retired_total <= retire_total_r + HALF);
-
-    a_issued_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].issued_r != g_ring[r].count_r
-      |-> issued_total > issue_total_r - HALF && issued_total <= issue_total_r + HALF);
-
-    // A mark is set only for a TLP the pointer has passed
-    a_retired_sound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].retired_r != '0 |-> head_total <= retire_total_r);
-
-    a_issued_sound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].issued_r != '0 |-> head_total <= issue_total_r);
-
-    // and at most a ring depth of posted TLPs after it passed
-    a_retired_prompt :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].count_r != '0 && retire_total_r > head_total + longint'(DEPTH)
-      |-> g_ring[r].retired_r != '0);
-
-    a_issued_prompt :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_ring[r].count_r != '0 && issue_total_r > head_total + longint'(DEPTH)
-      |-> g_ring[r].issued_r != '0);
-  end
-
-  a_pend_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_pend_r[0] != '1 && hdr_pend_r[1] != '1 && hdr_pend_r[2] != '1);
 `endif
 
   // Fence properties of the proof in formal/fence, one expression each, also

@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL tdy_pkg.sv tdy_regs_pkg.sv fv_ram_1p.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv
+read_slang -D FORMAL tdy_pkg.sv tdy_regs_pkg.sv fv_ram_1p.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk.sv tdy_rxq_mark.sv tdy_rxq_fc.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv
 prep -top tdy_fence_fv
 memory_map
 opt -fast
@@ -25,6 +25,8 @@ fv_ram_1p.sv
 ../../rtl/tdy_fifo.sv
 ../../rtl/tdy_inb_chk_dec.sv
 ../../rtl/tdy_inb_chk.sv
+../../rtl/tdy_rxq_mark.sv
+../../rtl/tdy_rxq_fc.sv
 ../../rtl/tdy_rxq.sv
 ../../rtl/tdy_dpc.sv
 tdy_fence_fv.sv
