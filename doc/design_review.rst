@@ -325,3 +325,20 @@ covers the finding, or says that none does yet.
        three completions, released with no posted TLP after them);
        assertions ``a_retired_in_range``, ``a_retired_sound`` and
        ``a_retired_prompt`` against posted counts that never wrap
+   * - D9
+     - Port 1's transmit side is held by withheld credits while its device
+       sends 512-byte peer reads to port 2, whose completion region is
+       nearly full of completions of the port's own reads. The peer
+       completions have no room reserved, wait in port 2's region for port 1
+       and overflow it, so a healthy port logs a receiver overflow and the
+       peer reads lose completions.
+     - high
+     - Own reads and peer reads reserve the worst case of their completions
+       (two lines per 64-byte block) from one pool of 129 completion-region
+       lines. A peer read goes to its target only while the pool has room and
+       one of 16 slots is free, and waits in ``tdy_p2p`` otherwise. Its room
+       comes back when its final completion leaves the buffer, at its drop
+       report, at a link loss, or after two completion-timeout periods
+       counted while no peer completion is held.
+     - ``rx`` unit test ``tb_room``; assertions ``a_pool_bound`` and
+       ``a_peer_sum``; top-level ``p2p_cpl_region``

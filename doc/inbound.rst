@@ -206,6 +206,13 @@ TLP after the overflow commits.
 Receive buffer
 --------------
 
+``tdy_rxq`` holds the RAM, the write and read sides, the descriptor and head
+queues and the free counts. Two parts are modules of their own:
+``tdy_rxq_mark`` keeps the stamp rings and the passed marks of the NP and CPL
+heads (Head judgement), and ``tdy_rxq_fc`` gathers the credit returns. The
+room of the completion region is kept by ``tdy_rxq_room`` in ``tdy_port``,
+because it follows requests on the transmit side.
+
 Regions
 ~~~~~~~
 
@@ -228,18 +235,20 @@ CPL         infinite      infinite      133    ``2 x CPL_BUF_LINES + NP_WRITE_SL
                                                = 132, and the spare line
 ==========  ============  ============  =====  ====================================
 
-The completion region holds what the port can have outstanding. Reads reserve
-completion-buffer lines (``CPL_BUF_LINES`` = 64, 4 KB) before they are sent,
-every completion of a read covers at least one reserved 64-byte block, and a
-completion of ``b`` blocks takes at most ``b + 1`` lines, so read completions
-never need more than twice the completion buffer. A configuration or I/O
-write holds one of at most ``NP_WRITE_SLOTS`` (4) non-posted write slots of its
-port until it is answered (Outbound path, Non-posted writes), and its
+The completion region holds what the port can have outstanding. Reads
+reserve completion-buffer lines (``CPL_BUF_LINES`` = 64, 4 KB) before they
+are sent, every completion of a read covers at least one reserved 64-byte
+block, and a completion of ``b`` blocks takes at most ``b + 1`` lines, so read
+completions never need more than twice the completion buffer. A configuration
+or I/O write holds one of at most ``NP_WRITE_SLOTS`` (4) non-posted write slots
+of its port until it is answered (Outbound path, Non-posted writes), and its
 completion takes one line. Outstanding reads of 4 KB completed in 64-byte
 pieces (128 lines) plus four outstanding configuration writes therefore fit.
-Completions that the port did not ask for (a device that sends them
-unprompted) are not bounded, and overflowing the region with them is a
-receiver overflow.
+Peer reads that ``tdy_p2p`` forwards to the port bring their completions into
+the same region, and they share its lines with the port's own reads under the
+rule of Completion-region room below. Completions that the port did not ask
+for (a device that sends them unprompted, or late) are not bounded, and
+overflowing the region with them is a receiver overflow.
 
 The same credits must be advertised by ``tdy_dll``. A region whose credits do
 not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
@@ -299,6 +308,80 @@ Committed lines are never written again until they have been read.
 A TLP that found no room is not written. When its end beat then has the
 commit flag set, ``tdy_rxq`` reports ``UNC_RX_OVERFLOW`` with the header.
 Otherwise nothing is logged.
+
+Completion-region room
+~~~~~~~~~~~~~~~~~~~~~~
+
+Completions carry no flow control, so the room for every completion that can
+arrive must be reserved before its request leaves. ``tdy_rxq_room``, one per
+port in ``tdy_port``, keeps one pool of completion-region lines for the
+port's own reads and for the peer reads the port carries. The pool is the
+region less one line per non-posted write slot, 133 - 4 = 129 lines, and each
+read reserves the worst case of its completions:
+
+==============  ==========================================  =====================================
+Request         Reserved when                               Lines
+==============  ==========================================  =====================================
+own read        ``tdy_tag`` takes it from ``tdy_axi_out``   2 x its completion-buffer lines
+peer read       the transmit NP merge takes it from         2 x the 64-byte blocks it touches,
+                ``tdy_p2p``                                 ``2 x (((A[5:2] + Length - 1) >> 4) + 1)``
+NP write        always                                      1 per slot, outside the pool
+==============  ==========================================  =====================================
+
+A completer splits a read at 64-byte boundaries at the finest (RCB 64), and a
+completion of ``b`` blocks takes at most ``b + 1`` lines, so the completions of
+a read never take more than two lines per block. A 4 KB peer read needs 128
+lines and fits an empty pool. Own reads reach at most 128 lines, so without
+peer reads they never wait for room.
+
+An own read goes to ``tdy_tag`` only while the pool has room for it and for a
+peer read offered to the port in the same cycle, so a stream of own reads
+cannot starve a waiting peer read. A peer read goes to the port only while the
+pool has room for it and one of the 16 peer-read slots is free. Until then it
+waits in the NP merge of ``tdy_p2p`` for its target, the port's own NP requests
+pass it in the transmit NP merge, and posted writes pass it on their own
+streams (Peer-to-peer routing, Room at the target).
+
+Room comes back at these events:
+
+=================================================  =========================================
+Event                                              Given back
+=================================================  =========================================
+``tdy_axi_out`` frees completion-buffer lines      2 lines per freed line
+``tdy_tag`` refuses an own read during a flush     its reservation, one cycle after the
+                                                   answer
+last line of the final completion of a peer read   the read's reservation, two cycles after
+read from the buffer                               the lines are free
+a peer read reported on ``o_peer_np_drop``         the read's reservation, two cycles later
+link loss                                          every peer read, one slot per cycle once a
+                                                   completion of the old link still being read
+                                                   has left
+completion timeout                                 a peer read live at two successive ends
+                                                   of the timeout period, one slot per cycle
+=================================================  =========================================
+
+A completion is final when its status is not SC, when it has no data, or
+when its Byte Count is at most the bytes it carries (``Length x 4 - Lower
+Address[1:0]``). Completions of one read reach the region in address order
+and leave it in order, so the final one leaves last. It is matched with its
+slot by requester ID and 10-bit tag, and so is a report. Containment disables
+the link, so its reads come back with the link loss.
+
+The timeout period is the port's completion timeout (``CTO``, 50 ms when 0).
+It advances only while no peer completion is held in the buffer, because a
+completion that waits for its requester's transmit side still needs the room
+of its read. A read that its device never answers therefore gives its room
+back within two periods counted while no peer completion waits. With
+``CTO`` DISABLE set, peer reads do not time out, as own reads do not, and
+their room comes back at the next link loss.
+
+A completion whose read has given its room back (after a timeout or a link
+loss), and a completion that matches no request, is unexpected for the
+region. It is stored when the region has room, and otherwise it is a receiver
+overflow as before. A device that answers later than two timeout periods can
+therefore overflow the region. Two live peer reads with the same requester ID
+and tag (a requester that reused a tag after its own timeout) give back the
+lower slot first.
 
 Reads and heads
 ~~~~~~~~~~~~~~~
@@ -534,10 +617,13 @@ Open points
 -----------
 
 * The CPL bound relies on the outbound side holding at most four non-posted
-  writes per port and reserving completion-buffer lines for reads. Peer
-  reads forwarded to a port bring completions that this bound does not
-  count, so a device that answers many peer reads at once can overflow the
-  region.
+  writes per port. Peer reads reserve the worst case of 64-byte splits, so a
+  port that carries many small peer reads runs out of its 16 slots, and a
+  512-byte read holds 16 to 18 lines even when its device answers in two
+  completions. No peer read rate is specified or measured.
+* A peer read that waits for room holds the NP merge of its target in
+  ``tdy_p2p``, so the peer reads of other sources to that target wait too,
+  and its own source's later reads to every target wait in its converter.
 * A peer write without RO waits until every earlier posted TLP of the port
   has retired, peer writes included, so back-to-back peer writes leave a gap
   of about two cycles between them at the P head.

@@ -506,6 +506,12 @@ a read that has left never marks the read that takes its slot. Because the
 requester reuses a tag only after the last completion, a completion never
 matches a later read with the same tag.
 
+The ring decides only whether a read is answered by ``tdy_p2p``. The room
+that a peer read holds in the completion region of its target is kept by
+``tdy_rxq_room`` and comes back with every link loss, reported or not, once the
+buffer has read out the completion of the old link it was reading (Inbound
+receive path, Completion-region room).
+
 ``o_peer_free`` is ``PEER_READS`` less the entries held, and 0 while the walk
 runs, so no new peer read joins the ring until every lost one is reported.
 ``tdy_ord_tx`` counts the peer reads it has granted but not yet handed over

@@ -148,6 +148,26 @@ completions of the source that wait behind those writes. The target's
 transmit stall timer bounds this wait (Transmit queues and arbitration, Stall
 timer).
 
+Room at the target
+------------------
+
+The completions of a peer read land in the completion region of the target's
+receive buffer and leave it only as fast as the requester's port sends them.
+A peer read is therefore handed to its target only while the target's
+completion region has room for every completion it can bring, two lines per
+64-byte block of the read. ``tdy_rxq_room`` in the target's ``tdy_port`` keeps
+that room in one pool with the port's own reads (Inbound receive path,
+Completion-region room). ``tdy_port`` gates the NP line of ``tdy_p2p`` with the
+room and a free slot, so the read waits in the NP merge register with its
+valid held, and the merge in ``tdy_port`` serves ``tdy_tag`` meanwhile. Posted
+writes and completions of the same source pass the waiting read on their own
+merges. A target that goes down while a read waits discards it there and the
+answer unit answers it, as for any read refused by a dead target.
+
+The read's room comes back when its final completion leaves the target's
+buffer, when ``tdy_ord_tx`` reports it on ``i_np_drop``, at a link loss of the
+target or after two completion-timeout periods of the target.
+
 Access control
 --------------
 
@@ -389,6 +409,8 @@ Not covered
 -----------
 
 - ``tdy_p2p`` is tested on its own. The port side (the completion split, the
-  queue merges and the drop reports) belongs to ``tdy_port``.
+  queue merges, the drop reports and the room gate) belongs to ``tdy_port``.
+  The room is tested by the ``rx`` unit test ``tb_room`` and at the top level
+  by ``p2p_cpl_region``.
 - The testbench's target queue reports at most 24 reads per flush, so the
   bound of 26 is not reached.

@@ -642,4 +642,29 @@ package tdy_pkg;
     logic            trigger_status;
   } tdy_dpc_sts_t;
 
+  // RECEIVE BUFFER REGIONS
+  // A TLP with k data credits fills ceil((7 + 4k) / 16) lines: token, four
+  // header DWs, digest and LCRC. A second line costs three credits and each
+  // further line four, so the worst case gives every header its second line
+  // first.
+  function automatic int unsigned tdy_rx_worst_lines(
+      input int unsigned hdr, input int unsigned data, input int unsigned max_credits);
+    int unsigned largest;
+    int unsigned second;
+    int unsigned extra;
+    largest = (7 + 4 * max_credits + 15) / 16;
+    second  = 0;
+    extra   = 0;
+    if (largest >= 2) begin
+      second = (data / 3 < hdr) ? data / 3 : hdr;
+    end
+    if (largest > 2) begin
+      extra = (data - 3 * second) / 4;
+      if (extra > second * (largest - 2)) begin
+        extra = second * (largest - 2);
+      end
+    end
+    return hdr + second + extra;
+  endfunction
+
 endpackage

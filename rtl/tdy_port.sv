@@ -124,6 +124,16 @@ module tdy_port
   localparam int unsigned ADV_CPL_HDR = 0;
   localparam int unsigned ADV_CPL_DATA = 0;
 
+  // Reads of the port and peer reads to it share the completion region less
+  // one line for each non-posted write the port may hold.
+  localparam int unsigned NP_WRITE_SLOTS = 4;
+  localparam int unsigned PEER_SLOTS = 16;
+  localparam int unsigned ROOM_LINES = RXQ_LINES - tdy_rx_worst_lines(
+      ADV_P_HDR, ADV_P_DATA, 256
+  ) - tdy_rx_worst_lines(
+      ADV_NP_HDR, ADV_NP_DATA, 2
+  ) - NP_WRITE_SLOTS;
+
   logic [15:0] requester_id;
   assign requester_id = {i_glb_ctl.root_bus, 5'(PORT), 3'd0};
 
@@ -235,6 +245,10 @@ module tdy_port
   logic                          cpl_valid;
   tdy_rx_line_t                  cpl_line;
   logic                          cpl_ready;
+  logic                          cpl_in;
+  logic                          cpl_left;
+  tdy_tlp_hdr_t                  cpl_left_hdr;
+  logic                          cpl_old;
 
   tdy_port_rx #(
       .NUM_PORTS   (NUM_PORTS),
@@ -300,7 +314,11 @@ module tdy_port
       .o_peer_cpl      (o_peer_cpl),
       .i_peer_cpl_ready(i_peer_cpl_ready),
       .o_cpl_taken     (cpl_taken),
-      .o_cpl_taken_hdr (cpl_taken_hdr)
+      .o_cpl_taken_hdr (cpl_taken_hdr),
+      .o_cpl_in        (cpl_in),
+      .o_cpl_left      (cpl_left),
+      .o_cpl_left_hdr  (cpl_left_hdr),
+      .o_cpl_old       (cpl_old)
   );
 
   // INBOUND DMA
@@ -374,6 +392,10 @@ module tdy_port
   tdy_tx_line_t tag_txn;
   logic         tag_txn_ready;
   logic         tx_stall;
+  logic         peer_room_ok;
+  logic         peer_txn_ready;
+
+  assign o_peer_txn_ready = peer_txn_ready && peer_room_ok;
 
   tdy_port_tx #(
       .ECRC_EN    (ECRC_EN),
@@ -398,9 +420,9 @@ module tdy_port
       .i_tag_txn_valid     (tag_txn_valid),
       .i_tag_txn           (tag_txn),
       .o_tag_txn_ready     (tag_txn_ready),
-      .i_peer_txn_valid    (i_peer_txn_valid),
+      .i_peer_txn_valid    (i_peer_txn_valid && peer_room_ok),
       .i_peer_txn          (i_peer_txn),
-      .o_peer_txn_ready    (o_peer_txn_ready),
+      .o_peer_txn_ready    (peer_txn_ready),
       .i_inb_txc_valid     (inb_txc_valid),
       .i_inb_txc           (inb_txc),
       .o_inb_txc_ready     (inb_txc_ready),
@@ -428,15 +450,20 @@ module tdy_port
   logic            dpc_flush;
   tdy_rsp_status_e dpc_flush_status;
   logic            walk_busy;
+  logic            own_room_ok;
+  logic            own_alloc;
+  logic            req_np_ready;
+
+  assign o_np_ready = req_np_ready && own_room_ok;
 
   tdy_port_req u_req (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_tick_1us        (i_tick_1us),
       .i_dl_up           (dl_up),
-      .i_np_valid        (i_np_valid),
+      .i_np_valid        (i_np_valid && own_room_ok),
       .i_np              (i_np),
-      .o_np_ready        (o_np_ready),
+      .o_np_ready        (req_np_ready),
       .o_tag_free        (o_tag_free),
       .o_txn_valid       (tag_txn_valid),
       .o_txn             (tag_txn),
@@ -458,9 +485,44 @@ module tdy_port
       .i_dpc_flush       (dpc_flush),
       .i_dpc_flush_status(dpc_flush_status),
       .o_walk_busy       (walk_busy),
+      .o_alloc_valid     (own_alloc),
       .o_fence_close     (cpl_fence_close),
       .o_tag_err_evt     (tag_err_evt),
       .o_cpl_err_evt     (cpl_err_evt)
+  );
+
+  // COMPLETION-REGION ROOM
+  tdy_rxq_room #(
+      .POOL_LINES(ROOM_LINES),
+      .SLOTS     (PEER_SLOTS)
+  ) u_room (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tick_1us       (i_tick_1us),
+      .i_dl_up          (dl_up),
+      .i_cto_disable    (i_port_ctl.cto_disable),
+      .i_cto_us         (i_port_ctl.cto_us),
+      .i_own_valid      (i_np_valid),
+      .i_own_lines      (i_np.lines),
+      .i_own_track      (i_np.track),
+      .i_own_ready      (req_np_ready),
+      .o_own_ok         (own_room_ok),
+      .i_own_alloc      (own_alloc),
+      .i_rsp_valid      (o_rsp_valid),
+      .i_rsp_track      (o_rsp.track),
+      .i_rsp_lines      (o_rsp.lines),
+      .i_line_free_valid(i_line_free_valid),
+      .i_line_free_count(i_line_free_count),
+      .i_peer_valid     (i_peer_txn_valid),
+      .i_peer_hdr       (i_peer_txn.hdr),
+      .o_peer_ok        (peer_room_ok),
+      .i_peer_take      (i_peer_txn_valid && o_peer_txn_ready),
+      .i_drop_valid     (o_peer_np_drop_valid),
+      .i_drop_hdr       (o_peer_np_drop),
+      .i_cpl_in_valid   (cpl_in),
+      .i_cpl_left_valid (cpl_left),
+      .i_cpl_left_hdr   (cpl_left_hdr),
+      .i_cpl_old        (cpl_old)
   );
 
   // CONTROL, ERRORS AND CONTAINMENT

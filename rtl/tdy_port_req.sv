@@ -36,6 +36,7 @@ module tdy_port_req
     input  logic                   i_dpc_flush,
     input  tdy_rsp_status_e        i_dpc_flush_status,
     output logic                   o_walk_busy,
+    output logic                   o_alloc_valid,       // oldest request given a tag
     output logic                   o_fence_close,
     output tdy_err_evt_t           o_tag_err_evt,
     output tdy_err_evt_t           o_cpl_err_evt
@@ -101,6 +102,8 @@ module tdy_port_req
       .i_crs_limit_us    (i_port_ctl.crs_limit_us),
       .o_err_evt         (o_tag_err_evt)
   );
+
+  assign o_alloc_valid = alloc_valid;
 
   // COMPLETIONS
   tdy_cpl u_cpl (

@@ -79,7 +79,13 @@ module tdy_port_rx
 
     // PEER COMPLETIONS TO tdy_dll
     output logic         o_cpl_taken,     // first line taken by the receive ordering for delivery
-    output tdy_tlp_hdr_t o_cpl_taken_hdr
+    output tdy_tlp_hdr_t o_cpl_taken_hdr,
+
+    // PEER COMPLETIONS TO tdy_rxq_room
+    output logic         o_cpl_in,        // committed to the receive buffer
+    output logic         o_cpl_left,      // last line read from the receive buffer
+    output tdy_tlp_hdr_t o_cpl_left_hdr,
+    output logic         o_cpl_old        // a completion of a lost link is still read
 );
 
   // RECEIVE CHECK STAGE
@@ -138,6 +144,13 @@ module tdy_port_rx
   logic                       rxq_cpl_issued;
   logic         [STAMP_W-1:0] issue_seq;
   logic                       rxq_cpl_ready;
+  logic                       rxq_cpl_in_valid;
+  tdy_route_e                 rxq_cpl_in_route;
+  logic                       rxq_cpl_left_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the route and the header of a completion that left are needed.
+  tdy_rx_desc_t               rxq_cpl_left;
+  // verilator lint_on UNUSEDSIGNAL
 
   tdy_rxq #(
       .LINES       (RXQ_LINES),
@@ -176,6 +189,11 @@ module tdy_port_rx
       .i_cpl_ready     (rxq_cpl_ready),
       .i_retire_seq    (o_retire_seq),
       .i_issue_seq     (issue_seq),
+      .o_cpl_in_valid  (rxq_cpl_in_valid),
+      .o_cpl_in_route  (rxq_cpl_in_route),
+      .o_cpl_left_valid(rxq_cpl_left_valid),
+      .o_cpl_left      (rxq_cpl_left),
+      .o_cpl_old       (o_cpl_old),
       .o_err_evt       (o_rxq_err_evt)
   );
 
@@ -261,5 +279,12 @@ module tdy_port_rx
   assign o_cpl_taken = rxq_cpl_valid && rxq_cpl_ready && rxq_cpl.sop && i_dl_up
       && (rxq_cpl.desc.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3});
   assign o_cpl_taken_hdr = rxq_cpl.desc.hdr;
+
+  // PEER COMPLETION IN AND LEFT
+  assign o_cpl_in = rxq_cpl_in_valid
+      && (rxq_cpl_in_route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3});
+  assign o_cpl_left = rxq_cpl_left_valid
+      && (rxq_cpl_left.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3});
+  assign o_cpl_left_hdr = rxq_cpl_left.hdr;
 
 endmodule

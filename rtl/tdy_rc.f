@@ -63,6 +63,7 @@ tdy_rc.sv
 tdy_regs.sv
 tdy_rxq_mark.sv
 tdy_rxq_fc.sv
+tdy_rxq_room.sv
 tdy_rxq.sv
 tdy_tag.sv
 tdy_tag_fwd.sv

@@ -52,34 +52,17 @@ module tdy_rxq
     input logic [STAMP_W-1:0] i_retire_seq,
     input logic [STAMP_W-1:0] i_issue_seq,
 
+    // COMPLETIONS IN AND OUT, TO tdy_rxq_room
+    output logic         o_cpl_in_valid,    // completion committed
+    output tdy_route_e   o_cpl_in_route,
+    output logic         o_cpl_left_valid,  // last line of a completion read
+    output tdy_rx_desc_t o_cpl_left,
+    output logic         o_cpl_old,         // completion from before a link loss still read
+
     output tdy_err_evt_t o_err_evt
 );
 
   // REGION SIZES
-  // A TLP with k data credits fills ceil((7 + 4k) / 16) lines: token, four
-  // header DWs, digest and LCRC. A second line costs three credits and each
-  // further line four, so the worst case gives every header its second line
-  // first.
-  function automatic int unsigned worst_lines(input int unsigned hdr, input int unsigned data,
-                                              input int unsigned max_credits);
-    int unsigned largest;
-    int unsigned second;
-    int unsigned extra;
-    largest = (7 + 4 * max_credits + 15) / 16;
-    second  = 0;
-    extra   = 0;
-    if (largest >= 2) begin
-      second = (data / 3 < hdr) ? data / 3 : hdr;
-    end
-    if (largest > 2) begin
-      extra = (data - 3 * second) / 4;
-      if (extra > second * (largest - 2)) begin
-        extra = second * (largest - 2);
-      end
-    end
-    return hdr + second + extra;
-  endfunction
-
   localparam int unsigned NP_MAX_CREDITS = 2;  // AtomicOp CAS, 32 bytes
   localparam int unsigned NUM_REGIONS = NUM_FC_TYPES;
   localparam int unsigned ADDR_W = $clog2(LINES);
@@ -88,10 +71,10 @@ module tdy_rxq
   localparam int unsigned CREDIT_W = 9;  // up to 256 data credits per TLP
   localparam int unsigned HALF_W = MAC_W;
 
-  localparam int unsigned P_NEED = worst_lines(ADV_P_HDR, ADV_P_DATA, MAX_PAYLOAD_CREDITS);
-  localparam int unsigned NP_NEED = worst_lines(ADV_NP_HDR, ADV_NP_DATA, NP_MAX_CREDITS);
+  localparam int unsigned P_NEED = tdy_rx_worst_lines(ADV_P_HDR, ADV_P_DATA, MAX_PAYLOAD_CREDITS);
+  localparam int unsigned NP_NEED = tdy_rx_worst_lines(ADV_NP_HDR, ADV_NP_DATA, NP_MAX_CREDITS);
   localparam bit CPL_INF = (ADV_CPL_HDR == 0) || (ADV_CPL_DATA == 0);
-  localparam int unsigned CPL_NEED = CPL_INF ? 2 * CPL_BUF_LINES + NP_WRITE_SLOTS : worst_lines(
+  localparam int unsigned CPL_NEED = CPL_INF ? 2 * CPL_BUF_LINES + NP_WRITE_SLOTS : tdy_rx_worst_lines(
       ADV_CPL_HDR, ADV_CPL_DATA, MAX_PAYLOAD_CREDITS
   );
   localparam int unsigned P_LINES = P_NEED;
@@ -298,6 +281,8 @@ module tdy_rxq
   end
 
   assign o_ovf_fence = ovf_block_r;
+  assign o_cpl_in_valid = store && (cur_region == 2'(FC_CPL));
+  assign o_cpl_in_route = i_desc.route;
 
   // Commit
   always_comb begin
@@ -426,6 +411,19 @@ module tdy_rxq
     dq_pop = '0;
     dq_pop[pick] = rd_go && pick_start;
   end
+
+  // A completion of the old link that leaves gives back no room, because its
+  // read's room went with the link. A TLP read while the link is down is one
+  // of them, as no TLP starts then.
+  logic rd_old_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_go) begin
+      rd_old_line_r <= rd_old_r[pick] || !i_dl_up;
+    end
+  end
+
+  assign o_cpl_old = rd_old_r[FC_CPL];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,6 +567,10 @@ module tdy_rxq
   end
 
   assign head_pop_ready = {i_cpl_ready, i_np_ready, i_p_ready};
+
+  // Its lines are free from this cycle on
+  assign o_cpl_left_valid = rd_valid_r && rd_eop_r && (rd_region_r == 2'(FC_CPL)) && !rd_old_line_r;
+  assign o_cpl_left = head_push_entry.line.desc;
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_head
     tdy_fifo #(
