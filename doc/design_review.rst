@@ -274,7 +274,9 @@ covers the finding, or says that none does yet.
        tag answered and does not report it. A completion handed over in the
        last DL_Active cycle is seen by the first walk step.
      - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
-       assertion ``a_answered_not_reported``; no top-level test
+       assertion ``a_answered_not_reported``; top-level ``p2p_cpl_ack_loss``
+       (the endpoint holds its Ack, link lost 0 to 300 cycles after the
+       completion left it)
    * - D5
      - A configuration request gets CRS and its retry is scheduled, but the
        transmit register is busy. The request times out and is answered, and

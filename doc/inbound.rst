@@ -383,6 +383,18 @@ therefore overflow the region. Two live peer reads with the same requester ID
 and tag (a requester that reused a tag after its own timeout) give back the
 lower slot first.
 
+The ``rx`` unit test ``tb_room`` (``make unit-rx``) drives ``tdy_rxq_room``
+with own requests that ``tdy_tag`` takes, allocates or refuses, with peer
+reads of 1 byte to 4 KB at any offset, and with their completions split at
+64 and 128 bytes, errors and reports. Its model holds each read's worst case,
+counted from its own walk over the 64-byte blocks, until its final completion
+is handed over, and checks at every take that the held reads fit 129 lines. It
+checks that own reads alone never wait, that a 4 KB read fits again after each
+phase (nothing leaks), that unanswered reads come back after two timeout
+periods but not while a peer completion is held, that a link loss gives every
+read back only after the old completion has been read, and that a late
+completion gives nothing back twice.
+
 Reads and heads
 ~~~~~~~~~~~~~~~
 
