@@ -274,7 +274,9 @@ covers the finding, or says that none does yet.
        tag answered and does not report it. A completion handed over in the
        last DL_Active cycle is seen by the first walk step.
      - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
-       assertion ``a_answered_not_reported``; no top-level test
+       assertion ``a_answered_not_reported``; top-level ``p2p_cpl_ack_loss``
+       (the endpoint holds its Ack, link lost 0 to 300 cycles after the
+       completion left it)
    * - D5
      - A configuration request gets CRS and its retry is scheduled, but the
        transmit register is busy. The request times out and is answered, and
@@ -339,3 +341,20 @@ covers the finding, or says that none does yet.
      - ``inb_rd`` unit test, outstanding phases (64-byte and 512-byte reads
        of one burst, 512-byte reads in 64-byte bursts, 3,000-cycle
        latency: 128 ARs outstanding at once, completions in request order)
+   * - D10
+     - Port 1's transmit side is held by withheld credits while its device
+       sends 512-byte peer reads to port 2, whose completion region is
+       nearly full of completions of the port's own reads. The peer
+       completions have no room reserved, wait in port 2's region for port 1
+       and overflow it, so a healthy port logs a receiver overflow and the
+       peer reads lose completions.
+     - high
+     - Own reads and peer reads reserve the worst case of their completions
+       (two lines per 64-byte block) from one pool of 129 completion-region
+       lines. A peer read goes to its target only while the pool has room and
+       one of 16 slots is free, and waits in ``tdy_p2p`` otherwise. Its room
+       comes back when its final completion leaves the buffer, at its drop
+       report, at a link loss, or after two completion-timeout periods
+       counted while no peer completion is held.
+     - ``rx`` unit test ``tb_room``; assertions ``a_pool_bound`` and
+       ``a_peer_sum``; top-level ``p2p_cpl_region``
