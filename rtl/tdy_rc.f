@@ -32,9 +32,13 @@ tdy_fifo_ram.sv
 tdy_id_list.sv
 tdy_inb_chk.sv
 tdy_inb_chk_dec.sv
+tdy_inb_chk_ecrc.sv
+tdy_inb_chk_fence.sv
 tdy_inb.sv
 tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
+tdy_inb_wr_w.sv
+tdy_inb_wr_xlat.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
 tdy_msg_irq.sv
@@ -61,6 +65,9 @@ tdy_ram_1p.sv
 tdy_ram_1r1w.sv
 tdy_rc.sv
 tdy_regs.sv
+tdy_rxq_mark.sv
+tdy_rxq_fc.sv
+tdy_rxq_room.sv
 tdy_rxq.sv
 tdy_tag.sv
 tdy_tag_fwd.sv
