@@ -44,9 +44,11 @@ read_slang names every module after its instance path, so the elaborated
 design has one module per instance. ``syn/units.py`` hashes the modules from
 the leaves up. Source locations are left out, Yosys's auto-numbered names are
 renumbered within the module, and a submodule counts by the hash of its own
-class. Instances with the same hash form one unit, named after the module and
-numbered when a module has several different units (``tdy_crc32_1`` to
-``tdy_crc32_3``). The four ports of the full build differ in a few constants,
+class. Instances with the same hash form one unit, named after the module, with
+the first six digits of the hash added when a module has several different
+units (``tdy_crc32_2bcacb``). The name of a unit then does not depend on the
+other units, which keeps unit files and their cache entries the same across
+runs. The four ports of the full build differ in a few constants,
 so most port units come in one class per port and the rest in one class for
 all four.
 

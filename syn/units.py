@@ -91,17 +91,15 @@ def main():
     def path(name):
         return "" if name == top else name.split("$", 1)[1].removeprefix(top + ".")
 
-    # Classes are named after their module, numbered where a module has several.
-    members = {}
-    for name in sorted(order, key=path):
-        members.setdefault(digest[name], []).append(name)
+    # Classes are named after their module, with the start of their hash where
+    # a module has several, so the name of a class does not depend on the others.
     per_module = {}
-    for key, names in members.items():
-        per_module.setdefault(base(names[0]), []).append(key)
+    for name in order:
+        per_module.setdefault(base(name), set()).add(digest[name])
     class_of_digest = {}
     for module, keys in per_module.items():
-        for index, key in enumerate(keys):
-            class_of_digest[key] = module if len(keys) == 1 else f"{module}_{index + 1}"
+        for key in keys:
+            class_of_digest[key] = module if len(keys) == 1 else f"{module}_{key[:6]}"
     class_of = {name: class_of_digest[digest[name]] for name in order}
     if class_of[top] != top:
         fail(f"top class {class_of[top]} is not named {top}")
