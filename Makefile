@@ -171,14 +171,21 @@ gate-test: $(GATE_TB_DIR)/Vtb
 	  > $(GATE_TB_DIR)/gate_smoke.log 2>&1 || { tail -n 20 $(GATE_TB_DIR)/gate_smoke.log; exit 1; }
 	grep '^PASS' $(GATE_TB_DIR)/gate_smoke.log
 
-# Reset from X in Icarus, which starts every net and flop unknown
-gate-x: $(GATE_DIR)/tdy_rc_gate.v
-	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tdy_gate_x rtl/tdy_pkg.sv $(GATE_DIR)/tdy_rc_gate.v \
-	  $(GATE_CELLS) $(GATE_MACROS) dv/gate/tdy_gate_x.sv \
-	  > $(GATE_DIR)/gate_x_build.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x_build.log; exit 1; }
-	vvp -n $(GATE_DIR)/gate_x.vvp > $(GATE_DIR)/gate_x.log 2>&1 || { tail -n 20 $(GATE_DIR)/gate_x.log; exit 1; }
-	cat $(GATE_DIR)/gate_x.log
-	grep -q '^PASS' $(GATE_DIR)/gate_x.log
+# Reset from X in Icarus, which starts every net and flop unknown, of the unit
+# instance GATE_X_UNIT (empty for the whole block) and every unit below it,
+# from the per-unit synthesis run in GATE_X_DIR
+GATE_X_DIR ?= $(GATE_DIR)/synth
+GATE_X_UNIT ?=
+GATE_X_OUT = $(GATE_X_DIR)/x_$(or $(subst ],,$(subst [,_,$(subst .,_,$(GATE_X_UNIT)))),top)
+
+gate-x:
+	python3 dv/gate/xcheck.py $(GATE_X_DIR) '$(GATE_X_UNIT)' $(GATE_X_OUT)
+	iverilog -g2012 -o $(GATE_X_OUT)/gate_x.vvp -s tdy_gate_x -f $(GATE_X_OUT)/netlists.f $(GATE_CELLS) \
+	  $(GATE_MACROS) $(GATE_X_OUT)/tdy_gate_x.v > $(GATE_X_OUT)/build.log 2>&1 \
+	  || { grep -v sorry $(GATE_X_OUT)/build.log | tail -n 20; exit 1; }
+	vvp -n $(GATE_X_OUT)/gate_x.vvp > $(GATE_X_OUT)/gate_x.log 2>&1 || { tail -n 20 $(GATE_X_OUT)/gate_x.log; exit 1; }
+	cat $(GATE_X_OUT)/gate_x.log
+	grep -q '^PASS' $(GATE_X_OUT)/gate_x.log
 
 # PYTHON TOOLS
 venv: $(VENV)/.done
