@@ -120,13 +120,27 @@ macro models of ``rtl/macros``.
 ports, so ``dv/gate/tdy_rc.sv`` wraps the two-port netlist in a four-port shell
 whose ports 2 and 3 never bring their link up. The test sets up ports 0 and 1
 alone, checks the BUILD register for two ports, reads the root port and
-endpoint IDs through ECAM, makes outbound writes and reads to both endpoints,
-which the reference model checks beat by beat, and sends inbound DMA writes
-from both endpoints, which the DMA model checks against host memory.
+endpoint IDs through ECAM, makes outbound writes and then reads to both
+endpoints, which the reference model checks beat by beat, and sends inbound
+DMA writes from both endpoints, which the DMA model checks against host
+memory.
 
-``make gate-x`` compiles the netlist in Icarus with ``dv/gate/tdy_gate_x.sv``.
-Every net, flip-flop and RAM word starts unknown, as nothing has an initial
-value. The testbench holds reset for 64 cycles with every input known and
-idle, releases it and checks for 512 cycles that no control output is X or
-Z: the AXI valid and ready outputs, APB ready, MAC transmit valid, the link
-retrain, hot reset and disable requests, the RAS interrupt and INTx.
+``GATE_UNITS`` selects how much of the design is at gate level. ``all`` (the
+default) takes the whole netlist. A list of units takes the netlists of those
+units from the layout build and keeps the RTL of the others, top included,
+with the shell passing the layout build's parameters to the RTL top. A listed
+unit must be the only unit of its module in the layout build, and every unit
+below it must be listed too, because a unit's netlist instantiates its
+children without parameters.
+
+``make gate-x`` checks reset from an unknown state in Icarus.
+``dv/gate/xcheck.py`` takes the unit instance ``GATE_X_UNIT`` of the run in
+``GATE_X_DIR`` (by default the whole layout build), collects its netlist and
+those of every unit below it and writes a testbench for its ports. Every net,
+flip-flop and RAM word starts unknown, as nothing has an initial value. The
+testbench holds reset for 64 cycles with every input at zero, releases it and
+checks for 512 cycles that no control output is X or Z. Control outputs are
+the outputs named for a valid, ready, interrupt, INTx or link request
+(retrain, hot reset, disable), and the fence, containment, link-up and
+free-tag flags of a port. Any X or Z fails the check. We ran it once with
+reset never asserted, on ``tdy_msg``, to see it fail.
