@@ -23,9 +23,10 @@ def statistics(lines, unit, units):
     macros = {}
     counted = 0
     for line in lines:
-        if match := re.fullmatch(r"\s+(\d+)\s+\S+\s+cells", line):
+        # The area column is left out when no cell of the module has an area.
+        if match := re.fullmatch(r"\s+(\d+)\s+(?:\S+\s+)?cells", line):
             total = int(match.group(1))
-        elif match := re.fullmatch(r"\s+(\d+)\s+\S+\s+(\S+)", line):
+        elif match := re.fullmatch(r"\s+(\d+)\s+(?:\S+\s+)?(\S+)", line):
             count, cell = int(match.group(1)), match.group(2)
             if cell in units:
                 counted += count
@@ -40,6 +41,8 @@ def statistics(lines, unit, units):
                 macros[cell] = macros.get(cell, 0) + count
         elif match := re.fullmatch(rf"\s+Chip area for (top )?module '\\{re.escape(unit)}': ([\d.]+)", line):
             area = float(match.group(2))
+    if area is None and cells == 0:
+        area = 0.0
     if total is None or area is None:
         fail(f"cell count or area of {unit} not found in its stat.txt")
     if counted != total:
