@@ -144,3 +144,43 @@ the outputs named for a valid, ready, interrupt, INTx or link request
 (retrain, hot reset, disable), and the fence, containment, link-up and
 free-tag flags of a port. Any X or Z fails the check. We ran it once with
 reset never asserted, on ``tdy_msg``, to see it fail.
+
+Runs of this release
+--------------------
+
+Every run below was made on a machine shared with the layout, mutant and
+test runs of other branches, with a load average near 30 on 8 cores, so the
+wall times are several times the CPU times.
+
+``make synth SYNTH_JOBS=3`` ran on the RTL at the start of this release's
+synthesis work, before the inbound read depth and receive queue split were
+merged. It found 103 distinct units for 255 unit instances. Splitting took
+under a minute, the unit jobs took 80 minutes, and the longest job was
+``tdy_axi_out_rd`` (21 minutes wall, 0.37 GB). No unit job needed more than
+0.37 GB, and OpenSTA needed about 6 GB for the linked netlist.
+
+Reset X checks (``make gate-x``) on instances of that full-build run, every
+one passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (unit)
+     - Control outputs checked
+     - Run time
+   * - ``u_regs`` (``tdy_regs``)
+     - ``o_apb_pready``, ``o_ras_irq``
+     - 26 s
+   * - ``g_mgr[0].u_mst`` (``tdy_axi_mst``)
+     - the five valid and ready outputs of each side
+     - 7 s
+   * - ``g_port[0].u_port.u_ctl`` (``tdy_port_ctl``)
+     - link retrain, hot reset and disable, INTx, the port interrupt, the
+       fences and nine others
+     - 13 s
+   * - ``g_port[0].u_port.u_dll`` (``tdy_dll``)
+     - ``o_mac_tx_valid`` and five others
+     - 1.5 min
+   * - ``u_axi_out`` (``tdy_axi_out``, 285,165 cells)
+     - the five AXI subordinate valid and ready outputs and four others
+     - 6.8 min
