@@ -154,8 +154,8 @@ wall times are several times the CPU times.
 
 ``make synth SYNTH_JOBS=3`` ran on the RTL at the start of this release's
 synthesis work, before the inbound read depth and receive queue split were
-merged. It found 103 distinct units for 255 unit instances. Splitting took
-under a minute, the unit jobs took 80 minutes, and the longest job was
+merged. It found 103 distinct units for 255 unit instances. Elaborating and
+splitting took 36 seconds, the unit jobs 78 minutes, and the longest job was
 ``tdy_axi_out_rd`` (21 minutes wall, 0.37 GB). No unit job needed more than
 0.37 GB, and OpenSTA needed about 6 GB for the linked netlist.
 
