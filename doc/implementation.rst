@@ -157,7 +157,24 @@ synthesis work, before the inbound read depth and receive queue split were
 merged. It found 103 distinct units for 255 unit instances. Elaborating and
 splitting took 36 seconds, the unit jobs 78 minutes, and the longest job was
 ``tdy_axi_out_rd`` (21 minutes wall, 0.37 GB). No unit job needed more than
-0.37 GB, and OpenSTA needed about 6 GB for the linked netlist.
+0.37 GB. OpenSTA took 18 minutes and was seen at 6.7 GB on the linked
+netlist, and the whole run took 96 minutes from the split to the report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells, flip-flops, area
+     - 2,335,358 cells, 369,677 flip-flops, 398,531 um2
+   * - RAM macros
+     - 334 (16 ``fakeram7_256x256``, 42 ``fakeregfile_128x64``, 260
+       ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
+   * - Setup at the slow corner, reset net ideal
+     - met on all 395,158 endpoints, worst slack +1,082 ps
+       (``u_axi_out.u_rret``), WNS 0 ps, TNS 0 ps
+
+No data path fails 320 MHz, so no RTL change was needed.
 
 Reset X checks (``make gate-x``) on instances of that full-build run, every
 one passed:
