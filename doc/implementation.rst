@@ -201,3 +201,24 @@ one passed:
    * - ``u_axi_out`` (``tdy_axi_out``, 285,165 cells)
      - the five AXI subordinate valid and ready outputs and four others
      - 6.8 min
+   * - ``g_port[0].u_port`` (``tdy_port``, 45 units, 449,536 cells)
+     - 25, among them MAC transmit valid, the link requests, INTx, the port
+       interrupt, the fence and the AXI manager and peer valid and ready
+       outputs
+     - 7.6 min
+
+Together these cover the units behind every control output of the block,
+for one port of four. The top itself holds no logic of its own (it has no
+cells), but the whole block was not checked in one run. ``tdy_p2p`` and
+ports 1 to 3 were not checked.
+
+The layout build's netlist (``make gate-netlist``) was started but not
+finished in this release: it was given one Yosys job beside the full-build
+run, and it was stopped with 6 of its 91 units mapped, to leave the machine
+to the other runs. So ``make gate-x`` and ``make gate-test`` have not run on
+the whole layout netlist. We measured Verilator on one large unit:
+``tdy_axi_out_wpack`` alone (67,101 cells) had not finished verilating after
+16 minutes wall time (2.6 minutes of CPU, 1.6 GB). The layout netlist has
+about ten times as many cells, so a whole-netlist model needs hours on this
+machine, and Icarus (54 seconds and 0.64 GB to compile the same unit) is the
+better tool for the whole netlist.
