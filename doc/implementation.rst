@@ -214,11 +214,11 @@ ports 1 to 3 were not checked.
 
 The layout build's netlist (``make gate-netlist``) was started but not
 finished in this release: it was given one Yosys job beside the full-build
-run, and it was stopped with 6 of its 91 units mapped, to leave the machine
+run, and it was stopped with 6 of its 90 units mapped, to leave the machine
 to the other runs. So ``make gate-x`` and ``make gate-test`` have not run on
 the whole layout netlist. We measured Verilator on one large unit:
 ``tdy_axi_out_wpack`` alone (67,101 cells) had not finished verilating after
 16 minutes wall time (2.6 minutes of CPU, 1.6 GB). The layout netlist has
-about ten times as many cells, so a whole-netlist model needs hours on this
+well over ten times as many cells, so a whole-netlist model needs hours on this
 machine, and Icarus (54 seconds and 0.64 GB to compile the same unit) is the
 better tool for the whole netlist.
