@@ -212,6 +212,18 @@ for one port of four. The top itself holds no logic of its own (it has no
 cells), but the whole block was not checked in one run. ``tdy_p2p`` and
 ports 1 to 3 were not checked.
 
+``make gate-test GATE_UNITS="tdy_ord_rx tdy_inb_wr tdy_inb_wr_ret"`` ran on
+the netlists of those three units from the layout build, in both ports,
+with the RTL of every other unit. They are the receive ordering and the
+inbound write path, about 45,000 cells per port (15,846, 26,034 and about
+3,600), and all of them lie on the path of the inbound DMA writes and of the
+completions of outbound reads. Netlists and RTL were those before the merge
+of the inbound read depth. Verilator took 73 minutes wall time for the
+model (3.5 minutes of CPU to verilate, 1.7 GB), and ``gate_smoke`` passed
+with seeds 1, 2 and 3 at the same cycle counts as the RTL model of the
+layout build, with 175 to 239 read beats, 20 write responses, 82 to 119
+TLPs and 37 DMA bursts checked.
+
 The layout build's netlist (``make gate-netlist``) was started but not
 finished in this release: it was given one Yosys job beside the full-build
 run, and it was stopped with 6 of its 90 units mapped, to leave the machine
