@@ -221,8 +221,8 @@ completions of outbound reads. Netlists and RTL were those before the merge
 of the inbound read depth. Verilator took 73 minutes wall time for the
 model (3.5 minutes of CPU to verilate, 1.7 GB), and ``gate_smoke`` passed
 with seeds 1, 2 and 3 at the same cycle counts as the RTL model of the
-layout build, with 175 to 239 read beats, 20 write responses, 82 to 119
-TLPs and 37 DMA bursts checked.
+layout build, with 175 to 239 read beats, 20 write responses and 82 to 119
+TLPs checked (and 37 DMA bursts with seed 1).
 
 The layout build's netlist (``make gate-netlist``) was started but not
 finished in this release: it was given one Yosys job beside the full-build
