@@ -80,8 +80,14 @@ synth-sta:
 PNR_UNIT ?= g_port[0].u_port.u_ctl.u_dpc
 PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 RDBUF_BYTES=4096
 PNR_CORES ?= $(JOBS)
-PNR_TAG = $(subst ],,$(subst [,_,$(subst .,_,$(PNR_UNIT))))
-PNR_DIR ?= $(abspath $(BUILD))/pnr/$(PNR_TAG)
+PNR_UTIL ?= 0.40
+# Flow settings of one attempt (NAME=VALUE ...), and its number
+PNR_SETTINGS ?=
+PNR_ATTEMPT ?= 1
+PNR_TAG ?= $(subst ],,$(subst [,_,$(subst .,_,$(PNR_UNIT))))$(if $(filter-out 1,$(PNR_ATTEMPT)),_a$(PNR_ATTEMPT))
+PNR_ROOT ?= $(abspath $(BUILD))/pnr
+PNR_DIR ?= $(PNR_ROOT)/$(PNR_TAG)
+PNR_LIST ?= syn/pnr_units.txt
 PNR_MACROS := $(shell sed -n 's|.*/\(fake[a-z0-9_x]*\)\.sv|\1|p' rtl/macros.f)
 PLATFORM_DIR_ASAP7 := $(FLOW_HOME)/platforms/asap7
 
@@ -91,24 +97,55 @@ PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) NUM_CORE
   PNR_DIE="$$(sed -n 's/^DIE_AREA=//p' $(PNR_DIR)/size.txt)" \
   PNR_CORE="$$(sed -n 's/^CORE_AREA=//p' $(PNR_DIR)/size.txt)" \
   PNR_MACRO_LEFS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lef/$(macro).lef)" \
-  PNR_MACRO_LIBS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lib/NLDM/$(macro).lib)"
+  PNR_MACRO_LIBS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lib/NLDM/$(macro).lib)" \
+  $(PNR_SETTINGS)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-synth pnr-resume pnr-report pnr-all pnr-all-stop
 pnr:
-	test -d "$(PLATFORM_DIR_ASAP7)"
 	rm -rf $(PNR_DIR)
+	$(MAKE) pnr-resume
+
+# Synthesis of one unit, kept once it has finished
+pnr-synth:
+	test -d "$(PLATFORM_DIR_ASAP7)"
 	mkdir -p $(PNR_DIR)/synth
-	cd $(PNR_DIR)/synth && SYNTH_UNIT='$(PNR_UNIT)' SYNTH_PARAMS='$(PNR_PARAMS)' TMPDIR=/tmp \
-	  yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- $(CURDIR)/$(RTL_F) $(PLATFORM_DIR_ASAP7) tdy_rc
-	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt > $(PNR_DIR)/size.txt
-	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) > $(PNR_DIR)/flow.log 2>&1
+	echo '$(PNR_UNIT)' > $(PNR_DIR)/unit.txt
+	echo '$(PNR_ATTEMPT) PNR_UTIL=$(PNR_UTIL) $(PNR_SETTINGS)' > $(PNR_DIR)/attempt.txt
+	test -f $(PNR_DIR)/synth/done || ( cd $(PNR_DIR)/synth && SYNTH_UNIT='$(PNR_UNIT)' SYNTH_PARAMS='$(PNR_PARAMS)' \
+	  TMPDIR=/tmp yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- $(CURDIR)/$(RTL_F) $(PLATFORM_DIR_ASAP7) tdy_rc )
+	touch $(PNR_DIR)/synth/done
+
+# The steps of one unit from where they stopped. The flow's own make takes up
+# at its first unfinished step.
+pnr-resume: pnr-synth
+	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt $(PNR_UTIL) > $(PNR_DIR)/size.txt
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) >> $(PNR_DIR)/flow.log 2>&1
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run > $(PNR_DIR)/sta.log 2>&1
 	python3 syn/pnr_report.py $(PNR_DIR)
 
-# Table of every unit laid out so far
+# Every unit of $(PNR_LIST), PNR_RUNS at a time, in the background. A unit is
+# skipped once it has a report or a recorded failure, so a second call goes on
+# where the first stopped. Progress is in $(PNR_ROOT)/all.log.
+PNR_RUNS ?= 2
+PNR_RUN_CORES ?= 2
+PNR_MEMORY_GB ?= 12
+pnr-all:
+	mkdir -p $(PNR_ROOT)
+	! ( test -f $(PNR_ROOT)/all.pid && kill -0 $$(cat $(PNR_ROOT)/all.pid) 2> /dev/null )
+	setsid nohup python3 syn/pnr_all.py --list $(PNR_LIST) --root $(PNR_ROOT) --runs $(PNR_RUNS) \
+	  --cores $(PNR_RUN_CORES) --memory $(PNR_MEMORY_GB) $(PNR_ALL_ARGS) >> $(PNR_ROOT)/all.log 2>&1 < /dev/null & \
+	  echo $$! > $(PNR_ROOT)/all.pid
+	@echo "layout list running, pid $$(cat $(PNR_ROOT)/all.pid), log $(PNR_ROOT)/all.log"
+
+# Stops the list runner and the units it started; they resume on the next pnr-all.
+pnr-all-stop:
+	test -f $(PNR_ROOT)/all.pid
+	kill -TERM $$(cat $(PNR_ROOT)/all.pid)
+
+# Table of every unit of the list, laid out or not
 pnr-report:
-	python3 syn/pnr_report.py --table $(abspath $(BUILD))/pnr
+	python3 syn/pnr_report.py --table $(PNR_LIST) $(PNR_ROOT)
 
 # PYTHON TOOLS
 venv: $(VENV)/.done

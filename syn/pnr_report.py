@@ -5,7 +5,7 @@ import os
 import re
 import sys
 
-COLUMNS = ["unit", "cells", "area_um2", "util_pct", "setup_wc_ps", "hold_wc_ps", "setup_bc_ps", "hold_bc_ps",
+COLUMNS = ["unit", "module", "attempt", "cells", "area_um2", "util_pct", "setup_wc_ps", "hold_wc_ps", "setup_bc_ps", "hold_bc_ps",
            "drc", "power_mw", "result"]
 
 
@@ -20,6 +20,13 @@ def metric(data, key, path):
     if key not in data:
         sys.exit(f"{path}: no {key}")
     return data[key]
+
+
+def read_text(path, default):
+    if not os.path.exists(path):
+        return default
+    with open(path) as handle:
+        return handle.read().strip() or default
 
 
 def unit_report(pnr_dir):
@@ -46,7 +53,9 @@ def unit_report(pnr_dir):
     errors = int(metric(finish, "finish__flow__errors__count", finish_path))
     met = drc == 0 and errors == 0 and min(slack.values()) >= 0
     row = {
-        "unit": tag,
+        "unit": read_text(os.path.join(pnr_dir, "unit.txt"), tag),
+        "module": read_text(os.path.join(pnr_dir, "synth", "top.txt"), "-"),
+        "attempt": read_text(os.path.join(pnr_dir, "attempt.txt"), "1").split()[0],
         "cells": int(metric(finish, "finish__design__instance__count__stdcell", finish_path)),
         "area_um2": f"{float(metric(finish, 'finish__design__instance__area', finish_path)):.1f}",
         "util_pct": f"{100 * float(metric(finish, 'finish__design__instance__utilization', finish_path)):.1f}",
@@ -66,22 +75,41 @@ def unit_report(pnr_dir):
     return met
 
 
-def table(pnr_root):
-    reports = sorted(glob.glob(os.path.join(pnr_root, "*", "report.txt")))
-    if not reports:
-        sys.exit(f"no unit report below {pnr_root}")
+def table(list_path, pnr_root):
+    """One line per attempt of every listed unit, with the state of those that have no figures."""
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    from pnr_all import parse_list, unit_tag
     print("\t".join(COLUMNS))
-    for path in reports:
-        with open(path) as handle:
-            lines = handle.read().splitlines()
-        if len(lines) != 2 or lines[0] != "\t".join(COLUMNS):
-            sys.exit(f"{path}: not a unit report")
-        print(lines[1])
+    for unit, attempts in parse_list(list_path):
+        for attempt in range(1, len(attempts) + 1):
+            work = os.path.join(pnr_root, unit_tag(unit, attempt))
+            path = os.path.join(work, "report.txt")
+            if os.path.exists(path):
+                with open(path) as handle:
+                    lines = handle.read().splitlines()
+                if len(lines) != 2 or lines[0] != "\t".join(COLUMNS):
+                    sys.exit(f"{path}: not a unit report")
+                print(lines[1])
+                continue
+            if not os.path.isdir(work):
+                if attempt == 1:
+                    print("\t".join([unit, "-", "1"] + ["-"] * (len(COLUMNS) - 4) + ["not run"]))
+                continue
+            state = read_text(os.path.join(work, "state.txt"), "stopped")
+            cells = "-"
+            stat = os.path.join(work, "synth", "stat.txt")
+            if os.path.exists(stat):
+                with open(stat) as handle:
+                    match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", handle.read(), re.M)
+                if match:
+                    cells = f"{match.group(1)} (synthesis)"
+            module = read_text(os.path.join(work, "synth", "top.txt"), "-")
+            print("\t".join([unit, module, str(attempt), cells] + ["-"] * (len(COLUMNS) - 5) + [state]))
 
 
 def main():
     if sys.argv[1] == "--table":
-        table(sys.argv[2])
+        table(sys.argv[2], sys.argv[3])
         return
     if not unit_report(sys.argv[1]):
         sys.exit("layout misses its targets")

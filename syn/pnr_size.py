@@ -3,13 +3,13 @@ import math
 import re
 import sys
 
-UTILIZATION = 0.40  # standard cells and macros over core area
 MARGIN = 2.0  # um between die and core edge
 PINS_PER_UM = 6.0  # pin slots on M4 and M5 at the flow's spacing, with room to spare
 
 
 def main():
     netlist, stat = sys.argv[1], sys.argv[2]
+    utilization = float(sys.argv[3]) if len(sys.argv) > 3 else 0.40  # cells and macros over core area
     with open(stat) as handle:
         match = re.search(r"Chip area for (?:top )?module '\S+': ([0-9.]+)", handle.read())
     if not match:
@@ -27,7 +27,7 @@ def main():
         pins += bits * len(names.split(","))
     if pins == 0:
         sys.exit(f"{netlist}: no ports found")
-    side = max(math.sqrt(area / UTILIZATION), pins / PINS_PER_UM / 4)
+    side = max(math.sqrt(area / utilization), pins / PINS_PER_UM / 4)
     side = math.ceil(side + 2 * MARGIN)
     print(f"DIE_AREA=0 0 {side} {side}")
     print(f"CORE_AREA={MARGIN} {MARGIN} {side - MARGIN} {side - MARGIN}")

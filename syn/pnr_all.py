@@ -1,0 +1,304 @@
+"""Layout of every unit of the list, a few at a time, going on where the last call stopped."""
+import argparse
+import glob
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+CELL_LIMIT = 40000  # units past this are laid out by their submodules
+POLL_SECONDS = 20
+
+
+def log(message):
+    print(time.strftime("%Y-%m-%d %H:%M:%S"), message, flush=True)
+
+
+# LIST
+def parse_list(path):
+    """Units in order, each with the flow settings of its first and optional second attempt."""
+    units = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split("|")
+            head = fields[0].split()
+            attempts = [head[1:]] + [field.split() for field in fields[1:]]
+            if len(attempts) > 2:
+                sys.exit(f"{path}:{number}: more than two attempts")
+            for settings in attempts:
+                for setting in settings:
+                    if not re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", setting):
+                        sys.exit(f"{path}:{number}: not a NAME=VALUE setting: {setting}")
+            units.append((head[0], attempts))
+    if not units:
+        sys.exit(f"{path}: no unit")
+    return units
+
+
+def unit_tag(unit, attempt):
+    tag = unit.replace(".", "_").replace("[", "_").replace("]", "")
+    return tag if attempt == 1 else f"{tag}_a{attempt}"
+
+
+def read_state(work):
+    path = os.path.join(work, "state.txt")
+    if not os.path.exists(path):
+        return ""
+    with open(path) as handle:
+        return handle.read().strip()
+
+
+def write_state(work, state):
+    with open(os.path.join(work, "state.txt"), "w") as handle:
+        handle.write(state + "\n")
+
+
+def finished(work):
+    """met, missed or failed once the attempt has ended, else empty."""
+    state = read_state(work)
+    if state.startswith("failed"):
+        return "failed"
+    if os.path.exists(os.path.join(work, "report.txt")):
+        with open(os.path.join(work, "report.txt")) as handle:
+            return handle.read().split("\n")[1].split("\t")[-1]
+    return ""
+
+
+# MEMORY
+def available_gb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1048576
+    sys.exit("/proc/meminfo: no MemAvailable")
+
+
+def tree_gb(root):
+    """Resident memory of a process and every process below it."""
+    children = {}
+    rss = {}
+    for stat in glob.glob("/proc/[0-9]*/stat"):
+        try:
+            with open(stat) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        pid = int(stat.split("/")[2])
+        children.setdefault(int(fields[1]), []).append(pid)
+        rss[pid] = int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+    total = 0
+    stack = [root]
+    while stack:
+        pid = stack.pop()
+        total += rss.get(pid, 0)
+        stack.extend(children.get(pid, []))
+    return total / 2**30
+
+
+def estimate_gb(cells):
+    # 20,000 cells took up to 9 GB on 8 cores and less on two
+    return 1.0 + cells / 4000
+
+
+def synth_cells(work):
+    path = os.path.join(work, "synth", "stat.txt")
+    with open(path) as handle:
+        match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", handle.read(), re.M)
+    if not match:
+        raise ValueError(f"{path}: no cell count")
+    return int(match.group(1))
+
+
+# STEPS
+def failed_step(work, tag):
+    """Name and first error of the step at which an attempt stopped."""
+    if not os.path.exists(os.path.join(work, "synth", "done")):
+        return "synthesis"
+    if not os.path.exists(os.path.join(work, "size.txt")) or os.path.getsize(os.path.join(work, "size.txt")) == 0:
+        return "size"
+    logs = os.path.join(work, "logs", "asap7", tag, "base")
+    if not os.path.exists(os.path.join(work, "results", "asap7", tag, "base", "6_final.odb")):
+        steps = [path for path in glob.glob(os.path.join(logs, "*.log")) if "pnr_sta" not in path]
+        if not steps:
+            return "flow (no step log)"
+        last = max(steps, key=os.path.getmtime)
+        with open(last, errors="replace") as handle:
+            error = re.search(r"\[ERROR ([A-Z]+-\d+)\]", handle.read())
+        step = os.path.basename(last)[:-4]
+        return f"{step} {error.group(1)}" if error else step
+    if not os.path.exists(os.path.join(logs, "pnr_sta.log")):
+        return "sta"
+    return "report"
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.units = parse_list(args.list)
+        self.lock = threading.Lock()
+        self.running = {}  # tag -> [process, estimate]
+        self.external = list(args.external)
+        self.stopping = False
+
+    def command(self, target, unit, attempt, settings):
+        tag = unit_tag(unit, attempt)
+        util = [setting.split("=", 1)[1] for setting in settings if setting.startswith("PNR_UTIL=")]
+        flow = [setting for setting in settings if not setting.startswith("PNR_UTIL=")]
+        command = ["make", "--no-print-directory", target, f"PNR_UNIT={unit}", f"PNR_ATTEMPT={attempt}",
+                   f"PNR_TAG={tag}", f"PNR_ROOT={self.args.root}", f"PNR_CORES={self.args.cores}",
+                   f"PNR_SETTINGS={' '.join(flow)}"]
+        if util:
+            command.append(f"PNR_UTIL={util[0]}")
+        return command
+
+    def run(self, tag, command, log_path, timeout):
+        with open(log_path, "a") as out:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       start_new_session=True)
+            with self.lock:
+                self.running[tag][0] = process
+            try:
+                return process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGTERM)
+                process.wait()
+                return None
+
+    def reserved_gb(self):
+        total = 0.0
+        for process, estimate in self.running.values():
+            measured = tree_gb(process.pid) if process else 0.0
+            total += max(estimate, measured)
+        for pid in self.external:
+            total += max(2.0, tree_gb(pid))
+        return total
+
+    def busy(self):
+        self.external = [pid for pid in self.external if os.path.exists(f"/proc/{pid}")]
+        return len(self.running) + len(self.external)
+
+    def wait_memory(self, tag, estimate):
+        """Waits until the unit fits in the budget beside the units already running."""
+        while not self.stopping:
+            with self.lock:
+                others = self.reserved_gb() - self.running[tag][1]
+                alone = len(self.running) == 1 and not self.external
+                fits = others + estimate <= self.args.memory and available_gb() >= min(estimate, 4.0) + 1.0
+                if fits or alone:
+                    self.running[tag][1] = estimate
+                    return True
+            time.sleep(POLL_SECONDS)
+        return False
+
+    def attempt(self, unit, attempt, settings):
+        tag = unit_tag(unit, attempt)
+        work = os.path.join(self.args.root, tag)
+        os.makedirs(work, exist_ok=True)
+        log_path = os.path.join(work, "run.log")
+        write_state(work, "running")
+        start = time.time()
+        log(f"start {unit} attempt {attempt} {' '.join(settings)}")
+
+        code = self.run(tag, self.command("pnr-synth", unit, attempt, settings), log_path, 3600)
+        if code == 0:
+            try:
+                cells = synth_cells(work)
+            except ValueError as error:
+                write_state(work, f"failed synthesis {error}")
+                return
+            if cells > CELL_LIMIT:
+                write_state(work, f"failed size {cells} cells after synthesis, past {CELL_LIMIT}")
+                log(f"end {unit} attempt {attempt}: {cells} cells, laid out by its submodules")
+                return
+            if not self.wait_memory(tag, estimate_gb(cells)):
+                return
+            remaining = self.args.timeout * 60 - (time.time() - start)
+            code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path, max(remaining, 60))
+        if self.stopping:
+            return
+        minutes = (time.time() - start) / 60
+        if code is None:
+            write_state(work, f"failed {failed_step(work, tag)} time-out after {self.args.timeout} min")
+        elif os.path.exists(os.path.join(work, "report.txt")):
+            write_state(work, finished(work))
+        else:
+            write_state(work, f"failed {failed_step(work, tag)}")
+        log(f"end {unit} attempt {attempt} after {minutes:.0f} min: {read_state(work)}")
+
+    def worker(self, unit, attempt, settings):
+        tag = unit_tag(unit, attempt)
+        try:
+            self.attempt(unit, attempt, settings)
+        except Exception as error:  # recorded, so the list goes on
+            write_state(os.path.join(self.args.root, tag), f"failed runner {type(error).__name__}: {error}")
+            log(f"end {unit} attempt {attempt}: runner error {error}")
+        finally:
+            with self.lock:
+                del self.running[tag]
+
+    def next_attempt(self):
+        """First attempts in list order, then the second attempts of units that missed or failed."""
+        for attempt in (1, 2):
+            for unit, attempts in self.units:
+                if attempt > len(attempts):
+                    continue
+                tag = unit_tag(unit, attempt)
+                if tag in self.running:
+                    continue
+                if attempt == 2 and finished(os.path.join(self.args.root, unit_tag(unit, 1))) not in ("missed", "failed"):
+                    continue
+                if finished(os.path.join(self.args.root, tag)):
+                    continue
+                return unit, attempt, attempts[attempt - 1]
+        return None
+
+    def stop(self, *_):
+        self.stopping = True
+        with self.lock:
+            for process, _estimate in self.running.values():
+                if process and process.poll() is None:
+                    os.killpg(process.pid, signal.SIGTERM)
+        log("stopped; the units that were running go on at the next call")
+        os._exit(1)
+
+    def main(self):
+        signal.signal(signal.SIGTERM, self.stop)
+        signal.signal(signal.SIGINT, self.stop)
+        log(f"list {self.args.list}: {len(self.units)} units, {self.args.runs} at a time, "
+            f"{self.args.cores} cores each, {self.args.memory} GB")
+        while True:
+            with self.lock:
+                work = self.next_attempt()
+                free = self.busy() < self.args.runs
+                if work and free:
+                    unit, attempt, settings = work
+                    self.running[unit_tag(unit, attempt)] = [None, 2.0]
+                    threading.Thread(target=self.worker, args=work, daemon=True).start()
+                    continue
+                if not work and not self.running:
+                    break
+            time.sleep(POLL_SECONDS)
+        log("list done")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--runs", type=int, default=2)
+    parser.add_argument("--cores", type=int, default=2)
+    parser.add_argument("--memory", type=float, default=12.0, help="GB for every unit running at once")
+    parser.add_argument("--timeout", type=int, default=180, help="minutes for one attempt")
+    parser.add_argument("--external", type=int, action="append", default=[],
+                        help="pid of a layout started outside the list, which takes a run and its memory")
+    Runner(parser.parse_args()).main()
+
+
+if __name__ == "__main__":
+    main()
