@@ -116,10 +116,15 @@ pnr-synth:
 	touch $(PNR_DIR)/synth/done
 
 # The steps of one unit from where they stopped. The flow's own make takes up
-# at its first unfinished step.
+# at its first unfinished step. Its copy of the netlist keeps the netlist's
+# time, older than the step before it, so a finished synthesis step is marked
+# old to keep make from running every step again.
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_TAG)/base
 pnr-resume: pnr-synth
 	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt $(PNR_UTIL) > $(PNR_DIR)/size.txt
-	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) >> $(PNR_DIR)/flow.log 2>&1
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) \
+	  $$(test -f $(PNR_RESULTS)/1_synth.odb && echo -o $(PNR_RESULTS)/1_synth.odb -o $(PNR_RESULTS)/1_synth.sdc) \
+	  >> $(PNR_DIR)/flow.log 2>&1
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run > $(PNR_DIR)/sta.log 2>&1
 	python3 syn/pnr_report.py $(PNR_DIR)

@@ -244,6 +244,10 @@ class Runner:
 
     def next_attempt(self):
         """First attempts in list order, then the second attempts of units that missed or failed."""
+        try:
+            self.units = parse_list(self.args.list)  # the list may be edited while the runner goes on
+        except SystemExit as error:
+            log(f"list not read again: {error}")
         for attempt in (1, 2):
             for unit, attempts in self.units:
                 if attempt > len(attempts):

@@ -6,7 +6,7 @@ import re
 import sys
 
 COLUMNS = ["unit", "module", "attempt", "cells", "area_um2", "util_pct", "setup_wc_ps", "hold_wc_ps", "setup_bc_ps", "hold_bc_ps",
-           "drc", "power_mw", "result"]
+           "drc", "unrouted", "antenna", "power_mw", "result"]
 
 
 def load_json(path):
@@ -40,8 +40,12 @@ def unit_report(pnr_dir):
     if not os.path.exists(sta_path):
         sys.exit(f"missing report: {sta_path}")
     slack = {}
+    unrouted = None
     with open(sta_path) as handle:
         for line in handle:
+            match = re.match(r"^unrouted (\d+)$", line.strip())
+            if match:
+                unrouted = int(match.group(1))
             match = re.match(r"^slack (WC|BC) (setup|hold) (-?[0-9.]+(?:e[-+]?\d+)?)$", line.strip())
             if match:
                 slack[(match.group(1), match.group(2))] = float(match.group(3))
@@ -49,9 +53,12 @@ def unit_report(pnr_dir):
         for check in ("setup", "hold"):
             if (corner, check) not in slack:
                 sys.exit(f"{sta_path}: no {check} slack at {corner}")
+    if unrouted is None:
+        sys.exit(f"{sta_path}: no unrouted net count")
     drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    antenna = int(metric(route, "detailedroute__antenna__violating__nets", route_path))
     errors = int(metric(finish, "finish__flow__errors__count", finish_path))
-    met = drc == 0 and errors == 0 and min(slack.values()) >= 0
+    met = drc == 0 and unrouted == 0 and antenna == 0 and errors == 0 and min(slack.values()) >= 0
     row = {
         "unit": read_text(os.path.join(pnr_dir, "unit.txt"), tag),
         "module": read_text(os.path.join(pnr_dir, "synth", "top.txt"), "-"),
@@ -64,6 +71,8 @@ def unit_report(pnr_dir):
         "setup_bc_ps": f"{slack[('BC', 'setup')]:.1f}",
         "hold_bc_ps": f"{slack[('BC', 'hold')]:.1f}",
         "drc": drc,
+        "unrouted": unrouted,
+        "antenna": antenna,
         "power_mw": f"{1000 * float(metric(finish, 'finish__power__total', finish_path)):.3f}",
         "result": "met" if met else "missed",
     }
