@@ -1,0 +1,99 @@
+Implementation
+==============
+
+Layout
+------
+
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, in
+the layout build: two ports, 4 KB replay and read-return buffers, every
+other parameter at its default. The receive buffer keeps 16 KB, because its
+completion region is sized by the outstanding reads of the completion buffer.
+A unit is one instance of the layout build, named by its path below
+``tdy_rc`` (for example ``g_port[0].u_port.u_req.u_cpl``). Every unit is
+taken through the flow with one configuration (``syn/pnr.mk``) and one SDC
+(``syn/pnr.sdc``).
+
+Flow
+~~~~
+
+``syn/synth.tcl`` reads the whole layout build, keeps the one instance with
+the parameters it has there, flattens and maps it. The flow takes that
+netlist through ``SYNTH_NETLIST_FILES``, because its own synthesis script
+calls a Yosys command that the installed Yosys does not have. The RAM
+macros have no layout of their own in the platform and are placed as
+blocks from their LEF.
+
+``syn/pnr_size.py`` sizes a square die for 40 % utilisation of standard
+cells and macros, or for the unit's pins, whichever is larger. Most small
+units are pin-bound, so their utilisation is far below 40 %. After the flow,
+``syn/pnr_sta.tcl`` loads the routed unit with its extracted parasitics,
+reports the worst setup and hold slack at the slow (WC) and fast (BC)
+corners and counts the nets of two or more pins that have no wire.
+``syn/pnr_report.py`` writes the unit's line. It fails on a missing report
+or an unparsed line.
+
+A unit is met when all of the following hold:
+
+- every net of two or more pins has a wire
+- the detailed router ends with no DRC violation and no antenna violation
+- setup and hold slack are not negative at WC and at BC
+- the flow logs no error
+
+Constraints
+~~~~~~~~~~~
+
+The clock is 320 MHz (3,125 ps) at every corner. A unit's neighbours
+register their outputs, so every input and output has a maximum delay of
+900 ps, which leaves 2.2 ns inside as at the top level, and a minimum delay of
+50 ps, a clock-to-output with no route. There is no false path and no
+multicycle path.
+
+The port delays are taken from the clock at one of the unit's own
+flip-flops, because its neighbours hang on the same clock tree. Taken from
+the clock port, every short input path would miss hold by the whole
+insertion delay of the tree, and the hold repair of ``tdy_axi_out_rret`` ran
+out of buffers that way.
+
+Running the list
+~~~~~~~~~~~~~~~~
+
+``syn/pnr_units.txt`` lists the units in the order they are laid out, each
+with the flow settings of a first attempt and, after a bar, of a second.
+``make pnr-all`` starts ``syn/pnr_all.py`` in the background, which lays
+out ``PNR_RUNS`` units at a time (two by default) on ``PNR_RUN_CORES``
+cores each (two by default). Progress goes to ``build/pnr/all.log``.
+
+- A unit starts only when its memory estimate (1 GB and 1 GB per 4,000
+  cells after synthesis) fits beside the units already running within
+  ``PNR_MEMORY_GB`` (12 GB), counting the measured memory of a running unit
+  where it is larger than its estimate. A unit that does not fit waits
+  until it can run alone.
+- A unit of more than 40,000 cells after synthesis is not laid out. It is
+  recorded as failed at the size step and laid out by its submodules, which
+  the list names.
+- An attempt ends met, missed or failed. A failed attempt records its step
+  and first error code in ``state.txt`` and is not run again. An attempt
+  that runs past 180 minutes is stopped and recorded as failed.
+- The second attempt of a unit runs only when its first missed or failed,
+  after the first attempts of every other unit.
+- ``make pnr-all-stop`` stops the runner and its units. The next
+  ``make pnr-all`` takes every unfinished attempt up at the flow step where it
+  stopped, and skips every attempt that has ended.
+- ``make pnr-report`` prints a line for every attempt of the list: its
+  figures, or its state when it has none.
+
+``make pnr PNR_UNIT=PATH`` still lays out one unit from scratch, and
+``make pnr-resume PNR_UNIT=PATH`` takes it up where it stopped.
+
+Units
+~~~~~
+
+Only the first port is listed. The second port's instances are the same
+modules with the same parameters, apart from ``PORT``, which sets the port
+number in the configuration header and selects the own port's bridge.
+Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
+``g_mgr[1].u_mst`` is the same module with the same parameters.
+
+The list puts first the units that were not changed in this release. The
+units that were changed are laid out on the merged RTL at the end, and the
+parents after their parts.
