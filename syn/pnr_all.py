@@ -101,9 +101,21 @@ def tree_gb(root):
     return total / 2**30
 
 
-def estimate_gb(cells):
-    # 20,000 cells took up to 9 GB on 8 cores and less on two
-    return 1.0 + cells / 4000
+def estimate_gb(cells, side):
+    # The detailed router takes most, about 1 GB per 3,000 um2 of die on two
+    # cores (4.4 GB for a pin-bound die of 107 um with 3,900 cells).
+    return 1.0 + max(cells / 4000, side * side / 3000)
+
+
+def die_side(work, settings):
+    util = [setting.split("=", 1)[1] for setting in settings if setting.startswith("PNR_UTIL=")] or ["0.40"]
+    output = subprocess.run([sys.executable, os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr_size.py"),
+                             os.path.join(work, "synth", "netlist.v"), os.path.join(work, "synth", "stat.txt"),
+                             util[0]], check=True, capture_output=True, text=True).stdout
+    match = re.search(r"^DIE_AREA=0 0 (\d+) \d+$", output, re.M)
+    if not match:
+        raise ValueError(f"pnr_size.py gave no die: {output}")
+    return int(match.group(1))
 
 
 def synth_cells(work):
@@ -216,7 +228,9 @@ class Runner:
                 write_state(work, f"failed size {cells} cells after synthesis, past {CELL_LIMIT}")
                 log(f"end {unit} attempt {attempt}: {cells} cells, laid out by its submodules")
                 return
-            if not self.wait_memory(tag, estimate_gb(cells)):
+            estimate = estimate_gb(cells, die_side(work, settings))
+            log(f"{unit} attempt {attempt}: {cells} cells, memory estimate {estimate:.1f} GB")
+            if not self.wait_memory(tag, estimate):
                 return
             remaining = self.args.timeout * 60 - (time.time() - start)
             code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path, max(remaining, 60))
