@@ -102,9 +102,10 @@ def tree_gb(root):
 
 
 def estimate_gb(cells, side):
-    # The detailed router takes most, about 1 GB per 3,000 um2 of die on two
-    # cores (4.4 GB for a pin-bound die of 107 um with 3,900 cells).
-    return 1.0 + max(cells / 4000, side * side / 3000)
+    # The detailed router takes most, about 1 GB per 3,000 um2 of a pin-bound
+    # die (5.4 GB at 107 um with 3,900 cells) and 1 GB per 3,000 cells (the
+    # tag table's 35,700 cells passed 8 GB early in detailed routing).
+    return 1.0 + max(cells / 3000, side * side / 3000)
 
 
 def die_side(work, settings):
@@ -154,7 +155,7 @@ class Runner:
         self.args = args
         self.units = parse_list(args.list)
         self.lock = threading.Lock()
-        self.running = {}  # tag -> [process, estimate]
+        self.running = {}  # tag -> [process, estimate, flow started]
         self.external = list(args.external)
         self.stopping = False
 
@@ -184,7 +185,7 @@ class Runner:
 
     def reserved_gb(self):
         total = 0.0
-        for process, estimate in self.running.values():
+        for process, estimate, _started in self.running.values():
             measured = tree_gb(process.pid) if process else 0.0
             total += max(estimate, measured)
         for pid in self.external:
@@ -200,10 +201,11 @@ class Runner:
         while not self.stopping:
             with self.lock:
                 others = self.reserved_gb() - self.running[tag][1]
-                alone = len(self.running) == 1 and not self.external
+                alone = not self.external and not any(
+                    started for other, (_process, _estimate, started) in self.running.items() if other != tag)
                 fits = others + estimate <= self.args.memory and available_gb() >= min(estimate, 4.0) + 1.0
                 if fits or alone:
-                    self.running[tag][1] = estimate
+                    self.running[tag][1:] = [estimate, True]
                     return True
             time.sleep(POLL_SECONDS)
         return False
@@ -279,7 +281,7 @@ class Runner:
     def stop(self, *_):
         self.stopping = True
         with self.lock:
-            for process, _estimate in self.running.values():
+            for process, _estimate, _started in self.running.values():
                 if process and process.poll() is None:
                     os.killpg(process.pid, signal.SIGTERM)
         log("stopped; the units that were running go on at the next call")
@@ -296,7 +298,7 @@ class Runner:
                 free = self.busy() < self.args.runs
                 if work and free:
                     unit, attempt, settings = work
-                    self.running[unit_tag(unit, attempt)] = [None, 2.0]
+                    self.running[unit_tag(unit, attempt)] = [None, 2.0, False]
                     threading.Thread(target=self.worker, args=work, daemon=True).start()
                     continue
                 if not work and not self.running:
