@@ -67,8 +67,8 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
   running within ``PNR_MEMORY_GB`` (12 GB), counting the measured memory of
   a running unit where it is larger than its estimate. A unit that does not
   fit waits until it can run alone. The detailed router takes the most
-  memory, about 1 GB per 3,000 um2 of die on two cores, so the estimate is
-  1 GB and the larger of 1 GB per 3,000 um2 of die and 1 GB per 4,000 cells.
+  memory, about 1 GB per 2,000 um2 of die on two cores, so the estimate is
+  1 GB and the larger of 1 GB per 2,000 um2 of die and 1 GB per 3,000 cells.
 - A unit of more than 40,000 cells after synthesis is not laid out. It is
   recorded as failed at the size step and laid out by its submodules, which
   the list names.

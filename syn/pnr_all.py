@@ -102,10 +102,10 @@ def tree_gb(root):
 
 
 def estimate_gb(cells, side):
-    # The detailed router takes most, about 1 GB per 3,000 um2 of a pin-bound
-    # die (5.4 GB at 107 um with 3,900 cells) and 1 GB per 3,000 cells (the
+    # The detailed router takes most, about 1 GB per 2,000 um2 of a pin-bound
+    # die (10 GB at 148 um with 4,300 cells) and 1 GB per 3,000 cells (the
     # tag table's 35,700 cells passed 8 GB early in detailed routing).
-    return 1.0 + max(cells / 3000, side * side / 3000)
+    return 1.0 + max(cells / 3000, side * side / 2000)
 
 
 def die_side(work, settings):
@@ -142,8 +142,11 @@ def failed_step(work, tag):
             return "flow (no step log)"
         last = max(steps, key=os.path.getmtime)
         with open(last, errors="replace") as handle:
-            error = re.search(r"\[ERROR ([A-Z]+-\d+)\]", handle.read())
-        step = os.path.basename(last)[:-4]
+            text = handle.read()
+        error = re.search(r"\[ERROR ([A-Z]+-\d+)\]", text)
+        step = os.path.basename(last)[:-4].replace(".tmp", "")
+        if "terminated by signal 9" in text:
+            return f"{step} killed (out of memory)"
         return f"{step} {error.group(1)}" if error else step
     if not os.path.exists(os.path.join(logs, "pnr_sta.log")):
         return "sta"
