@@ -235,8 +235,10 @@ class Runner:
                 return
             estimate = estimate_gb(cells, die_side(work, settings))
             log(f"{unit} attempt {attempt}: {cells} cells, memory estimate {estimate:.1f} GB")
+            write_state(work, f"waiting for {estimate:.1f} GB")
             if not self.wait_memory(tag, estimate):
                 return
+            write_state(work, "running")
             remaining = self.args.timeout * 60 - (time.time() - start)
             code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path, max(remaining, 60))
         if self.stopping:
