@@ -98,3 +98,87 @@ Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
 The list puts first the units that were not changed in this release. The
 units that were changed are laid out on the merged RTL at the end, and the
 parents after their parts.
+
+Results
+~~~~~~~
+
+The figures below come from ``make pnr-all`` on the RTL of this release,
+read with ``make pnr-report``. Times are WC and BC worst slack after
+routing, with extracted parasitics, in ps. Cells and area are those of the
+routed unit, buffers and tie cells included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Cells
+     - Area (um2)
+     - Util.
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Power (mW)
+     - Result
+   * - ``g_port[0].u_port.u_ctl.u_dpc``
+     - ``tdy_dpc``
+     - 234
+     - 17.9
+     - 9.3 %
+     - +1,911.0
+     - +73.8
+     - +2,078.3
+     - +48.5
+     - 0
+     - 0.017
+     - met
+   * - ``g_port[0].u_port.u_ctl.u_err``
+     - ``tdy_err``
+     - 6,656
+     - 654.4
+     - 6.2 %
+     - +946.6
+     - +65.8
+     - +1,588.7
+     - +43.4
+     - 0
+     - 0.641
+     - met
+
+Both units have every net routed and no antenna violation. Their
+utilisation is low because their dies are sized for their pins (332 and
+2,468 port bits).
+
+Units not laid out yet, with the reason:
+
+- ``g_mgr[0].u_mst`` (``tdy_axi_mst``, 4,342 cells, 3,437 port bits) was in
+  detailed routing when these figures were taken. Its die of 148 um is
+  sized for its pins, and the router took 10 GB and more than 40 minutes.
+- ``g_port[0].u_port.u_req.u_tag`` (``tdy_tag``, 35,692 cells) went
+  through global route on its first run. The detailed router was then
+  killed by the kernel for memory at 8.3 GB, 20 % into its first pass, on a
+  machine shared with simulation builds. The list takes it up from
+  detailed routing when it can run alone.
+- ``g_port[0].u_port.u_req.u_cpl`` (``tdy_cpl``, 36,239 cells, 24
+  ``fakeregfile_32x46``) stopped in global route on its first run at 40 %
+  (GRT-0183, heap underflow during 3D maze routing, after CTS had left 91
+  hold endpoints to repair). Its second and last attempt, at 30 %
+  utilisation and a placement density of 0.45, waits in the list for the
+  memory to run alone.
+- Every other unit of ``syn/pnr_units.txt`` has not been started. The
+  parents at the end of the list are laid out whole only where they stay
+  within 40,000 cells, and otherwise by the parts listed above them.
+
+Known limits
+~~~~~~~~~~~~
+
+- Most units have far more pins than logic. Their dies are sized at 6 pins
+  per um of edge on M4 and M5, so the detailed router spends its time and
+  memory on empty area (about 1 GB per 2,000 um2). Pins on M6 and M7 as
+  well would halve the die side. This has not been tried.
+- On a machine shared with simulation builds, the detailed router of one
+  large unit can take most of the free memory. The runner checks the free
+  memory only before a unit starts, and a unit killed later is recorded
+  as failed with the step and the kill.
