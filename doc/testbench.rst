@@ -1245,13 +1245,12 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
      - Relaxed Ordering completion passing a posted write
    * - ``dma_rd_depth``
      - port 1 alone, AXI read latency 6,000 cycles, AR always ready; 160
-       MemRd of 64 bytes, then 48 MemRd of 512 bytes (the largest read
+       MemRd of 64 bytes, then 160 MemRd of 512 bytes (the largest read
        that is one burst at MAX_BURST 3)
      - ARs of port 1 open at the manager at once, counted from AR to the
-       last R: exactly 128 with 64-byte reads (the read slots) and exactly
-       16 with 512-byte reads (128 buffer lines of 8 beats each); every
-       completion checked by the inbound model and arriving in request
-       order
+       last R: exactly 128 with either size (the read slots; the 64 KB
+       read-return buffer holds 128 bursts of 512 bytes); every completion
+       checked by the inbound model and arriving in request order
      - inbound read depth
 
 Results
@@ -1424,9 +1423,10 @@ Test                        State      Notes
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
 ``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
                                        it, the slowest 145 cycles after the read
-``dma_rd_depth``            fails      at most 34 ARs of port 1 open with 64-byte reads against 128
-                                       (seeds 1 to 5, both builds), 16 of 16 with 512-byte reads; data
-                                       and order correct (known failure)
+``dma_rd_depth``            passes     128 ARs of port 1 open at once with 64-byte and with 512-byte
+                                       reads, seeds 1 to 5 on both builds; before the request queue of
+                                       the completion builder was sized for 128 it failed with 34 (and
+                                       16 of the 16 that the 8 KB buffer then allowed)
 ==========================  =========  ================================================================
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both

@@ -8,7 +8,7 @@ namespace tdy {
 // INBOUND READ DEPTH
 
 constexpr int READ_SLOTS = 128;          // AXI reads outstanding per port
-constexpr int RDBUF_LINES = 8192 / 64;   // read-return buffer of a port, in 64-byte lines
+constexpr int RDBUF_LINES = 65536 / 64;  // read-return buffer of a port (RDBUF_BYTES), in 64-byte lines
 constexpr uint64_t DEPTH_AREA = 0x800000;
 
 // Counts the port's ARs between their handshake and their last R beat at the
@@ -95,13 +95,12 @@ static void dma_rd_depth(Sim &sim) {
   sim.mem->set_latency(200, 6000);
   sim.mem->set_backpressure(1.0, 0);
 
-  // 64-byte reads: every read takes one slot and one line, so the port's 128
-  // read slots are the bound
-  depth_pass(sim, port, 160, 64, std::min(READ_SLOTS, RDBUF_LINES));
-
-  // 512-byte reads, the largest that is one burst at MAX_BURST 3: eight lines
-  // each, so the 128-line read-return buffer is the bound
-  depth_pass(sim, port, 48, 512, std::min(READ_SLOTS, RDBUF_LINES / 8));
+  // 64-byte reads take one slot and one line each, and 512-byte reads (the
+  // largest that is one burst at MAX_BURST 3) a slot and eight lines, so the
+  // read slots are the bound for both
+  int small = std::min(READ_SLOTS, RDBUF_LINES), large = std::min(READ_SLOTS, RDBUF_LINES / 8);
+  depth_pass(sim, port, small + 32, 64, small);
+  depth_pass(sim, port, large + 32, 512, large);
   wait_idle(sim, 20000);
   sim.dma->check_memory();
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
