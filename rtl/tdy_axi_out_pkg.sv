@@ -12,6 +12,8 @@ package tdy_axi_out_pkg;
   localparam int unsigned B_SLOT_W = $clog2(B_SLOTS);
   localparam int unsigned PAGE_W = 12;  // bits below the 4 KB page
   localparam int unsigned BEATS_W = 9;  // beats of one split, up to 256
+  localparam int unsigned REFUSALS = 256;  // refused reads held outside the tracker
+  localparam int unsigned REFUSAL_W = $clog2(REFUSALS);
 
   localparam logic [1:0] AXI_OKAY = 2'b00;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
@@ -53,6 +55,7 @@ package tdy_axi_out_pkg;
     logic [2:0]         size;
     logic [BEATS_W-1:0] beats;
     logic               last;       // last split of the burst
+    logic               tlp;        // entry counts in its port's share
   } tdy_out_rinfo_t;
 
   // Completion of one write response slot

@@ -71,13 +71,9 @@ module tdy_axi_out_rd
   localparam int unsigned FREE_COUNT_W = $clog2(READ_ENTRIES + 1);
   localparam int unsigned REQ_W = 2 + 4 + 6 + HDR_W;
 
-  // Entry shares, one class per port and one for reads without a TLP
+  // One entry class per port and one for reads without a TLP
   localparam int unsigned MAX_SPLITS = (1 << PAGE_W) >> 7;  // a 4 KB burst at 128-byte splits
-  localparam int unsigned PORT_RESERVE = MAX_SPLITS;
-  localparam int unsigned PORT_LIMIT = TAG_ENTRIES + MAX_SPLITS;
-  localparam int unsigned LOCAL_RESERVE = 16;
-  localparam int unsigned NUM_CLASSES = NUM_PORTS + 1;
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned CLASS_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned SPLITS_W = $clog2(MAX_SPLITS + 1);
 
   // AR CREDIT
@@ -142,6 +138,7 @@ module tdy_axi_out_rd
   logic [     TRACK_W-1:0] entry_next;
   logic                    entry_take;
   logic                    fresh_avail;
+  logic                    release_free;  // entry leaves the tracker
 
   assign fresh_avail = (32'(never_used_r) < READ_ENTRIES);
   assign entry_avail = fresh_avail || free_fifo_valid;
@@ -164,7 +161,7 @@ module tdy_axi_out_rd
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(i_release),
+      .i_push_valid(release_free),
       .i_push_data (i_release_entry),
       .o_push_ready(),
       .o_pop_valid (free_fifo_valid),
@@ -196,8 +193,14 @@ module tdy_axi_out_rd
   logic         [         1:0] lrd_count;
   logic                        split_go;
   logic                        split_last;
-  logic                        split_started_r;
-  logic                        refuse_r;
+  logic                        split_started;
+  logic                        refuse;
+  logic                        split_record;
+  logic                        anchor_valid;
+  logic         [ TRACK_W-1:0] anchor_entry;
+  logic                        rec_avail;
+  logic         [REFUSAL_W-1:0] rec_next;
+  logic                        conv0_valid_r;
   tdy_out_cmd_t                cmd_eff;
   logic                        split_tlp;
   logic         [ CLASS_W-1:0] split_class;
@@ -233,7 +236,7 @@ module tdy_axi_out_rd
   // A burst refused at its wait limit is answered as one SLVERR split
   always_comb begin
     cmd_eff = cmd;
-    if (refuse_r) begin
+    if (refuse) begin
       cmd_eff.kind = KIND_ANSWER;
       cmd_eff.resp = AXI_SLVERR;
       cmd_eff.ones = 1'b0;
@@ -265,11 +268,17 @@ module tdy_axi_out_rd
 
   assign write_first = split_tlp && (write_wait_r != '0);
 
+  // A refusal whose ID has an entry in the tracker becomes a record queued
+  // behind that entry and takes no entry of its own. The splitter stops for
+  // one cycle behind a record handed to the R side, which then writes the
+  // description RAM in place of the split stage.
+  assign split_record = refuse && anchor_valid && rec_avail;
   assign lrd_count_ok = (32'(lrd_count) + 32'(p1_valid_r && p1_local_r)) < LRD_DEPTH;
-  assign split_go = split_busy_r && entry_avail && room_ok && !write_first &&
+  assign split_go = split_busy_r && !write_first && !conv0_valid_r &&
+      (split_record || (entry_avail && room_ok)) &&
       ((cmd_eff.kind != KIND_LOCAL) || lrd_count_ok);
   assign split_last = (split_end == end_r);
-  assign entry_take = split_go;
+  assign entry_take = split_go && !split_record;
   assign cmd_pop = split_go && split_last;
 
   always_ff @(posedge i_clk) begin
@@ -292,106 +301,37 @@ module tdy_axi_out_rd
     end else if (split_go) begin
       cur_r         <= split_end;
       splits_left_r <= splits_left_r - 1'b1;
-    end else if (refuse_r) begin
+    end else if (refuse) begin
       splits_left_r <= SPLITS_W'(1);
     end
   end
 
-  // ENTRY SHARES
-  // Each port may hold at most PORT_LIMIT entries, enough for its 64 tags
-  // and one more burst of the largest split count. Each port also keeps
-  // PORT_RESERVE entries, and reads without a TLP LOCAL_RESERVE, that no other
-  // class may take, so a port whose device stops answering leaves the others
-  // their share. A burst starts only when all its splits fit.
-  logic [FREE_COUNT_W-1:0] class_used_r  [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] free_count_r;
-  logic [FREE_COUNT_W-1:0] class_short   [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] class_room    [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] owed;
-  logic [     CLASS_W-1:0] release_class;
-
-  function automatic int unsigned class_reserve(input int unsigned c);
-    return (c < NUM_PORTS) ? PORT_RESERVE : LOCAL_RESERVE;
-  endfunction
-
-  function automatic int unsigned class_limit(input int unsigned c);
-    return (c < NUM_PORTS) ? PORT_LIMIT : READ_ENTRIES;
-  endfunction
-
-  if (NUM_PORTS * PORT_RESERVE + LOCAL_RESERVE > READ_ENTRIES) begin : g_share_size
-    $error("read entries do not cover the reserved shares");
-  end
+  // ENTRY SHARES AND REFUSALS
+  logic [CLASS_W-1:0] release_class;
 
   assign release_class = i_release_tlp ? CLASS_W'(i_release_port) : CLASS_W'(NUM_PORTS);
 
-  always_comb begin
-    owed = '0;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if (32'(class_used_r[c]) < class_reserve(c)) begin
-        class_short[c] = FREE_COUNT_W'(class_reserve(c)) - class_used_r[c];
-      end else begin
-        class_short[c] = '0;
-      end
-      owed = owed + class_short[c];
-    end
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      class_room[c] = FREE_COUNT_W'(class_limit(c)) - class_used_r[c];
-      if (free_count_r - (owed - class_short[c]) < class_room[c]) begin
-        class_room[c] = free_count_r - (owed - class_short[c]);
-      end
-    end
-  end
-
-  assign room_ok = (FREE_COUNT_W'(splits_left_r) <= class_room[split_class]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        class_used_r[c] <= '0;
-      end
-      free_count_r <= FREE_COUNT_W'(READ_ENTRIES);
-    end else begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        class_used_r[c] <= class_used_r[c] +
-            FREE_COUNT_W'(entry_take && (split_class == CLASS_W'(c))) -
-            FREE_COUNT_W'(i_release && (release_class == CLASS_W'(c)));
-      end
-      free_count_r <= free_count_r - FREE_COUNT_W'(entry_take) + FREE_COUNT_W'(i_release);
-    end
-  end
-
-  // REFUSALS
-  // A burst whose splits do not fit in what is left of its port's limit is
-  // answered SLVERR at once, so AR never waits on a port at its share. A
-  // burst short only of shared entries waits, and that wait is bounded like
-  // a non-posted write in its queue by the port's transmit stall limit.
-  logic [TIMER_US_W-1:0] wait_us_r;
-  logic                  blocked;
-  logic                  share_full;
-
-  assign blocked = split_busy_r && split_tlp && !room_ok && !split_started_r;
-  assign share_full = (32'(class_used_r[CLASS_W'(cmd.port)]) + 32'(splits_left_r)) > PORT_LIMIT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !split_busy_r) begin
-      wait_us_r       <= '0;
-      refuse_r        <= 1'b0;
-      split_started_r <= 1'b0;
-    end else begin
-      if (split_go) begin
-        split_started_r <= 1'b1;
-      end
-      if (blocked && i_tick_1us && (wait_us_r != '1)) begin
-        wait_us_r <= wait_us_r + 1'b1;
-      end
-      if (blocked && share_full) begin
-        refuse_r <= 1'b1;
-      end
-      if (blocked && (i_tx_stall_us[cmd.port] != '0) && (wait_us_r > i_tx_stall_us[cmd.port])) begin
-        refuse_r <= 1'b1;
-      end
-    end
-  end
+  tdy_axi_out_share #(
+      .NUM_PORTS   (NUM_PORTS),
+      .READ_ENTRIES(READ_ENTRIES)
+  ) u_share (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_busy         (split_busy_r),
+      .i_go           (split_go),
+      .i_tlp          (split_tlp),
+      .i_class        (split_class),
+      .i_port         (cmd.port),
+      .i_splits       (splits_left_r),
+      .o_room_ok      (room_ok),
+      .o_refuse       (refuse),
+      .o_started      (split_started),
+      .i_take         (entry_take),
+      .i_release      (release_free),
+      .i_release_class(release_class),
+      .i_tick_1us     (i_tick_1us),
+      .i_tx_stall_us  (i_tx_stall_us)
+  );
 
   // SPLIT STAGE 1
   logic         [TRACK_W-1:0] p1_entry_r;
@@ -400,12 +340,17 @@ module tdy_axi_out_rd
   logic         [   PAGE_W:0] p1_start_r;
   logic         [   PAGE_W:0] p1_end_r;
   logic                       p1_last_r;
+  logic                       p1_record_r;
+  logic         [REFUSAL_W-1:0] p1_rec_r;
+  logic         [TRACK_W-1:0] p1_anchor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r <= 1'b0;
+      p1_valid_r  <= 1'b0;
+      p1_record_r <= 1'b0;
     end else begin
-      p1_valid_r <= split_go;
+      p1_valid_r  <= split_go && !split_record;
+      p1_record_r <= split_go && split_record;
     end
   end
 
@@ -418,6 +363,8 @@ module tdy_axi_out_rd
       p1_end_r   <= split_end;
       p1_last_r  <= split_last;
       p1_local_r <= (cmd_eff.kind == KIND_LOCAL);
+      p1_rec_r    <= rec_next;
+      p1_anchor_r <= anchor_entry;
     end
   end
 
@@ -474,11 +421,8 @@ module tdy_axi_out_rd
     rinfo.size = p1_cmd_r.size;
     rinfo.beats = beats;
     rinfo.last = p1_last_r;
+    rinfo.tlp = sends_tlp;
   end
-
-  assign o_rinfo_we    = p1_valid_r;
-  assign o_rinfo_entry = p1_entry_r;
-  assign o_rinfo       = rinfo;
 
   // Request RAM, read by the issue stage
   logic               issue_go;
@@ -539,6 +483,9 @@ module tdy_axi_out_rd
   logic            [     TRACK_W-1:0] append_entry;
   logic            [        ID_W-1:0] append_id;
   logic            [        ID_W-1:0] release_id;
+  logic                               release_more;
+  logic                               conv1_valid_r;
+  logic            [     TRACK_W-1:0] conv1_entry_r;
 
   assign append = p1_valid_r;
   assign append_entry = p1_entry_r;
@@ -556,7 +503,7 @@ module tdy_axi_out_rd
       .i_append       (append),
       .i_append_entry (append_entry),
       .i_append_id    (append_id),
-      .i_release      (i_release),
+      .i_release      (release_free),
       .i_release_entry(i_release_entry),
       .i_release_id   (release_id),
       .o_head         (head)
@@ -585,10 +532,13 @@ module tdy_axi_out_rd
         done_r[i_lrd_done_entry] <= 1'b1;
       end
 
-      // Release after the last R beat
+      // Release after the last R beat, or wait for the next refusal behind it
       if (i_release) begin
-        used_r[i_release_entry] <= 1'b0;
+        used_r[i_release_entry] <= !release_free;
         done_r[i_release_entry] <= 1'b0;
+      end
+      if (conv1_valid_r) begin
+        done_r[conv1_entry_r] <= 1'b1;
       end
 
       // New split
@@ -611,6 +561,9 @@ module tdy_axi_out_rd
       status_r[i_lrd_done_entry] <= RSP_OK;
       lines_r[i_lrd_done_entry]  <= '0;
     end
+    if (conv1_valid_r) begin
+      lines_r[conv1_entry_r] <= '0;
+    end
     if (append) begin
       entry_id_r[append_entry] <= append_id;
       if (p1_cmd_r.kind == KIND_ANSWER) begin
@@ -624,6 +577,96 @@ module tdy_axi_out_rd
   assign o_pick_status    = status_r[i_pick];
   assign o_pick_line_base = line_base_r[i_pick];
   assign o_pick_lines     = lines_r[i_pick];
+
+  // REFUSED READS
+  // An entry with refusals behind it stays at the head of its ID after its
+  // last beat and is described again as the oldest of them, once per
+  // refusal, with its class kept. Its lines were handed back at the first
+  // last beat, so the R side sees no lines for it from then on.
+  logic                  conv0_entry_valid;
+  logic [   TRACK_W-1:0] conv0_entry_r;
+  logic [      ID_W-1:0] conv0_id_r;
+  logic [    PORT_W-1:0] conv0_port_r;
+  logic                  conv0_tlp_r;
+  logic [    PORT_W-1:0] conv1_port_r;
+  logic                  conv1_tlp_r;
+  logic [   BEATS_W-1:0] conv1_beats;
+  tdy_out_rinfo_t        conv_rinfo;
+
+  assign conv0_entry_valid = conv0_valid_r;
+
+  tdy_axi_out_refq #(
+      .ID_W        (ID_W),
+      .READ_ENTRIES(READ_ENTRIES)
+  ) u_refq (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_entry_append       (append),
+      .i_entry_append_entry (append_entry),
+      .i_entry_append_id    (append_id),
+      .i_entry_release      (i_release),
+      .i_entry_release_entry(i_release_entry),
+      .i_entry_free         (release_free),
+      .i_entry_free_id      (release_id),
+      .i_query_id           (cmd_id),
+      .o_anchor_valid       (anchor_valid),
+      .o_anchor_entry       (anchor_entry),
+      .o_rec_avail          (rec_avail),
+      .o_rec_next           (rec_next),
+      .i_rec_take           (split_go && split_record),
+      .i_push               (p1_record_r),
+      .i_push_rec           (p1_rec_r),
+      .i_push_id            (p1_id_r),
+      .i_push_anchor        (p1_anchor_r),
+      .i_push_beats         (beats),
+      .o_pending            (release_more),
+      .i_pop                (conv0_entry_valid),
+      .i_pop_id             (conv0_id_r),
+      .i_pop_anchor         (conv0_entry_r),
+      .o_pop_beats          (conv1_beats)
+  );
+
+  assign release_free = i_release && !release_more;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      conv0_valid_r <= 1'b0;
+      conv1_valid_r <= 1'b0;
+    end else begin
+      conv0_valid_r <= i_release && release_more;
+      conv1_valid_r <= conv0_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_release) begin
+      conv0_entry_r <= i_release_entry;
+      conv0_id_r    <= release_id;
+      conv0_port_r  <= i_release_port;
+      conv0_tlp_r   <= i_release_tlp;
+    end
+    if (conv0_valid_r) begin
+      conv1_entry_r <= conv0_entry_r;
+      conv1_port_r  <= conv0_port_r;
+      conv1_tlp_r   <= conv0_tlp_r;
+    end
+  end
+
+  always_comb begin
+    conv_rinfo       = '0;
+    conv_rinfo.port  = conv1_port_r;
+    conv_rinfo.kind  = KIND_ANSWER;
+    conv_rinfo.resp  = AXI_SLVERR;
+    conv_rinfo.size  = 3'd6;
+    conv_rinfo.beats = conv1_beats;
+    conv_rinfo.last  = 1'b1;
+    conv_rinfo.tlp   = conv1_tlp_r;
+  end
+
+  // The splitter stops behind conv0, so the split stage is idle in conv1
+  assign o_rinfo_we    = p1_valid_r || conv1_valid_r;
+  assign o_rinfo_entry = conv1_valid_r ? conv1_entry_r : p1_entry_r;
+  assign o_rinfo       = conv1_valid_r ? conv_rinfo : rinfo;
 
   // PENDING LISTS
   logic [  TRACK_W-1:0] pend_next_r [READ_ENTRIES];
@@ -767,7 +810,7 @@ module tdy_axi_out_rd
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    append |-> !used_r[append_entry] || (i_release && (i_release_entry == append_entry)));
+    append |-> !used_r[append_entry] || (release_free && (i_release_entry == append_entry)));
 
   a_release_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -793,37 +836,36 @@ module tdy_axi_out_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_take |-> 32'(entry_next) < READ_ENTRIES);
 
-  a_take_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_take |-> free_count_r != '0);
-
-  a_reserves_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r >= owed);
-
   a_refuse_before_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    split_go && refuse_r |-> !split_started_r && split_last);
+    split_go && refuse |-> !split_started && split_last);
 
-  a_share_refused :
+  a_record_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blocked && share_full |=> refuse_r || !split_busy_r);
+    split_go && split_record |-> refuse && (cmd_eff.kind == KIND_ANSWER));
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_share_check
-    a_port_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(class_used_r[p]) <= PORT_LIMIT);
-  end
-
-  logic [31:0] used_total;
-  always_comb begin
-    used_total = 32'(free_count_r);
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) used_total = used_total + 32'(class_used_r[c]);
-  end
-
-  a_share_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total == READ_ENTRIES);
-
-  a_release_class_used :
+  // A record waits behind a live entry of its own ID
+  a_record_anchor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release |-> class_used_r[release_class] != '0);
+    p1_record_r |-> (used_r[p1_anchor_r] || (append && (append_entry == p1_anchor_r))) &&
+      ((entry_id_r[p1_anchor_r] == p1_id_r) || (append && (append_entry == p1_anchor_r))));
+
+  a_record_not_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_record_r && p1_valid_r));
+
+  // The description RAM has one write port
+  a_conv_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conv1_valid_r |-> !p1_valid_r);
+
+  a_conv_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    conv0_valid_r |-> used_r[conv0_entry_r] && !done_r[conv0_entry_r] && head[conv0_entry_r] &&
+      !(i_release && (i_release_entry == conv0_entry_r)));
+
+  a_conv_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    conv1_valid_r |-> used_r[conv1_entry_r] && !done_r[conv1_entry_r] && head[conv1_entry_r] &&
+      (conv1_beats != '0));
 `endif
 
 endmodule

@@ -276,7 +276,7 @@ module tdy_axi_out_rret
   assign o_release       = beat_go && beat_last;
   assign o_release_entry = cur_r.entry;
   assign o_release_port  = cur_r.info.port;
-  assign o_release_tlp   = cur_r.info.kind inside {KIND_MEM, KIND_IO, KIND_CFG0, KIND_CFG1};
+  assign o_release_tlp   = cur_r.info.tlp;
 
   // Completion buffer read and line return
   logic [NUM_PORTS-1:0] cbuf_rd_r;

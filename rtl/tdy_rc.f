@@ -10,8 +10,10 @@ tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
 tdy_axi_out_lcfg.sv
 tdy_axi_out_rd.sv
+tdy_axi_out_refq.sv
 tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
+tdy_axi_out_share.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr.sv
 tdy_axi_mst.sv

@@ -1455,7 +1455,8 @@ module tb_axi_out;
     rsp_hold[0] = 1'b1;
     // Enough reads for the port alone to have taken every read entry before
     extra = READ_ENTRIES - PORT_SHARE + 20;
-    refused_id_reads = 4;
+    // More refusals behind the held IDs than the tracker has entries left
+    refused_id_reads = 200;
     ar_wait_worst = 0;
     @(negedge clk);
     for (int i = 0; i < PORT_SHARE; i++) begin
@@ -1468,9 +1469,12 @@ module tb_axi_out;
     $display("port share: %0d reads past the share refused, worst AR wait %0d cycles", extra,
              ar_wait_worst);
     // Refused reads behind held reads of the same ID keep their order
+    ar_wait_worst = 0;
     for (int i = 0; i < refused_id_reads; i++) begin
-      issue_ar_timed(mem_read(100 + i, 0, PORT_SHARE + extra + i), 1, SHARE_AR_LIMIT);
+      issue_ar_timed(mem_read(100 + i % 4, 0, PORT_SHARE + extra + i), 1, SHARE_AR_LIMIT);
     end
+    $display("port share: %0d refused reads behind the held IDs, worst AR wait %0d cycles",
+             refused_id_reads, ar_wait_worst);
 
     // Reads to ports 1 to 3, one in ten to the held port
     t0 = cycle;
