@@ -1,4 +1,4 @@
-// Read splitter, tracker entries with per-ID and per-port lists, and the non-posted issue stage.
+// Read splitter, tracker entries in per-ID order, and refused reads queued behind them.
 module tdy_axi_out_rd
   import tdy_pkg::*;
   import tdy_axi_out_pkg::*;
@@ -69,7 +69,6 @@ module tdy_axi_out_rd
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned LRD_DEPTH = 2;
   localparam int unsigned FREE_COUNT_W = $clog2(READ_ENTRIES + 1);
-  localparam int unsigned REQ_W = 2 + 4 + 6 + HDR_W;
 
   // One entry class per port and one for reads without a TLP
   localparam int unsigned MAX_SPLITS = (1 << PAGE_W) >> 7;  // a 4 KB burst at 128-byte splits
@@ -200,7 +199,7 @@ module tdy_axi_out_rd
   logic         [ TRACK_W-1:0] anchor_entry;
   logic                        rec_avail;
   logic         [REFUSAL_W-1:0] rec_next;
-  logic                        conv0_valid_r;
+  logic                        refusal_hold;
   tdy_out_cmd_t                cmd_eff;
   logic                        split_tlp;
   logic         [ CLASS_W-1:0] split_class;
@@ -269,12 +268,10 @@ module tdy_axi_out_rd
   assign write_first = split_tlp && (write_wait_r != '0);
 
   // A refusal whose ID has an entry in the tracker becomes a record queued
-  // behind that entry and takes no entry of its own. The splitter stops for
-  // one cycle behind a record handed to the R side, which then writes the
-  // description RAM in place of the split stage.
+  // behind that entry and takes no entry of its own.
   assign split_record = refuse && anchor_valid && rec_avail;
   assign lrd_count_ok = (32'(lrd_count) + 32'(p1_valid_r && p1_local_r)) < LRD_DEPTH;
-  assign split_go = split_busy_r && !write_first && !conv0_valid_r &&
+  assign split_go = split_busy_r && !write_first && !refusal_hold &&
       (split_record || (entry_avail && room_ok)) &&
       ((cmd_eff.kind != KIND_LOCAL) || lrd_count_ok);
   assign split_last = (split_end == end_r);
@@ -424,24 +421,6 @@ module tdy_axi_out_rd
     rinfo.tlp = sends_tlp;
   end
 
-  // Request RAM, read by the issue stage
-  logic               issue_go;
-  logic [TRACK_W-1:0] issue_entry;
-  logic [  REQ_W-1:0] req_rdata;
-
-  tdy_ram_1r1w #(
-      .WIDTH(REQ_W),
-      .DEPTH(TRACK_ENTRIES)
-  ) u_req_ram (
-      .i_clk  (i_clk),
-      .i_we   (p1_valid_r && sends_tlp),
-      .i_waddr(p1_entry_r),
-      .i_wdata({req.is_cfg, req.vid_read, lines, req.lane, req.hdr}),
-      .i_re   (issue_go),
-      .i_raddr(issue_entry),
-      .o_rdata(req_rdata)
-  );
-
   // Local reads
   tdy_lcfg_req_t lrd_req;
 
@@ -483,9 +462,9 @@ module tdy_axi_out_rd
   logic            [     TRACK_W-1:0] append_entry;
   logic            [        ID_W-1:0] append_id;
   logic            [        ID_W-1:0] release_id;
-  logic                               release_more;
-  logic                               conv1_valid_r;
-  logic            [     TRACK_W-1:0] conv1_entry_r;
+  logic                               redo_valid;  // refusal described in place of its entry
+  logic            [     TRACK_W-1:0] redo_entry;
+  tdy_out_rinfo_t                     redo_rinfo;
 
   assign append = p1_valid_r;
   assign append_entry = p1_entry_r;
@@ -537,8 +516,8 @@ module tdy_axi_out_rd
         used_r[i_release_entry] <= !release_free;
         done_r[i_release_entry] <= 1'b0;
       end
-      if (conv1_valid_r) begin
-        done_r[conv1_entry_r] <= 1'b1;
+      if (redo_valid) begin
+        done_r[redo_entry] <= 1'b1;
       end
 
       // New split
@@ -561,8 +540,8 @@ module tdy_axi_out_rd
       status_r[i_lrd_done_entry] <= RSP_OK;
       lines_r[i_lrd_done_entry]  <= '0;
     end
-    if (conv1_valid_r) begin
-      lines_r[conv1_entry_r] <= '0;
+    if (redo_valid) begin
+      lines_r[redo_entry] <= '0;
     end
     if (append) begin
       entry_id_r[append_entry] <= append_id;
@@ -579,223 +558,63 @@ module tdy_axi_out_rd
   assign o_pick_lines     = lines_r[i_pick];
 
   // REFUSED READS
-  // An entry with refusals behind it stays at the head of its ID after its
-  // last beat and is described again as the oldest of them, once per
-  // refusal, with its class kept. Its lines were handed back at the first
-  // last beat, so the R side sees no lines for it from then on.
-  logic                  conv0_entry_valid;
-  logic [   TRACK_W-1:0] conv0_entry_r;
-  logic [      ID_W-1:0] conv0_id_r;
-  logic [    PORT_W-1:0] conv0_port_r;
-  logic                  conv0_tlp_r;
-  logic [    PORT_W-1:0] conv1_port_r;
-  logic                  conv1_tlp_r;
-  logic [   BEATS_W-1:0] conv1_beats;
-  tdy_out_rinfo_t        conv_rinfo;
-
-  assign conv0_entry_valid = conv0_valid_r;
-
   tdy_axi_out_refq #(
       .ID_W        (ID_W),
       .READ_ENTRIES(READ_ENTRIES)
   ) u_refq (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_entry_append       (append),
-      .i_entry_append_entry (append_entry),
-      .i_entry_append_id    (append_id),
-      .i_entry_release      (i_release),
-      .i_entry_release_entry(i_release_entry),
-      .i_entry_free         (release_free),
-      .i_entry_free_id      (release_id),
-      .i_query_id           (cmd_id),
-      .o_anchor_valid       (anchor_valid),
-      .o_anchor_entry       (anchor_entry),
-      .o_rec_avail          (rec_avail),
-      .o_rec_next           (rec_next),
-      .i_rec_take           (split_go && split_record),
-      .i_push               (p1_record_r),
-      .i_push_rec           (p1_rec_r),
-      .i_push_id            (p1_id_r),
-      .i_push_anchor        (p1_anchor_r),
-      .i_push_beats         (beats),
-      .o_pending            (release_more),
-      .i_pop                (conv0_entry_valid),
-      .i_pop_id             (conv0_id_r),
-      .i_pop_anchor         (conv0_entry_r),
-      .o_pop_beats          (conv1_beats)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_entry_append      (append),
+      .i_entry_append_entry(append_entry),
+      .i_entry_append_id   (append_id),
+      .i_release           (i_release),
+      .i_release_entry     (i_release_entry),
+      .i_release_id        (release_id),
+      .i_release_port      (i_release_port),
+      .i_release_tlp       (i_release_tlp),
+      .o_release_free      (release_free),
+      .i_query_id          (cmd_id),
+      .o_anchor_valid      (anchor_valid),
+      .o_anchor_entry      (anchor_entry),
+      .o_rec_avail         (rec_avail),
+      .o_rec_next          (rec_next),
+      .i_rec_take          (split_go && split_record),
+      .i_push              (p1_record_r),
+      .i_push_rec          (p1_rec_r),
+      .i_push_id           (p1_id_r),
+      .i_push_anchor       (p1_anchor_r),
+      .i_push_beats        (beats),
+      .o_hold              (refusal_hold),
+      .o_redo_valid        (redo_valid),
+      .o_redo_entry        (redo_entry),
+      .o_redo_rinfo        (redo_rinfo)
   );
 
-  assign release_free = i_release && !release_more;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      conv0_valid_r <= 1'b0;
-      conv1_valid_r <= 1'b0;
-    end else begin
-      conv0_valid_r <= i_release && release_more;
-      conv1_valid_r <= conv0_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_release) begin
-      conv0_entry_r <= i_release_entry;
-      conv0_id_r    <= release_id;
-      conv0_port_r  <= i_release_port;
-      conv0_tlp_r   <= i_release_tlp;
-    end
-    if (conv0_valid_r) begin
-      conv1_entry_r <= conv0_entry_r;
-      conv1_port_r  <= conv0_port_r;
-      conv1_tlp_r   <= conv0_tlp_r;
-    end
-  end
-
-  always_comb begin
-    conv_rinfo       = '0;
-    conv_rinfo.port  = conv1_port_r;
-    conv_rinfo.kind  = KIND_ANSWER;
-    conv_rinfo.resp  = AXI_SLVERR;
-    conv_rinfo.size  = 3'd6;
-    conv_rinfo.beats = conv1_beats;
-    conv_rinfo.last  = 1'b1;
-    conv_rinfo.tlp   = conv1_tlp_r;
-  end
-
-  // The splitter stops behind conv0, so the split stage is idle in conv1
-  assign o_rinfo_we    = p1_valid_r || conv1_valid_r;
-  assign o_rinfo_entry = conv1_valid_r ? conv1_entry_r : p1_entry_r;
-  assign o_rinfo       = conv1_valid_r ? conv_rinfo : rinfo;
-
-  // PENDING LISTS
-  logic [  TRACK_W-1:0] pend_next_r [READ_ENTRIES];
-  logic [NUM_PORTS-1:0] pend_busy_r;
-  logic [  TRACK_W-1:0] pend_head_r [   NUM_PORTS];
-  logic [  TRACK_W-1:0] pend_tail_r [   NUM_PORTS];
-  logic                 pend_append;
-  logic [   PORT_W-1:0] pend_port;
-  logic [   PORT_W-1:0] issue_port;
-
-  assign pend_append = p1_valid_r && sends_tlp;
-  assign pend_port   = p1_cmd_r.port;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_busy_r <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] == pend_tail_r[p])) begin
-          pend_busy_r[p] <= 1'b0;
-        end
-        if (pend_append && (pend_port == PORT_W'(p))) begin
-          pend_busy_r[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] != pend_tail_r[p])) begin
-        pend_head_r[p] <= pend_next_r[pend_head_r[p]];
-      end
-      if (pend_append && (pend_port == PORT_W'(p))) begin
-        pend_tail_r[p] <= append_entry;
-        if (!pend_busy_r[p] ||
-            (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] == pend_tail_r[p]))) begin
-          pend_head_r[p] <= append_entry;
-        end else begin
-          pend_next_r[pend_tail_r[p]] <= append_entry;
-        end
-      end
-    end
-  end
+  // The splitter stops while a refusal is read out, so the split stage is
+  // idle when the refusal's description is written
+  assign o_rinfo_we    = p1_valid_r || redo_valid;
+  assign o_rinfo_entry = redo_valid ? redo_entry : p1_entry_r;
+  assign o_rinfo       = redo_valid ? redo_rinfo : rinfo;
 
   // ISSUE
-  // A port's request register is refilled when it is empty or being taken.
-  // Non-posted writes win over reads at the same port. A write leaves its
-  // queue only into an empty register while the tag unit shows a free entry,
-  // so it never waits for a tag outside the queue's wait limit.
-  logic        [NUM_PORTS-1:0] np_valid_r;
-  tdy_np_req_t                 np_r       [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] slot_free;
-  logic        [NUM_PORTS-1:0] read_cand;
-  logic                        i1_valid_r;
-  logic        [   PORT_W-1:0] i1_port_r;
-  logic        [  TRACK_W-1:0] i1_entry_r;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      slot_free[p] = (!np_valid_r[p] || i_np_ready[p]) &&
-        !(i1_valid_r && (i1_port_r == PORT_W'(p)));
-      read_cand[p] = pend_busy_r[p] && slot_free[p] && !i_wnp_valid[p];
-      o_wnp_take[p] = slot_free[p] && i_wnp_valid[p] && !np_valid_r[p] && i_tag_free[p];
-    end
-  end
-
-  tdy_axi_out_rr #(
-      .N(NUM_PORTS)
-  ) u_issue_rr (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (read_cand),
-      .i_take (1'b1),
-      .o_valid(issue_go),
-      .o_index(issue_port)
+  tdy_axi_out_issue #(
+      .NUM_PORTS    (NUM_PORTS),
+      .TRACK_ENTRIES(TRACK_ENTRIES)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_append      (p1_valid_r && sends_tlp),
+      .i_append_entry(p1_entry_r),
+      .i_append_port (p1_cmd_r.port),
+      .i_append_req  ({req.is_cfg, req.vid_read, lines, req.lane, req.hdr}),
+      .o_np_valid    (o_np_valid),
+      .o_np          (o_np),
+      .i_np_ready    (i_np_ready),
+      .i_tag_free    (i_tag_free),
+      .i_wnp_valid   (i_wnp_valid),
+      .i_wnp         (i_wnp),
+      .o_wnp_take    (o_wnp_take)
   );
-
-  assign issue_entry = pend_head_r[issue_port];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      i1_valid_r <= 1'b0;
-    end else begin
-      i1_valid_r <= issue_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_go) begin
-      i1_port_r  <= issue_port;
-      i1_entry_r <= issue_entry;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      np_valid_r <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (i_np_ready[p]) begin
-          np_valid_r[p] <= 1'b0;
-        end
-        if (o_wnp_take[p] || (i1_valid_r && (i1_port_r == PORT_W'(p)))) begin
-          np_valid_r[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (o_wnp_take[p]) begin
-        np_r[p] <= i_wnp[p];
-      end else if (i1_valid_r && (i1_port_r == PORT_W'(p))) begin
-        np_r[p] <= '0;
-        np_r[p].track <= i1_entry_r;
-        {np_r[p].is_cfg, np_r[p].vid_read, np_r[p].lines[3:0], np_r[p].lane, np_r[p].hdr} <=
-          req_rdata;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      o_np_valid[p] = np_valid_r[p];
-      o_np[p] = np_r[p];
-    end
-  end
 
   // Fields of the shared structs that the read side does not need
   // verilator lint_off UNUSEDSIGNAL
@@ -820,12 +639,6 @@ module tdy_axi_out_rd
     a_rsp_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_read[p] |-> used_r[i_rsp[p].track] && !done_r[i_rsp[p].track]);
-
-    a_np_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_np_valid[p] && !i_np_ready[p] |=> o_np_valid[p] && $stable(
-        o_np[p]
-    ));
   end
 
   a_lrd_once :
@@ -854,18 +667,12 @@ module tdy_axi_out_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_record_r && p1_valid_r));
 
   // The description RAM has one write port
-  a_conv_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) conv1_valid_r |-> !p1_valid_r);
+  a_redo_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) redo_valid |-> !p1_valid_r);
 
-  a_conv_waits :
+  a_redo_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    conv0_valid_r |-> used_r[conv0_entry_r] && !done_r[conv0_entry_r] && head[conv0_entry_r] &&
-      !(i_release && (i_release_entry == conv0_entry_r)));
-
-  a_conv_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    conv1_valid_r |-> used_r[conv1_entry_r] && !done_r[conv1_entry_r] && head[conv1_entry_r] &&
-      (conv1_beats != '0));
+    redo_valid |-> used_r[redo_entry] && !done_r[redo_entry] && head[redo_entry]);
 `endif
 
 endmodule

@@ -13,10 +13,14 @@ module tdy_axi_out_refq
     input logic               i_entry_append,
     input logic [TRACK_W-1:0] i_entry_append_entry,
     input logic [   ID_W-1:0] i_entry_append_id,
-    input logic               i_entry_release,       // any last beat, the entry may stay
-    input logic [TRACK_W-1:0] i_entry_release_entry,
-    input logic               i_entry_free,          // entry leaves its ID list
-    input logic [   ID_W-1:0] i_entry_free_id,
+
+    // LAST BEAT OF AN ENTRY
+    input  logic               i_release,
+    input  logic [TRACK_W-1:0] i_release_entry,
+    input  logic [   ID_W-1:0] i_release_id,
+    input  logic [ PORT_W-1:0] i_release_port,
+    input  logic               i_release_tlp,
+    output logic               o_release_free,   // no refusal behind it, the entry leaves
 
     // ANCHOR OF A REFUSAL, THE LAST ENTRY OF ITS ID
     input  logic [   ID_W-1:0] i_query_id,
@@ -35,14 +39,11 @@ module tdy_axi_out_refq
     input logic [  TRACK_W-1:0] i_push_anchor,
     input logic [  BEATS_W-1:0] i_push_beats,
 
-    // REFUSALS BEHIND AN ENTRY AT ITS LAST BEAT
-    output logic o_pending,
-
-    // OLDEST REFUSAL OF AN ID, BEATS ONE CYCLE LATER
-    input  logic               i_pop,
-    input  logic [   ID_W-1:0] i_pop_id,
-    input  logic [TRACK_W-1:0] i_pop_anchor,
-    output logic [BEATS_W-1:0] o_pop_beats
+    // REFUSAL DESCRIBED IN PLACE OF ITS ENTRY
+    output logic                   o_hold,  // the split stage must be idle next cycle
+    output logic                   o_redo_valid,
+    output logic [    TRACK_W-1:0] o_redo_entry,
+    output tdy_out_rinfo_t         o_redo_rinfo
 );
 
   localparam int unsigned IDS = 1 << ID_W;
@@ -58,9 +59,9 @@ module tdy_axi_out_refq
     if (!i_rst_n) begin
       id_busy_r <= '0;
     end else begin
-      if (i_entry_free && !(i_entry_append && (i_entry_append_id == i_entry_free_id)) &&
-          (id_tail_r[i_entry_free_id] == i_entry_release_entry)) begin
-        id_busy_r[i_entry_free_id] <= 1'b0;
+      if (o_release_free && !(i_entry_append && (i_entry_append_id == i_release_id)) &&
+          (id_tail_r[i_release_id] == i_release_entry)) begin
+        id_busy_r[i_release_id] <= 1'b0;
       end
       if (i_entry_append) begin
         id_busy_r[i_entry_append_id] <= 1'b1;
@@ -76,7 +77,7 @@ module tdy_axi_out_refq
 
   // An entry appended this cycle is the newest anchor. A tail at its last
   // beat may leave the list this cycle, so it is not used as an anchor.
-  assign tail_leaving = i_entry_release && (id_tail_r[i_query_id] == i_entry_release_entry);
+  assign tail_leaving = i_release && (id_tail_r[i_query_id] == i_release_entry);
 
   always_comb begin
     if (i_entry_append && (i_entry_append_id == i_query_id)) begin
@@ -96,6 +97,9 @@ module tdy_axi_out_refq
   logic                 free_fifo_valid;
   logic [REFUSAL_W-1:0] free_fifo_rec;
   logic [REFUSAL_W-1:0] pop_rec;
+  logic                 pop_r;  // oldest refusal of pop_id_r leaves
+  logic [     ID_W-1:0] pop_id_r;
+  logic [  TRACK_W-1:0] pop_anchor_r;
   logic [  COUNT_W-1:0] free_fifo_count;
   logic                 free_push_ready;
 
@@ -118,7 +122,7 @@ module tdy_axi_out_refq
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(i_pop),
+      .i_push_valid(pop_r),
       .i_push_data (pop_rec),
       .o_push_ready(free_push_ready),
       .o_pop_valid (free_fifo_valid),
@@ -138,17 +142,19 @@ module tdy_axi_out_refq
   logic [  COUNT_W-1:0] behind_r     [READ_ENTRIES];  // records behind each entry
   logic                 pop_last;
   logic                 push_after_pop;
+  logic                 pending;
+  logic [  BEATS_W-1:0] redo_beats;
 
-  assign pop_rec = queue_head_r[i_pop_id];
-  assign pop_last = (queue_head_r[i_pop_id] == queue_tail_r[i_pop_id]);
-  assign push_after_pop = i_push && i_pop && (i_push_id == i_pop_id) && pop_last;
+  assign pop_rec = queue_head_r[pop_id_r];
+  assign pop_last = (queue_head_r[pop_id_r] == queue_tail_r[pop_id_r]);
+  assign push_after_pop = i_push && pop_r && (i_push_id == pop_id_r) && pop_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_busy_r <= '0;
     end else begin
-      if (i_pop && pop_last) begin
-        queue_busy_r[i_pop_id] <= 1'b0;
+      if (pop_r && pop_last) begin
+        queue_busy_r[pop_id_r] <= 1'b0;
       end
       if (i_push) begin
         queue_busy_r[i_push_id] <= 1'b1;
@@ -157,8 +163,8 @@ module tdy_axi_out_refq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_pop && !pop_last) begin
-      queue_head_r[i_pop_id] <= rec_next_r[pop_rec];
+    if (pop_r && !pop_last) begin
+      queue_head_r[pop_id_r] <= rec_next_r[pop_rec];
     end
     if (i_push) begin
       queue_tail_r[i_push_id] <= i_push_rec;
@@ -179,14 +185,15 @@ module tdy_axi_out_refq
       for (int unsigned e = 0; e < READ_ENTRIES; e++) begin
         behind_r[e] <= behind_r[e] +
             COUNT_W'(i_push && (i_push_anchor == TRACK_W'(e))) -
-            COUNT_W'(i_pop && (i_pop_anchor == TRACK_W'(e)));
+            COUNT_W'(pop_r && (pop_anchor_r == TRACK_W'(e)));
       end
     end
   end
 
   // A refusal pushed this cycle behind the entry counts already
-  assign o_pending = (behind_r[ENTRY_IDX_W'(i_entry_release_entry)] != '0) ||
-      (i_push && (i_push_anchor == i_entry_release_entry));
+  assign pending = (behind_r[ENTRY_IDX_W'(i_release_entry)] != '0) ||
+      (i_push && (i_push_anchor == i_release_entry));
+  assign o_release_free = i_release && !pending;
 
   // Beats of each record
   tdy_ram_1r1w #(
@@ -197,10 +204,62 @@ module tdy_axi_out_refq
       .i_we   (i_push),
       .i_waddr(i_push_rec),
       .i_wdata(i_push_beats),
-      .i_re   (i_pop),
+      .i_re   (pop_r),
       .i_raddr(pop_rec),
-      .o_rdata(o_pop_beats)
+      .o_rdata(redo_beats)
   );
+
+  // HAND-OVER TO THE R SIDE
+  // An entry with refusals behind it stays at the head of its ID after its
+  // last beat. The oldest refusal of the ID is read out in the next cycle and
+  // written over the entry's description one cycle later, as an SLVERR answer
+  // that keeps the entry's port class. Lines were handed back at the first
+  // last beat, so the tracker shows none for the entry from then on.
+  logic                redo_r;
+  logic [TRACK_W-1:0]  redo_entry_r;
+  logic [ PORT_W-1:0]  pop_port_r;
+  logic                pop_tlp_r;
+  logic [ PORT_W-1:0]  redo_port_r;
+  logic                redo_tlp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_r    <= 1'b0;
+      redo_r <= 1'b0;
+    end else begin
+      pop_r    <= i_release && pending;
+      redo_r <= pop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_release) begin
+      pop_id_r     <= i_release_id;
+      pop_anchor_r <= i_release_entry;
+      pop_port_r   <= i_release_port;
+      pop_tlp_r    <= i_release_tlp;
+    end
+    if (pop_r) begin
+      redo_entry_r <= pop_anchor_r;
+      redo_port_r  <= pop_port_r;
+      redo_tlp_r   <= pop_tlp_r;
+    end
+  end
+
+  always_comb begin
+    o_redo_rinfo       = '0;
+    o_redo_rinfo.port  = redo_port_r;
+    o_redo_rinfo.kind  = KIND_ANSWER;
+    o_redo_rinfo.resp  = AXI_SLVERR;
+    o_redo_rinfo.size  = 3'd6;
+    o_redo_rinfo.beats = redo_beats;
+    o_redo_rinfo.last  = 1'b1;
+    o_redo_rinfo.tlp   = redo_tlp_r;
+  end
+
+  assign o_hold       = pop_r;
+  assign o_redo_valid = redo_r;
+  assign o_redo_entry = redo_entry_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -214,7 +273,7 @@ module tdy_axi_out_refq
     if (!i_rst_n) begin
       rec_used_r <= '0;
     end else begin
-      if (i_pop) begin
+      if (pop_r) begin
         rec_used_r[pop_rec] <= 1'b0;
       end
       if (i_push) begin
@@ -264,14 +323,23 @@ module tdy_axi_out_refq
 
   a_pop_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> queue_busy_r[i_pop_id] && rec_used_r[pop_rec] && (rec_id_r[pop_rec] == i_pop_id) &&
-      (rec_anchor_r[pop_rec] == i_pop_anchor) && (behind_r[ENTRY_IDX_W'(i_pop_anchor)] != '0));
+    pop_r |-> queue_busy_r[pop_id_r] && rec_used_r[pop_rec] && (rec_id_r[pop_rec] == pop_id_r) &&
+      (rec_anchor_r[pop_rec] == pop_anchor_r) && (behind_r[ENTRY_IDX_W'(pop_anchor_r)] != '0));
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_total <= REFUSALS);
 
+  a_redo_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) redo_r |-> redo_beats != '0);
+
+  // An entry is handed its next refusal before it can end again
+  a_redo_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release |-> !(pop_r && (pop_anchor_r == i_release_entry)) &&
+      !(redo_r && (redo_entry_r == i_release_entry)));
+
   a_free_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> free_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_r |-> free_push_ready);
 `else
   // The FIFO count and ready feed the assertions only
   // verilator lint_off UNUSEDSIGNAL

@@ -8,6 +8,7 @@ tdy_p2p_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
+tdy_axi_out_issue.sv
 tdy_axi_out_lcfg.sv
 tdy_axi_out_rd.sv
 tdy_axi_out_refq.sv
