@@ -325,3 +325,21 @@ covers the finding, or says that none does yet.
        three completions, released with no posted TLP after them);
        assertions ``a_retired_in_range``, ``a_retired_sound`` and
        ``a_retired_prompt`` against posted counts that never wrap
+   * - D9
+     - With containment off, port 1 stops answering reads. It holds its 96
+       read splits, and 160 more reads with the IDs of the held ones are
+       refused. Each refused read took a tracker entry and kept it until the
+       held reads of its ID ended, so after about 48 of them the entries for
+       reads without a TLP were full and AR stopped for every port until the
+       completion timeout. The other ports kept 9.4 % of their baseline read
+       throughput.
+     - high
+     - A refused read whose ID has an entry in the tracker is a record of
+       ID and beat count in a refusal queue of 256, queued behind the newest
+       entry of its ID. That entry is streamed again for each record behind
+       it before it leaves. The outbound path specification states the
+       bound.
+     - top-level ``rd_tracker_share`` (both builds, seeds 1 to 5);
+       ``axi_out`` unit test ``test_port_share`` (200 refused reads behind
+       held IDs); refusal queue assertions ``a_records_kept``,
+       ``a_pop_owner`` and ``a_push_free``

@@ -296,7 +296,12 @@ A configuration write and reads holding every tag   the write waits outside the 
 Reads to a port that stops answering (containment  the port holds at most 96 read splits; a burst
 off) and reads to the other ports                   past that gets SLVERR at once without holding
                                                     AR, and returns after the earlier reads of its
-                                                    ID; the other ports keep 32 entries each
+                                                    ID; the other ports keep 32 entries each; up
+                                                    to 256 such refused reads wait behind earlier
+                                                    reads of their IDs without holding AR, and past
+                                                    that AR can wait until the earliest of those
+                                                    reads ends, at the latest at the port's
+                                                    completion timeout
 ==================================================  ==============================================
 
 On the inbound side, and where peer traffic or containment is involved, the

@@ -8,8 +8,11 @@ or into a local access of a root port header, and returns every response in
 AXI order per ID. One instance serves all ports.
 
 The unit is split into the decode pipeline (``tdy_axi_out_dec``, one instance
-for AR and one for AW), the read side (``tdy_axi_out_rd`` with the splitter,
-tracker and issue stage, ``tdy_axi_out_rret`` for the R channel), the write
+for AR and one for AW), the read side (``tdy_axi_out_rd`` with the splitter
+and tracker, ``tdy_axi_out_share`` for the entry shares and refusals,
+``tdy_axi_out_refq`` for refused reads held outside the tracker,
+``tdy_axi_out_issue`` for the issue stage, ``tdy_axi_out_rret`` for the R
+channel), the write
 side (``tdy_axi_out_wr`` with the posted write packer
 ``tdy_axi_out_wpack``), write-response ordering (``tdy_axi_out_bord``) and
 the local configuration engine (``tdy_axi_out_lcfg``). Local types are in
@@ -358,7 +361,8 @@ Entry shares
 
 The read entries are shared out so that no port can take the entries that the
 others need. Each port is a class for its splits that send a TLP, and local
-reads and immediate answers form one more class.
+reads, immediate answers and refused reads that take an entry form one more
+class.
 
 ==========================  ========  =====
 Class                       Reserved  Limit
@@ -380,8 +384,8 @@ keep at least 32 each.
 The splitter counts the splits of a burst when it loads the burst and starts
 the burst only when every split fits in its class, so a burst never stops
 between splits. A burst whose splits do not fit in what is left of its port's
-limit is answered SLVERR at once as one split without a TLP, in the class of
-reads without a TLP, like a read to a contained port. The limit of 96 entries
+limit is refused: it is answered SLVERR as one split without a TLP (see
+Refused reads). The limit of 96 entries
 is therefore a limit on outstanding reads: a CPU may keep up to 96 splits
 outstanding to one port (96 bursts of one split each), and a burst that would
 take the port past 96 gets SLVERR. The check uses the port's own count only,
@@ -392,13 +396,52 @@ the other classes hold them, waits at the splitter. Because AR is one channel
 in AXI order, the command queue behind the burst and then AR wait with it.
 The wait is bounded in the way a non-posted write is bounded in its queue:
 once more than ``i_tx_stall_us[p]`` microseconds have passed, the burst is
-answered SLVERR as one split without a TLP. With the limit at 0 it waits for
-entries. Such a wait needs the shared entries to be held by other ports or by
-refused reads, so a single port that stops answering never causes it.
+refused in the same way. With the limit at 0 it waits for entries. Such a
+wait needs the shared entries to be held by other ports, so a single port
+that stops answering never causes it.
 
-A refused read still returns in AXI order for its ID. Its entry is released
-after its beats, and those wait until every earlier read of the same ID has
-returned.
+Refused reads
+~~~~~~~~~~~~~
+
+A refused read needs only its ID and its beat count, and it waits only for
+the earlier reads of its ID. When its ID already has an entry in the tracker
+it is therefore held as a record in the refusal queue
+(``tdy_axi_out_refq``) and takes no tracker entry. The queue has 256 records
+(``REFUSALS`` in ``tdy_axi_out_pkg``).
+
+===========================  ==================================================
+State                        Contents
+===========================  ==================================================
+free list                    count of never-used records, then a FIFO of 256
+beat RAM                     beat count per record, 256 x 9 bits, ``tdy_ram_1r1w``
+queue per ID                 busy flag, head and tail record, link per record
+count per tracker entry      records that follow the entry in its ID's order
+newest entry per ID          busy flag and entry, kept beside ``tdy_id_list``
+===========================  ==================================================
+
+A record is queued behind the newest tracker entry of its ID, and that
+entry's count goes up. An entry whose count is not 0 stays at the head of its
+ID after its last beat. In the next cycle the oldest record of the ID leaves
+its queue and goes back to the free list, and one cycle later the entry's
+description is written again as an SLVERR answer with the record's beat count
+(data 0, RLAST on the last beat). The entry is then streamed once more, and
+it leaves the tracker at the last beat that finds its count at 0. It keeps
+its port class until then. The entries of one ID leave in order, so the
+oldest record of an ID always belongs to the entry at the head of that ID.
+The splitter stops for the cycle in which a record is read out, because the
+description RAM has one write port.
+
+A refused read takes a tracker entry in the class of reads without a TLP
+when its ID has no entry in the tracker, when the newest entry of its ID
+sends its last beat in that cycle, or when all 256 records are in use. In
+the first two cases no read of its ID ahead of it waits for a port, so the
+entry is released within a few cycles. AR can therefore wait behind a
+refused read only once 256 refused reads are queued behind held reads and
+the entries for reads without a TLP are full as well. With that class
+otherwise idle, this takes its 16 reserved entries and the shared entries
+left (48 in all with one port at its limit and the other ports idle). It then
+waits until the earliest held read of those IDs ends, at the latest at that
+port's completion timeout.
 
 Responses
 ~~~~~~~~~
@@ -415,7 +458,8 @@ RDATA unchanged, because byte ``A`` sits at lane ``A[5:0]`` on both sides.
 After the split's last beat, its lines are returned with ``o_line_free_*``
 (``line_base``, ``lines``) whenever ``lines`` is not 0, whatever its status.
 Reads of different IDs can interleave at split boundaries. RLAST is set on the
-last beat of the last split.
+last beat of the last split. A refused read described in place of its entry
+is streamed in the same way, as one split with no lines.
 
 ========================  =========  ===========================================
 Split status              RRESP      RDATA
@@ -509,7 +553,8 @@ header, every MemWr line and payload, every local access, every line return
 and every R and B response (data, RRESP, RLAST, BRESP and order per ID) is
 compared. Directed parts cover a port without tags next to busy ports, the
 non-posted write queue with its wait limit, a port that stops answering with
-reads piling up past its share while reads to the other ports keep flowing,
+reads piling up past its share while reads to the other ports keep flowing
+(200 refused reads behind its held IDs, each taken on AR within 40 cycles),
 a read whose AR comes while an earlier write to its port still waits for its
 W beats, reset in mid-traffic and the latencies above, and 64-beat bursts with
 full strobes at three split sizes (TLP count, and one W beat and one posted
@@ -541,10 +586,12 @@ Limits
   behind it. While the read is still in the command queue, a slot whose write
   ends and that a later AW takes again keeps the read waiting for that later
   write too.
-* A refused read keeps its entry until the earlier reads of its ID have
-  returned. Refused reads that share an ID with the reads of a port that
-  stopped answering therefore fill the class of reads without a TLP, which
-  holds its 16 reserved entries and the shared entries left (32 with one port
-  at its limit and the others idle). The next read without a TLP then waits
-  at the splitter, and AR waits for every port, until the earliest held read
-  of those IDs ends, at the latest at that port's completion timeout.
+* At most 256 refused reads wait outside the tracker behind the earlier
+  reads of their IDs. Past that, refused reads take entries of the class of
+  reads without a TLP, and once those are full AR waits for every port until
+  the earliest held read of their IDs ends (see Refused reads).
+* Immediate answers (DECERR, UR, SLVERR for a contained port or a bad shape)
+  still take a tracker entry each, and one that shares an ID with reads held
+  at a port that stopped answering keeps it until those reads end.
+* The refused reads queued behind one entry are streamed one at a time, each
+  after the description of the one before has been written again.
