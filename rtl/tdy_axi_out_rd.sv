@@ -171,41 +171,41 @@ module tdy_axi_out_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // SPLITTER
-  logic                        split_busy_r;
-  logic         [    PAGE_W:0] cur_r;
-  logic         [    PAGE_W:0] end_r;
-  logic         [    PAGE_W:0] split_end;
-  logic         [    PAGE_W:0] load_end;
-  logic         [    PAGE_W:0] load_last;
-  logic         [         6:0] size_bytes;
-  logic         [        14:0] burst_bytes;
-  logic         [        14:0] aligned_start;
-  logic         [        14:0] burst_end;
-  logic         [         3:0] load_log2;
-  logic         [         3:0] split_log2_r;
-  logic         [SPLITS_W-1:0] load_splits;
-  logic         [SPLITS_W-1:0] splits_left_r;
-  logic         [    PAGE_W:0] boundary;
-  logic                        lrd_count_ok;
-  logic                        p1_valid_r;
-  logic                        p1_local_r;
-  logic         [         1:0] lrd_count;
-  logic                        split_go;
-  logic                        split_last;
-  logic                        split_started;
-  logic                        refuse;
-  logic                        split_record;
-  logic                        anchor_valid;
-  logic         [ TRACK_W-1:0] anchor_entry;
-  logic                        rec_avail;
+  logic                         split_busy_r;
+  logic         [     PAGE_W:0] cur_r;
+  logic         [     PAGE_W:0] end_r;
+  logic         [     PAGE_W:0] split_end;
+  logic         [     PAGE_W:0] load_end;
+  logic         [     PAGE_W:0] load_last;
+  logic         [          6:0] size_bytes;
+  logic         [         14:0] burst_bytes;
+  logic         [         14:0] aligned_start;
+  logic         [         14:0] burst_end;
+  logic         [          3:0] load_log2;
+  logic         [          3:0] split_log2_r;
+  logic         [ SPLITS_W-1:0] load_splits;
+  logic         [ SPLITS_W-1:0] splits_left_r;
+  logic         [     PAGE_W:0] boundary;
+  logic                         lrd_count_ok;
+  logic                         p1_valid_r;
+  logic                         p1_local_r;
+  logic         [          1:0] lrd_count;
+  logic                         split_go;
+  logic                         split_last;
+  logic                         split_started;
+  logic                         refuse;
+  logic                         split_record;
+  logic                         anchor_valid;
+  logic         [  TRACK_W-1:0] anchor_entry;
+  logic                         rec_avail;
   logic         [REFUSAL_W-1:0] rec_next;
-  logic                        refusal_hold;
-  tdy_out_cmd_t                cmd_eff;
-  logic                        split_tlp;
-  logic         [ CLASS_W-1:0] split_class;
-  logic                        room_ok;
-  logic         [ B_SLOTS-1:0] write_wait_r;
-  logic                        write_first;
+  logic                         refusal_hold;
+  tdy_out_cmd_t                 cmd_eff;
+  logic                         split_tlp;
+  logic         [  CLASS_W-1:0] split_class;
+  logic                         room_ok;
+  logic         [  B_SLOTS-1:0] write_wait_r;
+  logic                         write_first;
 
   // Burst end, clamped to the 4 KB page
   always_comb begin
@@ -331,15 +331,15 @@ module tdy_axi_out_rd
   );
 
   // SPLIT STAGE 1
-  logic         [TRACK_W-1:0] p1_entry_r;
-  logic         [   ID_W-1:0] p1_id_r;
-  tdy_out_cmd_t               p1_cmd_r;
-  logic         [   PAGE_W:0] p1_start_r;
-  logic         [   PAGE_W:0] p1_end_r;
-  logic                       p1_last_r;
-  logic                       p1_record_r;
+  logic         [  TRACK_W-1:0] p1_entry_r;
+  logic         [     ID_W-1:0] p1_id_r;
+  tdy_out_cmd_t                 p1_cmd_r;
+  logic         [     PAGE_W:0] p1_start_r;
+  logic         [     PAGE_W:0] p1_end_r;
+  logic                         p1_last_r;
+  logic                         p1_record_r;
   logic         [REFUSAL_W-1:0] p1_rec_r;
-  logic         [TRACK_W-1:0] p1_anchor_r;
+  logic         [  TRACK_W-1:0] p1_anchor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -450,21 +450,21 @@ module tdy_axi_out_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // ENTRY STATE
-  logic            [READ_ENTRIES-1:0] used_r;
-  logic            [READ_ENTRIES-1:0] done_r;
-  logic            [READ_ENTRIES-1:0] head;
-  logic            [        ID_W-1:0] entry_id_r   [READ_ENTRIES];
-  tdy_rsp_status_e                    status_r     [READ_ENTRIES];
-  logic            [             5:0] line_base_r  [READ_ENTRIES];
-  logic            [             3:0] lines_r      [READ_ENTRIES];
+  logic [READ_ENTRIES-1:0] used_r;
+  logic [READ_ENTRIES-1:0] done_r;
+  logic [READ_ENTRIES-1:0] head;
+  logic [ID_W-1:0] entry_id_r[READ_ENTRIES];
+  tdy_rsp_status_e status_r[READ_ENTRIES];
+  logic [5:0] line_base_r[READ_ENTRIES];
+  logic [3:0] lines_r[READ_ENTRIES];
 
-  logic                               append;
-  logic            [     TRACK_W-1:0] append_entry;
-  logic            [        ID_W-1:0] append_id;
-  logic            [        ID_W-1:0] release_id;
-  logic                               redo_valid;  // refusal described in place of its entry
-  logic            [     TRACK_W-1:0] redo_entry;
-  tdy_out_rinfo_t                     redo_rinfo;
+  logic append;
+  logic [TRACK_W-1:0] append_entry;
+  logic [ID_W-1:0] append_id;
+  logic [ID_W-1:0] release_id;
+  logic redo_valid;  // refusal described in place of its entry
+  logic [TRACK_W-1:0] redo_entry;
+  tdy_out_rinfo_t redo_rinfo;
 
   assign append = p1_valid_r;
   assign append_entry = p1_entry_r;

@@ -40,10 +40,10 @@ module tdy_axi_out_refq
     input logic [  BEATS_W-1:0] i_push_beats,
 
     // REFUSAL DESCRIBED IN PLACE OF ITS ENTRY
-    output logic                   o_hold,  // the split stage must be idle next cycle
-    output logic                   o_redo_valid,
-    output logic [    TRACK_W-1:0] o_redo_entry,
-    output tdy_out_rinfo_t         o_redo_rinfo
+    output logic                         o_hold,        // the split stage must be idle next cycle
+    output logic                         o_redo_valid,
+    output logic           [TRACK_W-1:0] o_redo_entry,
+    output tdy_out_rinfo_t               o_redo_rinfo
 );
 
   localparam int unsigned IDS = 1 << ID_W;
@@ -52,7 +52,7 @@ module tdy_axi_out_refq
 
   // LAST TRACKER ENTRY PER ID
   logic [    IDS-1:0] id_busy_r;
-  logic [TRACK_W-1:0] id_tail_r [IDS];
+  logic [TRACK_W-1:0] id_tail_r    [IDS];
   logic               tail_leaving;
 
   always_ff @(posedge i_clk) begin
@@ -136,10 +136,10 @@ module tdy_axi_out_refq
   // leave in order too, so the oldest record of the ID always belongs to
   // the entry at the head of the ID's list.
   logic [      IDS-1:0] queue_busy_r;
-  logic [REFUSAL_W-1:0] queue_head_r [      IDS];
-  logic [REFUSAL_W-1:0] queue_tail_r [      IDS];
-  logic [REFUSAL_W-1:0] rec_next_r   [ REFUSALS];
-  logic [  COUNT_W-1:0] behind_r     [READ_ENTRIES];  // records behind each entry
+  logic [REFUSAL_W-1:0] queue_head_r   [         IDS];
+  logic [REFUSAL_W-1:0] queue_tail_r   [         IDS];
+  logic [REFUSAL_W-1:0] rec_next_r     [    REFUSALS];
+  logic [  COUNT_W-1:0] behind_r       [READ_ENTRIES];  // records behind each entry
   logic                 pop_last;
   logic                 push_after_pop;
   logic                 pending;
@@ -215,19 +215,19 @@ module tdy_axi_out_refq
   // written over the entry's description one cycle later, as an SLVERR answer
   // that keeps the entry's port class. Lines were handed back at the first
   // last beat, so the tracker shows none for the entry from then on.
-  logic                redo_r;
-  logic [TRACK_W-1:0]  redo_entry_r;
-  logic [ PORT_W-1:0]  pop_port_r;
-  logic                pop_tlp_r;
-  logic [ PORT_W-1:0]  redo_port_r;
-  logic                redo_tlp_r;
+  logic               redo_r;
+  logic [TRACK_W-1:0] redo_entry_r;
+  logic [ PORT_W-1:0] pop_port_r;
+  logic               pop_tlp_r;
+  logic [ PORT_W-1:0] redo_port_r;
+  logic               redo_tlp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pop_r    <= 1'b0;
+      pop_r  <= 1'b0;
       redo_r <= 1'b0;
     end else begin
-      pop_r    <= i_release && pending;
+      pop_r  <= i_release && pending;
       redo_r <= pop_r;
     end
   end
@@ -297,7 +297,7 @@ module tdy_axi_out_refq
 
   always_comb begin
     behind_total = 0;
-    used_total = 0;
+    used_total   = 0;
     for (int unsigned e = 0; e < READ_ENTRIES; e++) behind_total = behind_total + 32'(behind_r[e]);
     for (int unsigned r = 0; r < REFUSALS; r++) used_total = used_total + 32'(rec_used_r[r]);
     free_total = (REFUSALS - 32'(never_used_r)) + 32'(free_fifo_count);

@@ -15,10 +15,10 @@ module tdy_axi_out_share
     // BURST AT THE SPLITTER
     input  logic                i_busy,
     input  logic                i_go,
-    input  logic                i_tlp,     // the split sends a TLP
-    input  logic [  CLASS_W-1:0] i_class,
-    input  logic [   PORT_W-1:0] i_port,
-    input  logic [SPLITS_W-1:0] i_splits,  // splits left in the burst
+    input  logic                i_tlp,      // the split sends a TLP
+    input  logic [ CLASS_W-1:0] i_class,
+    input  logic [  PORT_W-1:0] i_port,
+    input  logic [SPLITS_W-1:0] i_splits,   // splits left in the burst
     output logic                o_room_ok,
     output logic                o_refuse,
     output logic                o_started,
@@ -47,8 +47,8 @@ module tdy_axi_out_share
   // their share. A burst starts only when all its splits fit.
   logic [FREE_COUNT_W-1:0] class_used_r[NUM_CLASSES];
   logic [FREE_COUNT_W-1:0] free_count_r;
-  logic [FREE_COUNT_W-1:0] class_short [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] class_room  [NUM_CLASSES];
+  logic [FREE_COUNT_W-1:0] class_short[NUM_CLASSES];
+  logic [FREE_COUNT_W-1:0] class_room[NUM_CLASSES];
   logic [FREE_COUNT_W-1:0] owed;
 
   function automatic int unsigned class_reserve(input int unsigned c);
