@@ -19,7 +19,6 @@ TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_
 # Link epochs of inbound reads, peer reads at a target going down, read tracker
 # sharing, 10-bit tags of inbound reads, RO completions
 TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
-TB_KNOWN_FAIL += rd_tracker_share
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
