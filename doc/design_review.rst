@@ -340,6 +340,6 @@ covers the finding, or says that none does yet.
        it before it leaves. The outbound path specification states the
        bound.
      - top-level ``rd_tracker_share`` (both builds, seeds 1 to 5);
-       ``axi_out`` unit test ``test_port_share`` (200 refused reads behind
+       ``axi_out`` unit test ``test_port_share`` (280 refused reads behind
        held IDs); refusal queue assertions ``a_records_kept``,
        ``a_pop_owner`` and ``a_push_free``

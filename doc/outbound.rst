@@ -554,7 +554,8 @@ and every R and B response (data, RRESP, RLAST, BRESP and order per ID) is
 compared. Directed parts cover a port without tags next to busy ports, the
 non-posted write queue with its wait limit, a port that stops answering with
 reads piling up past its share while reads to the other ports keep flowing
-(200 refused reads behind its held IDs, each taken on AR within 40 cycles),
+(280 refused reads behind its held IDs, the last 24 past the refusal queue,
+each taken on AR within 40 cycles),
 a read whose AR comes while an earlier write to its port still waits for its
 W beats, reset in mid-traffic and the latencies above, and 64-beat bursts with
 full strobes at three split sizes (TLP count, and one W beat and one posted

@@ -1455,8 +1455,9 @@ module tb_axi_out;
     rsp_hold[0] = 1'b1;
     // Enough reads for the port alone to have taken every read entry before
     extra = READ_ENTRIES - PORT_SHARE + 20;
-    // More refusals behind the held IDs than the tracker has entries left
-    refused_id_reads = 200;
+    // More refusals behind the held IDs than the tracker has entries left,
+    // and 24 more than the refusal queue holds, which take tracker entries
+    refused_id_reads = 280;
     ar_wait_worst = 0;
     @(negedge clk);
     for (int i = 0; i < PORT_SHARE; i++) begin
