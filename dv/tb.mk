@@ -20,7 +20,6 @@ TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_
 # Link epochs of inbound reads, peer reads at a target going down, read tracker
 # sharing, 10-bit tags of inbound reads, RO completions
 TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
-TB_KNOWN_FAIL += rd_tracker_share
 # Containment with 512-byte reads held and R backpressure, and the throughput
 # measure against itself
 TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
