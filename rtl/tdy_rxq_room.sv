@@ -260,8 +260,7 @@ module tdy_rxq_room
   logic clear;
 
   assign period_last = (i_cto_us == '0) ? TIMER_US_W'(CTO_RESET_US) : i_cto_us;
-  assign period_end = i_tick_1us && !i_cto_disable && (held_r == '0)
-      && (period_r >= period_last);
+  assign period_end = i_tick_1us && !i_cto_disable && (held_r == '0) && (period_r >= period_last);
   assign clear = clear_pending_r && !i_cpl_old;
 
   always_ff @(posedge i_clk) begin

@@ -105,11 +105,11 @@ module tb_room;
     int                 lines;
   } own_rd_t;
 
-  peer_rd_t               peer_live       [$];  // taken by the port
+  peer_rd_t               peer_live           [$];  // taken by the port
   peer_rd_t               offer;
-  own_rd_t                tag_head        [$];  // accepted, not yet given a tag
-  own_rd_t                own_live        [$];  // given a tag, lines not yet freed
-  own_rd_t                refuse_next     [$];
+  own_rd_t                tag_head            [$];  // accepted, not yet given a tag
+  own_rd_t                own_live            [$];  // given a tag, lines not yet freed
+  own_rd_t                refuse_next         [$];
   int                     alloc_next;
   bit                     flush = 1'b0;
   bit       [TRACK_W-1:0] track_busy = '0;
@@ -314,7 +314,7 @@ module tb_room;
             peer_held -= rd.need;
             peer_live.delete(pick);
           end else if ($urandom_range(0, 99) < error_rate && rd.sent == 0) begin
-            cpl_in_valid <= 1'b1;
+            cpl_in_valid   <= 1'b1;
             cpl_left_valid <= 1'b1;
             cpl_left_hdr   <= cpl_hdr(rd, 0, 1'b1);
             peer_held -= rd.need;
@@ -328,7 +328,7 @@ module tb_room;
             chunk = ((addr / rcb) + 1) * rcb - addr;
             if ($urandom_range(0, 1) == 0) chunk += rcb;
             if (chunk > rd.bytes - rd.sent) chunk = rd.bytes - rd.sent;
-            cpl_in_valid <= 1'b1;
+            cpl_in_valid   <= 1'b1;
             cpl_left_valid <= 1'b1;
             cpl_left_hdr   <= cpl_hdr(rd, chunk, 1'b0);
             rd.sent += chunk;
@@ -441,7 +441,7 @@ module tb_room;
     cpl_rate = 30;
     repeat (1500) step();
     peer_rate = 0;
-    own_rate = 0;
+    own_rate  = 0;
     repeat (2) step();
     peer_valid <= 1'b0;
     forget_unanswered();
@@ -454,7 +454,15 @@ module tb_room;
     check(int'(u_dut.peer_r) == unanswered_room, "timeout: room kept while a completion is held");
     cpl_left_valid <= 1'b1;
     cpl_left_hdr <= cpl_hdr(
-        '{rid: 16'h0F00, tag: 10'h001, first_byte: 0, bytes: 128, need: 4, sent: 0, answer: 1},
+        '{
+            rid: 16'h0F00,
+            tag: 10'h001,
+            first_byte: 0,
+            bytes: 128,
+            need: 4,
+            sent: 0,
+            answer: 1
+        },
         64,
         1'b0
     );
@@ -507,7 +515,7 @@ module tb_room;
         1'b0
     );
     @(posedge clk);
-    cpl_in_valid <= 1'b0;
+    cpl_in_valid   <= 1'b0;
     cpl_left_valid <= 1'b0;
     repeat (4) @(posedge clk);
     check(u_dut.peer_r == '0, "late completion: nothing given back twice");
