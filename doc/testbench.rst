@@ -1405,10 +1405,11 @@ Test                        State      Notes
                                        the device (those lost from about 55 cycles after the completion
                                        left the endpoint), the others by one UR from the block, none
                                        twice or never
-``p2p_cpl_region``          fails      full build, seeds 1 to 5: UNC_RX_OVERFLOW on port 2 during the B
-                                       hold, a split of a peer read lost, eight peer reads left without
-                                       their completions (known failure, full build only); passes
-                                       without the peer reads; the reduced build passes
+``p2p_cpl_region``          passes     full build, seeds 1 to 5: 8 of 8 peer reads answered once with
+                                       data, no status on any port; before peer reads reserved room in
+                                       their target's completion region it failed with UNC_RX_OVERFLOW
+                                       on port 2 and eight peer reads left without their completions
+                                       (it passed with the peer reads left out)
 
 ``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
                                        with the two-bit link epoch, D2)

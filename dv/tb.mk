@@ -27,7 +27,6 @@ TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
 # Inbound read depth, peer completions into a full completion region and a
 # link lost between a peer read's completion and its Ack
 TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss
-TB_KNOWN_FAIL += full/p2p_cpl_region
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
