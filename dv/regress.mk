@@ -4,7 +4,8 @@
 SEEDS ?= 20
 REGRESS_DIR = $(TB_BUILD)/regress
 REGRESS_SEEDS := $(shell seq 1 $(SEEDS))
-REGRESS_RUNS := $(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS),$(foreach seed,$(REGRESS_SEEDS),$(REGRESS_DIR)/$(config)/$(test).$(seed))))
+# Seed by seed, so a run stopped early has every test on its first seeds
+REGRESS_RUNS := $(foreach seed,$(REGRESS_SEEDS),$(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS),$(REGRESS_DIR)/$(config)/$(test).$(seed))))
 
 .PHONY: regress
 
