@@ -1,4 +1,4 @@
-// Read splitter, tracker entries with per-ID and per-port lists, and the non-posted issue stage.
+// Read splitter, tracker entries in per-ID order, and refused reads queued behind them.
 module tdy_axi_out_rd
   import tdy_pkg::*;
   import tdy_axi_out_pkg::*;
@@ -69,15 +69,10 @@ module tdy_axi_out_rd
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned LRD_DEPTH = 2;
   localparam int unsigned FREE_COUNT_W = $clog2(READ_ENTRIES + 1);
-  localparam int unsigned REQ_W = 2 + 4 + 6 + HDR_W;
 
-  // Entry shares, one class per port and one for reads without a TLP
+  // One entry class per port and one for reads without a TLP
   localparam int unsigned MAX_SPLITS = (1 << PAGE_W) >> 7;  // a 4 KB burst at 128-byte splits
-  localparam int unsigned PORT_RESERVE = MAX_SPLITS;
-  localparam int unsigned PORT_LIMIT = TAG_ENTRIES + MAX_SPLITS;
-  localparam int unsigned LOCAL_RESERVE = 16;
-  localparam int unsigned NUM_CLASSES = NUM_PORTS + 1;
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned CLASS_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned SPLITS_W = $clog2(MAX_SPLITS + 1);
 
   // AR CREDIT
@@ -142,6 +137,7 @@ module tdy_axi_out_rd
   logic [     TRACK_W-1:0] entry_next;
   logic                    entry_take;
   logic                    fresh_avail;
+  logic                    release_free;  // entry leaves the tracker
 
   assign fresh_avail = (32'(never_used_r) < READ_ENTRIES);
   assign entry_avail = fresh_avail || free_fifo_valid;
@@ -164,7 +160,7 @@ module tdy_axi_out_rd
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(i_release),
+      .i_push_valid(release_free),
       .i_push_data (i_release_entry),
       .o_push_ready(),
       .o_pop_valid (free_fifo_valid),
@@ -175,35 +171,41 @@ module tdy_axi_out_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // SPLITTER
-  logic                        split_busy_r;
-  logic         [    PAGE_W:0] cur_r;
-  logic         [    PAGE_W:0] end_r;
-  logic         [    PAGE_W:0] split_end;
-  logic         [    PAGE_W:0] load_end;
-  logic         [    PAGE_W:0] load_last;
-  logic         [         6:0] size_bytes;
-  logic         [        14:0] burst_bytes;
-  logic         [        14:0] aligned_start;
-  logic         [        14:0] burst_end;
-  logic         [         3:0] load_log2;
-  logic         [         3:0] split_log2_r;
-  logic         [SPLITS_W-1:0] load_splits;
-  logic         [SPLITS_W-1:0] splits_left_r;
-  logic         [    PAGE_W:0] boundary;
-  logic                        lrd_count_ok;
-  logic                        p1_valid_r;
-  logic                        p1_local_r;
-  logic         [         1:0] lrd_count;
-  logic                        split_go;
-  logic                        split_last;
-  logic                        split_started_r;
-  logic                        refuse_r;
-  tdy_out_cmd_t                cmd_eff;
-  logic                        split_tlp;
-  logic         [ CLASS_W-1:0] split_class;
-  logic                        room_ok;
-  logic         [ B_SLOTS-1:0] write_wait_r;
-  logic                        write_first;
+  logic                         split_busy_r;
+  logic         [     PAGE_W:0] cur_r;
+  logic         [     PAGE_W:0] end_r;
+  logic         [     PAGE_W:0] split_end;
+  logic         [     PAGE_W:0] load_end;
+  logic         [     PAGE_W:0] load_last;
+  logic         [          6:0] size_bytes;
+  logic         [         14:0] burst_bytes;
+  logic         [         14:0] aligned_start;
+  logic         [         14:0] burst_end;
+  logic         [          3:0] load_log2;
+  logic         [          3:0] split_log2_r;
+  logic         [ SPLITS_W-1:0] load_splits;
+  logic         [ SPLITS_W-1:0] splits_left_r;
+  logic         [     PAGE_W:0] boundary;
+  logic                         lrd_count_ok;
+  logic                         p1_valid_r;
+  logic                         p1_local_r;
+  logic         [          1:0] lrd_count;
+  logic                         split_go;
+  logic                         split_last;
+  logic                         split_started;
+  logic                         refuse;
+  logic                         split_record;
+  logic                         anchor_valid;
+  logic         [  TRACK_W-1:0] anchor_entry;
+  logic                         rec_avail;
+  logic         [REFUSAL_W-1:0] rec_next;
+  logic                         refusal_hold;
+  tdy_out_cmd_t                 cmd_eff;
+  logic                         split_tlp;
+  logic         [  CLASS_W-1:0] split_class;
+  logic                         room_ok;
+  logic         [  B_SLOTS-1:0] write_wait_r;
+  logic                         write_first;
 
   // Burst end, clamped to the 4 KB page
   always_comb begin
@@ -233,7 +235,7 @@ module tdy_axi_out_rd
   // A burst refused at its wait limit is answered as one SLVERR split
   always_comb begin
     cmd_eff = cmd;
-    if (refuse_r) begin
+    if (refuse) begin
       cmd_eff.kind = KIND_ANSWER;
       cmd_eff.resp = AXI_SLVERR;
       cmd_eff.ones = 1'b0;
@@ -265,11 +267,15 @@ module tdy_axi_out_rd
 
   assign write_first = split_tlp && (write_wait_r != '0);
 
+  // A refusal whose ID has an entry in the tracker becomes a record queued
+  // behind that entry and takes no entry of its own.
+  assign split_record = refuse && anchor_valid && rec_avail;
   assign lrd_count_ok = (32'(lrd_count) + 32'(p1_valid_r && p1_local_r)) < LRD_DEPTH;
-  assign split_go = split_busy_r && entry_avail && room_ok && !write_first &&
+  assign split_go = split_busy_r && !write_first && !refusal_hold &&
+      (split_record || (entry_avail && room_ok)) &&
       ((cmd_eff.kind != KIND_LOCAL) || lrd_count_ok);
   assign split_last = (split_end == end_r);
-  assign entry_take = split_go;
+  assign entry_take = split_go && !split_record;
   assign cmd_pop = split_go && split_last;
 
   always_ff @(posedge i_clk) begin
@@ -292,120 +298,56 @@ module tdy_axi_out_rd
     end else if (split_go) begin
       cur_r         <= split_end;
       splits_left_r <= splits_left_r - 1'b1;
-    end else if (refuse_r) begin
+    end else if (refuse) begin
       splits_left_r <= SPLITS_W'(1);
     end
   end
 
-  // ENTRY SHARES
-  // Each port may hold at most PORT_LIMIT entries, enough for its 64 tags
-  // and one more burst of the largest split count. Each port also keeps
-  // PORT_RESERVE entries, and reads without a TLP LOCAL_RESERVE, that no other
-  // class may take, so a port whose device stops answering leaves the others
-  // their share. A burst starts only when all its splits fit.
-  logic [FREE_COUNT_W-1:0] class_used_r  [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] free_count_r;
-  logic [FREE_COUNT_W-1:0] class_short   [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] class_room    [NUM_CLASSES];
-  logic [FREE_COUNT_W-1:0] owed;
-  logic [     CLASS_W-1:0] release_class;
-
-  function automatic int unsigned class_reserve(input int unsigned c);
-    return (c < NUM_PORTS) ? PORT_RESERVE : LOCAL_RESERVE;
-  endfunction
-
-  function automatic int unsigned class_limit(input int unsigned c);
-    return (c < NUM_PORTS) ? PORT_LIMIT : READ_ENTRIES;
-  endfunction
-
-  if (NUM_PORTS * PORT_RESERVE + LOCAL_RESERVE > READ_ENTRIES) begin : g_share_size
-    $error("read entries do not cover the reserved shares");
-  end
+  // ENTRY SHARES AND REFUSALS
+  logic [CLASS_W-1:0] release_class;
 
   assign release_class = i_release_tlp ? CLASS_W'(i_release_port) : CLASS_W'(NUM_PORTS);
 
-  always_comb begin
-    owed = '0;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if (32'(class_used_r[c]) < class_reserve(c)) begin
-        class_short[c] = FREE_COUNT_W'(class_reserve(c)) - class_used_r[c];
-      end else begin
-        class_short[c] = '0;
-      end
-      owed = owed + class_short[c];
-    end
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      class_room[c] = FREE_COUNT_W'(class_limit(c)) - class_used_r[c];
-      if (free_count_r - (owed - class_short[c]) < class_room[c]) begin
-        class_room[c] = free_count_r - (owed - class_short[c]);
-      end
-    end
-  end
-
-  assign room_ok = (FREE_COUNT_W'(splits_left_r) <= class_room[split_class]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        class_used_r[c] <= '0;
-      end
-      free_count_r <= FREE_COUNT_W'(READ_ENTRIES);
-    end else begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        class_used_r[c] <= class_used_r[c] +
-            FREE_COUNT_W'(entry_take && (split_class == CLASS_W'(c))) -
-            FREE_COUNT_W'(i_release && (release_class == CLASS_W'(c)));
-      end
-      free_count_r <= free_count_r - FREE_COUNT_W'(entry_take) + FREE_COUNT_W'(i_release);
-    end
-  end
-
-  // REFUSALS
-  // A burst whose splits do not fit in what is left of its port's limit is
-  // answered SLVERR at once, so AR never waits on a port at its share. A
-  // burst short only of shared entries waits, and that wait is bounded like
-  // a non-posted write in its queue by the port's transmit stall limit.
-  logic [TIMER_US_W-1:0] wait_us_r;
-  logic                  blocked;
-  logic                  share_full;
-
-  assign blocked = split_busy_r && split_tlp && !room_ok && !split_started_r;
-  assign share_full = (32'(class_used_r[CLASS_W'(cmd.port)]) + 32'(splits_left_r)) > PORT_LIMIT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !split_busy_r) begin
-      wait_us_r       <= '0;
-      refuse_r        <= 1'b0;
-      split_started_r <= 1'b0;
-    end else begin
-      if (split_go) begin
-        split_started_r <= 1'b1;
-      end
-      if (blocked && i_tick_1us && (wait_us_r != '1)) begin
-        wait_us_r <= wait_us_r + 1'b1;
-      end
-      if (blocked && share_full) begin
-        refuse_r <= 1'b1;
-      end
-      if (blocked && (i_tx_stall_us[cmd.port] != '0) && (wait_us_r > i_tx_stall_us[cmd.port])) begin
-        refuse_r <= 1'b1;
-      end
-    end
-  end
+  tdy_axi_out_share #(
+      .NUM_PORTS   (NUM_PORTS),
+      .READ_ENTRIES(READ_ENTRIES)
+  ) u_share (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_busy         (split_busy_r),
+      .i_go           (split_go),
+      .i_tlp          (split_tlp),
+      .i_class        (split_class),
+      .i_port         (cmd.port),
+      .i_splits       (splits_left_r),
+      .o_room_ok      (room_ok),
+      .o_refuse       (refuse),
+      .o_started      (split_started),
+      .i_take         (entry_take),
+      .i_release      (release_free),
+      .i_release_class(release_class),
+      .i_tick_1us     (i_tick_1us),
+      .i_tx_stall_us  (i_tx_stall_us)
+  );
 
   // SPLIT STAGE 1
-  logic         [TRACK_W-1:0] p1_entry_r;
-  logic         [   ID_W-1:0] p1_id_r;
-  tdy_out_cmd_t               p1_cmd_r;
-  logic         [   PAGE_W:0] p1_start_r;
-  logic         [   PAGE_W:0] p1_end_r;
-  logic                       p1_last_r;
+  logic         [  TRACK_W-1:0] p1_entry_r;
+  logic         [     ID_W-1:0] p1_id_r;
+  tdy_out_cmd_t                 p1_cmd_r;
+  logic         [     PAGE_W:0] p1_start_r;
+  logic         [     PAGE_W:0] p1_end_r;
+  logic                         p1_last_r;
+  logic                         p1_record_r;
+  logic         [REFUSAL_W-1:0] p1_rec_r;
+  logic         [  TRACK_W-1:0] p1_anchor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r <= 1'b0;
+      p1_valid_r  <= 1'b0;
+      p1_record_r <= 1'b0;
     end else begin
-      p1_valid_r <= split_go;
+      p1_valid_r  <= split_go && !split_record;
+      p1_record_r <= split_go && split_record;
     end
   end
 
@@ -418,6 +360,8 @@ module tdy_axi_out_rd
       p1_end_r   <= split_end;
       p1_last_r  <= split_last;
       p1_local_r <= (cmd_eff.kind == KIND_LOCAL);
+      p1_rec_r    <= rec_next;
+      p1_anchor_r <= anchor_entry;
     end
   end
 
@@ -474,29 +418,8 @@ module tdy_axi_out_rd
     rinfo.size = p1_cmd_r.size;
     rinfo.beats = beats;
     rinfo.last = p1_last_r;
+    rinfo.tlp = sends_tlp;
   end
-
-  assign o_rinfo_we    = p1_valid_r;
-  assign o_rinfo_entry = p1_entry_r;
-  assign o_rinfo       = rinfo;
-
-  // Request RAM, read by the issue stage
-  logic               issue_go;
-  logic [TRACK_W-1:0] issue_entry;
-  logic [  REQ_W-1:0] req_rdata;
-
-  tdy_ram_1r1w #(
-      .WIDTH(REQ_W),
-      .DEPTH(TRACK_ENTRIES)
-  ) u_req_ram (
-      .i_clk  (i_clk),
-      .i_we   (p1_valid_r && sends_tlp),
-      .i_waddr(p1_entry_r),
-      .i_wdata({req.is_cfg, req.vid_read, lines, req.lane, req.hdr}),
-      .i_re   (issue_go),
-      .i_raddr(issue_entry),
-      .o_rdata(req_rdata)
-  );
 
   // Local reads
   tdy_lcfg_req_t lrd_req;
@@ -527,18 +450,21 @@ module tdy_axi_out_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // ENTRY STATE
-  logic            [READ_ENTRIES-1:0] used_r;
-  logic            [READ_ENTRIES-1:0] done_r;
-  logic            [READ_ENTRIES-1:0] head;
-  logic            [        ID_W-1:0] entry_id_r   [READ_ENTRIES];
-  tdy_rsp_status_e                    status_r     [READ_ENTRIES];
-  logic            [             5:0] line_base_r  [READ_ENTRIES];
-  logic            [             3:0] lines_r      [READ_ENTRIES];
+  logic [READ_ENTRIES-1:0] used_r;
+  logic [READ_ENTRIES-1:0] done_r;
+  logic [READ_ENTRIES-1:0] head;
+  logic [ID_W-1:0] entry_id_r[READ_ENTRIES];
+  tdy_rsp_status_e status_r[READ_ENTRIES];
+  logic [5:0] line_base_r[READ_ENTRIES];
+  logic [3:0] lines_r[READ_ENTRIES];
 
-  logic                               append;
-  logic            [     TRACK_W-1:0] append_entry;
-  logic            [        ID_W-1:0] append_id;
-  logic            [        ID_W-1:0] release_id;
+  logic append;
+  logic [TRACK_W-1:0] append_entry;
+  logic [ID_W-1:0] append_id;
+  logic [ID_W-1:0] release_id;
+  logic redo_valid;  // refusal described in place of its entry
+  logic [TRACK_W-1:0] redo_entry;
+  tdy_out_rinfo_t redo_rinfo;
 
   assign append = p1_valid_r;
   assign append_entry = p1_entry_r;
@@ -556,7 +482,7 @@ module tdy_axi_out_rd
       .i_append       (append),
       .i_append_entry (append_entry),
       .i_append_id    (append_id),
-      .i_release      (i_release),
+      .i_release      (release_free),
       .i_release_entry(i_release_entry),
       .i_release_id   (release_id),
       .o_head         (head)
@@ -585,10 +511,13 @@ module tdy_axi_out_rd
         done_r[i_lrd_done_entry] <= 1'b1;
       end
 
-      // Release after the last R beat
+      // Release after the last R beat, or wait for the next refusal behind it
       if (i_release) begin
-        used_r[i_release_entry] <= 1'b0;
+        used_r[i_release_entry] <= !release_free;
         done_r[i_release_entry] <= 1'b0;
+      end
+      if (redo_valid) begin
+        done_r[redo_entry] <= 1'b1;
       end
 
       // New split
@@ -611,6 +540,9 @@ module tdy_axi_out_rd
       status_r[i_lrd_done_entry] <= RSP_OK;
       lines_r[i_lrd_done_entry]  <= '0;
     end
+    if (redo_valid) begin
+      lines_r[redo_entry] <= '0;
+    end
     if (append) begin
       entry_id_r[append_entry] <= append_id;
       if (p1_cmd_r.kind == KIND_ANSWER) begin
@@ -625,134 +557,64 @@ module tdy_axi_out_rd
   assign o_pick_line_base = line_base_r[i_pick];
   assign o_pick_lines     = lines_r[i_pick];
 
-  // PENDING LISTS
-  logic [  TRACK_W-1:0] pend_next_r [READ_ENTRIES];
-  logic [NUM_PORTS-1:0] pend_busy_r;
-  logic [  TRACK_W-1:0] pend_head_r [   NUM_PORTS];
-  logic [  TRACK_W-1:0] pend_tail_r [   NUM_PORTS];
-  logic                 pend_append;
-  logic [   PORT_W-1:0] pend_port;
-  logic [   PORT_W-1:0] issue_port;
-
-  assign pend_append = p1_valid_r && sends_tlp;
-  assign pend_port   = p1_cmd_r.port;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_busy_r <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] == pend_tail_r[p])) begin
-          pend_busy_r[p] <= 1'b0;
-        end
-        if (pend_append && (pend_port == PORT_W'(p))) begin
-          pend_busy_r[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] != pend_tail_r[p])) begin
-        pend_head_r[p] <= pend_next_r[pend_head_r[p]];
-      end
-      if (pend_append && (pend_port == PORT_W'(p))) begin
-        pend_tail_r[p] <= append_entry;
-        if (!pend_busy_r[p] ||
-            (issue_go && (issue_port == PORT_W'(p)) && (pend_head_r[p] == pend_tail_r[p]))) begin
-          pend_head_r[p] <= append_entry;
-        end else begin
-          pend_next_r[pend_tail_r[p]] <= append_entry;
-        end
-      end
-    end
-  end
-
-  // ISSUE
-  // A port's request register is refilled when it is empty or being taken.
-  // Non-posted writes win over reads at the same port. A write leaves its
-  // queue only into an empty register while the tag unit shows a free entry,
-  // so it never waits for a tag outside the queue's wait limit.
-  logic        [NUM_PORTS-1:0] np_valid_r;
-  tdy_np_req_t                 np_r       [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] slot_free;
-  logic        [NUM_PORTS-1:0] read_cand;
-  logic                        i1_valid_r;
-  logic        [   PORT_W-1:0] i1_port_r;
-  logic        [  TRACK_W-1:0] i1_entry_r;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      slot_free[p] = (!np_valid_r[p] || i_np_ready[p]) &&
-        !(i1_valid_r && (i1_port_r == PORT_W'(p)));
-      read_cand[p] = pend_busy_r[p] && slot_free[p] && !i_wnp_valid[p];
-      o_wnp_take[p] = slot_free[p] && i_wnp_valid[p] && !np_valid_r[p] && i_tag_free[p];
-    end
-  end
-
-  tdy_axi_out_rr #(
-      .N(NUM_PORTS)
-  ) u_issue_rr (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (read_cand),
-      .i_take (1'b1),
-      .o_valid(issue_go),
-      .o_index(issue_port)
+  // REFUSED READS
+  tdy_axi_out_refq #(
+      .ID_W        (ID_W),
+      .READ_ENTRIES(READ_ENTRIES)
+  ) u_refq (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_entry_append      (append),
+      .i_entry_append_entry(append_entry),
+      .i_entry_append_id   (append_id),
+      .i_release           (i_release),
+      .i_release_entry     (i_release_entry),
+      .i_release_id        (release_id),
+      .i_release_port      (i_release_port),
+      .i_release_tlp       (i_release_tlp),
+      .o_release_free      (release_free),
+      .i_query_id          (cmd_id),
+      .o_anchor_valid      (anchor_valid),
+      .o_anchor_entry      (anchor_entry),
+      .o_rec_avail         (rec_avail),
+      .o_rec_next          (rec_next),
+      .i_rec_take          (split_go && split_record),
+      .i_push              (p1_record_r),
+      .i_push_rec          (p1_rec_r),
+      .i_push_id           (p1_id_r),
+      .i_push_anchor       (p1_anchor_r),
+      .i_push_beats        (beats),
+      .o_hold              (refusal_hold),
+      .o_redo_valid        (redo_valid),
+      .o_redo_entry        (redo_entry),
+      .o_redo_rinfo        (redo_rinfo)
   );
 
-  assign issue_entry = pend_head_r[issue_port];
+  // The splitter stops while a refusal is read out, so the split stage is
+  // idle when the refusal's description is written
+  assign o_rinfo_we    = p1_valid_r || redo_valid;
+  assign o_rinfo_entry = redo_valid ? redo_entry : p1_entry_r;
+  assign o_rinfo       = redo_valid ? redo_rinfo : rinfo;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      i1_valid_r <= 1'b0;
-    end else begin
-      i1_valid_r <= issue_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_go) begin
-      i1_port_r  <= issue_port;
-      i1_entry_r <= issue_entry;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      np_valid_r <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (i_np_ready[p]) begin
-          np_valid_r[p] <= 1'b0;
-        end
-        if (o_wnp_take[p] || (i1_valid_r && (i1_port_r == PORT_W'(p)))) begin
-          np_valid_r[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (o_wnp_take[p]) begin
-        np_r[p] <= i_wnp[p];
-      end else if (i1_valid_r && (i1_port_r == PORT_W'(p))) begin
-        np_r[p] <= '0;
-        np_r[p].track <= i1_entry_r;
-        {np_r[p].is_cfg, np_r[p].vid_read, np_r[p].lines[3:0], np_r[p].lane, np_r[p].hdr} <=
-          req_rdata;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      o_np_valid[p] = np_valid_r[p];
-      o_np[p] = np_r[p];
-    end
-  end
+  // ISSUE
+  tdy_axi_out_issue #(
+      .NUM_PORTS    (NUM_PORTS),
+      .TRACK_ENTRIES(TRACK_ENTRIES)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_append      (p1_valid_r && sends_tlp),
+      .i_append_entry(p1_entry_r),
+      .i_append_port (p1_cmd_r.port),
+      .i_append_req  ({req.is_cfg, req.vid_read, lines, req.lane, req.hdr}),
+      .o_np_valid    (o_np_valid),
+      .o_np          (o_np),
+      .i_np_ready    (i_np_ready),
+      .i_tag_free    (i_tag_free),
+      .i_wnp_valid   (i_wnp_valid),
+      .i_wnp         (i_wnp),
+      .o_wnp_take    (o_wnp_take)
+  );
 
   // Fields of the shared structs that the read side does not need
   // verilator lint_off UNUSEDSIGNAL
@@ -767,7 +629,7 @@ module tdy_axi_out_rd
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    append |-> !used_r[append_entry] || (i_release && (i_release_entry == append_entry)));
+    append |-> !used_r[append_entry] || (release_free && (i_release_entry == append_entry)));
 
   a_release_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -777,12 +639,6 @@ module tdy_axi_out_rd
     a_rsp_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_read[p] |-> used_r[i_rsp[p].track] && !done_r[i_rsp[p].track]);
-
-    a_np_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_np_valid[p] && !i_np_ready[p] |=> o_np_valid[p] && $stable(
-        o_np[p]
-    ));
   end
 
   a_lrd_once :
@@ -793,37 +649,30 @@ module tdy_axi_out_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entry_take |-> 32'(entry_next) < READ_ENTRIES);
 
-  a_take_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_take |-> free_count_r != '0);
-
-  a_reserves_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r >= owed);
-
   a_refuse_before_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    split_go && refuse_r |-> !split_started_r && split_last);
+    split_go && refuse |-> !split_started && split_last);
 
-  a_share_refused :
+  a_record_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blocked && share_full |=> refuse_r || !split_busy_r);
+    split_go && split_record |-> refuse && (cmd_eff.kind == KIND_ANSWER));
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_share_check
-    a_port_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(class_used_r[p]) <= PORT_LIMIT);
-  end
-
-  logic [31:0] used_total;
-  always_comb begin
-    used_total = 32'(free_count_r);
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) used_total = used_total + 32'(class_used_r[c]);
-  end
-
-  a_share_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total == READ_ENTRIES);
-
-  a_release_class_used :
+  // A record waits behind a live entry of its own ID
+  a_record_anchor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release |-> class_used_r[release_class] != '0);
+    p1_record_r |-> (used_r[p1_anchor_r] || (append && (append_entry == p1_anchor_r))) &&
+      ((entry_id_r[p1_anchor_r] == p1_id_r) || (append && (append_entry == p1_anchor_r))));
+
+  a_record_not_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_record_r && p1_valid_r));
+
+  // The description RAM has one write port
+  a_redo_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) redo_valid |-> !p1_valid_r);
+
+  a_redo_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    redo_valid |-> used_r[redo_entry] && !done_r[redo_entry] && head[redo_entry]);
 `endif
 
 endmodule
