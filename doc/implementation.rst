@@ -102,8 +102,10 @@ parents after their parts.
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-all`` on the RTL of this release,
-read with ``make pnr-report``. Times are WC and BC worst slack after
+The figures below come from ``make pnr-all`` on the RTL at the start of
+this release, before the split of the read tracker, the inbound files and
+the receive queue was merged, read with ``make pnr-report``. Units that
+start after that merge are synthesized from the merged RTL. Times are WC and BC worst slack after
 routing, with extracted parasitics, in ps. Cells and area are those of the
 routed unit, buffers and tie cells included.
 
@@ -153,9 +155,11 @@ utilisation is low because their dies are sized for their pins (332 and
 
 Units not laid out yet, with the reason:
 
-- ``g_mgr[0].u_mst`` (``tdy_axi_mst``, 4,342 cells, 3,437 port bits) was in
-  detailed routing when these figures were taken. Its die of 148 um is
-  sized for its pins, and the router took 10 GB and more than 40 minutes.
+- ``g_mgr[0].u_mst`` (``tdy_axi_mst``, 4,342 cells, 3,437 port bits) was
+  killed by the kernel for memory in its second detailed routing pass, at
+  10.2 GB after 46 minutes, with 1,973 violations left by the first pass.
+  Its die of 148 um is sized for its pins. Its second attempt is queued
+  behind the first attempts of the other units.
 - ``g_port[0].u_port.u_req.u_tag`` (``tdy_tag``, 35,692 cells) went
   through global route on its first run. The detailed router was then
   killed by the kernel for memory at 8.3 GB, 20 % into its first pass, on a
