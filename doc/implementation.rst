@@ -73,8 +73,9 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
   recorded as failed at the size step and laid out by its submodules, which
   the list names.
 - An attempt ends met, missed or failed. A failed attempt records its step
-  and first error code in ``state.txt`` and is not run again. An attempt
-  that runs past 180 minutes is stopped and recorded as failed.
+  and first error code in ``state.txt`` (or the kill, when the kernel ended
+  it for memory) and is not run again until that file is removed. An
+  attempt that runs past 180 minutes is stopped and recorded as failed.
 - The second attempt of a unit runs only when its first missed or failed,
   after the first attempts of every other unit.
 - ``make pnr-all-stop`` stops the runner and its units. The next
