@@ -26,7 +26,18 @@ struct ScriptedManager {
   std::vector<std::pair<uint8_t, Bytes>> r_seen;
   bool aw_valid = false, w_valid = false, ar_valid = false;
 
-  ScriptedManager(Sim &s, int manager) : sim(s), m(manager) {}
+  // The RTL is not evaluated, so its manager outputs keep their random
+  // initial values. Both managers start idle, with no locked access.
+  ScriptedManager(Sim &s, int manager) : sim(s), m(manager) {
+    Vtdy_rc &t = *sim.top;
+    t.o_m_awvalid = 0;
+    t.o_m_wvalid = 0;
+    t.o_m_arvalid = 0;
+    t.o_m_awlock = 0;
+    t.o_m_arlock = 0;
+    t.o_m_bready = 0;
+    t.o_m_rready = 0;
+  }
 
   void drive() {
     Vtdy_rc &t = *sim.top;
