@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
-reading of the plan added the cases S1 to S6, and a review of the design
-added D1 to D8. A review of the next release added D9 to D11. Each finding below was accepted, and the plan and this
-specification carry its fix. The last column names the test or run that
+reading of the plan added the cases S1 to S6, a review of the design added
+D1 to D8, and a review of the later design added D9 to D11. Each finding
+below was accepted, and the plan and this specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
 .. list-table::
