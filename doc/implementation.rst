@@ -96,9 +96,17 @@ number in the configuration header and selects the own port's bridge.
 Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
 ``g_mgr[1].u_mst`` is the same module with the same parameters.
 
-The list puts first the units that were not changed in this release. The
-units that were changed are laid out on the merged RTL at the end, and the
-parents after their parts.
+The list puts first the units that were not changed in this release,
+with ``tdy_tag`` and ``tdy_cpl`` early among them because each takes hours
+and must run alone. The units that were changed are laid out on the merged
+RTL at the end, and the parents after their parts.
+
+- ``tdy_tag`` goes on from a run of ``make pnr`` at the default settings,
+  copied into ``build/pnr`` after it stopped in detailed routing.
+- ``tdy_cpl`` has one attempt in the list, at 30 % utilisation and a
+  placement density of 0.45. With its first run at 40 % it makes two.
+- Every other unit has a second attempt at 30 % utilisation and 0.45,
+  which changes nothing for a die sized by its pins.
 
 Results
 ~~~~~~~
@@ -106,8 +114,8 @@ Results
 The figures below come from ``make pnr-all`` on the RTL at the start of
 this release, before the split of the read tracker, the inbound files and
 the receive queue was merged, read with ``make pnr-report``. Units that
-start after that merge are synthesized from the merged RTL. Times are WC and BC worst slack after
-routing, with extracted parasitics, in ps. Cells and area are those of the
+start after that merge are synthesized from the merged RTL. Times are WC
+and BC worst slack after routing, with extracted parasitics, in ps. Cells and area are those of the
 routed unit, buffers and tie cells included.
 
 .. list-table::
