@@ -81,6 +81,7 @@ PNR_UNIT ?= g_port[0].u_port.u_ctl.u_dpc
 PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 RDBUF_BYTES=4096
 PNR_CORES ?= $(JOBS)
 PNR_UTIL ?= 0.40
+PNR_PIN_LAYERS ?= 1
 # Flow settings of one attempt (NAME=VALUE ...), and its number
 PNR_SETTINGS ?=
 PNR_ATTEMPT ?= 1
@@ -92,7 +93,7 @@ PNR_MACROS := $(shell sed -n 's|.*/\(fake[a-z0-9_x]*\)\.sv|\1|p' rtl/macros.f)
 PLATFORM_DIR_ASAP7 := $(FLOW_HOME)/platforms/asap7
 
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
-  PNR_TAG=$(PNR_TAG) PNR_NAME="$$(cat $(PNR_DIR)/synth/top.txt)" \
+  PNR_TAG=$(PNR_TAG) PNR_PIN_LAYERS=$(PNR_PIN_LAYERS) PNR_NAME="$$(cat $(PNR_DIR)/synth/top.txt)" \
   PNR_NETLIST=$(PNR_DIR)/synth/netlist.v PNR_SDC=$(CURDIR)/syn/pnr.sdc \
   PNR_DIE="$$(sed -n 's/^DIE_AREA=//p' $(PNR_DIR)/size.txt)" \
   PNR_CORE="$$(sed -n 's/^CORE_AREA=//p' $(PNR_DIR)/size.txt)" \
@@ -110,7 +111,7 @@ pnr-synth:
 	test -d "$(PLATFORM_DIR_ASAP7)"
 	mkdir -p $(PNR_DIR)/synth
 	echo '$(PNR_UNIT)' > $(PNR_DIR)/unit.txt
-	echo '$(PNR_ATTEMPT) PNR_UTIL=$(PNR_UTIL) $(PNR_SETTINGS)' > $(PNR_DIR)/attempt.txt
+	echo '$(PNR_ATTEMPT) PNR_UTIL=$(PNR_UTIL) PNR_PIN_LAYERS=$(PNR_PIN_LAYERS) $(PNR_SETTINGS)' > $(PNR_DIR)/attempt.txt
 	test -f $(PNR_DIR)/synth/done || ( cd $(PNR_DIR)/synth && SYNTH_UNIT='$(PNR_UNIT)' SYNTH_PARAMS='$(PNR_PARAMS)' \
 	  TMPDIR=/tmp yosys -q -l yosys.log -c $(CURDIR)/syn/synth.tcl -- $(CURDIR)/$(RTL_F) $(PLATFORM_DIR_ASAP7) tdy_rc )
 	touch $(PNR_DIR)/synth/done
@@ -121,7 +122,7 @@ pnr-synth:
 # old to keep make from running every step again.
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_TAG)/base
 pnr-resume: pnr-synth
-	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt $(PNR_UTIL) > $(PNR_DIR)/size.txt
+	python3 syn/pnr_size.py $(PNR_DIR)/synth/netlist.v $(PNR_DIR)/synth/stat.txt $(PNR_UTIL) $(PNR_PIN_LAYERS) > $(PNR_DIR)/size.txt
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile -C $(PNR_DIR) $(PNR_FLOW_ARGS) \
 	  $$(test -f $(PNR_RESULTS)/1_synth.odb && echo -o $(PNR_RESULTS)/1_synth.odb -o $(PNR_RESULTS)/1_synth.sdc) \
 	  >> $(PNR_DIR)/flow.log 2>&1

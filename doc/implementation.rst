@@ -105,8 +105,11 @@ RTL at the end, and the parents after their parts.
   copied into ``build/pnr`` after it stopped in detailed routing.
 - ``tdy_cpl`` has one attempt in the list, at 30 % utilisation and a
   placement density of 0.45. With its first run at 40 % it makes two.
-- Every other unit has a second attempt at 30 % utilisation and 0.45,
-  which changes nothing for a die sized by its pins.
+- ``tdy_tag`` has a second attempt at 30 % utilisation and 0.45.
+- Every other unit has a second attempt with ``PNR_PIN_LAYERS=2``, which
+  places pins on M6 and M7 as well as M4 and M5 and sizes the die for
+  twice the pins per um of edge. Most units are bound by their pins, so this
+  halves the die side and the router's memory falls with the die area.
 
 Results
 ~~~~~~~
@@ -184,13 +187,21 @@ Units not laid out yet, with the reason:
   parents at the end of the list are laid out whole only where they stay
   within 40,000 cells, and otherwise by the parts listed above them.
 
+A trial of ``PNR_PIN_LAYERS=2`` on ``u_axi_out.u_lcfg``
+(``tdy_axi_out_lcfg``, merged RTL, ``make pnr`` into ``build/pnr_try``)
+placed its 330 pins on all four layers and met every target: 839 cells,
+82.2 um2, 50.2 % utilisation on a 17 um die, setup +981.1 ps and hold
++77.8 ps at WC, setup +1,152.3 ps and hold +52.2 ps at BC, no DRC or
+antenna violation, every net routed, 0.141 mW. It is not a figure of the
+list, whose first attempt of that unit keeps the pins on M4 and M5.
+
 Known limits
 ~~~~~~~~~~~~
 
-- Most units have far more pins than logic. Their dies are sized at 6 pins
-  per um of edge on M4 and M5, so the detailed router spends its time and
-  memory on empty area (about 1 GB per 2,000 um2). Pins on M6 and M7 as
-  well would halve the die side. This has not been tried.
+- Most units have far more pins than logic. With pins on M4 and M5 only,
+  their dies are sized at 6 pins per um of edge, so the detailed router
+  spends its time and memory on empty area (about 1 GB per 2,000 um2).
+  Only their second attempts place pins on M6 and M7 as well.
 - On a machine shared with simulation builds, the detailed router of one
   large unit can take most of the free memory. The runner checks the free
   memory only before a unit starts, and a unit killed later is recorded

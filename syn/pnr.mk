@@ -29,3 +29,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export DIE_AREA = $(PNR_DIE)
 export CORE_AREA = $(PNR_CORE)
 export PLACE_DENSITY ?= 0.55
+
+# PINS
+# PNR_PIN_LAYERS=2 puts pins on M6 and M7 as well, which halves the die side
+# of a unit bound by its pins.
+ifeq ($(PNR_PIN_LAYERS),2)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif

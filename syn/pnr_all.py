@@ -109,10 +109,11 @@ def estimate_gb(cells, side):
 
 
 def die_side(work, settings):
-    util = [setting.split("=", 1)[1] for setting in settings if setting.startswith("PNR_UTIL=")] or ["0.40"]
+    values = dict(setting.split("=", 1) for setting in settings)
     output = subprocess.run([sys.executable, os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr_size.py"),
                              os.path.join(work, "synth", "netlist.v"), os.path.join(work, "synth", "stat.txt"),
-                             util[0]], check=True, capture_output=True, text=True).stdout
+                             values.get("PNR_UTIL", "0.40"), values.get("PNR_PIN_LAYERS", "1")],
+                            check=True, capture_output=True, text=True).stdout
     match = re.search(r"^DIE_AREA=0 0 (\d+) \d+$", output, re.M)
     if not match:
         raise ValueError(f"pnr_size.py gave no die: {output}")
@@ -164,14 +165,12 @@ class Runner:
 
     def command(self, target, unit, attempt, settings):
         tag = unit_tag(unit, attempt)
-        util = [setting.split("=", 1)[1] for setting in settings if setting.startswith("PNR_UTIL=")]
-        flow = [setting for setting in settings if not setting.startswith("PNR_UTIL=")]
-        command = ["make", "--no-print-directory", target, f"PNR_UNIT={unit}", f"PNR_ATTEMPT={attempt}",
-                   f"PNR_TAG={tag}", f"PNR_ROOT={self.args.root}", f"PNR_CORES={self.args.cores}",
-                   f"PNR_SETTINGS={' '.join(flow)}"]
-        if util:
-            command.append(f"PNR_UTIL={util[0]}")
-        return command
+        # PNR_ settings are the Makefile's own (die and pins), the rest go to the flow
+        own = [setting for setting in settings if setting.startswith("PNR_")]
+        flow = [setting for setting in settings if not setting.startswith("PNR_")]
+        return ["make", "--no-print-directory", target, f"PNR_UNIT={unit}", f"PNR_ATTEMPT={attempt}",
+                f"PNR_TAG={tag}", f"PNR_ROOT={self.args.root}", f"PNR_CORES={self.args.cores}",
+                f"PNR_SETTINGS={' '.join(flow)}"] + own
 
     def run(self, tag, command, log_path, timeout):
         with open(log_path, "a") as out:

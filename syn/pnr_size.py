@@ -10,6 +10,7 @@ PINS_PER_UM = 6.0  # pin slots on M4 and M5 at the flow's spacing, with room to 
 def main():
     netlist, stat = sys.argv[1], sys.argv[2]
     utilization = float(sys.argv[3]) if len(sys.argv) > 3 else 0.40  # cells and macros over core area
+    layers = int(sys.argv[4]) if len(sys.argv) > 4 else 1  # pin layers on each edge
     with open(stat) as handle:
         match = re.search(r"Chip area for (?:top )?module '\S+': ([0-9.]+)", handle.read())
     if not match:
@@ -27,7 +28,7 @@ def main():
         pins += bits * len(names.split(","))
     if pins == 0:
         sys.exit(f"{netlist}: no ports found")
-    side = max(math.sqrt(area / utilization), pins / PINS_PER_UM / 4)
+    side = max(math.sqrt(area / utilization), pins / (PINS_PER_UM * layers) / 4)
     side = math.ceil(side + 2 * MARGIN)
     print(f"DIE_AREA=0 0 {side} {side}")
     print(f"CORE_AREA={MARGIN} {MARGIN} {side - MARGIN} {side - MARGIN}")
