@@ -20,14 +20,12 @@ TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_
 # Link epochs of inbound reads, peer reads at a target going down, read tracker
 # sharing, 10-bit tags of inbound reads, RO completions
 TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
-TB_KNOWN_FAIL += rd_tracker_share
 # Containment with 512-byte reads held and R backpressure, and the throughput
 # measure against itself
 TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
 # Inbound read depth, peer completions into a full completion region and a
 # link lost between a peer read's completion and its Ack
 TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss
-TB_KNOWN_FAIL += dma_rd_depth full/p2p_cpl_region
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
