@@ -208,11 +208,14 @@ one passed:
        interrupt, the fence and the AXI manager and peer valid and ready
        outputs
      - 7.6 min
+   * - ``g_p2p.u_p2p`` (``tdy_p2p``)
+     - its three transmit valid and three peer ready outputs
+     - 1.3 min
 
 Together these cover the units behind every control output of the block,
 for one port of four. The top itself holds no logic of its own (it has no
-cells), but the whole block was not checked in one run. ``tdy_p2p`` and
-ports 1 to 3 were not checked.
+cells), but the whole block was not checked in one run, and ports 1 to 3
+were not checked.
 
 ``make gate-test GATE_UNITS="tdy_ord_rx tdy_inb_wr tdy_inb_wr_ret"`` ran on
 the netlists of those three units from the layout build, in both ports,
