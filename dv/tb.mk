@@ -28,10 +28,11 @@ TB_VFLAGS := --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --to
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split 4000
 TB_CFLAGS := -std=c++17 -O2 -I$(abspath dv/tb) -I$(abspath $(TB_REGS_INC))
 TB_MIN_PARAMS := -GP2P_EN=0 -GECRC_EN=0 -GHOTPLUG_EN=0
-# Coverage builds (make coverage, COV=1) add their flags, bind files and output
-TB_COV_VFLAGS := $(if $(COV),--coverage-line --coverage-toggle --coverage-user)
-TB_COV_SRCS := $(if $(COV),$(sort $(wildcard dv/cover/*.sv)))
-TB_DEPS += $(if $(COV),$(wildcard dv/cover/*.sv))
+# Both models carry line coverage and the cover points of dv/cover, and every
+# test writes its counters next to its log (see dv/coverage.mk)
+TB_COV_VFLAGS = $(COV_VFLAGS)
+TB_COV_SRCS := $(sort $(wildcard dv/cover/*.sv))
+TB_DEPS += $(TB_COV_SRCS)
 
 .PHONY: tb-build tb-test
 
@@ -55,7 +56,7 @@ TB_RUNS := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$(T
 $(addsuffix .result,$(TB_RUNS)): %.result: tb-build
 	@rm -f $@
 	@if $(dir $*)Vtb +test=$(notdir $*) +seed=$(TB_SEED) +trace=$*.trace \
-	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) $(if $(COV),+verilator+coverage+file+$*.dat) > $*.log 2>&1; then \
+	    +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +verilator+coverage+file+$*.dat > $*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
 	  echo fail > $@; \

@@ -1,4 +1,6 @@
 // Cover points of containment triggers and release, and of ACS refusals.
+`default_nettype none
+
 module tdy_cov_dpc
   import tdy_pkg::*;
 (
@@ -56,3 +58,5 @@ bind tdy_inb_chk tdy_cov_acs u_cov_acs (
     .i_translation_blocked(h3_at_bad_r && translation_block),
     .i_egress_blocked     (route_acs)
 );
+
+`default_nettype wire

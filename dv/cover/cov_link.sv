@@ -1,4 +1,6 @@
 // Cover points of the link layer: Ack and Nak, replay, duplicates and bad packets.
+`default_nettype none
+
 module tdy_cov_dll_tx (
     input logic i_clk,
     input logic i_clear,
@@ -68,3 +70,5 @@ bind tdy_dll_rx tdy_cov_dll_rx u_cov_dll_rx (
     .i_bad_dllp     (bad_dllp_r),
     .i_nak_sent     (i_nak_sent)
 );
+
+`default_nettype wire

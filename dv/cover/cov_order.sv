@@ -1,4 +1,6 @@
 // Cover points of receive and transmit ordering and of transmit credits.
+`default_nettype none
+
 module tdy_cov_ord_rx
   import tdy_pkg::*;
 #(
@@ -140,3 +142,5 @@ bind tdy_ord_tx tdy_cov_ord_tx u_cov_ord_tx (
     .i_ro_cpl_passes(enq[Q_CPL] && enq_ro[Q_CPL] && (p_ahead != '0)),
     .i_stall        (o_stall)
 );
+
+`default_nettype wire

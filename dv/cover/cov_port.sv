@@ -1,4 +1,6 @@
 // Cover points of one root port: TLP types, completions, tags, messages and link events.
+`default_nettype none
+
 module tdy_cov_port
   import tdy_pkg::*;
 #(
@@ -266,12 +268,14 @@ bind tdy_port tdy_cov_port #(
     .i_mac_tx_valid  (o_mac_tx_valid),
     .i_mac_tx_ready  (i_mac_tx_ready),
     .i_mac_tx        (o_mac_tx),
-    .i_cto           (err_evt[SRC_TAG].unc[UNC_CPL_TIMEOUT]),
-    .i_unexpected_cpl(err_evt[SRC_CPL].unc[UNC_UNEXPECTED_CPL]),
-    .i_crs_cpl       (upd_valid && upd_crs),
+    .i_cto           (tag_err_evt.unc[UNC_CPL_TIMEOUT]),
+    .i_unexpected_cpl(cpl_err_evt.unc[UNC_UNEXPECTED_CPL]),
+    .i_crs_cpl       (u_req.upd_valid && u_req.upd_crs),
     .i_err_msg_valid (err_msg_valid),
     .i_err_msg       (err_msg),
     .i_sec_bus       (o_bridge.sec_bus),
     .i_contained     (o_contained),
     .i_replay_active (u_dll.u_tx.replay_run_r || u_dll.u_tx.replay_req_r)
 );
+
+`default_nettype wire

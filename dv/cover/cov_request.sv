@@ -1,4 +1,6 @@
 // Cover points of outstanding requests: completion checks, timeouts and CRS retry.
+`default_nettype none
+
 module tdy_cov_cpl (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -62,3 +64,5 @@ bind tdy_tag tdy_cov_tag u_cov_tag (
     .i_quarantine_expire(upd_apply && upd_kind == EV_QUAR_EXPIRE),
     .i_flush_answer     (upd_kind == EV_FLUSH && answer)
 );
+
+`default_nettype wire

@@ -1,4 +1,6 @@
 // Cover points of hot-plug events, INTx wires and power-management messages.
+`default_nettype none
+
 module tdy_cov_cfg (
     input logic i_clk,
     input logic i_rst_n,
@@ -108,3 +110,5 @@ bind tdy_msg tdy_cov_msg u_cov_msg (
     .i_pm_l1_req  (i_pm_l1_req),
     .i_to_timeout (o_sts.to_timeout)
 );
+
+`default_nettype wire
