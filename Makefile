@@ -224,7 +224,7 @@ mutants-top:
 	  --cache $(CCACHE_DIR) $(if $(MUTANTS_TOP_IDS),--ids $(MUTANTS_TOP_IDS))
 
 # The top-level models are the longest builds, so they are started first.
-ci: tb-build lint elab test formal mutants
+ci: tb-build lint elab test formal mutants coverage
 
 FORCE:
 

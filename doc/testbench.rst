@@ -1489,56 +1489,99 @@ regenerates them and fails on any difference.
 Coverage
 --------
 
-``make coverage`` (outside CI) rebuilds every unit testbench and both
-top-level models with Verilator's line, toggle and functional coverage, runs
-every unit test and every top-level test with seed 1, and merges the
-counters of all runs. It leaves its files in ``build/cov``:
+Every Verilator model of ``make test`` is built with line coverage and the
+cover points (``--coverage-line --coverage-user``, ``COV_VFLAGS`` in
+``dv/coverage.mk``). The unit testbenches get the flags through
+``UNIT_VFLAGS``, and the two top-level models also compile the bind files of
+``dv/cover``. Each unit run and each top-level test writes its counters into
+its build folder, so CI builds every model once and the coverage data comes
+from the regular runs. The ``coverage`` step of ``make ci`` (also ``make
+coverage``) waits for every unit run and every top-level test, merges the
+counters with ``verilator_coverage`` and checks the result with
+``scripts/coverage.py``. The step fails when:
+
+* a unit run or a top-level test left no data file,
+* a unit is below 90 % of its lines or of its branches,
+* a cover point of ``dv/cover`` was not hit and has no exclusion,
+* an exclusion names no coverage point, or an excluded line, branch or cover
+  point was hit.
+
+A test that fails still writes its counters, so the report is complete after
+a failure, and the failure itself fails ``tb-test``. The C++ mains write the
+counters before the model is destroyed: ``tb_main.cpp`` at the end of each
+test, ``tb_dll.cpp`` once per test and ``tb_ctl.cpp`` once per run. A
+``--binary`` unit model that stops on ``$fatal`` writes nothing, and the step
+then fails for the missing file. A unit run first deletes the data of the run
+before it.
+
+Toggle coverage is left out of CI. ``COV_TOGGLE=1`` adds
+``--coverage-toggle`` to every build and a toggle column to the report, but
+its build and run time has not been measured in this release, and no target
+is set on it.
+
+``build/cov`` holds the merged data and the report:
 
 =====================  ============================================================
 File                   Contents
 =====================  ============================================================
-``tests.log``          output of the unit and top-level runs
-``files.txt``          the data files merged, one per run of a model or per test
+``files.txt``          the data files merged, one per unit run or top-level test
 ``merged.dat``         merged database (``verilator_coverage --write``)
-``line.info``          lcov lines, with the arms of each if and case as branches
-``toggle.info``        lcov toggles
-``user.info``          lcov functional cover points
-``report.txt``         line and branch coverage per unit, and every cover point of
-                       ``dv/cover`` with its hit count
+``line.info``          lcov lines
+``branch.info``        lcov branches
+``user.info``          lcov cover points
+``report.txt``         lines and branches per unit, the exclusions, every cover
+                       point with its count, and the failures
 =====================  ============================================================
 
-The target runs ``make COV=1 unit tb-test`` in ``build/cov`` with ``-k``, so
-a failing test only loses its own data, and it fails after the report when a
-test failed. With ``COV=1`` the top-level models get
-``--coverage-line --coverage-toggle --coverage-user`` and the bind files of
-``dv/cover``, and each test writes ``<test>.dat`` next to its log. The unit
-scripts put ``UNIT_VFLAGS`` on every Verilator call and, when ``UNIT_COV`` is
-set, give every run of a ``--binary`` model a data file of its own.
+Lines and branches
+~~~~~~~~~~~~~~~~~~
 
-The C++ mains write the counters themselves, before the model is destroyed.
-``tb_main.cpp`` writes the file named by ``+verilator+coverage+file+`` at the
-end of a test, or ``<file>.<test>.dat`` for each test when one process runs
-several. ``tb_dll.cpp`` writes one file per test, because every test has its
-own model and context, and ``tb_ctl.cpp`` writes one file at the end. A
-``--binary`` model that stops on a fatal error writes no file, and its
-coverage is then missing from the merge.
+Verilator 5.052 places two kinds of points with ``--coverage-line``. A line
+point stands for a block of statements or for one case item, and a branch
+point for one arm of an if (the else included, written or not) or of a
+conditional operator. Each point names the source lines it spans. We count:
+
+* A line is a line of an ``rtl/`` file that lies in the span of at least one
+  line or branch point. It is hit when any of those points was hit.
+  Continuous assignments, declarations and assertions carry no point, so
+  they are not counted.
+* A branch is an if or else arm, a conditional operator arm or a case item
+  (default included). It is hit when its point was hit.
+
+The counts of every instance of a module, of both top-level builds and of
+every unit run are added, so a point is hit when any of them hit it.
 
 The report groups the files of ``rtl/`` by unit. A file belongs to the
 shortest prefix of its name that is a module above it in the hierarchy
 (``tdy_axi_out_rd.sv`` to ``tdy_axi_out``, ``tdy_inb_chk_dec.sv`` to
-``tdy_inb_chk``), and a package to the unit of its name. A line counts as hit
-when any coverage point on it was hit. Verilator 5.052 has no branch type of
-its own, so the branch figure counts the line points of every if, else-if,
-else and case arm. Units below 90 % of lines are flagged. Toggle coverage
-leaves out signals wider than 256 bits (Verilator's ``--coverage-max-width``),
-which removes the 512-bit data paths.
+``tdy_inb_chk``), a package to the unit of its name, and the RAM macro
+models of ``rtl/macros`` form one unit.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/cover/exclusions.txt``. ``FILE LINES
+REASON`` takes the lines (a span such as ``20-31``) out of the line count
+and the branches that start on them out of the branch count. ``point NAME
+REASON`` excludes one cover point. An exclusion is only written for code
+that no stimulus can reach, or that runs but that Verilator cannot count:
+
+* functions evaluated only at elaboration, which build the constant XOR
+  matrices of the CRC engines,
+* case items that return from a function, which Verilator 5.052 never
+  counts (a small example with the same function written with and without
+  ``return`` shows it), when the unit test checks the function's results.
+
+Reachable logic that the tests miss is never excluded. The step fails when
+an excluded line or branch was hit, so an exclusion cannot hide code that
+runs.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The cover points are SVA ``cover property`` statements in bind files, which
-name internal signals of the RTL and are compiled into the coverage builds
-only. Each point is named ``c_<event>``, and the report gives its instance
+name internal signals of the RTL and are compiled into both top-level
+models. Each point is named ``c_<event>``, and the report gives its instance
 path. The port bind takes the port number as a parameter, so every port has
 its own points. The points of the units below the port are summed over the
 four ports, because Verilator merges the points of identical modules. Both

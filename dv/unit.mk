@@ -1,4 +1,6 @@
-# Unit testbenches, one run.sh each; a build failure exits 2
+# Unit testbenches, one run.sh each; a build failure exits 2. Every model is
+# built with the coverage flags of dv/coverage.mk and writes its counters into
+# its build folder, and a run first drops the counters of the last one.
 UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc p2p
 UNIT_BUILD = $(abspath $(BUILD))/unit
 # Compile jobs per unit testbench. Left empty, the model builds share make's
@@ -13,6 +15,7 @@ unit: $(addprefix unit-,$(UNIT_TESTS))
 # run side by side.
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	mkdir -p $(UNIT_BUILD)/$*
+	find $(UNIT_BUILD)/$* -name '*.dat' ! -name '*__verFiles.dat' -delete
 	+status=0; \
 	JOBS=$(UNIT_JOBS) BUILD_DIR=$(UNIT_BUILD)/$* bash dv/unit/$*/run.sh $(UNIT_BUILD)/$* \
 	  > $(UNIT_BUILD)/$*.out 2>&1 || status=$$?; \

@@ -1,15 +1,15 @@
 #!/usr/bin/env python3
-"""Per-unit line and branch coverage and the functional cover points of a merged Verilator run."""
+"""Per-unit line and branch coverage and the cover points of a merged Verilator database, checked against the exclusions."""
 
 import argparse
 import os
 import re
 import sys
 
-LINE_TARGET = 90.0
-BRANCH_ARMS = ("if", "else", "elsif", "case")
+TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 INSTANCE = re.compile(r"^\s*(tdy_\w+)\s+(?:#|\w+\s*\()")
+SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
 
 
 def fail(message):
@@ -30,10 +30,19 @@ def rtl_name(path):
     return match.group(1) if match else None
 
 
-def unit_of(owner, path):
-    if path.startswith("rtl/macros/"):
-        return "macro models"
-    return owner.get(path, path)
+def parse_span(text, where):
+    """Line numbers of a span such as 73,77-78."""
+    found = set()
+    for item in text.split(","):
+        match = SPAN.match(item.strip())
+        if not match:
+            fail(f"{where}: unparsed line span {text!r}")
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+        if last < first:
+            fail(f"{where}: reversed line span {text!r}")
+        found.update(range(first, last + 1))
+    return found
 
 
 # UNITS
@@ -69,9 +78,17 @@ def units(rtl_dir):
     return {f"rtl/{stem}.sv": owner(stem) for stem in stems}
 
 
+def unit_of(owner, path):
+    if path.startswith("rtl/macros/"):
+        return "macro models"
+    return owner.get(path, path)
+
+
 # MERGED DATABASE
+# A point is one counter of the source, whatever instance it sits in: the
+# instances of a module and the two builds add up.
 def points(path):
-    found = []
+    merged = {}
     for number, text in enumerate(read_lines(path), 1):
         if number == 1 and text.startswith("# SystemC::Coverage"):
             continue
@@ -87,114 +104,200 @@ def points(path):
         for key in ("t", "f", "l"):
             if key not in fields:
                 fail(f"{path}:{number}: no {key} field")
-        found.append((fields, int(match.group(2))))
-    return found
-
-
-# LCOV LINES
-def info_lines(path):
-    lines = {}
-    current = None
-    for number, text in enumerate(read_lines(path), 1):
-        if text.startswith("SF:"):
-            current = rtl_name(text[3:])
-        elif text.startswith("DA:"):
-            parts = text[3:].split(",")
-            if len(parts) < 2 or not parts[0].isdigit() or not parts[1].lstrip("-").isdigit():
-                fail(f"{path}:{number}: unparsed line")
-            if current:
-                key = (current, int(parts[0]))
-                lines[key] = max(lines.get(key, 0), int(parts[1]))
-        elif text == "end_of_record":
-            current = None
-        elif re.match(r"^(TN|FN|FNDA|FNF|FNH|BRDA|BRF|BRH|LF|LH):", text) or not text:
-            continue
+        if not fields["l"].isdigit():
+            fail(f"{path}:{number}: unparsed line number {fields['l']!r}")
+        if fields["t"] == "user":
+            name = re.sub(r"^(TOP)?\.", "", fields.get("h", "")) or fields.get("o", "?")
+            key = ("user", name)
         else:
-            fail(f"{path}:{number}: unparsed line")
-    return lines
+            key = (fields["t"], fields["f"], fields["l"], fields.get("n", ""), fields.get("o", ""),
+                   fields.get("S", ""), fields.get("page", ""))
+        if key not in merged:
+            merged[key] = [fields, 0, f"{path}:{number}"]
+        merged[key][1] += int(match.group(2))
+    return list(merged.values())
+
+
+# EXCLUSIONS
+# FILE LINES REASON excludes source lines and the branch arms that start on
+# them; point NAME REASON excludes a cover point.
+def exclusions(path):
+    ranges = []
+    cover = {}
+    for number, text in enumerate(read_lines(path), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 2)
+        where = f"{path}:{number}"
+        if len(parts) < 3 or len(parts[2]) < 20:
+            fail(f"{where}: an exclusion needs its file or point, its lines and a reason")
+        if parts[0] == "point":
+            cover[parts[1]] = [parts[2], where, False]
+            continue
+        if not parts[0].startswith("rtl/") or not os.path.isfile(parts[0]):
+            fail(f"{where}: no RTL file {parts[0]}")
+        lines = parse_span(parts[1], where)
+        source = read_lines(parts[0])
+        if max(lines) > len(source):
+            fail(f"{where}: {parts[0]} has {len(source)} lines")
+        ranges.append([parts[0], lines, parts[2], where, 0])
+    return ranges, cover
+
+
+def excluded(ranges, path, line_set):
+    for entry in ranges:
+        if entry[0] == path and line_set & entry[1]:
+            return entry
+    return None
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return 100.0 * hit / total if total else 100.0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", required=True)
-    parser.add_argument("--dir", required=True)
+    parser.add_argument("--merged", required=True)
     parser.add_argument("--files", required=True)
-    parser.add_argument("--missing", required=True)
+    parser.add_argument("--exclusions", required=True)
     args = parser.parse_args()
 
     data_files = [name for name in read_lines(args.files) if name]
-    missing = [name for name in read_lines(args.missing) if name]
     for name in data_files:
         if not os.path.isfile(name):
-            fail(f"missing file {name}")
+            fail(f"missing data file {name}")
     owner = units(args.rtl)
-    lines = info_lines(os.path.join(args.dir, "line.info"))
-    for kind in ("toggle", "user"):
-        read_lines(os.path.join(args.dir, f"{kind}.info"))
-    merged = points(os.path.join(args.dir, "merged.dat"))
+    merged = points(args.merged)
+    ranges, cover_excluded = exclusions(args.exclusions)
+    errors = []
 
-    # per unit
-    table = {unit: [0, 0, 0, 0] for unit in owner.values()}
-    for (path, _), count in lines.items():
-        unit = unit_of(owner, path)
-        table.setdefault(unit, [0, 0, 0, 0])
-        table[unit][0] += 1
-        table[unit][1] += count > 0
-    # Verilator counts each arm of an if or case as a line point of its own
-    for fields, count in merged:
+    # LINES AND BRANCHES
+    # A line is a source line inside the statement span of a line or branch
+    # point; a branch is an if or else arm, a conditional operator arm or a
+    # case item. An excluded line counts for neither.
+    line_hits = {}
+    branches = []
+    toggles = {}
+    for fields, count, where in merged:
+        kind = fields["t"]
         path = rtl_name(fields["f"])
-        if fields["t"] == "line" and fields.get("o") in BRANCH_ARMS and path:
+        if kind == "user" or not path:
+            continue
+        line = int(fields["l"])
+        if kind == "toggle":
             unit = unit_of(owner, path)
-            table.setdefault(unit, [0, 0, 0, 0])
-            table[unit][2] += 1
-            table[unit][3] += count > 0
+            total = toggles.setdefault(unit, [0, 0])
+            total[0] += 1
+            total[1] += count > 0
+            continue
+        if kind not in ("line", "branch"):
+            fail(f"{where}: unknown point type {kind}")
+        span = parse_span(fields["S"], where) if fields.get("S") else set()
+        span.add(line)
+        for number in span:
+            key = (path, number)
+            line_hits[key] = max(line_hits.get(key, 0), count)
+        if kind == "branch" or fields.get("o") == "case":
+            branches.append((path, line, fields.get("o", ""), count))
+
+    table = {unit: [0, 0, 0, 0] for unit in set(owner.values())}
+    for (path, number), count in line_hits.items():
+        entry = excluded(ranges, path, {number})
+        if entry:
+            entry[4] += 1
+            if count:
+                errors.append(f"{entry[3]}: excluded line {path}:{number} was hit {count} times")
+            continue
+        row = table.setdefault(unit_of(owner, path), [0, 0, 0, 0])
+        row[0] += 1
+        row[1] += count > 0
+    for path, line, arm, count in branches:
+        entry = excluded(ranges, path, {line})
+        if entry:
+            if count:
+                errors.append(f"{entry[3]}: excluded {arm} arm at {path}:{line} was hit {count} times")
+            continue
+        row = table.setdefault(unit_of(owner, path), [0, 0, 0, 0])
+        row[2] += 1
+        row[3] += count > 0
+    for entry in ranges:
+        if not entry[4]:
+            errors.append(f"{entry[3]}: no coverage point on the excluded lines of {entry[0]}")
 
     tests = sum(1 for name in data_files if "/tb/" in name)
-    print(f"Line and branch coverage by unit, {len(data_files)} data files merged "
+    print(f"Coverage by unit, {len(data_files)} data files merged "
           f"({tests} top-level tests, {len(data_files) - tests} unit runs)")
-    for name in missing:
-        print(f"no data from the finished test {name}")
     print()
-    print(f"{'unit':<18} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} {'branch %':>9}")
-    low = []
+    header = f"{'unit':<18} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} {'branch %':>9}"
+    if toggles:
+        header += f" {'toggle %':>9}"
+    print(header)
     totals = [0, 0, 0, 0]
     for unit in sorted(table):
-        found, hit, branches, taken = table[unit]
+        found, hit, arms, taken = table[unit]
         totals = [a + b for a, b in zip(totals, table[unit])]
-        if not found and not branches:
+        if not found and not arms:
             print(f"{unit:<18} {'-':>6} {'-':>6} {'-':>7} {'-':>9} {'-':>6} {'-':>9}  no coverage points")
             continue
-        line_pct = percent(hit, found)
-        flag = ""
-        if found and line_pct < LINE_TARGET:
-            flag = "  below 90 % of lines"
-            low.append(unit)
-        branch_text = f"{percent(taken, branches):8.1f}%" if branches else f"{'-':>9}"
-        print(f"{unit:<18} {found:>6} {hit:>6} {line_pct:6.1f}% {branches:>9} {taken:>6} {branch_text}{flag}")
+        flags = []
+        if percent(hit, found) < TARGET:
+            flags.append("lines")
+        if percent(taken, arms) < TARGET:
+            flags.append("branches")
+        if flags:
+            errors.append(f"{unit}: below {TARGET:.0f} % of its {' and '.join(flags)}")
+        branch_text = f"{percent(taken, arms):8.1f}%" if arms else f"{'-':>9}"
+        row = f"{unit:<18} {found:>6} {hit:>6} {percent(hit, found):6.1f}% {arms:>9} {taken:>6} {branch_text}"
+        if toggles:
+            total = toggles.get(unit, [0, 0])
+            row += f" {percent(total[1], total[0]):8.1f}%" if total[0] else f" {'-':>9}"
+        if flags:
+            row += "  below target"
+        print(row)
     print(f"{'all':<18} {totals[0]:>6} {totals[1]:>6} {percent(totals[1], totals[0]):6.1f}% "
           f"{totals[2]:>9} {totals[3]:>6} {percent(totals[3], totals[2]):8.1f}%")
-    print()
-    print(f"units below 90 % of lines: {', '.join(low) if low else 'none'}")
 
-    # functional points, summed over the two builds
+    print()
+    print("Exclusions")
+    for path, lines, reason, where, count in ranges:
+        print(f"  {path} {min(lines)}-{max(lines)}: {count} lines, {reason}")
+
+    # COVER POINTS
     cover = {}
-    for fields, count in merged:
+    for fields, count, _ in merged:
         if fields["t"] == "user" and "dv/cover/" in fields["f"]:
-            name = fields.get("h", fields.get("o", "?"))
-            name = re.sub(r"^(TOP)?\.", "", name)
+            name = re.sub(r"^(TOP)?\.", "", fields.get("h", "")) or fields.get("o", "?")
             cover[name] = cover.get(name, 0) + count
     if not cover:
-        fail("no functional cover points in merged.dat")
+        errors.append("no cover points of dv/cover in the merged data")
     unhit = sorted(name for name, count in cover.items() if count == 0)
     print()
-    print(f"Functional cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {len(unhit)} not hit")
+    print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {len(unhit)} not hit")
     print()
     for name in sorted(cover):
-        print(f"{cover[name]:>10}  {name}{'  NOT HIT' if cover[name] == 0 else ''}")
+        note = ""
+        if cover[name] == 0:
+            if name in cover_excluded:
+                note = f"  not hit, excluded: {cover_excluded[name][0]}"
+            else:
+                note = "  NOT HIT"
+                errors.append(f"cover point {name} not hit and not excluded")
+        print(f"{cover[name]:>10}  {name}{note}")
+    for name, (reason, where, _) in sorted(cover_excluded.items()):
+        if name not in cover:
+            errors.append(f"{where}: no cover point {name}")
+        elif cover[name]:
+            errors.append(f"{where}: excluded cover point {name} was hit {cover[name]} times")
+
+    print()
+    if errors:
+        print(f"coverage: {len(errors)} failures")
+        for error in errors:
+            print(f"FAIL {error}")
+        sys.exit(1)
+    print("coverage: every unit at 90 % of its lines and branches, every cover point hit or excluded")
 
 
 if __name__ == "__main__":

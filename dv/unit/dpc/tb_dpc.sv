@@ -407,6 +407,30 @@ module tb_dpc;
     tick();
     repeat (300) tick();
 
+    // Every pair of check stage and tdy_err reasons in one cycle
+    for (int chk_value = 0; chk_value < 5; chk_value++) begin
+      for (int err_value = 0; err_value < 5; err_value++) begin
+        chk_trigger = 1;
+        chk_reason = tdy_dpc_reason_e'(chk_value);
+        err_trigger = 1;
+        err_reason = tdy_dpc_reason_e'(err_value);
+        tick();
+        check(status.trigger_status && 32'(status.reason) == 32'(pick_reason(1, chk_value, 1, err_value, 0)),
+              $sformatf("reason of check %0d and error %0d in one cycle", chk_value, err_value));
+        t = 0;
+        while (status.busy && t < 2000) begin
+          tick();
+          t++;
+        end
+        check(!status.busy && status.trigger_status, "busy clears, status held");
+        reg_write(OFFSET_DPC_STATUS, 32'h1);
+        tick();
+        check(!status.trigger_status, $sformatf("release after check %0d and error %0d", chk_value,
+                                                err_value));
+        repeat (300) tick();
+      end
+    end
+
     // Stall without containment: flush three cycles later with UR
     port_ctl.dpc_trigger_en = 2'd0;
     stall = 1;
