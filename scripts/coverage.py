@@ -10,6 +10,8 @@ TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 INSTANCE = re.compile(r"^\s*(tdy_\w+)\s+(?:#|\w+\s*\()")
 SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
+# Verilator writes an if chain it turns into a priority list as line points
+BRANCH_ARMS = ("if", "elsif", "else", "case")
 
 
 def fail(message):
@@ -85,8 +87,8 @@ def unit_of(owner, path):
 
 
 # MERGED DATABASE
-# A point is one counter of the source, whatever instance it sits in: the
-# instances of a module and the two builds add up.
+# A point is one counter of the source, whatever instance or parameter set it
+# sits in: the instances of a module and the two builds add up.
 def points(path):
     merged = {}
     for number, text in enumerate(read_lines(path), 1):
@@ -111,7 +113,7 @@ def points(path):
             key = ("user", name)
         else:
             key = (fields["t"], fields["f"], fields["l"], fields.get("n", ""), fields.get("o", ""),
-                   fields.get("S", ""), fields.get("page", ""))
+                   fields.get("S", ""))
         if key not in merged:
             merged[key] = [fields, 0, f"{path}:{number}"]
         merged[key][1] += int(match.group(2))
@@ -199,7 +201,7 @@ def main():
         for number in span:
             key = (path, number)
             line_hits[key] = max(line_hits.get(key, 0), count)
-        if kind == "branch" or fields.get("o") == "case":
+        if kind == "branch" or fields.get("o") in BRANCH_ARMS:
             branches.append((path, line, fields.get("o", ""), count))
 
     table = {unit: [0, 0, 0, 0] for unit in set(owner.values())}

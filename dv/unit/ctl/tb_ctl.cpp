@@ -54,6 +54,8 @@ constexpr unsigned kCfgLinkCtl2 = 0x70;
 constexpr unsigned kCfgMsiAddr = 0x84;
 constexpr unsigned kCfgMsiAddrUpper = 0x88;
 constexpr unsigned kCfgMsiData = 0x8C;
+constexpr unsigned kCfgMsiMask = 0x90;
+constexpr unsigned kCfgMsiPending = 0x94;
 
 class Bench {
  public:
@@ -243,17 +245,37 @@ class Bench {
     bool pulsed = false;
     for (int i = 0; i < 4; i++) {
       top_->eval();
-      if ((top_->o_dpc_trigger >> port) & 1) pulsed = true;
+      if ((top_->o_dpc_trigger >> port) & 1) {
+        pulsed = true;
+        dpc_reason_ = (top_->o_dpc_reason >> (3 * port)) & 7;
+      }
       tick();
     }
     return pulsed;
   }
+
+  // Own event and received message in one cycle
+  bool inject_with_message(unsigned port, const Event& e, unsigned severity, uint16_t source_id) {
+    top_->i_evt_port = port;
+    set_event_a(e);
+    top_->i_msg_valid = 1;
+    top_->i_msg_severity = severity;
+    top_->i_msg_source_id = source_id;
+    tick();
+    top_->i_evt_a_valid = 0;
+    top_->i_msg_valid = 0;
+    return settle_dpc(port);
+  }
+
+  // REASON of the last trigger pulse seen by settle_dpc
+  unsigned dpc_reason() const { return dpc_reason_; }
 
  private:
   Vtb_ctl* top_;
   int passed_ = 0;
   int failed_ = 0;
   uint64_t cycles_ = 0;
+  unsigned dpc_reason_ = 7;
 };
 
 uint32_t port_reg(unsigned port, uint32_t offset) { return TDY_RC_PORT_REG(port, offset); }
@@ -793,6 +815,123 @@ void test_errors(Bench& b) {
   b.cfg_wr(port, kCfgDevCtl, 0x0010, 0x1);
 }
 
+// ONE CYCLE OF OWN ERRORS AND MESSAGES
+// Expected root status from the rules of the root error status: the own error
+// is the first and the message the second. REASON takes ERR_FATAL, then
+// ERR_NONFATAL, then surprise down, then transmit stall, then 0.
+void test_err_same_cycle(Bench& b) {
+  const unsigned port = 1;
+  const uint32_t root_bus = 0x20;
+  const uint16_t own_id = (root_bus << 8) | (port << 3);
+  const uint32_t all_root = 0x7F;
+  auto clear = [&]() {
+    b.wr(port_reg(port, TDY_RC_PORT_UNC_STATUS), 0xFFFFFFFFu);
+    b.wr(port_reg(port, TDY_RC_PORT_COR_STATUS), 0xFFFFu);
+    b.wr(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS), all_root);
+  };
+
+  b.wr(TDY_RC_GLB_ECAM, (0xFFu << 8) | root_bus);
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), 0);
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_SEVERITY), TDY_RC_PORT_UNC_SEVERITY_RESET);
+  b.wr(port_reg(port, TDY_RC_PORT_COR_MASK), TDY_RC_PORT_COR_MASK_RESET);
+  b.wr(port_reg(port, TDY_RC_PORT_DPC_CTL), 0);
+  b.cfg_wr(port, kCfgDevCtl, 0x001F, 0x1);
+  clear();
+
+  // Correctable: own bad TLP with a received ERR_COR
+  Bench::Event bad_tlp;
+  bad_tlp.source = 0;
+  bad_tlp.cor = TDY_RC_COR_BAD_TLP;
+  b.inject_with_message(port, bad_tlp, 1, 0x0730);
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS)),
+             TDY_RC_ROOT_COR_RCVD | TDY_RC_ROOT_MULTI_COR_RCVD, "own and received ERR_COR in one cycle");
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ERR_SRC_ID)) & 0xFFFF, own_id, "own correctable ID first");
+  clear();
+
+  // Uncorrectable: own non-fatal with a received ERR_FATAL
+  Bench::Event ecrc;
+  ecrc.source = 1;
+  ecrc.unc = TDY_RC_UNC_ECRC;
+  b.inject_with_message(port, ecrc, 3, 0x0738);
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS)),
+             TDY_RC_ROOT_UNC_RCVD | TDY_RC_ROOT_MULTI_UNC_RCVD | TDY_RC_ROOT_NONFATAL_RCVD |
+                 TDY_RC_ROOT_FATAL_RCVD,
+             "own non-fatal and received ERR_FATAL in one cycle");
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ERR_SRC_ID)) >> 16, own_id, "own uncorrectable ID first");
+  clear();
+
+  // Own fatal with a received ERR_NONFATAL
+  Bench::Event malformed;
+  malformed.source = 1;
+  malformed.unc = TDY_RC_UNC_MALFORMED;
+  b.inject_with_message(port, malformed, 2, 0x0740);
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS)),
+             TDY_RC_ROOT_UNC_RCVD | TDY_RC_ROOT_MULTI_UNC_RCVD | TDY_RC_ROOT_FIRST_UNC_FATAL |
+                 TDY_RC_ROOT_NONFATAL_RCVD | TDY_RC_ROOT_FATAL_RCVD,
+             "own fatal first, received ERR_NONFATAL second");
+  clear();
+
+  // Own fatal and own non-fatal in one event count as two errors. Which one
+  // is first is not specified, so FIRST_UNC_FATAL is not compared.
+  Bench::Event both;
+  both.source = 1;
+  both.unc = TDY_RC_UNC_MALFORMED | TDY_RC_UNC_ECRC;
+  b.inject(port, both);
+  b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS)) & ~uint32_t(TDY_RC_ROOT_FIRST_UNC_FATAL),
+             TDY_RC_ROOT_UNC_RCVD | TDY_RC_ROOT_MULTI_UNC_RCVD | TDY_RC_ROOT_NONFATAL_RCVD |
+                 TDY_RC_ROOT_FATAL_RCVD,
+             "own fatal and non-fatal in one cycle");
+  clear();
+
+  // Containment REASON of each trigger
+  Bench::Event down;
+  down.source = 0;
+  down.unc = TDY_RC_UNC_SURPRISE_DOWN;
+  Bench::Event stall;
+  stall.source = 0;
+  stall.unc = TDY_RC_UNC_TX_STALL;
+  Bench::Event down_stall;
+  down_stall.source = 0;
+  down_stall.unc = TDY_RC_UNC_SURPRISE_DOWN | TDY_RC_UNC_TX_STALL;
+  Bench::Event stall_malformed;
+  stall_malformed.source = 1;
+  stall_malformed.unc = TDY_RC_UNC_TX_STALL | TDY_RC_UNC_MALFORMED;
+  b.wr(port_reg(port, TDY_RC_PORT_DPC_CTL), TDY_RC_DPC_TRIGGER_FATAL);
+  b.check(b.inject(port, down), "surprise down triggers");
+  b.check_eq(b.dpc_reason(), 3, "REASON surprise down");
+  b.check(b.inject(port, stall), "transmit stall triggers");
+  b.check_eq(b.dpc_reason(), 4, "REASON transmit stall");
+  b.check(b.inject(port, down_stall), "surprise down and stall trigger");
+  b.check_eq(b.dpc_reason(), 3, "REASON surprise down before transmit stall");
+  b.check(b.inject(port, stall_malformed), "stall and malformed trigger");
+  b.check_eq(b.dpc_reason(), 4, "REASON transmit stall before another error");
+  b.check(b.inject(port, malformed), "malformed triggers");
+  b.check_eq(b.dpc_reason(), 0, "REASON another uncorrectable error");
+  b.check(b.inject_with_message(port, down, 3, 0x0748), "ERR_FATAL with surprise down triggers");
+  b.check_eq(b.dpc_reason(), 2, "REASON ERR_FATAL before surprise down");
+  b.check(!b.inject_with_message(port, ecrc, 2, 0x0750), "ERR_NONFATAL at the fatal-only trigger");
+  b.wr(port_reg(port, TDY_RC_PORT_DPC_CTL), TDY_RC_DPC_TRIGGER_NONFATAL);
+  b.check(b.inject_with_message(port, stall, 2, 0x0758), "ERR_NONFATAL with a stall triggers");
+  b.check_eq(b.dpc_reason(), 1, "REASON ERR_NONFATAL before transmit stall");
+  b.check(b.inject(port, ecrc), "non-fatal error triggers at TRIGGER_EN 2");
+  b.check_eq(b.dpc_reason(), 0, "REASON of a non-fatal error");
+  // A stall made non-fatal still names itself at TRIGGER_EN 2
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_SEVERITY),
+       TDY_RC_PORT_UNC_SEVERITY_RESET & ~uint32_t(TDY_RC_UNC_TX_STALL));
+  b.check(b.inject(port, stall), "non-fatal stall triggers at TRIGGER_EN 2");
+  b.check_eq(b.dpc_reason(), 4, "REASON of a non-fatal stall");
+  // Masked, it neither triggers nor names the reason
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), TDY_RC_UNC_SURPRISE_DOWN);
+  b.check(b.inject(port, down_stall), "stall with masked surprise down triggers");
+  b.check_eq(b.dpc_reason(), 4, "REASON ignores a masked surprise down");
+
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_MASK), 0);
+  b.wr(port_reg(port, TDY_RC_PORT_UNC_SEVERITY), TDY_RC_PORT_UNC_SEVERITY_RESET);
+  b.wr(port_reg(port, TDY_RC_PORT_DPC_CTL), 0);
+  b.cfg_wr(port, kCfgDevCtl, 0x0010, 0x1);
+  clear();
+}
+
 // FIRST ERROR LOG
 // Two events of one port, each from its own source, in one cycle or in two
 // cycles running, in both orders. The expected log comes from the rule: the
@@ -1092,6 +1231,62 @@ void test_config(Bench& b) {
   b.check_eq(b.top()->o_cfg_msi_addr, 0x00000001FEE0100Cull, "MSI address export");
   b.check_eq(b.top()->o_cfg_msi, (1u << 16) | 0x1234u, "MSI enable and data export");
 
+  // Mask and pending bits of the one vector; the message unit is tied off
+  // here, so nothing is pending
+  b.check_eq(b.cfg_rd(port, kCfgMsiMask), 0, "MSI mask reset");
+  b.cfg_wr(port, kCfgMsiMask, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, kCfgMsiMask), 1, "MSI mask, one bit writable");
+  b.top()->eval();
+  b.check_eq(b.top()->o_cfg_msi_mask, 1, "MSI mask export");
+  b.cfg_wr(port, kCfgMsiMask, 0x00000000u);
+  b.check_eq(b.cfg_rd(port, kCfgMsiMask), 0, "MSI mask cleared");
+  b.cfg_wr(port, kCfgMsiPending, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, kCfgMsiPending), 0, "MSI pending read only");
+
+  // Stored-only fields
+  b.cfg_wr(port, kCfgHeaderType, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, kCfgHeaderType), 0x000100FFu, "cache line size stored, header type 1");
+  b.cfg_wr(port, kCfgHeaderType, 0x00000040u, 0x1);
+  b.check_eq(b.cfg_rd(port, kCfgHeaderType), 0x00010040u, "cache line size");
+  b.cfg_wr(port, kCfgLinkCtl2, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, kCfgLinkCtl2), 0xF, "target link speed, four bits");
+  b.cfg_wr(port, kCfgLinkCtl2, 0x00000003u, 0x1);
+  b.check_eq(b.cfg_rd(port, kCfgLinkCtl2), 3, "target link speed 8 GT/s");
+
+  // Read-only dwords ignore writes
+  b.cfg_wr(port, kCfgId, 0x12345678u);
+  b.check_eq(b.cfg_rd(port, kCfgId), (uint32_t(TDY_RC_CFG_DEVICE_ID) << 16) | TDY_RC_CFG_VENDOR_ID,
+             "IDs read only");
+  b.cfg_wr(port, kCfgLinkCap, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, kCfgLinkCap) >> 24, port, "link capabilities read only");
+  b.cfg_wr(port, 0x100, 0xFFFFFFFFu);
+  b.check_eq(b.cfg_rd(port, 0x100), 0, "extended space ignores writes");
+
+  // Slot Power Limit Value and Scale, with its write pulse for the message unit
+  b.check_eq((b.cfg_rd(port, kCfgSlotCap) >> 7) & 0x3FF, 0, "slot power limit reset");
+  b.top()->i_lcfg_valid = 1u << port;
+  b.top()->i_lcfg_write = 1;
+  b.top()->i_lcfg_dw_addr = kCfgSlotCap >> 2;
+  b.top()->i_lcfg_be = 0xF;
+  b.top()->i_lcfg_wdata = 0xFFFFFFFFu;
+  b.top()->eval();
+  b.check_eq(b.top()->o_cfg_slot_power >> 10, TB_FULL_BUILD ? 1 : 0, "slot power write pulse with a slot");
+  b.tick();
+  b.top()->i_lcfg_valid = 0;
+  b.top()->eval();
+  b.check_eq(b.top()->o_cfg_slot_power >> 10, 0, "slot power write pulse ends");
+  b.tick();
+  uint32_t slot_cap = b.cfg_rd(port, kCfgSlotCap);
+  if (TB_FULL_BUILD) {
+    b.check_eq(slot_cap, (port << 19) | (1u << 18) | (0x3FFu << 7) | 0x60u, "slot power limit written");
+    b.check_eq(b.top()->o_cfg_slot_power & 0x3FF, 0x3FF, "slot power export");
+    b.cfg_wr(port, kCfgSlotCap, 0x00004B00u, 0x3);
+    b.check_eq((b.cfg_rd(port, kCfgSlotCap) >> 7) & 0x3FF, 0x296, "slot power value 96h, scale 2 kept");
+  } else {
+    b.check_eq(slot_cap, 0, "no slot power limit without a slot");
+    b.check_eq(b.top()->o_cfg_slot_power & 0x3FF, 0, "no slot power export");
+  }
+
   b.top()->i_link_up = 0;
   b.top()->i_dl_up = 0;
   b.top()->i_fence = 0;
@@ -1293,6 +1488,7 @@ int main(int argc, char** argv) {
   test_read_write(b, rng);
   test_unmapped(b);
   test_errors(b);
+  test_err_same_cycle(b);
   test_first_error(b);
   test_config(b);
   test_reset_hold(b);

@@ -65,6 +65,7 @@ module tb_ctl
     output logic       o_ras_irq,
     output logic [3:0] o_port_irq,
     output logic [3:0] o_dpc_trigger,
+    output logic [11:0] o_dpc_reason,  // 3 bits per port
 
     // Exported control of one selected port and window
     input  logic [ 1:0] i_sel_port,
@@ -90,6 +91,8 @@ module tb_ctl
     output logic [31:0] o_p_replay,
     output logic [63:0] o_cfg_msi_addr,
     output logic [16:0] o_cfg_msi,         // {enable, data}
+    output logic        o_cfg_msi_mask,
+    output logic [10:0] o_cfg_slot_power,  // {write pulse, scale, value}
     output logic [ 3:0] o_hp_event         // hot-plug interrupt condition per port
 );
 
@@ -171,6 +174,9 @@ module tb_ctl
       msg.source_id = i_msg_source_id;
     end
 
+    tdy_dpc_reason_e dpc_reason;
+    assign o_dpc_reason[3*p+:3] = dpc_reason;
+
     tdy_err #(
         .NUM_SOURCES(NUM_SOURCES)
     ) u_err (
@@ -185,7 +191,8 @@ module tb_ctl
         .i_reg_wr(reg_wr[p]),
         .o_sts(err_sts[p]),
         .o_irq(port_irq[p]),
-        .o_dpc_trigger(o_dpc_trigger[p])
+        .o_dpc_trigger(o_dpc_trigger[p]),
+        .o_dpc_reason(dpc_reason)
     );
 
     tdy_lcfg_req_t lcfg;
@@ -303,5 +310,7 @@ module tb_ctl
 
   assign o_cfg_msi_addr = cfg_msg[i_sel_port].msi_addr;
   assign o_cfg_msi = {cfg_msg[i_sel_port].msi_enable, cfg_msg[i_sel_port].msi_data};
+  assign o_cfg_msi_mask = cfg_msg[i_sel_port].msi_mask;
+  assign o_cfg_slot_power = {cfg_msg[i_sel_port].slot_power_wr, cfg_msg[i_sel_port].slot_power};
 
 endmodule
