@@ -1539,14 +1539,16 @@ Lines and branches
 Verilator 5.052 places two kinds of points with ``--coverage-line``. A line
 point stands for a block of statements or for one case item, and a branch
 point for one arm of an if (the else included, written or not) or of a
-conditional operator. Each point names the source lines it spans. We count:
+conditional operator. An if chain that Verilator turns into a priority list
+gets line points marked if, elsif and else instead of branch points. Each
+point names the source lines it spans. We count:
 
 * A line is a line of an ``rtl/`` file that lies in the span of at least one
   line or branch point. It is hit when any of those points was hit.
   Continuous assignments, declarations and assertions carry no point, so
   they are not counted.
-* A branch is an if or else arm, a conditional operator arm or a case item
-  (default included). It is hit when its point was hit.
+* A branch is an if, else-if or else arm, a conditional operator arm or a
+  case item (default included). It is hit when its point was hit.
 
 The counts of every instance of a module, of both top-level builds and of
 every unit run are added, so a point is hit when any of them hit it.

@@ -296,6 +296,7 @@ module tb_msg;
   int          ur_events = 0;
   int          ca_events = 0;
   tdy_tlp_hdr_t ca_hdr;
+  logic         ca_hdr_valid;
 
   // A dispatched TLP is done when a host write has its B, a window write
   // has its B or is not delivered, and a message has been dispatched.
@@ -348,6 +349,7 @@ module tb_msg;
       if (err_evt.unc[UNC_CA]) begin
         ca_events++;
         ca_hdr = err_evt.hdr;
+        ca_hdr_valid = err_evt.hdr_valid;
       end
 
       while (earliest_open < sent.size() && item_done(earliest_open)) earliest_open++;
@@ -838,6 +840,23 @@ module tb_msg;
     drain();
     bresp_error_pct = 0;
     check(ca_events == 1 && ca_hdr.dw1[31:16] == 16'h0F00, "CA logged with the MSI header");
+    check(ca_hdr_valid, "CA of a device MSI has a header");
+
+    // A root-port MSI was not received as a TLP, so its CA has no header
+    ca_events = 0;
+    begin
+      int writes_before;
+      writes_before = root_writes;
+      bresp_error_pct = 100;
+      cfg.hp_event = 1'b1;
+      wait_cycles(40);
+      cfg.hp_event = 1'b0;
+      bresp_error_pct = 0;
+      wait_cycles(5);
+      check(root_writes == writes_before + 1, "one root-port MSI for the event");
+    end
+    check(ca_events == 1, "CA logged for the root-port MSI");
+    check(!ca_hdr_valid && ca_hdr == '0, "root-port MSI CA without a header");
     finish_test("msi_slverr", start_errors);
 
     // Link down or containment with MSIs held behind a write without B, with

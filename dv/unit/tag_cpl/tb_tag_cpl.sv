@@ -336,8 +336,8 @@ module tb_tag_cpl;
 
       if (cpl_err.unc[UNC_UNEXPECTED_CPL]) begin
         n_unexpected++;
-        check(cpl_err.hdr_valid && cpl_err.advisory,
-              "unexpected completion is advisory with header");
+        check(cpl_err.hdr_valid && cpl_err.advisory == !port_ctl.unc_severity[UNC_UNEXPECTED_CPL],
+              "unexpected completion with header, advisory unless fatal");
       end
       if (cpl_err.unc[UNC_MALFORMED]) begin
         n_malformed++;
@@ -1053,6 +1053,58 @@ module tb_tag_cpl;
     bridge.crs_sv_en = 1'b0;
   endtask
 
+  int fence_bits[2] = '{UNC_MALFORMED, UNC_POISONED};
+
+  // Fence pulses of one phase of error plans under the given enables: an
+  // unmasked error closes the fence when its severity is enabled by the
+  // trigger enable, and an advisory one never does
+  task automatic fence_rules_phase(input string name, input logic [1:0] trigger_en,
+                                   input logic [31:0] mask, input logic [31:0] severity);
+    int fence_before;
+    int unexpected_before;
+    int malformed_before;
+    int poisoned_before;
+    int expected;
+    port_ctl.dpc_trigger_en = trigger_en;
+    port_ctl.unc_mask = mask;
+    port_ctl.unc_severity = severity;
+    fence_before = n_fence;
+    unexpected_before = n_unexpected;
+    malformed_before = n_malformed;
+    poisoned_before = n_poisoned;
+    error_plans(10);
+    check(n_unexpected == exp_unexpected && n_malformed == exp_malformed
+          && n_poisoned == exp_poisoned, $sformatf("%s: error counts", name));
+    expected = 0;
+    if (!mask[UNC_UNEXPECTED_CPL] && severity[UNC_UNEXPECTED_CPL] && trigger_en != 2'd0) begin
+      expected += n_unexpected - unexpected_before;
+    end
+    foreach (fence_bits[i]) begin
+      int count;
+      count = (fence_bits[i] == UNC_MALFORMED) ? n_malformed - malformed_before
+          : n_poisoned - poisoned_before;
+      if (!mask[fence_bits[i]] && (severity[fence_bits[i]] ? trigger_en != 2'd0 : trigger_en >= 2'd2)) begin
+        expected += count;
+      end
+    end
+    check(n_fence - fence_before == expected, $sformatf(
+          "%s: fence pulses %0d expected %0d", name, n_fence - fence_before, expected));
+  endtask
+
+  task automatic fence_rules();
+    logic [31:0] fatal_bits;
+    fatal_bits = '0;
+    fatal_bits[UNC_MALFORMED] = 1'b1;
+    fatal_bits[UNC_UNEXPECTED_CPL] = 1'b1;
+    fence_rules_phase("fatal-only trigger", 2'd1, '0, fatal_bits);
+    fence_rules_phase("fatal-only trigger, all non-fatal", 2'd1, '0, '0);
+    fence_rules_phase("masked errors", 2'd2, fatal_bits | (32'd1 << UNC_POISONED), fatal_bits);
+    fence_rules_phase("trigger off", 2'd0, '0, fatal_bits);
+    port_ctl.dpc_trigger_en = 2'd2;
+    port_ctl.unc_mask = '0;
+    port_ctl.unc_severity = '0;
+  endtask
+
   // Short first splits followed at once by the next split of the same read,
   // so the second is checked while the first still updates the progress table
   task automatic short_splits();
@@ -1253,6 +1305,9 @@ module tb_tag_cpl;
 
     reset_under_traffic();
     check_errors("reset under traffic");
+
+    // The fence counts differ from the default enables from here on
+    fence_rules();
 
     $display("%0d answers, %0d bytes checked, %0d buffer writes, %0d CRS retries, %0d refused",
              n_answers, bytes_checked, cbuf_writes, n_retries, n_refused);
