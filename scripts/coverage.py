@@ -87,8 +87,9 @@ def unit_of(owner, path):
 
 
 # MERGED DATABASE
-# A point is one counter of the source, whatever instance or parameter set it
-# sits in: the instances of a module and the two builds add up.
+# A point is one counter of the source, whatever instance, parameter set or
+# path spelling it comes with: the instances of a module, the two builds and
+# the unit runs add up.
 def points(path):
     merged = {}
     for number, text in enumerate(read_lines(path), 1):
@@ -112,8 +113,8 @@ def points(path):
             name = re.sub(r"^(TOP)?\.", "", fields.get("h", "")) or fields.get("o", "?")
             key = ("user", name)
         else:
-            key = (fields["t"], fields["f"], fields["l"], fields.get("n", ""), fields.get("o", ""),
-                   fields.get("S", ""))
+            key = (fields["t"], rtl_name(fields["f"]) or fields["f"], fields["l"], fields.get("n", ""),
+                   fields.get("o", ""), fields.get("S", ""))
         if key not in merged:
             merged[key] = [fields, 0, f"{path}:{number}"]
         merged[key][1] += int(match.group(2))
