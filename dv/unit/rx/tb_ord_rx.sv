@@ -13,6 +13,7 @@ module tb_ord_rx;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dl_up = 1'b1;
 
   always #5 clk = !clk;
 
@@ -49,7 +50,7 @@ module tb_ord_rx;
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_dl_up         (1'b1),
+      .i_dl_up         (dl_up),
       .i_p_valid       (p_valid),
       .i_p             (p_line),
       .o_p_ready       (p_ready),
@@ -112,9 +113,15 @@ module tb_ord_rx;
     end
   endfunction
 
+  int lines[NUM_TARGETS];  // lines seen at each output
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < NUM_TARGETS; t++) begin
+        if (out_valid[t] && (t != T_PEER_P || peer_p_ready) && (t != T_PEER_NP || peer_np_ready)
+            && (t != T_CPL || cpl_out_ready)) begin
+          lines[t]++;
+        end
         if (out_valid[t] && out_line[t].sop && (t != T_PEER_P || peer_p_ready)
             && (t != T_PEER_NP || peer_np_ready) && (t != T_CPL || cpl_out_ready)) begin
           seen[t]++;
@@ -204,7 +211,11 @@ module tb_ord_rx;
     cpl_valid = 1'b0;
     wait_cycles(3);
     rst_n = 1'b1;
-    for (int t = 0; t < NUM_TARGETS; t++) seen[t] = 0;
+    dl_up = 1'b1;
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      seen[t]  = 0;
+      lines[t] = 0;
+    end
     peer_np_ids.delete();
     p_taken = 0;
     errors  = 0;
@@ -392,6 +403,114 @@ module tb_ord_rx;
           && peer_np_ids[2] == 16'h0a03 && peer_np_ids[3] == 16'h0a04,
         "reads out of order");
     finish("held_read_many_posted");
+
+    // Link down: every head that has not started on an output is discarded
+    // without waiting, and a posted TLP still takes and retires its slot
+    start("link_down_discard");
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0100);
+    put_p(ROUTE_MSI, 1'b0, 16'h0100);
+    wait_cycles(3);
+    check(seen[T_HOST_WR] == 1 && seen[T_MSG] == 1, "write and MSI before the link loss");
+    @(negedge clk);
+    dl_up = 1'b0;
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0200);
+    put_p(ROUTE_MSI, 1'b0, 16'h0200);
+    put_p(ROUTE_LOCAL_MSG, 1'b0, 16'h0200);
+    put_p(ROUTE_PEER1, 1'b0, 16'h0200);
+    put_p(ROUTE_PEER2, 1'b1, 16'h0200);
+    put_p(ROUTE_UR, 1'b0, 16'h0200);
+    offer_np(ROUTE_HOST_READ, 1'b0, 16'h0200, 8'd9);
+    wait_cycles(4);
+    check(!np_valid, "read held while the link is down");
+    offer_np(ROUTE_PEER3, 1'b1, 16'h0200, 8'd9);
+    wait_cycles(4);
+    check(!np_valid, "peer read held while the link is down");
+    offer_np(ROUTE_UR, 1'b0, 16'h0200, 8'd9);
+    wait_cycles(4);
+    check(!np_valid, "UR request held while the link is down");
+    offer_cpl(1'b0, 1'b0, 16'h0200, 8'd9);
+    wait_cycles(4);
+    check(!cpl_valid, "completion held while the link is down");
+    offer_cpl(1'b0, 1'b1, 16'h0200, 8'd9);
+    wait_cycles(4);
+    check(!cpl_valid, "IDO completion held while the link is down");
+    check(seen[T_HOST_WR] == 1 && seen[T_MSG] == 1 && seen[T_PEER_P] == 0 && seen[T_HOST_RD] == 0
+          && seen[T_PEER_NP] == 0 && seen[T_UR] == 0 && seen[T_CPL] == 0,
+          "a head reached an output while the link was down");
+    // Slot 0 waits for its B, so the pointer stays, and every later slot is done
+    check(retire_seq == 8'd0, "retirement passed the write without its B");
+    retire(0);
+    wait_cycles(10);
+    check(retire_seq == 8'd8, $sformatf("discarded posted TLPs not retired: %0d", retire_seq));
+    @(negedge clk);
+    msi_issued = 1'b1;
+    @(negedge clk);
+    msi_issued = 1'b0;
+    // Back up: routing and ordering as before
+    dl_up = 1'b1;
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0300);
+    offer_np(ROUTE_HOST_READ, 1'b0, 16'h0300, 8'd9);
+    wait_cycles(10);
+    check(seen[T_HOST_WR] == 2, "write after the link came back");
+    check(seen[T_HOST_RD] == 0, "read after the link came back passed an unretired write");
+    retire(8);
+    wait_cycles(8);
+    check(seen[T_HOST_RD] == 1, "read after the link came back not released");
+    // A head whose stamp the pointer has already passed goes at once
+    offer_np(ROUTE_HOST_READ, 1'b0, 16'h0300, 8'd3);
+    offer_cpl(1'b0, 1'b0, 16'h0300, 8'd2);
+    wait_cycles(4);
+    check(seen[T_HOST_RD] == 2, "read with a passed stamp held");
+    check(seen[T_CPL] == 1, "completion with a passed stamp held");
+    finish("link_down_discard");
+
+    // A TLP that started on an output finishes there after the link falls
+    start("link_down_mid_tlp");
+    @(negedge clk);
+    p_line = make(FC_P, ROUTE_HOST_WRITE, 1'b0, 1'b0, 16'h0400);
+    p_line.eop = 1'b0;
+    p_valid = 1'b1;
+    do @(posedge clk); while (!p_ready);
+    @(negedge clk);
+    dl_up = 1'b0;
+    p_line.sop = 1'b0;
+    p_line.eop = 1'b1;
+    do @(posedge clk); while (!p_ready);
+    @(negedge clk);
+    p_valid = 1'b0;
+    np_line = make(FC_NP, ROUTE_HOST_READ, 1'b0, 1'b0, 16'h0400);
+    np_line.eop = 1'b0;
+    np_stamp = 8'd0;
+    dl_up = 1'b1;
+    np_valid = 1'b1;
+    do @(posedge clk); while (!np_ready);
+    @(negedge clk);
+    dl_up = 1'b0;
+    np_line.sop = 1'b0;
+    np_line.eop = 1'b1;
+    np_valid = 1'b1;
+    do @(posedge clk); while (!np_ready);
+    @(negedge clk);
+    np_valid = 1'b0;
+    cpl_line = make(FC_CPL, ROUTE_CPL, 1'b1, 1'b0, 16'h0400);
+    cpl_line.eop = 1'b0;
+    cpl_stamp = 8'd1;
+    dl_up = 1'b1;
+    cpl_valid = 1'b1;
+    do @(posedge clk); while (!cpl_ready);
+    @(negedge clk);
+    dl_up = 1'b0;
+    cpl_line.sop = 1'b0;
+    cpl_line.eop = 1'b1;
+    cpl_valid = 1'b1;
+    do @(posedge clk); while (!cpl_ready);
+    @(negedge clk);
+    cpl_valid = 1'b0;
+    wait_cycles(4);
+    check(lines[T_HOST_WR] == 2 && seen[T_HOST_WR] == 1, "write cut at the link loss");
+    check(lines[T_HOST_RD] == 2 && seen[T_HOST_RD] == 1, "read cut at the link loss");
+    check(lines[T_CPL] == 2 && seen[T_CPL] == 1, "completion cut at the link loss");
+    finish("link_down_mid_tlp");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ordering tests failed");
