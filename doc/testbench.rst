@@ -1565,7 +1565,8 @@ Exclusions
 Every exclusion is a line of ``dv/cover/exclusions.txt``. ``FILE LINES
 REASON`` takes the lines (a span such as ``20-31``) out of the line count
 and the branches that start on them out of the branch count. ``point NAME
-REASON`` excludes one cover point. An exclusion is only written for code
+REASON`` excludes cover points, where a ``*`` in the name stands for any text
+(such as a port index). An exclusion is only written for code
 that no stimulus can reach, or that runs but that Verilator cannot count:
 
 * functions evaluated only at elaboration, which build the constant XOR

@@ -279,20 +279,28 @@ def main():
     print()
     print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {len(unhit)} not hit")
     print()
+    # A * in an excluded name stands for any text, such as a port index
+    patterns = []
+    for pattern, entry in cover_excluded.items():
+        regex = re.compile("^" + ".*".join(re.escape(part) for part in pattern.split("*")) + "$")
+        patterns.append((regex, pattern, entry))
     for name in sorted(cover):
+        matches = [item for item in patterns if item[0].match(name)]
+        for _, _, entry in matches:
+            entry[2] = True
+            if cover[name]:
+                errors.append(f"{entry[1]}: excluded cover point {name} was hit {cover[name]} times")
         note = ""
         if cover[name] == 0:
-            if name in cover_excluded:
-                note = f"  not hit, excluded: {cover_excluded[name][0]}"
+            if matches:
+                note = f"  not hit, excluded: {matches[0][2][0]}"
             else:
                 note = "  NOT HIT"
                 errors.append(f"cover point {name} not hit and not excluded")
         print(f"{cover[name]:>10}  {name}{note}")
-    for name, (reason, where, _) in sorted(cover_excluded.items()):
-        if name not in cover:
-            errors.append(f"{where}: no cover point {name}")
-        elif cover[name]:
-            errors.append(f"{where}: excluded cover point {name} was hit {cover[name]} times")
+    for _, pattern, (_, where, used) in patterns:
+        if not used:
+            errors.append(f"{where}: no cover point {pattern}")
 
     print()
     if errors:
