@@ -30,7 +30,7 @@ File                     Contents
 ``dv/tb/tb_ref.cpp``     reference model and scoreboard of the outbound path
 ``dv/tb/tb_dma.cpp``     reference model of the inbound path, DMA setup helpers
 ``dv/tb/tb_regs.cpp``    register programming through ``include/tdy_rc_regs.h``
-``dv/tb/tb_util.cpp``    LCRC, DLLP CRC, TLP packing and framing
+``dv/tb/tb_util.cpp``    LCRC, DLLP CRC, TLP packing and framing, forked runs
 ``dv/tests/*.cpp``       the tests, each registered by name
 =======================  ====================================================================================================
 
@@ -58,6 +58,13 @@ Plusarg                Meaning
 Every test ends with ``PASS`` or ``FAIL`` and the reason, and the run ends with
 ``N passed, N failed``. The exit code is non-zero when a test failed. A failing
 concurrent assertion in the RTL fails the test that is running.
+
+``make tb-test`` ends with ``top level: N passed, N failed, N known
+failures``. A known failure is a test listed in ``TB_KNOWN_FAIL`` of
+``dv/tb.mk``, by name for both builds or as ``full/NAME`` or ``min/NAME``
+for one. It is run like every other test, reported with its reason and
+counted apart, and it does not fail the run. A known failure that passes
+counts as passed and is printed with a request to update the list.
 
 The trace holds one packet per line as ``<cycle> <port> <rx|tx> <tlp|dllp>
 <hex bytes>``, with rx meaning into the block. A TLP is given from the STP
@@ -102,7 +109,10 @@ sequence number, drops nullified TLPs silently, acknowledges with coalescing
 (after 24 cycles or 8 TLPs), acknowledges duplicates at once and sends one Nak
 per episode. It checks every DLLP CRC from the block, every Ack and Nak
 against its own window, and the credits it advertised (infinite by default).
-Modes stop its Acks or its credit returns.
+Modes stop its Acks or its credit returns. A test can also name a TLP at
+which the Acks stop: from its arrival until the link goes down, Acks and
+Naks carry the sequence number before it, so earlier TLPs are still
+acknowledged.
 
 The function has a Type 0 header with Vendor and Device ID, a 1 MB memory BAR0
 backed by a byte array and a 4 KB BAR1, both with the standard sizing
@@ -155,6 +165,20 @@ do not depend on another port's traffic. A test can restart every stream,
 and the containment acceptance tests do so at the start of the other ports'
 workload in both runs, so the healthy ports meet the same latencies in the
 baseline and in the failure run.
+
+Forked runs
+~~~~~~~~~~~
+
+``run_forked`` runs part of a test in a forked copy of the process. The copy
+starts from exactly the state of the model and of every testbench model at
+the fork, random streams included, and returns its result through a pipe.
+It writes no packet trace and no coverage, and its failed checks, its
+exception and its RTL assertion failures count against the test. The
+containment acceptance tests run their baseline this way and the failure
+run in the simulation itself, both from the state after the setup, so the
+two see the same stimulus up to the trigger. The model is built without
+``--threads`` and evaluates on the thread that calls it, which fork needs,
+because the copy has that thread only.
 
 Write data reaches the memory image at one of three points, chosen per
 test:
@@ -416,8 +440,10 @@ that the block receives and the sequence number of each peer read it
 transmits. A read that had left but whose sequence number the partner had
 not acknowledged when the target went down is then owed exactly one
 completion from the root complex, like a read that never left, and only an
-acknowledged read may go unanswered. ``meet_peer_ack`` sets it, the other
-peer tests do not yet.
+acknowledged read may go unanswered. ``meet_peer_ack`` and
+``p2p_cpl_ack_loss`` set it, the other peer tests do not yet. A read whose
+completion from the device reaches its requester is then answered, and a
+completion from the root complex for it as well is an error.
 
 A transmit stall flush of a target that stays up is told the same way, but
 writes may then be lost from the middle of a stream, the rest in order, and
@@ -648,7 +674,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        and a stream of 128-byte MemWr runs through the trigger; ports 0, 2
        and 3 each carry 128 writes of 256 bytes, 64 reads of 512 bytes and
        256 inbound MemWr of 128 bytes, from 250 cycles before the trigger;
-       the same run without the failure first, as the baseline
+       the same run without the failure as the baseline, in a forked copy
+       of the simulation from the same state
      - no MemWr accepted after the ERR_FATAL reaches AXI, memory sees a
        prefix of the stream; each of the 64 reads answered once with SLVERR
        within 4,000 cycles of the trigger; the other ports keep 95 % of
@@ -670,6 +697,20 @@ tick every 4 cycles instead of every 320, and the table says where.
      - as ``dpc_fatal`` and ``dpc_linkdown``, with the throughput of the
        other ports taken over the shorter workload
      - containment acceptance test, short window
+   * - ``dpc_fatal_long``, ``dpc_linkdown_long``
+     - as ``dpc_fatal`` and ``dpc_linkdown`` with 64 reads of 512 bytes held
+       on port 1 (eight on the link, filling its completion buffer, and 56 in
+       the read tracker) and R backpressure on 30 % of cycles in both runs
+     - as ``dpc_fatal`` and ``dpc_linkdown``: all 64 ARs taken before the
+       trigger, 512 R beats of error responses within 4,000 cycles
+     - containment acceptance test with the R-channel part of the bound
+   * - ``dpc_short_self``, ``dpc_long_self``
+     - the workload of ``dpc_fatal_short`` and of ``dpc_fatal_long`` without
+       a failure, run in a forked copy and again in the simulation, both
+       from the state after the setup
+     - every other port's rate equal in both runs (tolerance 0), so the
+       throughput measure gives 100 % against itself
+     - soundness of the containment throughput measure
    * - ``dpc_fence``
      - four MemWr on each port, then ERR_FATAL (port 0, trigger enable 1),
        a MemWr with TC 1 (port 1), a poisoned MemWr (port 2, enable 2) or
@@ -1080,6 +1121,31 @@ tick every 4 cycles instead of every 320, and the table says where.
        unacknowledged read, none for the acknowledged ones, only
        SURPRISE_DOWN in port 2; in the reduced build UR from port 0
      - meeting point: a peer read's completion and its target's link loss
+   * - ``p2p_cpl_ack_loss``
+     - 18 rounds: port 0 sends a 64-byte peer read to port 2, whose endpoint
+       completes it at once and holds the Ack of the read (Acks of earlier
+       TLPs go out); the link of port 2 is lost 0 to 300 cycles (plus 0 to
+       9 drawn per round) after the completion left the endpoint, then
+       comes back
+     - with ``answer_unacked``: exactly one completion per read, the
+       device's or one UR from the block, never both and never none, also
+       500 cycles after the link is back; both kinds met; only SURPRISE_DOWN
+       in port 2 and nothing logged elsewhere; in the reduced build UR from
+       port 0
+     - a link lost between a device's completion of a peer read and its Ack
+   * - ``p2p_cpl_region``
+     - port 1's endpoint returns no posted credits and 40 CPU writes of 256
+       bytes fill its P queue; port 2's endpoint sends four host writes whose
+       AW is held 6,000 cycles, then answers 64 one-line CPU reads, whose
+       completions (128 lines of the 133-line completion region) wait behind
+       those writes; port 1's endpoint sends eight 512-byte peer reads to
+       port 2; after the AW hold 32 more CPU reads to port 2, and 4,000
+       cycles later port 1's credits return
+     - no UNC or COR status on any port, receiver overflow included; all
+       eight peer reads completed once by the device with its data; every
+       CPU read and write by the reference model; in the reduced build UR
+       from port 1
+     - peer completions into a nearly full completion region
 
 Meeting points
 --------------
@@ -1106,7 +1172,8 @@ A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_link
 A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
 A release while the CPU sends new requests             ``meet_release``
 A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
-                                                       reads that never left
+                                                       reads that never left; ``p2p_cpl_ack_loss``
+                                                       for a completion passed on before the Ack
 =====================================================  ==========================================
 
    * - ``dma_rd_epoch``
@@ -1176,6 +1243,16 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
        RO does not wait, as the inbound receive path specification states
        under ordering rules); host memory image
      - Relaxed Ordering completion passing a posted write
+   * - ``dma_rd_depth``
+     - port 1 alone, AXI read latency 6,000 cycles, AR always ready; 160
+       MemRd of 64 bytes, then 48 MemRd of 512 bytes (the largest read
+       that is one burst at MAX_BURST 3)
+     - ARs of port 1 open at the manager at once, counted from AR to the
+       last R: exactly 128 with 64-byte reads (the read slots) and exactly
+       16 with 512-byte reads (128 buffer lines of 8 beats each); every
+       completion checked by the inbound model and arriving in request
+       order
+     - inbound read depth
 
 Results
 -------
@@ -1186,8 +1263,10 @@ on. Both builds give the same result, except where a note says otherwise.
 The peer-to-peer tests are described after the table. Seeds 2 to 6 of every
 test except ``stall`` and the enumeration tests were also run on the full
 build and passed before the memory model drew a random stream per port;
-since then seeds 2 to 5 were run for ``dpc_fatal_short`` and
-``dpc_linkdown_short`` only.
+since then seeds 1 to 5 were run on both builds for the containment
+acceptance tests (``dpc_fatal`` to ``dpc_long_self``) and for the tests
+added with them (``dma_rd_depth``, ``p2p_cpl_region`` and
+``p2p_cpl_ack_loss``) only.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
@@ -1229,15 +1308,26 @@ Test                        State      Notes
 ``dma_reset``               passes     96 bursts and 64 completions checked after the reset
 ``dma_random``              passes     628 bursts and 533 completions checked
 ``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       80 cycles, other ports at 100.4 % (reduced build 99.2 %), 4 of 4
-                                       configuration reads after the release
-``dpc_linkdown``            passes     0 of 210, 64 SLVERR within 72 cycles, 100.5 % (reduced build
-                                       99.2 %), 4 of 4
-``dpc_fatal_short``         passes     other ports at 97.7 % of baseline (reduced build 97.6 %); seeds 2
-                                       to 5 give 96.2 to 100.3 %; listed as a known failure with
-                                       ``dpc_linkdown_short``
-``dpc_linkdown_short``      passes     96.9 % (reduced build 95.5 %); seeds 2 to 5 give 95.3 to 99.8 %
-                                       except seed 5 in the reduced build, 94.7 % (fails)
+                                       80 cycles, other ports at 100.1 % (reduced build 99.2 %), 4 of 4
+                                       configuration reads after the release; seeds 1 to 5 on both
+                                       builds 99.2 to 100.9 %
+``dpc_linkdown``            passes     0 of 209 (reduced build 210), 64 SLVERR within 72 cycles, 100.6 %
+                                       (reduced build 100.7 %), 4 of 4; seeds 1 to 5 on both builds 99.9
+                                       to 100.7 %
+``dpc_fatal_short``         passes     other ports at 98.1 % of baseline (reduced build 97.7 %); seeds 1
+                                       to 5 on both builds 97.7 to 101.6 %
+``dpc_linkdown_short``      passes     99.4 % (reduced build 98.7 %); seeds 1 to 5 on both builds 97.6 to
+                                       100.5 %
+``dpc_fatal_long``          passes     64 reads of 512 bytes answered SLVERR, the last 752 cycles after
+                                       the trigger (reduced build 747); 0 of 213 writes after the
+                                       trigger reach AXI; other ports at 99.9 % (reduced build 96.9 %);
+                                       seeds 1 to 5 on both builds 96.9 to 102.3 %, last answer 728 to
+                                       783 cycles after the trigger
+``dpc_linkdown_long``       passes     last answer 752 cycles after the loss (reduced build 748); 0 of
+                                       217; 99.6 % (reduced build 98.8 %); seeds 1 to 5 on both builds
+                                       98.8 to 103.3 %, 719 to 773 cycles
+``dpc_short_self``          passes     100.000 % on every other port, seeds 1 to 5 on both builds
+``dpc_long_self``           passes     100.000 % on every other port, seeds 1 to 5 on both builds
 ``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
 ``dpc_sw``                  passes
 ``dpc_reset_edge``          passes
@@ -1312,6 +1402,14 @@ Test                        State      Notes
 ``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
 ``meet_peer_ack``           passes     full build: the four unacknowledged reads get one UR each, the
                                        four acknowledged ones none
+``p2p_cpl_ack_loss``        passes     full build, seeds 1 to 5: 11 to 13 of the 18 reads answered by
+                                       the device (those lost from about 55 cycles after the completion
+                                       left the endpoint), the others by one UR from the block, none
+                                       twice or never
+``p2p_cpl_region``          fails      full build, seeds 1 to 5: UNC_RX_OVERFLOW on port 2 during the B
+                                       hold, a split of a peer read lost, eight peer reads left without
+                                       their completions (known failure, full build only); passes
+                                       without the peer reads; the reduced build passes
 
 ``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
                                        with the two-bit link epoch, D2)
@@ -1326,6 +1424,9 @@ Test                        State      Notes
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
 ``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
                                        it, the slowest 145 cycles after the read
+``dma_rd_depth``            fails      at most 34 ARs of port 1 open with 64-byte reads against 128
+                                       (seeds 1 to 5, both builds), 16 of 16 with 512-byte reads; data
+                                       and order correct (known failure)
 ==========================  =========  ================================================================
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
@@ -1390,6 +1491,21 @@ UpdateFC-P DLLPs in the first 1,300 cycles of the failure run against 13 in
 the baseline. Random streams of their own for the link model, endpoints
 and CPU driver left the same spread and were not kept. ``dpc_fatal`` and
 ``dpc_linkdown`` (4,500 cycles) give 99.2 % or more.
+
+The fault was in the measure, not in the design. The baseline then ran
+first and the failure run after it in the same simulation, so the two
+workloads started at different phases of the UpdateFC timer and of every
+random stream. The baseline now runs in a forked copy of the simulation
+and the failure run in the simulation itself, both from the state after
+the setup (Forked runs), so the healthy ports see the same stimulus up to
+the trigger. ``dpc_short_self`` and ``dpc_long_self`` run the baseline
+twice in this way and require equal rates on every other port, with no
+tolerance: seeds 1 to 5 give 100.000 % on both builds. With the new
+measure ``dpc_fatal_short`` and ``dpc_linkdown_short`` keep 97.6 to
+101.6 % on seeds 1 to 5 of both builds and have left the known failures.
+After the trigger the runs still differ in the random draws of the CPU
+driver, the MAC models and the endpoints, which share one stream, so a
+ratio above 100 % is the spread of that tail.
 
 The containment tests first failed on two faults. After a release, requests
 for the port were answered as UR for up to 150 cycles after LINK_STATUS
