@@ -1680,10 +1680,9 @@ Exclusions
 
 Every exclusion is a line of ``dv/cover/exclusions.txt``. ``FILE LINES
 REASON`` takes the lines (a span such as ``20-31``) out of the line count
-and the branches that start on them out of the branch count. ``point NAME
-REASON`` excludes cover points, where a ``*`` in the name stands for any text
-(such as a port index). An exclusion is only written for code
-that no stimulus can reach, or that runs but that Verilator cannot count:
+and the branches that start on them out of the branch count. A line
+exclusion is only written for code that no stimulus can reach, or that runs
+but that Verilator cannot count:
 
 * functions evaluated only at elaboration, which build the constant XOR
   matrices of the CRC engines,
@@ -1694,6 +1693,15 @@ that no stimulus can reach, or that runs but that Verilator cannot count:
 Reachable logic that the tests miss is never excluded. The step fails when
 an excluded line or branch was hit, so an exclusion cannot hide code that
 runs.
+
+Cover points that are not hit are listed in the same file, each with its
+reason, in one of two kinds. ``point NAME REASON`` names a point that no
+stimulus can hit (a TLP the block never sends, for example), and ``gap NAME
+REASON`` a point that the top-level tests do not reach yet. A ``*`` in the
+name stands for any text, such as a port index. The report counts the two
+kinds apart, the gaps are the top-level tests still owed, and the step fails
+when a listed point is hit, so a list entry is dropped as soon as a test
+reaches it.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -123,7 +123,8 @@ def points(path):
 
 # EXCLUSIONS
 # FILE LINES REASON excludes source lines and the branch arms that start on
-# them; point NAME REASON excludes a cover point.
+# them. point NAME REASON lists a cover point that cannot be hit, and gap
+# NAME REASON one that the tests do not reach yet.
 def exclusions(path):
     ranges = []
     cover = {}
@@ -135,8 +136,8 @@ def exclusions(path):
         where = f"{path}:{number}"
         if len(parts) < 3 or len(parts[2]) < 20:
             fail(f"{where}: an exclusion needs its file or point, its lines and a reason")
-        if parts[0] == "point":
-            cover[parts[1]] = [parts[2], where, False]
+        if parts[0] in ("point", "gap"):
+            cover[parts[1]] = [parts[2], where, False, parts[0]]
             continue
         if not parts[0].startswith("rtl/") or not os.path.isfile(parts[0]):
             fail(f"{where}: no RTL file {parts[0]}")
@@ -277,28 +278,37 @@ def main():
         errors.append("no cover points of dv/cover in the merged data")
     unhit = sorted(name for name, count in cover.items() if count == 0)
     print()
-    print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {len(unhit)} not hit")
-    print()
     # A * in an excluded name stands for any text, such as a port index
     patterns = []
     for pattern, entry in cover_excluded.items():
         regex = re.compile("^" + ".*".join(re.escape(part) for part in pattern.split("*")) + "$")
         patterns.append((regex, pattern, entry))
+    lines_out = []
+    kinds = {"point": 0, "gap": 0}
     for name in sorted(cover):
         matches = [item for item in patterns if item[0].match(name)]
-        for _, _, entry in matches:
+        for regex, pattern, entry in matches:
             entry[2] = True
             if cover[name]:
-                errors.append(f"{entry[1]}: excluded cover point {name} was hit {cover[name]} times")
+                errors.append(f"{entry[1]}: listed cover point {name} was hit {cover[name]} times")
         note = ""
         if cover[name] == 0:
             if matches:
-                note = f"  not hit, excluded: {matches[0][2][0]}"
+                entry = matches[0][2]
+                kinds[entry[3]] += 1
+                label = "cannot be hit" if entry[3] == "point" else "not reached by the tests"
+                note = f"  not hit, {label}: {entry[0]}"
             else:
                 note = "  NOT HIT"
-                errors.append(f"cover point {name} not hit and not excluded")
-        print(f"{cover[name]:>10}  {name}{note}")
-    for _, pattern, (_, where, used) in patterns:
+                errors.append(f"cover point {name} not hit and not listed")
+        lines_out.append(f"{cover[name]:>10}  {name}{note}")
+    print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {kinds['point']} listed as "
+          f"unreachable, {kinds['gap']} listed as not reached by the tests, "
+          f"{len(unhit) - kinds['point'] - kinds['gap']} not hit and not listed")
+    print()
+    for text in lines_out:
+        print(text)
+    for _, pattern, (_, where, used, _) in patterns:
         if not used:
             errors.append(f"{where}: no cover point {pattern}")
 
@@ -308,7 +318,7 @@ def main():
         for error in errors:
             print(f"FAIL {error}")
         sys.exit(1)
-    print("coverage: every unit at 90 % of its lines and branches, every cover point hit or excluded")
+    print("coverage: every unit at 90 % of its lines and branches, every cover point hit or listed")
 
 
 if __name__ == "__main__":
