@@ -1789,3 +1789,12 @@ Not covered yet
   same race with a containment trigger in place of the link loss.
 * A slot event and its W1C in the same cycle while the subordinate carries
   other traffic, which would move the W1C's cycle.
+* The cover points listed as gaps in ``dv/cover/exclusions.txt``. No
+  top-level test sends upstream the requests that are answered UR
+  (configuration, I/O, MRdLk, AtomicOps), TLPs with a prefix, messages with
+  data or vendor-defined messages, or PM_Active_State_Request_L1. The link
+  partner never sends an Ack or Nak outside the replay window or a corrupted
+  DLLP, and no port runs out of completion credits. Many port-specific
+  points (INTx and error messages, I/O requests, 10-bit tags, completion
+  timeouts, link loss in the middle of a TLP) are reached on some ports
+  only.
