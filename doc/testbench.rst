@@ -1771,8 +1771,9 @@ Some events cannot be stated exactly from the signals at hand:
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-One ``make coverage`` run (``JOBS=3``, seed 1) was made on this release's RTL
-before the read tracker changes of ``tdy_axi_out_rd``. The table gives every
+The table comes from the top-level suite (``make tb-test JOBS=3``, seed 1)
+on the coverage models of this release's RTL before the inbound read depth,
+the ``tdy_rxq`` split and the read tracker changes. It gives every
 cover point with its hits, summed over the ports, both builds and every
 top-level test. Where a point was not hit, the last column names the ports
 without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
