@@ -1630,6 +1630,12 @@ test, ``tb_dll.cpp`` once per test and ``tb_ctl.cpp`` once per run. A
 then fails for the missing file. A unit run first deletes the data of the run
 before it.
 
+The ``common`` unit test is the one exception and runs without coverage.
+Its random stimulus fills the 32-entry FIFO in the plain model, but with the
+coverage flags the same seed reaches 24 entries at most, so its fill check
+fails. The FIFO and RAM wrappers it tests are covered by the other unit tests
+and the top level.
+
 Toggle coverage is left out of CI. ``COV_TOGGLE=1`` adds
 ``--coverage-toggle`` to every build and a toggle column to the report, but
 its build and run time has not been measured in this release, and no target

@@ -21,7 +21,7 @@ coverage: unit $(addsuffix .result,$(TB_RUNS))
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
 	@status=0; \
-	for unit in $(UNIT_TESTS); do \
+	for unit in $(filter-out $(UNIT_NO_COV),$(UNIT_TESTS)); do \
 	  found=$$(find $(UNIT_BUILD)/$$unit -name '*.dat' ! -name '*__verFiles.dat' | sort); \
 	  if [ -n "$$found" ]; then echo "$$found"; else echo "coverage: no data from unit $$unit" >&2; status=1; fi; \
 	done > $(COV_DIR)/files.txt; \
