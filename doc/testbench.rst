@@ -1778,8 +1778,8 @@ Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
 The table comes from the top-level suite (``make tb-test JOBS=3``, seed 1)
-on the coverage models of this release's RTL before the inbound read depth,
-the ``tdy_rxq`` split and the read tracker changes. It gives every
+on the coverage models of this release's RTL before the read tracker changes
+of ``tdy_axi_out_rd``. It gives every
 cover point with its hits, summed over the ports, both builds and every
 top-level test. Where a point was not hit, the last column names the ports
 without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
@@ -1793,17 +1793,17 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_acs``     ``c_acs_translation_blocking``                   3
 ``u_cov_cfg``     ``c_hp_clear_dllsc``                           102
 ``u_cov_cfg``     ``c_hp_clear_pdc``                              95
-``u_cov_cfg``     ``c_hp_dl_down``                                92
-``u_cov_cfg``     ``c_hp_dl_up``                                 408
+``u_cov_cfg``     ``c_hp_dl_down``                               112
+``u_cov_cfg``     ``c_hp_dl_up``                                 456
 ``u_cov_cfg``     ``c_hp_insertion``                              25
 ``u_cov_cfg``     ``c_hp_interrupt``                              78
 ``u_cov_cfg``     ``c_hp_removal``                                27
 ``u_cov_cfg``     ``c_hp_surprise_removal``                       26
 ``u_cov_cpl``     ``c_cpl_known_ca``                               2
 ``u_cov_cpl``     ``c_cpl_known_crs``                             27
-``u_cov_cpl``     ``c_cpl_known_sc``                           51764
+``u_cov_cpl``     ``c_cpl_known_sc``                           53169
 ``u_cov_cpl``     ``c_cpl_known_ur``                             190
-``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     36291
+``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     37587
 ``u_cov_cpl``     ``c_cpl_unexpected``                            22
 ``u_cov_dll_rx``  ``c_bad_dllp_discarded``                         0  not hit, gap
 ``u_cov_dll_rx``  ``c_bad_tlp``                                 1017
@@ -1818,19 +1818,19 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_dll_tx``  ``c_replay_begin``                             254
 ``u_cov_dll_tx``  ``c_replay_rollover``                           16
 ``u_cov_dll_tx``  ``c_replay_timer_expired``                      79
-``u_cov_dpc``     ``c_release``                                   64
+``u_cov_dpc``     ``c_release``                                   68
 ``u_cov_dpc``     ``c_release_while_busy``                         2
-``u_cov_dpc``     ``c_trigger_err_fatal``                         12
+``u_cov_dpc``     ``c_trigger_err_fatal``                         14
 ``u_cov_dpc``     ``c_trigger_err_nonfatal``                       2
 ``u_cov_dpc``     ``c_trigger_software``                          35
-``u_cov_dpc``     ``c_trigger_surprise_down``                      9
+``u_cov_dpc``     ``c_trigger_surprise_down``                     11
 ``u_cov_dpc``     ``c_trigger_tx_stall``                           2
 ``u_cov_dpc``     ``c_trigger_unc_error``                          6
-``u_cov_dpc``     ``c_trigger_while_contained``                   20
+``u_cov_dpc``     ``c_trigger_while_contained``                   22
 ``u_cov_msg``     ``c_inta_assert``                                6
 ``u_cov_msg``     ``c_inta_deassert``                              4
-``u_cov_msg``     ``c_inta_wire_fall``                            73
-``u_cov_msg``     ``c_inta_wire_rise``                            73
+``u_cov_msg``     ``c_inta_wire_fall``                            77
+``u_cov_msg``     ``c_inta_wire_rise``                            77
 ``u_cov_msg``     ``c_intb_assert``                                6
 ``u_cov_msg``     ``c_intb_deassert``                              2
 ``u_cov_msg``     ``c_intc_assert``                                6
@@ -1852,10 +1852,10 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 196
 ``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                      0  not hit, gap
 ``u_cov_ord_tx``  ``c_cpl_credits_refilled``                       0  not hit, gap
-``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25381
-``u_cov_ord_tx``  ``c_np_credits_refilled``                       68
-``u_cov_ord_tx``  ``c_p_credits_exhausted``                    38425
-``u_cov_ord_tx``  ``c_p_credits_refilled``                        58
+``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25120
+``u_cov_ord_tx``  ``c_np_credits_refilled``                       66
+``u_cov_ord_tx``  ``c_p_credits_exhausted``                    49643
+``u_cov_ord_tx``  ``c_p_credits_refilled``                        59
 ``u_cov_ord_tx``  ``c_ro_cpl_passes_posted``                      14
 ``u_cov_ord_tx``  ``c_tx_stall``                                  72
 ``u_cov_port``    ``c_contained_in_replay``                        4  ports 0, 1, 2, gap
@@ -1869,23 +1869,23 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_rx_cfgrd1``                                  0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_rx_cfgwr0``                                  0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_rx_cfgwr1``                                  0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_cpl``                                  2563
+``u_cov_port``    ``c_rx_cpl``                                  2691
 ``u_cov_port``    ``c_rx_cpl_ca``                                  3  ports 1, 3, gap
 ``u_cov_port``    ``c_rx_cpl_crs``                                27  ports 2, 3, gap
-``u_cov_port``    ``c_rx_cpl_sc``                              53253
+``u_cov_port``    ``c_rx_cpl_sc``                              54705
 ``u_cov_port``    ``c_rx_cpl_ur``                                283
-``u_cov_port``    ``c_rx_cpld``                                51001
-``u_cov_port``    ``c_rx_cpld_not_last``                       36922
-``u_cov_port``    ``c_rx_cpld_rcb_split``                        210
+``u_cov_port``    ``c_rx_cpld``                                52325
+``u_cov_port``    ``c_rx_cpld_not_last``                       38247
+``u_cov_port``    ``c_rx_cpld_rcb_split``                        216
 ``u_cov_port``    ``c_rx_cpllk``                                   2  ports 1, 2, 3, gap
 ``u_cov_port``    ``c_rx_fetchadd``                                0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_ido``                                  2191
+``u_cov_port``    ``c_rx_ido``                                  2157
 ``u_cov_port``    ``c_rx_iord``                                   34
 ``u_cov_port``    ``c_rx_iowr``                                    0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_mrd32``                                2472
-``u_cov_port``    ``c_rx_mrd64``                               23565
+``u_cov_port``    ``c_rx_mrd32``                                2508
+``u_cov_port``    ``c_rx_mrd64``                               23487
 ``u_cov_port``    ``c_rx_mrdlk``                                   0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_msg``                                    70
+``u_cov_port``    ``c_rx_msg``                                    72
 ``u_cov_port``    ``c_rx_msg_assert_inta``                         6  ports 0, 3, gap
 ``u_cov_port``    ``c_rx_msg_assert_intb``                         6  ports 0, 3, gap
 ``u_cov_port``    ``c_rx_msg_assert_intc``                         6  ports 0, 3, gap
@@ -1895,51 +1895,51 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_rx_msg_deassert_intc``                       4  ports 0, 3, gap
 ``u_cov_port``    ``c_rx_msg_deassert_intd``                       2  ports 0, 2, 3, gap
 ``u_cov_port``    ``c_rx_msg_err_cor``                             6  ports 0, 1, 2, gap
-``u_cov_port``    ``c_rx_msg_err_fatal``                          12  port 2, gap
+``u_cov_port``    ``c_rx_msg_err_fatal``                          14  port 2, gap
 ``u_cov_port``    ``c_rx_msg_err_nonfatal``                        2  ports 0, 1, 2, gap
 ``u_cov_port``    ``c_rx_msg_pm_as_nak``                           0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_rx_msg_pm_pme``                             14  ports 0, 2, gap
 ``u_cov_port``    ``c_rx_msg_pme_to_ack``                          2  ports 0, 2, 3, gap
 ``u_cov_port``    ``c_rx_msg_vendor``                              0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_rx_msgd``                                    0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_mwr32``                               31521
-``u_cov_port``    ``c_rx_mwr64``                               27889
+``u_cov_port``    ``c_rx_mwr32``                               31425
+``u_cov_port``    ``c_rx_mwr64``                               27893
 ``u_cov_port``    ``c_rx_prefix``                                  0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_rx_req_tag10``                           10735
-``u_cov_port``    ``c_rx_req_tag5``                             2829
-``u_cov_port``    ``c_rx_req_tag8``                            12507
-``u_cov_port``    ``c_rx_ro``                                   5822
+``u_cov_port``    ``c_rx_req_tag10``                           10543
+``u_cov_port``    ``c_rx_req_tag5``                             2815
+``u_cov_port``    ``c_rx_req_tag8``                            12671
+``u_cov_port``    ``c_rx_ro``                                   5852
 ``u_cov_port``    ``c_rx_swap``                                    0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_tx_cas``                                     0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_tx_cfgrd0``                                329
+``u_cov_port``    ``c_tx_cfgrd0``                                345
 ``u_cov_port``    ``c_tx_cfgrd1``                                768
-``u_cov_port``    ``c_tx_cfgwr0``                               1668
+``u_cov_port``    ``c_tx_cfgwr0``                               1796
 ``u_cov_port``    ``c_tx_cfgwr1``                                584  port 2, gap
-``u_cov_port``    ``c_tx_cpl``                                  2714
+``u_cov_port``    ``c_tx_cpl``                                  2681
 ``u_cov_port``    ``c_tx_cpl_ca``                                 70
 ``u_cov_port``    ``c_tx_cpl_crs``                                 0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_tx_cpl_sc``                              46965
-``u_cov_port``    ``c_tx_cpl_ur``                               2644
-``u_cov_port``    ``c_tx_cpld``                                46965
-``u_cov_port``    ``c_tx_cpld_not_last``                       23841
-``u_cov_port``    ``c_tx_cpld_rcb_split``                       1694
+``u_cov_port``    ``c_tx_cpl_sc``                              46855
+``u_cov_port``    ``c_tx_cpl_ur``                               2611
+``u_cov_port``    ``c_tx_cpld``                                46855
+``u_cov_port``    ``c_tx_cpld_not_last``                       23739
+``u_cov_port``    ``c_tx_cpld_rcb_split``                       1727
 ``u_cov_port``    ``c_tx_fetchadd``                                0  ports 0, 1, 2, 3, cannot be hit
 ``u_cov_port``    ``c_tx_ido``                                     0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_tx_iord``                                    8  ports 0, 1, 3, gap
 ``u_cov_port``    ``c_tx_iowr``                                    8  ports 0, 1, 3, gap
-``u_cov_port``    ``c_tx_mrd32``                               14875
+``u_cov_port``    ``c_tx_mrd32``                               14895
 ``u_cov_port``    ``c_tx_mrd64``                                  93
 ``u_cov_port``    ``c_tx_msg``                                    36
 ``u_cov_port``    ``c_tx_msg_pm_as_nak``                           0  ports 0, 1, 2, 3, gap
 ``u_cov_port``    ``c_tx_msg_pme_turn_off``                       36
-``u_cov_port``    ``c_tx_msg_set_slot_power``                    428
-``u_cov_port``    ``c_tx_msgd``                                  428
-``u_cov_port``    ``c_tx_mwr32``                              124870
+``u_cov_port``    ``c_tx_msg_set_slot_power``                    476
+``u_cov_port``    ``c_tx_msgd``                                  476
+``u_cov_port``    ``c_tx_mwr32``                              130536
 ``u_cov_port``    ``c_tx_mwr64``                                 180
 ``u_cov_port``    ``c_tx_req_tag10``                              16  ports 1, 2, 3, gap
-``u_cov_port``    ``c_tx_req_tag5``                             3491
-``u_cov_port``    ``c_tx_req_tag8``                            14826
-``u_cov_port``    ``c_tx_ro``                                   5231
+``u_cov_port``    ``c_tx_req_tag5``                             3540
+``u_cov_port``    ``c_tx_req_tag8``                            14941
+``u_cov_port``    ``c_tx_ro``                                   5471
 ``u_cov_port``    ``c_tx_swap``                                    0  ports 0, 1, 2, 3, cannot be hit
 ``u_cov_port``    ``c_unexpected_cpl_after_timeout``              12  ports 1, 2, 3, gap
 ``u_cov_tag``     ``c_cpl_timeout``                              718
@@ -1947,7 +1947,7 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_tag``     ``c_crs_retry_sent``                            19
 ``u_cov_tag``     ``c_crs_retry_wait``                            25
 ``u_cov_tag``     ``c_crs_visible_answer``                         2
-``u_cov_tag``     ``c_flush_answer``                             860
+``u_cov_tag``     ``c_flush_answer``                             892
 ``u_cov_tag``     ``c_quarantine_expired``                       470
 ================  ======================================  ==========  ============================================
 
