@@ -1779,9 +1779,8 @@ Cover point results
 
 The table comes from the top-level suite (``make tb-test JOBS=3``, seed 1)
 on the coverage models of this release's RTL before the read tracker changes
-of ``tdy_axi_out_rd``. It gives every
-cover point with its hits, summed over the ports, both builds and every
-top-level test. Where a point was not hit, the last column names the ports
+of ``tdy_axi_out_rd``. It gives every cover point with its hits, summed
+over the ports, both builds and every top-level test. Where a point was not hit, the last column names the ports
 without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
 as a point that cannot be hit, or as a gap of the top-level tests.
 
