@@ -1606,56 +1606,116 @@ regenerates them and fails on any difference.
 Coverage
 --------
 
-``make coverage`` (outside CI) rebuilds every unit testbench and both
-top-level models with Verilator's line, toggle and functional coverage, runs
-every unit test and every top-level test with seed 1, and merges the
-counters of all runs. It leaves its files in ``build/cov``:
+Every Verilator model of ``make test`` is built with line coverage and the
+cover points (``--coverage-line --coverage-user``, ``COV_VFLAGS`` in
+``dv/coverage.mk``). The unit testbenches get the flags through
+``UNIT_VFLAGS``, and the two top-level models also compile the bind files of
+``dv/cover``. Each unit run and each top-level test writes its counters into
+its build folder, so CI builds every model once and the coverage data comes
+from the regular runs. The ``coverage`` step of ``make ci`` (also ``make
+coverage``) waits for every unit run and every top-level test, merges the
+counters with ``verilator_coverage`` and checks the result with
+``scripts/coverage.py``. The step fails when:
+
+* a unit run or a top-level test left no data file,
+* a unit is below 90 % of its lines or of its branches,
+* a cover point of ``dv/cover`` was not hit and has no exclusion,
+* an exclusion names no coverage point, or an excluded line, branch or cover
+  point was hit.
+
+A test that fails still writes its counters, so the report is complete after
+a failure, and the failure itself fails ``tb-test``. The C++ mains write the
+counters before the model is destroyed: ``tb_main.cpp`` at the end of each
+test, ``tb_dll.cpp`` once per test and ``tb_ctl.cpp`` once per run. A
+``--binary`` unit model that stops on ``$fatal`` writes nothing, and the step
+then fails for the missing file. A unit run first deletes the data of the run
+before it.
+
+The ``common`` unit test is the one exception and runs without coverage.
+Its random stimulus fills the 32-entry FIFO in the plain model, but with the
+coverage flags the same seed reaches 24 entries at most, so its fill check
+fails. The FIFO and RAM wrappers it tests are covered by the other unit tests
+and the top level.
+
+Toggle coverage is left out of CI. ``COV_TOGGLE=1`` adds
+``--coverage-toggle`` to every build and a toggle column to the report, but
+its build and run time has not been measured in this release, and no target
+is set on it.
+
+``build/cov`` holds the merged data and the report:
 
 =====================  ============================================================
 File                   Contents
 =====================  ============================================================
-``tests.log``          output of the unit and top-level runs
-``files.txt``          the data files merged, one per run of a model or per test
+``files.txt``          the data files merged, one per unit run or top-level test
 ``merged.dat``         merged database (``verilator_coverage --write``)
-``line.info``          lcov lines, with the arms of each if and case as branches
-``toggle.info``        lcov toggles
-``user.info``          lcov functional cover points
-``report.txt``         line and branch coverage per unit, and every cover point of
-                       ``dv/cover`` with its hit count
+``line.info``          lcov lines
+``branch.info``        lcov branches
+``user.info``          lcov cover points
+``report.txt``         lines and branches per unit, the exclusions, every cover
+                       point with its count, and the failures
 =====================  ============================================================
 
-The target runs ``make COV=1 unit tb-test`` in ``build/cov`` with ``-k``, so
-a failing test only loses its own data, and it fails after the report when a
-test failed. With ``COV=1`` the top-level models get
-``--coverage-line --coverage-toggle --coverage-user`` and the bind files of
-``dv/cover``, and each test writes ``<test>.dat`` next to its log. The unit
-scripts put ``UNIT_VFLAGS`` on every Verilator call and, when ``UNIT_COV`` is
-set, give every run of a ``--binary`` model a data file of its own.
+Lines and branches
+~~~~~~~~~~~~~~~~~~
 
-The C++ mains write the counters themselves, before the model is destroyed.
-``tb_main.cpp`` writes the file named by ``+verilator+coverage+file+`` at the
-end of a test, or ``<file>.<test>.dat`` for each test when one process runs
-several. ``tb_dll.cpp`` writes one file per test, because every test has its
-own model and context, and ``tb_ctl.cpp`` writes one file at the end. A
-``--binary`` model that stops on a fatal error writes no file, and its
-coverage is then missing from the merge.
+Verilator 5.052 places two kinds of points with ``--coverage-line``. A line
+point stands for a block of statements or for one case item, and a branch
+point for one arm of an if (the else included, written or not) or of a
+conditional operator. An if chain that Verilator turns into a priority list
+gets line points marked if, elsif and else instead of branch points. Each
+point names the source lines it spans. We count:
+
+* A line is a line of an ``rtl/`` file that lies in the span of at least one
+  line or branch point. It is hit when any of those points was hit.
+  Continuous assignments, declarations and assertions carry no point, so
+  they are not counted.
+* A branch is an if, else-if or else arm, a conditional operator arm or a
+  case item (default included). It is hit when its point was hit.
+
+The counts of every instance of a module, of both top-level builds and of
+every unit run are added, so a point is hit when any of them hit it.
 
 The report groups the files of ``rtl/`` by unit. A file belongs to the
 shortest prefix of its name that is a module above it in the hierarchy
 (``tdy_axi_out_rd.sv`` to ``tdy_axi_out``, ``tdy_inb_chk_dec.sv`` to
-``tdy_inb_chk``), and a package to the unit of its name. A line counts as hit
-when any coverage point on it was hit. Verilator 5.052 has no branch type of
-its own, so the branch figure counts the line points of every if, else-if,
-else and case arm. Units below 90 % of lines are flagged. Toggle coverage
-leaves out signals wider than 256 bits (Verilator's ``--coverage-max-width``),
-which removes the 512-bit data paths.
+``tdy_inb_chk``), a package to the unit of its name, and the RAM macro
+models of ``rtl/macros`` form one unit.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/cover/exclusions.txt``. ``FILE LINES
+REASON`` takes the lines (a span such as ``20-31``) out of the line count
+and the branches that start on them out of the branch count. A line
+exclusion is only written for code that no stimulus can reach, or that runs
+but that Verilator cannot count:
+
+* functions evaluated only at elaboration, which build the constant XOR
+  matrices of the CRC engines,
+* case items that return from a function, which Verilator 5.052 never
+  counts (a small example with the same function written with and without
+  ``return`` shows it), when the unit test checks the function's results.
+
+Reachable logic that the tests miss is never excluded. The step fails when
+an excluded line or branch was hit, so an exclusion cannot hide code that
+runs.
+
+Cover points that are not hit are listed in the same file, each with its
+reason, in one of two kinds. ``point NAME REASON`` names a point that no
+stimulus can hit (a TLP the block never sends, for example), and ``gap NAME
+REASON`` a point that the top-level tests do not reach yet. A ``*`` in the
+name stands for any text, such as a port index. The report counts the two
+kinds apart, the gaps are the top-level tests still owed, and the step fails
+when a listed point is hit, so a list entry is dropped as soon as a test
+reaches it.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The cover points are SVA ``cover property`` statements in bind files, which
-name internal signals of the RTL and are compiled into the coverage builds
-only. Each point is named ``c_<event>``, and the report gives its instance
+name internal signals of the RTL and are compiled into both top-level
+models. Each point is named ``c_<event>``, and the report gives its instance
 path. The port bind takes the port number as a parameter, so every port has
 its own points. The points of the units below the port are summed over the
 four ports, because Verilator merges the points of identical modules. Both
@@ -1715,6 +1775,182 @@ Some events cannot be stated exactly from the signals at hand:
   exhausted when its head waits for credits and as refilled when the same
   head has them in the next cycle.
 
+Cover point results
+~~~~~~~~~~~~~~~~~~~
+
+The table comes from the top-level suite (``make tb-test JOBS=3``, seed 1)
+on the coverage models of this release's RTL before the read tracker changes
+of ``tdy_axi_out_rd``. It gives every cover point with its hits, summed
+over the ports, both builds and every top-level test. Where a point was not hit, the last column names the ports
+without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
+as a point that cannot be hit, or as a gap of the top-level tests.
+
+================  ======================================  ==========  ============================================
+Bind              Point                                         Hits  Not hit
+================  ======================================  ==========  ============================================
+``u_cov_acs``     ``c_acs_egress_control``                         4
+``u_cov_acs``     ``c_acs_source_validation``                      4
+``u_cov_acs``     ``c_acs_translation_blocking``                   3
+``u_cov_cfg``     ``c_hp_clear_dllsc``                           102
+``u_cov_cfg``     ``c_hp_clear_pdc``                              95
+``u_cov_cfg``     ``c_hp_dl_down``                               112
+``u_cov_cfg``     ``c_hp_dl_up``                                 456
+``u_cov_cfg``     ``c_hp_insertion``                              25
+``u_cov_cfg``     ``c_hp_interrupt``                              78
+``u_cov_cfg``     ``c_hp_removal``                                27
+``u_cov_cfg``     ``c_hp_surprise_removal``                       26
+``u_cov_cpl``     ``c_cpl_known_ca``                               2
+``u_cov_cpl``     ``c_cpl_known_crs``                             27
+``u_cov_cpl``     ``c_cpl_known_sc``                           53169
+``u_cov_cpl``     ``c_cpl_known_ur``                             190
+``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     37587
+``u_cov_cpl``     ``c_cpl_unexpected``                            22
+``u_cov_dll_rx``  ``c_bad_dllp_discarded``                         0  not hit, gap
+``u_cov_dll_rx``  ``c_bad_tlp``                                 1017
+``u_cov_dll_rx``  ``c_duplicate_tlp``                            889
+``u_cov_dll_rx``  ``c_nak_sent``                                  91
+``u_cov_dll_rx``  ``c_nullified_tlp``                             62
+``u_cov_dll_tx``  ``c_ack_outside_window``                         0  not hit, gap
+``u_cov_dll_tx``  ``c_nak_during_replay``                          4
+``u_cov_dll_tx``  ``c_nak_in_window``                            175
+``u_cov_dll_tx``  ``c_nak_outside_window``                         0  not hit, gap
+``u_cov_dll_tx``  ``c_nak_replay``                               175
+``u_cov_dll_tx``  ``c_replay_begin``                             254
+``u_cov_dll_tx``  ``c_replay_rollover``                           16
+``u_cov_dll_tx``  ``c_replay_timer_expired``                      79
+``u_cov_dpc``     ``c_release``                                   68
+``u_cov_dpc``     ``c_release_while_busy``                         2
+``u_cov_dpc``     ``c_trigger_err_fatal``                         14
+``u_cov_dpc``     ``c_trigger_err_nonfatal``                       2
+``u_cov_dpc``     ``c_trigger_software``                          35
+``u_cov_dpc``     ``c_trigger_surprise_down``                     11
+``u_cov_dpc``     ``c_trigger_tx_stall``                           2
+``u_cov_dpc``     ``c_trigger_unc_error``                          6
+``u_cov_dpc``     ``c_trigger_while_contained``                   22
+``u_cov_msg``     ``c_inta_assert``                                6
+``u_cov_msg``     ``c_inta_deassert``                              4
+``u_cov_msg``     ``c_inta_wire_fall``                            77
+``u_cov_msg``     ``c_inta_wire_rise``                            77
+``u_cov_msg``     ``c_intb_assert``                                6
+``u_cov_msg``     ``c_intb_deassert``                              2
+``u_cov_msg``     ``c_intc_assert``                                6
+``u_cov_msg``     ``c_intc_deassert``                              4
+``u_cov_msg``     ``c_intd_assert``                                4
+``u_cov_msg``     ``c_intd_deassert``                              2
+``u_cov_msg``     ``c_intd_wire_fall``                             4
+``u_cov_msg``     ``c_intd_wire_rise``                             4
+``u_cov_msg``     ``c_pm_l1_request``                              0  not hit, gap
+``u_cov_msg``     ``c_pm_pme_dropped``                             2
+``u_cov_msg``     ``c_pm_pme_to_pending``                          2
+``u_cov_msg``     ``c_pm_pme_to_status``                          10
+``u_cov_msg``     ``c_pme_to_ack``                                 2
+``u_cov_msg``     ``c_pme_turn_off_timeout``                       2
+``u_cov_ord_rx``  ``c_ido_cpl_passes_writes``                     96
+``u_cov_ord_rx``  ``c_ido_np_passes_writes``                     134
+``u_cov_ord_rx``  ``c_msi_behind_4k_of_writes``                   64
+``u_cov_ord_rx``  ``c_ro_cpl_passes_writes``                      40
+``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 196
+``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                      0  not hit, gap
+``u_cov_ord_tx``  ``c_cpl_credits_refilled``                       0  not hit, gap
+``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25120
+``u_cov_ord_tx``  ``c_np_credits_refilled``                       66
+``u_cov_ord_tx``  ``c_p_credits_exhausted``                    49643
+``u_cov_ord_tx``  ``c_p_credits_refilled``                        59
+``u_cov_ord_tx``  ``c_ro_cpl_passes_posted``                      14
+``u_cov_ord_tx``  ``c_tx_stall``                                  72
+``u_cov_port``    ``c_contained_in_replay``                        4  ports 0, 1, 2, gap
+``u_cov_port``    ``c_cpl_timeout``                              718  port 3, gap
+``u_cov_port``    ``c_err_fatal_below_switch``                     2  ports 1, 2, 3, gap
+``u_cov_port``    ``c_err_fatal_below_switch_after_crs``           2  ports 1, 2, 3, gap
+``u_cov_port``    ``c_link_loss_mid_rx_tlp``                      10  port 3, gap
+``u_cov_port``    ``c_link_loss_mid_tx_tlp``                       3  ports 0, 1, 3, gap
+``u_cov_port``    ``c_rx_cas``                                     0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cfgrd0``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cfgrd1``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cfgwr0``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cfgwr1``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cpl``                                  2691
+``u_cov_port``    ``c_rx_cpl_ca``                                  3  ports 1, 3, gap
+``u_cov_port``    ``c_rx_cpl_crs``                                27  ports 2, 3, gap
+``u_cov_port``    ``c_rx_cpl_sc``                              54705
+``u_cov_port``    ``c_rx_cpl_ur``                                283
+``u_cov_port``    ``c_rx_cpld``                                52325
+``u_cov_port``    ``c_rx_cpld_not_last``                       38247
+``u_cov_port``    ``c_rx_cpld_rcb_split``                        216
+``u_cov_port``    ``c_rx_cpllk``                                   2  ports 1, 2, 3, gap
+``u_cov_port``    ``c_rx_fetchadd``                                0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_ido``                                  2157
+``u_cov_port``    ``c_rx_iord``                                   34
+``u_cov_port``    ``c_rx_iowr``                                    0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_mrd32``                                2508
+``u_cov_port``    ``c_rx_mrd64``                               23487
+``u_cov_port``    ``c_rx_mrdlk``                                   0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_msg``                                    72
+``u_cov_port``    ``c_rx_msg_assert_inta``                         6  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_assert_intb``                         6  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_assert_intc``                         6  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_assert_intd``                         4  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_deassert_inta``                       4  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_deassert_intb``                       2  ports 0, 2, 3, gap
+``u_cov_port``    ``c_rx_msg_deassert_intc``                       4  ports 0, 3, gap
+``u_cov_port``    ``c_rx_msg_deassert_intd``                       2  ports 0, 2, 3, gap
+``u_cov_port``    ``c_rx_msg_err_cor``                             6  ports 0, 1, 2, gap
+``u_cov_port``    ``c_rx_msg_err_fatal``                          14  port 2, gap
+``u_cov_port``    ``c_rx_msg_err_nonfatal``                        2  ports 0, 1, 2, gap
+``u_cov_port``    ``c_rx_msg_pm_as_nak``                           0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_msg_pm_pme``                             14  ports 0, 2, gap
+``u_cov_port``    ``c_rx_msg_pme_to_ack``                          2  ports 0, 2, 3, gap
+``u_cov_port``    ``c_rx_msg_vendor``                              0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_msgd``                                    0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_mwr32``                               31425
+``u_cov_port``    ``c_rx_mwr64``                               27893
+``u_cov_port``    ``c_rx_prefix``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_req_tag10``                           10543
+``u_cov_port``    ``c_rx_req_tag5``                             2815
+``u_cov_port``    ``c_rx_req_tag8``                            12671
+``u_cov_port``    ``c_rx_ro``                                   5852
+``u_cov_port``    ``c_rx_swap``                                    0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_tx_cas``                                     0  ports 0, 1, 2, 3, cannot be hit
+``u_cov_port``    ``c_tx_cfgrd0``                                345
+``u_cov_port``    ``c_tx_cfgrd1``                                768
+``u_cov_port``    ``c_tx_cfgwr0``                               1796
+``u_cov_port``    ``c_tx_cfgwr1``                                584  port 2, gap
+``u_cov_port``    ``c_tx_cpl``                                  2681
+``u_cov_port``    ``c_tx_cpl_ca``                                 70
+``u_cov_port``    ``c_tx_cpl_crs``                                 0  ports 0, 1, 2, 3, cannot be hit
+``u_cov_port``    ``c_tx_cpl_sc``                              46855
+``u_cov_port``    ``c_tx_cpl_ur``                               2611
+``u_cov_port``    ``c_tx_cpld``                                46855
+``u_cov_port``    ``c_tx_cpld_not_last``                       23739
+``u_cov_port``    ``c_tx_cpld_rcb_split``                       1727
+``u_cov_port``    ``c_tx_fetchadd``                                0  ports 0, 1, 2, 3, cannot be hit
+``u_cov_port``    ``c_tx_ido``                                     0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_tx_iord``                                    8  ports 0, 1, 3, gap
+``u_cov_port``    ``c_tx_iowr``                                    8  ports 0, 1, 3, gap
+``u_cov_port``    ``c_tx_mrd32``                               14895
+``u_cov_port``    ``c_tx_mrd64``                                  93
+``u_cov_port``    ``c_tx_msg``                                    36
+``u_cov_port``    ``c_tx_msg_pm_as_nak``                           0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_tx_msg_pme_turn_off``                       36
+``u_cov_port``    ``c_tx_msg_set_slot_power``                    476
+``u_cov_port``    ``c_tx_msgd``                                  476
+``u_cov_port``    ``c_tx_mwr32``                              130536
+``u_cov_port``    ``c_tx_mwr64``                                 180
+``u_cov_port``    ``c_tx_req_tag10``                              16  ports 1, 2, 3, gap
+``u_cov_port``    ``c_tx_req_tag5``                             3540
+``u_cov_port``    ``c_tx_req_tag8``                            14941
+``u_cov_port``    ``c_tx_ro``                                   5471
+``u_cov_port``    ``c_tx_swap``                                    0  ports 0, 1, 2, 3, cannot be hit
+``u_cov_port``    ``c_unexpected_cpl_after_timeout``              12  ports 1, 2, 3, gap
+``u_cov_tag``     ``c_cpl_timeout``                              718
+``u_cov_tag``     ``c_crs_limit_reached``                          2
+``u_cov_tag``     ``c_crs_retry_sent``                            19
+``u_cov_tag``     ``c_crs_retry_wait``                            25
+``u_cov_tag``     ``c_crs_visible_answer``                         2
+``u_cov_tag``     ``c_flush_answer``                             892
+``u_cov_tag``     ``c_quarantine_expired``                       470
+================  ======================================  ==========  ============================================
+
 Not covered yet
 ---------------
 
@@ -1736,3 +1972,12 @@ Not covered yet
   same race with a containment trigger in place of the link loss.
 * A slot event and its W1C in the same cycle while the subordinate carries
   other traffic, which would move the W1C's cycle.
+* The cover points listed as gaps in ``dv/cover/exclusions.txt``. No
+  top-level test sends upstream the requests that are answered UR
+  (configuration, I/O, MRdLk, AtomicOps), TLPs with a prefix, messages with
+  data or vendor-defined messages, or PM_Active_State_Request_L1. The link
+  partner never sends an Ack or Nak outside the replay window or a corrupted
+  DLLP, and no port runs out of completion credits. Many port-specific
+  points (INTx and error messages, I/O requests, 10-bit tags, completion
+  timeouts, link loss in the middle of a TLP) are reached on some ports
+  only.
