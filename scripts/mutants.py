@@ -37,6 +37,13 @@ DRAW_SEED = 7
 
 # a wall-clock time-out is no kill; the testbenches' cycle watchdogs are
 TIMEOUT_S = 1200
+# A test named top:NAME runs the top-level test NAME on a full model of the copy
+TOP_PREFIX = "top:"
+
+# A row shown equivalent names its eqy file in the waiver column and does not
+# count as a waiver
+EQUIVALENT = re.compile(r"^equivalent: .*\((dv/mutants/[\w.]+\.eqy)\)\s*$")
+
 FIRST_VARIANT = {"common": "flops", "ord_tx": "flops", "tag_cpl": "flops", "axi_out": "flops",
                  "ctl": "full"}
 
@@ -163,48 +170,130 @@ def draw(args):
     return 0
 
 
-def run_one(row, build, build_jobs):
-    workdir = os.path.join(build, f"m{row['id']}")
+def apply(row, workdir, folders):
+    """Copy the tree's folders into workdir and plant the row's fault there.
+    Returns False when the row's line is gone."""
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
-    for folder in ("rtl", "dv/unit", "include"):
+    for folder in folders:
         shutil.copytree(folder, os.path.join(workdir, folder))
+    for name in ("Makefile",):
+        if os.path.exists(name):
+            shutil.copy(name, workdir)
     number = follow(row)
     if number is None:
         shutil.rmtree(workdir, ignore_errors=True)
-        return row, "line-gone"
+        return False
     path = os.path.join(workdir, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def equivalence_file(row):
+    """The eqy file of a row shown equivalent, or None."""
+    match = EQUIVALENT.match(row["waiver"])
+    return match.group(1) if match else None
+
+
+def run_eqy(row, workdir):
+    """Prove the mutant equivalent to the original with the row's eqy file.
+    The file reads the original RTL from gold/ and the mutant from rtl/."""
+    shutil.copytree("rtl", os.path.join(workdir, "gold", "rtl"))
+    source = equivalence_file(row)
+    if not os.path.exists(source):
+        return "no-eqy-file"
+    shutil.copy(source, os.path.join(workdir, "check.eqy"))
+    try:
+        ran = subprocess.run(["eqy", "-f", "-d", "eqy", "check.eqy"], cwd=workdir,
+                             capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    if ran.returncode == 0 and "DONE (PASS" in ran.stdout:
+        return "equivalent"
+    with open(workdir + ".eqy.log", "w") as handle:
+        handle.write(ran.stdout + ran.stderr)
+    return "not-equivalent"
+
+
+def run_top_test(row, workdir, build_jobs):
+    """Build the full top-level model of the copy and run the row's named test."""
+    test = row["test"][len(TOP_PREFIX):]
+    env = dict(os.environ, CCACHE_BASEDIR=workdir)
+    env.pop("MAKEFLAGS", None)
+    jobs = build_jobs or "2"
+    built = subprocess.run(["make", "-C", workdir, f"JOBS={jobs}", "build/tb/full/Vtb"],
+                           capture_output=True, text=True, env=env)
+    model = os.path.join(workdir, "build", "tb", "full", "Vtb")
+    if built.returncode != 0 or not os.path.exists(model):
+        with open(workdir + ".log", "w") as handle:
+            handle.write(built.stdout + built.stderr)
+        return "no-build"
+    try:
+        ran = subprocess.run([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2",
+                              "+verilator+seed+1"], capture_output=True, text=True,
+                             cwd=workdir, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "killed" if ran.returncode != 0 else "survived"
+
+
+def run_unit(row, workdir, build_jobs, full):
+    """Run the row's unit test on the copy: one build variant and one seed
+    first, every variant and seed of the script when full is set."""
     script = os.path.join(workdir, "dv", "unit", row["test"], "run.sh")
-    # One build variant and one seed of the unit test per mutant, and only the
-    # models that contain the mutated file. The build folder mirrors the unit
-    # test's own, so the compiler cache sees the same relative paths.
+    # Only the models that contain the mutated file are built. The build folder
+    # mirrors the unit test's own, so the compiler cache sees the same relative paths.
     env = dict(os.environ, BUILD_DIR=os.path.join(os.path.abspath(workdir), "build", "unit", row["test"]),
-               JOBS=build_jobs, VARIANTS=FIRST_VARIANT.get(row["test"], ""), SEEDS="1",
-               MUTATED=row["file"])
-    if not env["VARIANTS"]:
-        del env["VARIANTS"]
+               JOBS=build_jobs, MUTATED=row["file"])
+    if not full:
+        env["SEEDS"] = "1"
+        if FIRST_VARIANT.get(row["test"]):
+            env["VARIANTS"] = FIRST_VARIANT[row["test"]]
     try:
         ran = subprocess.run(["bash", script, env["BUILD_DIR"]], capture_output=True, text=True,
                              env=env, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
-        shutil.rmtree(workdir, ignore_errors=True)
-        return row, "timeout"
-    shutil.rmtree(workdir, ignore_errors=True)
+        return "timeout"
     # the unit scripts exit 2 when the model does not build
     if ran.returncode == 2:
-        return row, "no-build"
-    return row, "killed" if ran.returncode != 0 else "survived"
+        return "no-build"
+    return "killed" if ran.returncode != 0 else "survived"
+
+
+def run_one(row, build, build_jobs):
+    workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
+    top = row["test"].startswith(TOP_PREFIX)
+    folders = ("rtl", "dv", "include") if top else ("rtl", "dv/unit", "include")
+    if not apply(row, workdir, folders):
+        return row, "line-gone"
+    if equivalence_file(row):
+        verdict = run_eqy(row, workdir)
+    elif top:
+        verdict = run_top_test(row, workdir, build_jobs)
+    else:
+        verdict = run_unit(row, workdir, build_jobs, full=False)
+        # A survivor of the short run gets the unit test's every variant and seed
+        if verdict == "survived":
+            verdict = run_unit(row, workdir, build_jobs, full=True)
+    shutil.rmtree(workdir, ignore_errors=True)
+    return row, verdict
+
+
+def chosen_rows(rows, args):
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        return [row for row in rows if row["id"] in wanted]
+    active = set(args.tests.split(",")) if args.tests else None
+    return [row for row in rows if active is None or row["test"] in active]
 
 
 def run(args):
     rows = read_table()
-    active = set(args.tests.split(",")) if args.tests else None
-    chosen = [row for row in rows if active is None or row["test"] in active]
+    chosen = chosen_rows(rows, args)
     if not chosen:
         print("no mutant rows to run")
         return 1
@@ -215,54 +304,81 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
     results.sort(key=lambda item: int(item[0]["id"]))
-    killed = survived = 0
+    counts = {}
     failed = False
     for row, verdict in results:
-        waived = bool(row["waiver"])
-        print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}"
-              + (f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""))
-        if verdict == "killed":
-            killed += 1
-        else:
-            survived += 1
-            if not (waived and verdict == "survived"):
-                failed = True
-    waivers = sum(1 for row in rows if row["waiver"])
-    if waivers > 2:
-        print(f"{waivers} waivers, at most 2 allowed")
+        waived = bool(row["waiver"]) and not equivalence_file(row)
+        note = f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""
+        print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}{note}")
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if verdict not in ("killed", "equivalent") and not (waived and verdict == "survived"):
+            failed = True
+    waivers = [row["id"] for row in rows if row["waiver"] and not equivalence_file(row)]
+    if len(waivers) > 2:
+        print(f"{len(waivers)} waivers ({','.join(waivers)}), at most 2 allowed")
         failed = True
-    print(f"{killed} passed, {survived} failed")
+    print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    passed = counts.get("killed", 0) + counts.get("equivalent", 0)
+    print(f"{passed} passed, {len(results) - passed} failed")
     return 1 if failed else 0
 
 
-def run_top_one(row, build, jobs, cache):
+def make_list(name):
+    """A variable of the Makefile, split into words."""
+    ran = subprocess.run(["make", "--no-print-directory", "--eval", f"print-list: ; @echo $({name})",
+                          "print-list"], capture_output=True, text=True, check=True)
+    return ran.stdout.split()
+
+
+def run_top_one(row, build, jobs, tests, known, cache):
+    """Build one full top-level model with the row's fault and run the
+    top-level suite on it, stopping at the first failure of a test that is
+    not a known failure."""
     workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
-    if os.path.exists(workdir):
-        shutil.rmtree(workdir)
-    for folder in ("rtl", "dv", "include"):
-        shutil.copytree(folder, os.path.join(workdir, folder))
-    shutil.copy("Makefile", workdir)
-    number = follow(row)
-    if number is None:
-        shutil.rmtree(workdir, ignore_errors=True)
-        return "line-gone"
-    path = os.path.join(workdir, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    lines[number - 1] = row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    # The full build's suite, sharing the compiler cache of the tree's own build
+    log = os.path.join(os.path.abspath(build), f"m{row['id']}.log")
+    if not apply(row, workdir, ("rtl", "dv", "include")):
+        return "line-gone", ""
+    # sharing the compiler cache of the tree's own build
     env = dict(os.environ, CCACHE_DIR=cache, CCACHE_BASEDIR=workdir)
-    ran = subprocess.run(["make", "-C", workdir, f"JOBS={jobs}", "TB_CONFIGS=full", "tb-test"],
-                         capture_output=True, text=True, env=env)
-    built = os.path.exists(os.path.join(workdir, "build", "tb", "full", "Vtb"))
-    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
-        handle.write(ran.stdout + ran.stderr)
+    env.pop("MAKEFLAGS", None)
+    built = subprocess.run(["make", "-C", workdir, f"JOBS={jobs}", "build/tb/full/Vtb"],
+                           capture_output=True, text=True, env=env)
+    model = os.path.join(workdir, "build", "tb", "full", "Vtb")
+    with open(log, "w") as handle:
+        handle.write(built.stdout + built.stderr)
+    if built.returncode != 0 or not os.path.exists(model):
+        shutil.rmtree(workdir, ignore_errors=True)
+        return "no-build", ""
+
+    def one(test):
+        try:
+            ran = subprocess.run([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2",
+                                  "+verilator+seed+1"], capture_output=True, text=True,
+                                 cwd=workdir, timeout=TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return test, "timeout"
+        return test, "pass" if ran.returncode == 0 else "fail"
+
+    failing = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(one, test) for test in tests if test not in known]
+        for future in concurrent.futures.as_completed(futures):
+            if future.cancelled():
+                continue
+            test, result = future.result()
+            with open(log, "a") as handle:
+                handle.write(f"{result} {test}\n")
+            if result == "fail":
+                failing.append(test)
+                for other in futures:
+                    other.cancel()
+            elif result == "timeout":
+                failing.append(test + "(time-out)")
     shutil.rmtree(workdir, ignore_errors=True)
-    if not built:
-        return "no-build"
-    return "killed" if ran.returncode != 0 else "survived"
+    real = [test for test in failing if not test.endswith("(time-out)")]
+    if real:
+        return "killed", real[0]
+    return ("timeout" if failing else "survived"), ""
 
 
 def run_top(args):
@@ -281,16 +397,19 @@ def run_top(args):
         print("no mutant rows to run")
         return 1
     os.makedirs(args.build, exist_ok=True)
-    killed = survived = 0
+    # the known failures of the top-level suite are left out, as in tb-test
+    tests = make_list("TB_TESTS")
+    known = set(make_list("TB_KNOWN_FAIL"))
+    killed, other = [], []
     for row in chosen:
-        verdict = run_top_one(row, args.build, args.jobs, os.path.abspath(args.cache))
-        print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}", flush=True)
-        if verdict == "killed":
-            killed += 1
-        else:
-            survived += 1
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+        verdict, test = run_top_one(row, args.build, args.jobs, tests, known,
+                                    os.path.abspath(args.cache))
+        print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}"
+              + (f" by {test}" if test else ""), flush=True)
+        (killed if verdict == "killed" else other).append(row["id"])
+    print(f"{len(chosen)} rows, {len(killed)} killed by the top-level suite, {len(other)} not:"
+          f" {','.join(other) or 'none'}")
+    return 1 if other else 0
 
 
 def main():
@@ -298,13 +417,14 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--unit", required=True)
-    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--test", required=True, help="unit test, or top:NAME for a top-level test")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=DRAW_SEED)
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--tests", default="")
+    run_parser.add_argument("--ids", default="", help="rows to run, every row if empty")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
                             help="compile jobs per mutant, empty for make's job server")
