@@ -37,6 +37,9 @@ DRAW_SEED = 7
 
 # a wall-clock time-out is no kill; the testbenches' cycle watchdogs are
 TIMEOUT_S = 1200
+# file list the lint elaborates every mutant with
+LINT_LIST = "rtl/tdy_rc.f"
+
 # A test named top:NAME runs the top-level test NAME on a full model of the copy
 TOP_PREFIX = "top:"
 
@@ -193,6 +196,17 @@ def apply(row, workdir, folders):
     return True
 
 
+def elaborates(workdir):
+    """The project's lint elaborates the copy with slang; a mutant it rejects
+    (an index past the end of an array, say) does not build."""
+    ran = subprocess.run(["slang", "-q", "-F", LINT_LIST, "--top", "tdy_rc"], cwd=workdir,
+                         capture_output=True, text=True)
+    if ran.returncode != 0:
+        with open(workdir + ".slang.log", "w") as handle:
+            handle.write(ran.stdout + ran.stderr)
+    return ran.returncode == 0
+
+
 def equivalence_file(row):
     """The eqy file of a row shown equivalent, or None."""
     match = EQUIVALENT.match(row["waiver"])
@@ -267,10 +281,17 @@ def run_unit(row, workdir, build_jobs, full):
 def run_one(row, build, build_jobs):
     workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
     top = row["test"].startswith(TOP_PREFIX)
-    folders = ("rtl", "dv", "include") if top else ("rtl", "dv/unit", "include")
+    if equivalence_file(row):
+        folders = ("rtl", "dv/mutants")
+    elif top:
+        folders = ("rtl", "dv", "include")
+    else:
+        folders = ("rtl", "dv/unit", "include")
     if not apply(row, workdir, folders):
         return row, "line-gone"
-    if equivalence_file(row):
+    if not elaborates(workdir):
+        verdict = "no-build"
+    elif equivalence_file(row):
         verdict = run_eqy(row, workdir)
     elif top:
         verdict = run_top_test(row, workdir, build_jobs)
@@ -302,7 +323,9 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.build, args.build_jobs) for row in chosen]
         for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
+            row, verdict = future.result()
+            results.append((row, verdict))
+            print(f"  {row['id']} {verdict}", flush=True)
     results.sort(key=lambda item: int(item[0]["id"]))
     counts = {}
     failed = False
@@ -338,6 +361,9 @@ def run_top_one(row, build, jobs, tests, known, cache):
     log = os.path.join(os.path.abspath(build), f"m{row['id']}.log")
     if not apply(row, workdir, ("rtl", "dv", "include")):
         return "line-gone", ""
+    if not elaborates(workdir):
+        shutil.rmtree(workdir, ignore_errors=True)
+        return "no-build", ""
     # sharing the compiler cache of the tree's own build
     env = dict(os.environ, CCACHE_DIR=cache, CCACHE_BASEDIR=workdir)
     env.pop("MAKEFLAGS", None)
