@@ -11,6 +11,9 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+# rows that left the table, with the reason in the waiver column; their ids
+# and lines are never drawn again
+RETIRED = "dv/mutants/retired.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # fixed operator list: (pattern, replacement), tried on the drawn line
@@ -54,22 +57,25 @@ CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|grant|
 SKIP = re.compile(r"^\s*(//|module|endmodule|import|parameter|localparam|input|output|typedef|`|assert|cover|assume|\$)")
 
 
+RETIRED_NOTE = ("# Mutant rows that left dv/mutants/mutants.tsv because their line is gone or they do"
+                " not build, written by scripts/mutants.py retire.\n")
+
 NOTE = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a"
         " copy of the RTL, never to the product, and runs against the named unit test.\n")
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(path=TABLE):
+    if not os.path.exists(path):
         return []
-    with open(TABLE, newline="") as handle:
+    with open(path, newline="") as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w", newline="") as handle:
-        handle.write(NOTE)
+def write_table(rows, path=TABLE, note=None):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        handle.write(NOTE if note is None else note)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -143,9 +149,10 @@ def draw(args):
         number = follow(row)
         if number is not None:
             row["line"] = str(number)
+    retired = read_table(RETIRED)
     taken = {(row["file"], row["line"]) for row in rows}
-    taken_text = {(row["file"], row["old"]) for row in rows}
-    next_id = max([int(row["id"]) for row in rows] or [0]) + 1
+    taken_text = {(row["file"], row["old"]) for row in rows + retired}
+    next_id = max([int(row["id"]) for row in rows + retired] or [0]) + 1
     control, data = [], []
     for path in args.files:
         for number, text in logic_lines(path):
@@ -276,6 +283,20 @@ def run_unit(row, workdir, build_jobs, full):
     if ran.returncode == 2:
         return "no-build"
     return "killed" if ran.returncode != 0 else "survived"
+
+
+def retire(args):
+    rows = read_table()
+    leaving = [row for row in rows if row["id"] in args.ids.split(",")]
+    if len(leaving) != len(args.ids.split(",")):
+        print("no such row")
+        return 1
+    for row in leaving:
+        row["waiver"] = args.reason
+    write_table([row for row in rows if row not in leaving])
+    write_table(read_table(RETIRED) + leaving, RETIRED, RETIRED_NOTE)
+    print(f"retired {len(leaving)} rows")
+    return 0
 
 
 def run_one(row, build, build_jobs):
@@ -454,6 +475,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
                             help="compile jobs per mutant, empty for make's job server")
+    retire_parser = sub.add_parser("retire", help="move rows whose line is gone or that do not build")
+    retire_parser.add_argument("--ids", required=True)
+    retire_parser.add_argument("--reason", required=True, choices=["line-gone", "no-build"])
     top_parser = sub.add_parser("top")
     top_parser.add_argument("--build", default="build/mutants_top")
     top_parser.add_argument("--ids", default="", help="rows to run, the first row of every unit if empty")
@@ -464,6 +488,8 @@ def main():
         return draw(args)
     if args.command == "top":
         return run_top(args)
+    if args.command == "retire":
+        return retire(args)
     return run(args)
 
 
