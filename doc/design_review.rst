@@ -274,7 +274,9 @@ covers the finding, or says that none does yet.
        tag answered and does not report it. A completion handed over in the
        last DL_Active cycle is seen by the first walk step.
      - ``tdy_dll`` tests ``peer_answered`` and ``peer_answered_random``,
-       assertion ``a_answered_not_reported``; no top-level test
+       assertion ``a_answered_not_reported``; top-level ``p2p_cpl_ack_loss``
+       (the endpoint holds its Ack, link lost 0 to 300 cycles after the
+       completion left it)
    * - D5
      - A configuration request gets CRS and its retry is scheduled, but the
        transmit register is busy. The request times out and is answered, and
@@ -325,3 +327,34 @@ covers the finding, or says that none does yet.
        three completions, released with no posted TLP after them);
        assertions ``a_retired_in_range``, ``a_retired_sound`` and
        ``a_retired_prompt`` against posted counts that never wrap
+   * - D9
+     - One endpoint sends MemRd of 64 bytes, each one AXI burst, behind a
+       long AXI read latency. The port stopped at 34 ARs outstanding against
+       the 128 of the requirements, because the completion builder's request
+       queue held 32 requests and its plan stages two more. With 512-byte
+       reads of one burst the 8 KB read-return buffer stopped it at 16.
+     - medium
+     - The request queue has one entry per read slot (128, in a RAM) and the
+       read-return buffer holds 128 bursts of 512 bytes (64 KB), so the
+       slots, ARIDs, buffer lines and queue entries each hold 128 bursts
+       whatever the split (Inbound writes and reads, Outstanding reads).
+     - ``inb_rd`` unit test, outstanding phases (64-byte and 512-byte reads
+       of one burst, 512-byte reads in 64-byte bursts, 3,000-cycle
+       latency: 128 ARs outstanding at once, completions in request order)
+   * - D10
+     - Port 1's transmit side is held by withheld credits while its device
+       sends 512-byte peer reads to port 2, whose completion region is
+       nearly full of completions of the port's own reads. The peer
+       completions have no room reserved, wait in port 2's region for port 1
+       and overflow it, so a healthy port logs a receiver overflow and the
+       peer reads lose completions.
+     - high
+     - Own reads and peer reads reserve the worst case of their completions
+       (two lines per 64-byte block) from one pool of 129 completion-region
+       lines. A peer read goes to its target only while the pool has room and
+       one of 16 slots is free, and waits in ``tdy_p2p`` otherwise. Its room
+       comes back when its final completion leaves the buffer, at its drop
+       report, at a link loss, or after two completion-timeout periods
+       counted while no peer completion is held.
+     - ``rx`` unit test ``tb_room``; assertions ``a_pool_bound`` and
+       ``a_peer_sum``; top-level ``p2p_cpl_region``
