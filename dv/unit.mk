@@ -1,5 +1,5 @@
 # Unit testbenches, one run.sh each; a build failure exits 2
-UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc p2p axi_out_rr
+UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc p2p axi_out_rr axi_mst
 UNIT_BUILD = $(abspath $(BUILD))/unit
 # Compile jobs per unit testbench. Left empty, the model builds share make's
 # job server, so make -j bounds every compile at once.
