@@ -1,11 +1,11 @@
 [gold]
-read_slang --keep-hierarchy -F gold/rtl/tdy_rc.f --top tdy_rc
+read_slang --keep-hierarchy -F gold/rtl/tdy_rc.f -F gold/rtl/macros.f --top tdy_rc
 hierarchy -top tdy_rc
 blackbox =* =tdy_rc %d
 prep -top tdy_rc
 
 [gate]
-read_slang --keep-hierarchy -F rtl/tdy_rc.f --top tdy_rc
+read_slang --keep-hierarchy -F rtl/tdy_rc.f -F rtl/macros.f --top tdy_rc
 hierarchy -top tdy_rc
 blackbox =* =tdy_rc %d
 prep -top tdy_rc
@@ -13,3 +13,6 @@ prep -top tdy_rc
 [strategy sat]
 use sat
 depth 5
+
+[collect *]
+group *
