@@ -340,6 +340,8 @@ def run(args):
         print("no mutant rows to run")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    global TIMEOUT_S
+    TIMEOUT_S = args.timeout
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.build, args.build_jobs) for row in chosen]
@@ -472,6 +474,8 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--tests", default="")
     run_parser.add_argument("--ids", default="", help="rows to run, every row if empty")
+    run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S,
+                            help="wall-clock seconds per test run, raised on a loaded machine")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
                             help="compile jobs per mutant, empty for make's job server")
