@@ -8,10 +8,13 @@ tdy_p2p_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
+tdy_axi_out_issue.sv
 tdy_axi_out_lcfg.sv
 tdy_axi_out_rd.sv
+tdy_axi_out_refq.sv
 tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
+tdy_axi_out_share.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr.sv
 tdy_axi_mst.sv
