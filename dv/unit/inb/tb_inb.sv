@@ -470,6 +470,7 @@ module tb_inb;
   int ar_sent[NPORTS];
   int r_seen[NPORTS];
   int r_exp[NPORTS][$];  // beats expected per AR
+  tdy_axi_req_t ar_exp[NPORTS][$];  // ARs offered by each port, in order
   logic [7:0] arq_id[$];
   int arq_beats[$];
 
@@ -524,6 +525,14 @@ module tb_inb;
         arq_id.push_back(m_arid);
         arq_beats.push_back(m_arlen + 1);
         check(r_exp[m_arid[7]].size() != 0, "unexpected AR");
+        check(m_arsize == 3'd6 && m_arburst == 2'b01 && m_arprot == 3'b010 && !m_arlock,
+              "AR fixed fields");
+        if (ar_exp[m_arid[7]].size() != 0) begin
+          check(m_arid[6:0] == ar_exp[m_arid[7]][0].slot && m_araddr == ar_exp[m_arid[7]][0].addr
+                && m_arlen == ar_exp[m_arid[7]][0].len && m_arcache == ar_exp[m_arid[7]][0].cache
+                && m_aruser == ar_exp[m_arid[7]][0].user, "AR fields of the port's request");
+          void'(ar_exp[m_arid[7]].pop_front());
+        end
       end
       // no host AW leaves a port that is down or contained
       for (int p = 0; p < NPORTS; p++) begin
@@ -762,6 +771,7 @@ module tb_inb;
       r_exp[port].push_back(1);
       ar[port] = '{slot: 7'(port + 5), addr: 64'h1000 * 64'(n), len: 8'($urandom % 8), cache: 4'd3,
                    user: 16'h1};
+      ar_exp[port].push_back(ar[port]);
       ar_valid[port] = 1'b1;
       do @(posedge clk); while (!ar_ready[port]);
       ar_sent[port] += int'(ar[port].len) + 1;
@@ -799,6 +809,7 @@ module tb_inb;
       seen_ur[p].delete();
       tlp_aw_end[p].delete();
       r_exp[p].delete();
+      ar_exp[p].delete();
       issue_seq[p] = 0;
       retire_ptr[p] = 0;
       msi_next_aw[p] = 0;
