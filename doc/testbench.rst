@@ -440,10 +440,14 @@ that the block receives and the sequence number of each peer read it
 transmits. A read that had left but whose sequence number the partner had
 not acknowledged when the target went down is then owed exactly one
 completion from the root complex, like a read that never left, and only an
-acknowledged read may go unanswered. ``meet_peer_ack`` and
-``p2p_cpl_ack_loss`` set it, the other peer tests do not yet. A read whose
-completion from the device reaches its requester is then answered, and a
-completion from the root complex for it as well is an error.
+acknowledged read may go unanswered. An Ack moves ACKD_SEQ only after the
+link layer's receive pipeline, and a link that leaves DL_Active clears that
+pipeline, so the model accepts either outcome for a read whose Ack reached
+the block less than 16 cycles before its target went down. ``meet_peer_ack``,
+``p2p_cpl_ack_loss`` and ``p2p_source_dpc`` set it, the other peer tests do
+not yet. A read whose completion from the device reaches its requester is
+then answered, and a completion from the root complex for it as well is an
+error.
 
 A transmit stall flush of a target that stays up is told the same way, but
 writes may then be lost from the middle of a stream, the rest in order, and
@@ -1571,6 +1575,19 @@ cycles after port 0 was released, the assertion ``a_first_line_framing`` of
 port 0's completion queue fired, because a peer TLP cut by the flush left the
 transmit merge locked on the peer input. The merge now ends a cut TLP itself
 and drops its grant on a flush.
+
+After the completion-region room for peer reads, ``p2p_source_dpc`` failed on
+the full build with seed 3 because of the model. The Ack of port 3's peer
+read to port 0 (sequence number 26) reached the block in cycle 4509, and the
+software trigger disabled port 0's link in cycle 4510. The disable clears the
+link layer's receive pipeline before the Ack moves ACKD_SEQ, so the read was
+still unacknowledged when the link left DL_Active, and the block answered it
+UR in cycle 4572, as the link layer rules require (Link layer, Peer reads).
+The model had counted the Ack at the block's input and expected no answer.
+It now accepts either outcome for a read whose Ack arrived less than 16
+cycles before its target went down. Neither the model nor the link layer
+changed since the release where this seed passed, so the design changes only
+moved the traffic until an Ack met the trigger.
 
 The random writes of the tests first reached 260 bytes on the wire when a
 256-byte write started at an odd address, so some were malformed and

@@ -10,6 +10,12 @@ namespace tdy {
 // the target up at the check stage, so either answer is accepted.
 constexpr uint64_t RACE_CYCLES = 200;
 
+// An Ack DLLP at the block's input moves ACKD_SEQ only after the receive
+// pipeline of the link layer, and only while the link is in DL_Active. A
+// target contained or lost within this many cycles of the Ack may report the
+// reads that the Ack covers, so either answer is accepted for them.
+constexpr uint64_t ACK_PIPE_CYCLES = 16;
+
 static uint64_t request_bytes(const Tlp &t) { return uint64_t(t.length ? t.length : 1024) * 4; }
 
 static bool byte_enabled(const Tlp &t, uint64_t i) {
@@ -438,13 +444,15 @@ void PeerModel::target_down(int port, bool contained, bool cpl_ca) {
   for (auto &entry : reads_) {
     Read &r = entry.second;
     if (r.target != port) continue;
-    bool acked = r.left && acked_seq_[port] >= 0 && (acked_seq_[port] - r.link_seq + SEQ_MOD) % SEQ_MOD < SEQ_MOD / 2;
+    auto covers = [&](int seq) { return r.left && seq >= 0 && (seq - r.link_seq + SEQ_MOD) % SEQ_MOD < SEQ_MOD / 2; };
+    bool acked = covers(settled_seq_[port]);
     if ((r.arrived || r.left) && (!answer_unacked || acked || !r.left)) {
       r.vanish_ok = true;
       if (answer_left_reads) r.refuse_status = contained && cpl_ca ? CPL_CA : CPL_UR;
       continue;
     }
     r.refuse_status = contained && cpl_ca ? CPL_CA : CPL_UR;
+    if (covers(acked_seq_[port])) r.vanish_ok = true;  // its Ack may not have reached ACKD_SEQ
     if (r.sent + RACE_CYCLES >= sim_.cycle) {
       r.race = true;
       ur_allowed[r.source] = true;
@@ -523,16 +531,23 @@ void PeerModel::monitor() {
   Vtdy_rc &top = *sim_.top;
   for (int p = 0; p < NUM_PORTS; p++) {
     if (sim_.in_reset || !sim_.macs[p]->up()) {
-      acked_seq_[p] = -1;
+      acked_seq_[p] = settled_seq_[p] = -1;
+      recent_acks_[p].clear();
       continue;
     }
 
     // Ack and Nak DLLPs into the block
     if (get_bit(top.i_mac_rx_valid, p) && get_bit(top.i_mac_rx_sop, p) && get_bit(top.i_mac_rx_dllp, p)) {
       uint8_t type = get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES);
-      if (type == 0x00 || type == 0x10)
+      if (type == 0x00 || type == 0x10) {
         acked_seq_[p] = ((get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 2) & 0xF) << 8) |
                         get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 3);
+        recent_acks_[p].push_back({sim_.cycle, acked_seq_[p]});
+      }
+    }
+    while (!recent_acks_[p].empty() && recent_acks_[p].front().first + ACK_PIPE_CYCLES <= sim_.cycle) {
+      settled_seq_[p] = recent_acks_[p].front().second;
+      recent_acks_[p].pop_front();
     }
 
     if (!get_bit(top.o_mac_tx_valid, p) || !get_bit(top.i_mac_tx_ready, p)) continue;

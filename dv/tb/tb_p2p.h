@@ -122,6 +122,8 @@ class PeerModel {
   uint64_t down_cycle_[NUM_PORTS] = {};
   Bytes tx_packet_[NUM_PORTS];
   int acked_seq_[NUM_PORTS] = {-1, -1, -1, -1};  // last AckNak_Seq_Num the block received on the link, -1 none
+  int settled_seq_[NUM_PORTS] = {-1, -1, -1, -1};  // last one received ACK_PIPE_CYCLES or more ago
+  std::deque<std::pair<uint64_t, int>> recent_acks_[NUM_PORTS];  // cycle and number of the newer ones
   bool tx_open_[NUM_PORTS] = {};
 };
 
