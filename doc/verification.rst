@@ -1,0 +1,168 @@
+Verification
+============
+
+We verify the block at three levels. Unit testbenches under ``dv/unit`` check
+the hardest units against their own models, the top-level C++ testbench
+(``doc/testbench.rst``) drives ``tdy_rc`` with endpoint, switch and memory
+models and scores it against a transaction-level reference model, and
+SymbiYosys proves the properties that simulation reaches least easily. The
+ACK/NAK replay protocol is model-checked with rumur (``doc/replay_model.rst``).
+Mutants measure whether the unit tests see one-line faults.
+
+The CI run
+----------
+
+``make ci`` runs ``lint``, ``elab``, ``test``, ``formal``, ``mutants`` and the
+coverage step under ``make -j`` with the machine's core count, as ``.ci/run``
+does.
+
+* Every Verilator model is built once: each unit testbench model, and one
+  top-level model per build. The top-level tests and their trace checks are
+  make targets of their own, so they run side by side, and the summary lists
+  them in order.
+* The mutant runs start when the unit tests have passed and run in parallel.
+  A mutant rebuilds only the model of its unit test that contains the mutated
+  file, with one variant and one seed.
+* When ccache is installed (``.ci/run`` installs it), Verilator compiles
+  through it, with the cache in the build folder. A mutant then recompiles
+  only the C++ files that its one-line change touches, because the unit
+  scripts name the sources from the top of the tree.
+* ``JOBS`` sets the number of jobs make runs at once when ``-j`` is not given
+  (the core count by default). The Verilator builds take their compile jobs
+  from make's job server, so ``make JOBS=3 test`` never runs more than three
+  compiles at once.
+
+Top-level tests that fail for a known reason are listed in ``TB_KNOWN_FAIL``
+of ``dv/tb.mk``. They run in every CI run and are reported as known failures,
+and each has a line in the README's known issues.
+
+Mutants
+-------
+
+The mutant table in ``dv/mutants/mutants.tsv`` holds one-line RTL faults. They
+are deliberate test bugs: ``scripts/mutants.py`` applies each to a copy of the
+RTL, never to the product, and runs the named unit test on the copy. A row is
+killed when the test fails, by a check or by its cycle watchdog. A build error
+or a wall-clock time-out is no kill.
+
+The table only grows. When a unit's own tests first pass, its share of rows
+is drawn into the table and committed before any run:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --unit inb --test inb --count 4 rtl/tdy_inb.sv rtl/tdy_inb_wr.sv
+
+The draw first renumbers the rows whose line has moved. It then takes
+``--count`` lines of the named files, half of them control lines (conditions,
+valid, ready, state), by ``shuf`` from a fixed seed (``--seed``, 7 by default)
+among the lines that an operator of the fixed list can change and that no row
+holds yet, gives each line an operator from the list and appends the rows.
+``--test`` names the unit testbench under ``dv/unit`` that must catch them. A
+row leaves the table only when its line is gone or it does not build, which
+``make mutants`` reports as ``line-gone`` or ``no-build``. A survivor gets a
+new check, or is shown equivalent with its reason in the waiver column, and at
+most two rows of the table are waived.
+
+Every mutant must first elaborate with slang, as the lint does, and a row
+that does not is reported as ``no-build``. ``python3 scripts/mutants.py
+retire`` then moves it to ``dv/mutants/retired.tsv``, and later draws never
+take its line again. A row whose test is ``top:NAME`` is run against that
+top-level test on a full top-level model of the mutated copy, for files that
+no unit testbench contains (the port parts and ``tdy_rc``). A row whose
+waiver column starts with ``equivalent:`` names an eqy script
+(``dv/mutants/mNN.eqy``), and the row passes only when eqy proves the mutated
+copy equivalent. Such a row does not count as a waiver. A survivor of the
+first seed is run again on every variant and seed of its unit test.
+
+``make mutants-top`` runs the first row of every unit (or the rows in
+``MUTANTS_TOP_IDS``) against the full build's top-level suite, one top-level
+model per row. It runs outside CI.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the four harnesses under ``formal/``, every
+task as a make target of its own. The tag and fence proofs are k-induction
+(smtbmc with yices), so a pass holds for every trace from reset and not only
+up to the induction depth. The invariants that close the induction are
+assertions. Those on a unit's own state sit in the unit's assertion section,
+one expression each, and run in every simulation as well. The files include
+them in sby when ``FORMAL`` is defined. Those that tie the harness's reference
+state to the design sit in the harness.
+
+==========================================================  ==========================  ==============================  =============================  ===================
+Property                                                    Unit, harness and task      Size                            Engine                         Result
+==========================================================  ==========================  ==============================  =============================  ===================
+No tag is handed out while its entry is open or in          ``tdy_tag``, ``tag/kind4``  4 entries, 4-bit timers,        smtbmc yices, k-induction      proved
+quarantine, every answer closes exactly one open request                                request numbers modulo 8        depth 14
+(or refuses the oldest request not yet allocated during a
+flush), and a flush held for 12 cycles without completion
+events leaves nothing open
+No TLP is committed into the receive buffer from the        ``tdy_inb_chk``,            8 buffer lines, descriptor      smtbmc yices, k-induction      proved
+triggering TLP (or receiver overflow at trigger severity,   ``tdy_rxq``, ``tdy_dpc``,   queues of 2, 2 ports, no ECRC   depth 6
+or two cycles after any other trigger) until ``tdy_dpc``    ``fence/prove``
+accepts the release
+The fence is closed over the same window and opens only     as above                    as above                        as above                       proved
+two cycles after an accepted release
+The read side of ``tdy_rxq`` starts only committed TLPs     as above                    as above                        as above                       proved
+and its heads pass on only started ones, so no TLP from
+behind the fence reaches ``tdy_ord_rx``
+Reachability: timeout, containment and CRS answers,         ``tdy_tag``, ``tag/cover``  2 entries                       smtbmc yices, cover depth 24   all reached
+refusal, reuse after a timeout, configuration request sent
+Reachability: commit, trigger, release while contained,     ``fence/cover``             as the fence proof              smtbmc yices, cover depth 24   all reached
+head output behind a closed fence, overflow trigger, fence
+opening
+A CRS retry leaves only for a request that is still open    ``tdy_tag``, ``tag/retry``  2 entries                       smtbmc yices, bounded          holds to depth 16
+                                                                                                                        depth 16                       (bounded)
+==========================================================  ==========================  ==============================  =============================  ===================
+
+The tag harness numbers requests in order and, like ``tdy_axi_out``, does not
+reuse a number while its request is open. It takes flush statuses UR and
+containment only, completion events for real entries with the statuses
+``tdy_cpl`` produces, and requests without completion-buffer lines. The fence
+harness wires the three units as ``tdy_port`` does and leaves every other
+input free (beats, control registers, ``tdy_cpl`` fence pulses, ``tdy_err``
+triggers, register writes and head readies). Only the RAM read data is cut.
+The fence proof ends at the heads of ``tdy_rxq``, because every TLP reaches a
+host or peer target through ``tdy_ord_rx``, which is not in the proof.
+
+The ordering rules are proved without a depth bound with ``abc pdr``, one task
+per property (``formal/ord_rx`` and ``formal/ord_tx``). The receive unit is
+built with 4-bit stamps and four scoreboard slots, and every NP or CPL head is
+offered with the stamp of the posted TLPs received before it. The transmit
+unit is built with two headers per queue and 16-line data queues, and carries
+one-line TLPs of at most 16 payload DWs. Each property is also a concurrent
+assertion in the unit, run in every simulation.
+
+=================================================================  ========================  ======
+Property                                                           Unit, task                Result
+=================================================================  ========================  ======
+A NP request without IDO leaves only after every earlier posted    ``tdy_ord_rx``, ``np``    proved
+TLP of the port has retired, and as soon as they have once its
+output is free
+A completion without RO or IDO likewise                            ``tdy_ord_rx``, ``cpl``   proved
+The retirement pointer, which releases an MSI in ``tdy_msg``,      ``tdy_ord_rx``, ``msi``   proved
+passes it only after the B of every host write before it
+Two copies with the same posted stream and any NP and CPL heads    ``tdy_ord_rx``, ``p``     proved
+keep the same P ready, posted outputs, sequence numbers and
+retirement pointer
+A NP head is granted only after every P TLP queued before it       ``tdy_ord_tx``, ``np``    proved
+(with two helper invariants on the queue counts, proved in the
+same run)
+A completion without RO likewise                                   ``tdy_ord_tx``, ``cpl``   proved
+A P head with its credits and room in the job FIFO is never held   ``tdy_ord_tx``, ``p``     proved
+by a NP or CPL head: a queue is granted, and at most two others
+while it waits
+=================================================================  ========================  ======
+
+The ``np`` property fails on the receive unit as it was before the head
+judgement was latched (bounded run, counterexample at step 12), because a
+read that waits at a full output while eight posted TLPs pass it is then held
+back. The cover tasks (``ord_rx`` and ``ord_tx``, ``cover``) reach a head
+released on its latched judgement, an MSI passed by the pointer, a posted TLP
+taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs are
+queued, and NP and CPL grants with P TLPs still queued behind them.
+
+The run times of each task are printed by ``make formal`` (the ``DONE`` line
+of each run). On the shared 8-core machine the whole target has taken 6 to
+15 minutes, most of it the tag proof and the transmit ``np`` task.
