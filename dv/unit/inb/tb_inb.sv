@@ -454,6 +454,7 @@ module tb_inb;
     int lines;
     int beat;
     bit err;
+    int msi;  // MSI index, -1 for host
   } awq_t;
 
   typedef struct {
@@ -488,6 +489,7 @@ module tb_inb;
         check(m_awid[6:0] == 0, "AWID slot bits not zero");
         check(m_awsize == 3'd6 && m_awburst == 2'b01 && m_awprot == 3'b010 && !m_awlock,
               "AW fixed fields");
+        e.msi = is_msi_aw(port, m_awaddr) ? msi_next_aw[port] : -1;
         index = match_aw(port);
         e.id = m_awid;
         e.addr = m_awaddr;
@@ -502,6 +504,7 @@ module tb_inb;
       if (m_wvalid && m_wready) begin
         check(awq.size() != 0, "W beat before its AW");
         if (awq.size() != 0) begin
+          if (awq[0].msi >= 0) check_msi_beat(awq[0].id[7], awq[0].msi);
           for (int i = 0; i < 64; i++) begin
             if (m_wstrb[i]) mem[awq[0].addr+64'(64*awq[0].beat+i)] = m_wdata[8*i+:8];
           end
@@ -550,6 +553,15 @@ module tb_inb;
       end
     end
   end
+
+  // MSI beat against its AW
+  function automatic void check_msi_beat(input int port, input int index);
+    msi_t m;
+    m = msis[port][index];
+    check(m_wstrb == 64'hF << m.lane && m_wdata[8*m.lane+:32] == m.data && m_wlast,
+          $sformatf("port %0d MSI %0d at %h: strobe %h data %h, expected lane %0d data %h", port,
+                    index, m.addr, m_wstrb, m_wdata[8*m.lane+:32], m.lane, m.data));
+  endfunction
 
   function automatic bit is_msi_aw(input int port, input logic [63:0] addr);
     return msi_next_aw[port] < msis[port].size() && msis[port][msi_next_aw[port]].addr == addr;
@@ -762,6 +774,15 @@ module tb_inb;
                $urandom, 16'h00F0 + 16'(port));
       // one MSI outstanding at a time, as tdy_msg does
       while (msi_b_pulses[port] == pulses_before) @(negedge clk);
+    end
+  endtask
+
+  // MSIs back to back
+  task automatic msi_stream(input int port, input int count);
+    for (int n = 0; n < count; n++) begin
+      repeat ($urandom % 4) @(negedge clk);
+      send_msi(port, 64'h0000_0200_0000_8000 + 64'(port) * 64'h1000 + 64'(n) * 64, $urandom % 16,
+               $urandom, 16'h00F0 + 16'(port));
     end
   endtask
 
@@ -983,6 +1004,28 @@ module tb_inb;
         random_tlps(0, 150, 1'b0, 10, 1'b1);
         random_tlps(1, 150, 1'b1, 10, 1'b1);
         random_msis(1, 4);
+      join
+      wait_idle(50000);
+      final_checks(1'b1);
+      finish();
+    end
+
+    // MSIs behind stalled bursts
+    // tdy_msg waits for each B, but the write path itself takes the next MSI
+    // once the data beat of the last one has left its single data register.
+    if (start("msi_behind_bursts")) begin
+      setup_windows(3, 1'b0);
+      reset_all();
+      aw_ready_pct = 100;
+      w_ready_pct = 20;
+      lat_min = 1;
+      lat_max = 50;
+      slverr_pct = 0;
+      fork
+        random_tlps(0, 120, 1'b0, 0, 1'b0);
+        random_tlps(1, 120, 1'b0, 0, 1'b0);
+        msi_stream(0, 40);
+        msi_stream(1, 40);
       join
       wait_idle(50000);
       final_checks(1'b1);
