@@ -128,6 +128,7 @@ module tb_rx;
   logic ovf_fence;
   logic fence;
   logic dpc_trigger;
+  tdy_dpc_reason_e dpc_reason;
   tdy_err_evt_t chk_err;
   logic err_msg_valid;
   tdy_err_msg_t err_msg;
@@ -170,6 +171,7 @@ module tb_rx;
       .i_fence_release (fence_release),
       .o_fence         (fence),
       .o_dpc_trigger   (dpc_trigger),
+      .o_dpc_reason    (dpc_reason),
       .o_err_evt       (chk_err),
       .o_err_msg_valid (err_msg_valid),
       .o_err_msg       (err_msg)
@@ -282,6 +284,7 @@ module tb_rx;
   longint got_data_ret[3];
   int dpc_triggers_seen;
   int exp_dpc_triggers;
+  tdy_dpc_reason_e exp_dpc_reason[$];  // REASON of each trigger
   bit model_fence;
   int arrival_count;
   int next_id;
@@ -304,6 +307,7 @@ module tb_rx;
     end
     dpc_triggers_seen = 0;
     exp_dpc_triggers = 0;
+    exp_dpc_reason.delete();
     model_fence = 1'b0;
     arrival_count = 0;
   endfunction
@@ -554,6 +558,8 @@ module tb_rx;
     if (t.trigger) begin
       model_fence = 1'b1;
       exp_dpc_triggers++;
+      if (sev_ok) exp_dpc_reason.push_back(DPC_UNC_ERROR);
+      else exp_dpc_reason.push_back(t.msg_sev == SEV_FATAL ? DPC_ERR_FATAL : DPC_ERR_NONFATAL);
       return;
     end
     if (t.drop) return;
@@ -562,6 +568,7 @@ module tb_rx;
       if (dpc_en != 0) begin
         model_fence = 1'b1;
         exp_dpc_triggers++;
+        exp_dpc_reason.push_back(DPC_UNC_ERROR);
       end
       return;
     end
@@ -587,6 +594,10 @@ module tb_rx;
     if (ldw == 1) begin
       t.fbe = 4'($urandom_range(0, 15));
       t.lbe = 4'h0;
+    end else if (ldw == 2 && !t.addr[2] && $urandom_range(0, 1) == 0) begin
+      // QW-aligned 2 DW: holes allowed
+      t.fbe = 4'($urandom_range(1, 15));
+      t.lbe = 4'($urandom_range(1, 15));
     end else begin
       t.fbe = 4'hF;
       t.lbe = 4'hF;
@@ -597,7 +608,7 @@ module tb_rx;
   function automatic Tlp mem_req(input bit write, input logic [63:0] base, input int max_dws,
                                  input bit four);
     Tlp t = new_tlp();
-    int ldw = $urandom_range(1, max_dws);
+    int ldw = (max_dws >= 2 && $urandom_range(0, 7) == 0) ? 2 : $urandom_range(1, max_dws);
     int offset = $urandom_range(0, (4096 - ldw * 4) / 4) * 4;
     t.fmt  = {1'b0, write, four};
     t.typ  = 5'b00000;
@@ -957,7 +968,15 @@ module tb_rx;
         got_hdr_ret[fc_return.fc_type]++;
         got_data_ret[fc_return.fc_type] += fc_return.data_credits;
       end
-      if (dpc_trigger) dpc_triggers_seen++;
+      if (dpc_trigger) begin
+        dpc_triggers_seen++;
+        if (exp_dpc_reason.size() != 0) begin
+          check(dpc_reason == exp_dpc_reason[0], $sformatf("containment reason %s, expected %s",
+                                                           dpc_reason.name(),
+                                                           exp_dpc_reason[0].name()));
+          void'(exp_dpc_reason.pop_front());
+        end
+      end
     end
   end
 
