@@ -352,12 +352,17 @@ def run(args):
     results.sort(key=lambda item: int(item[0]["id"]))
     counts = {}
     failed = False
+    known_open = {item for item in args.known_open.split(",") if item}
     for row, verdict in results:
         waived = bool(row["waiver"]) and not equivalence_file(row)
         note = f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""
+        closed = verdict in ("killed", "equivalent") or (waived and verdict == "survived")
+        if row["id"] in known_open:
+            note += " (known open row, listed in the README)" if not closed else \
+                " (known open row closed: take it off MUTANTS_OPEN)"
         print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}{note}")
         counts[verdict] = counts.get(verdict, 0) + 1
-        if verdict not in ("killed", "equivalent") and not (waived and verdict == "survived"):
+        if not closed and row["id"] not in known_open:
             failed = True
     waivers = [row["id"] for row in rows if row["waiver"] and not equivalence_file(row)]
     if len(waivers) > 2:
@@ -473,6 +478,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--tests", default="")
+    run_parser.add_argument("--known-open", default="",
+                            help="rows that survive or are not yet closed, reported without failing the run")
     run_parser.add_argument("--ids", default="", help="rows to run, every row if empty")
     run_parser.add_argument("--timeout", type=int, default=TIMEOUT_S,
                             help="wall-clock seconds per test run, raised on a loaded machine")
