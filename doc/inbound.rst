@@ -243,15 +243,15 @@ a second line costs three data credits and every further line four. The
 buffer fills each header credit to that bound and checks at elaboration that
 the regions fit.
 
-==========  ============  ============  =====  ====================================
-Region      Headers       Data          Lines  Bound
-==========  ============  ============  =====  ====================================
-P           22            336 (5.25 KB) 111    ``2 x 22 + (336 - 66) / 4``
-NP          12            12            12     one line per request (AtomicOp at
-                                               most 8 DWs of data)
-CPL         infinite      infinite      133    ``2 x CPL_BUF_LINES + NP_WRITE_SLOTS``
-                                               = 132, and the spare line
-==========  ============  ============  =====  ====================================
+==========  ============  ==============  =====  ======================================
+Region      Headers       Data            Lines  Bound
+==========  ============  ==============  =====  ======================================
+P           22            336 (5.25 KB)   111    ``2 x 22 + (336 - 66) / 4``
+NP          12            12              12     one line per request (AtomicOp at
+                                                 most 8 DWs of data)
+CPL         infinite      infinite        133    ``2 x CPL_BUF_LINES + NP_WRITE_SLOTS``
+                                                 = 132, and the spare line
+==========  ============  ==============  =====  ======================================
 
 The completion region holds what the port can have outstanding. Reads
 reserve completion-buffer lines (``CPL_BUF_LINES`` = 64, 4 KB) before they

@@ -301,7 +301,7 @@ A write and a read to one address                   free on AXI (see above); in 
                                                     write goes first if its AW came first
 A configuration write and reads holding every tag   the write waits outside the W channel and is
                                                     answered SLVERR after the transmit stall limit
-Reads to a port that stops answering (containment  the port holds at most 96 read splits; a burst
+Reads to a port that stops answering (containment   the port holds at most 96 read splits; a burst
 off) and reads to the other ports                   past that gets SLVERR at once without holding
                                                     AR, and returns after the earlier reads of its
                                                     ID; the other ports keep 32 entries each; up
