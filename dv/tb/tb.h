@@ -758,6 +758,7 @@ std::string run_forked(Sim &sim, const std::string &what, const std::function<st
 
 // register programming through the register header
 void regs_setup_basic(Sim &sim);
+void regs_setup_basic(Sim &sim, uint32_t build_want);  // a build other than the model's own
 void regs_set_window(Sim &sim, int index, const Window &window);
 void regs_set_ecam(Sim &sim, uint8_t root_bus, uint8_t last_bus);
 void regs_set_ur_modes(Sim &sim, bool cfg_slverr, bool mem_slverr);
@@ -791,6 +792,8 @@ constexpr int ROOT_PCIE_CAP = 0x40;  // PCI Express capability of a root port he
 uint64_t port_mem_base(int port);
 void setup_fabric(Sim &sim, bool program_bars = true);
 void program_fabric(Sim &sim, bool program_bars = true);  // registers and bridges, links already up
+void program_bridge(Sim &sim, int port);  // bus numbers, memory window, MPS 128 and MRRS 512
+void program_bar(Sim &sim, int port);     // BAR0 of the endpoint below the port
 
 // TEST REGISTRY
 struct TestEntry {

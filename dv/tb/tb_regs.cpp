@@ -63,11 +63,14 @@ void regs_clear_status(Sim &sim, int port) {
 uint32_t regs_link_status(Sim &sim, int port) { return sim.apb->read(port_reg(port, TDY_RC_PORT_LINK_STATUS)); }
 
 void regs_setup_basic(Sim &sim) {
+  regs_setup_basic(sim, sim.full_build ? TDY_RC_GLB_BUILD_RESET_FULL : TDY_RC_GLB_BUILD_RESET_MIN);
+}
+
+void regs_setup_basic(Sim &sim, uint32_t build_want) {
   uint32_t id = regs_id(sim);
   sim.check(id == TDY_RC_GLB_ID_RESET, strf("ID register reads %08x", id));
   uint32_t build = sim.apb->read(TDY_RC_GLB_BUILD);
-  uint32_t want = sim.full_build ? TDY_RC_GLB_BUILD_RESET_FULL : TDY_RC_GLB_BUILD_RESET_MIN;
-  sim.check(build == want, strf("BUILD register reads %08x, expected %08x", build, want));
+  sim.check(build == build_want, strf("BUILD register reads %08x, expected %08x", build, build_want));
 
   Window memory;
   memory.type = TDY_RC_WIN_TYPE_MEM;

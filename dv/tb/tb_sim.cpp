@@ -208,31 +208,35 @@ void setup_fabric(Sim &sim, bool program_bars) {
 
 void program_fabric(Sim &sim, bool program_bars) {
   regs_setup_basic(sim);
-  for (int p = 0; p < NUM_PORTS; p++) {
-    Bridge &b = sim.ref->bridge[p];
-    b.pri = 0;
-    b.sec = 0x10 * (p + 1);
-    b.sub = b.sec + 0x0F;
-    b.mem_base = port_mem_base(p);
-    b.mem_limit = port_mem_base(p) + PORT_MEM_STRIDE - 1;
-    b.mem_en = b.bus_master = true;
-    cfg_write(sim, 0, p, 0, 0x18, b.pri | (b.sec << 8) | (b.sub << 16), 0x7);
-    uint32_t window = ((b.mem_base >> 16) & 0xFFF0) | (((b.mem_limit >> 16) & 0xFFF0) << 16);
-    cfg_write(sim, 0, p, 0, 0x20, window);
-    cfg_write(sim, 0, p, 0, 0x04, 0x6, 0x3);
-
-    // Device Control: MPS 128, MRRS 512, Extended Tag Field Enable
-    cfg_write(sim, 0, p, 0, ROOT_PCIE_CAP + 0x08, 0x2100, 0x3);
-    b.mps = 128;
-    b.mrrs = 512;
-    b.ext_tag = true;
-  }
+  for (int p = 0; p < NUM_PORTS; p++) program_bridge(sim, p);
   if (!program_bars) return;
-  for (int p = 0; p < NUM_PORTS; p++) {
-    int bus = sim.ref->bridge[p].sec;
-    cfg_write(sim, bus, 0, 0, 0x10, uint32_t(port_mem_base(p)));
-    cfg_write(sim, bus, 0, 0, 0x04, 0x2, 0x3);
-  }
+  for (int p = 0; p < NUM_PORTS; p++) program_bar(sim, p);
+}
+
+void program_bridge(Sim &sim, int port) {
+  Bridge &b = sim.ref->bridge[port];
+  b.pri = 0;
+  b.sec = 0x10 * (port + 1);
+  b.sub = b.sec + 0x0F;
+  b.mem_base = port_mem_base(port);
+  b.mem_limit = port_mem_base(port) + PORT_MEM_STRIDE - 1;
+  b.mem_en = b.bus_master = true;
+  cfg_write(sim, 0, port, 0, 0x18, b.pri | (b.sec << 8) | (b.sub << 16), 0x7);
+  uint32_t window = ((b.mem_base >> 16) & 0xFFF0) | (((b.mem_limit >> 16) & 0xFFF0) << 16);
+  cfg_write(sim, 0, port, 0, 0x20, window);
+  cfg_write(sim, 0, port, 0, 0x04, 0x6, 0x3);
+
+  // Device Control: MPS 128, MRRS 512, Extended Tag Field Enable
+  cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x08, 0x2100, 0x3);
+  b.mps = 128;
+  b.mrrs = 512;
+  b.ext_tag = true;
+}
+
+void program_bar(Sim &sim, int port) {
+  int bus = sim.ref->bridge[port].sec;
+  cfg_write(sim, bus, 0, 0, 0x10, uint32_t(port_mem_base(port)));
+  cfg_write(sim, bus, 0, 0, 0x04, 0x2, 0x3);
 }
 
 }  // namespace tdy

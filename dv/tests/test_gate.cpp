@@ -16,43 +16,10 @@ static void gate_setup(Sim &sim) {
   sim.start_links();
   for (int p = 0; p < GATE_PORTS; p++) wait_link_active(sim, p);
 
-  // BASIC REGISTERS
-  uint32_t id = regs_id(sim);
-  sim.check(id == TDY_RC_GLB_ID_RESET, strf("ID register reads %08x", id));
-  uint32_t build = sim.apb->read(TDY_RC_GLB_BUILD);
-  sim.check(build == GATE_BUILD, strf("BUILD register reads %08x, expected %08x", build, GATE_BUILD));
-  Window memory;
-  memory.type = TDY_RC_WIN_TYPE_MEM;
-  memory.base = 0;
-  memory.size_log2 = 32;
-  regs_set_window(sim, 0, memory);
-  Window ecam;
-  ecam.type = TDY_RC_WIN_TYPE_CFG;
-  ecam.base = ECAM_BASE;
-  ecam.size_log2 = 28;
-  regs_set_window(sim, 1, ecam);
-  regs_set_ecam(sim, 0, 255);
-  regs_set_ur_modes(sim, false, true);
-
-  // BRIDGES AND BARS
+  regs_setup_basic(sim, GATE_BUILD);
   for (int p = 0; p < GATE_PORTS; p++) {
-    Bridge &b = sim.ref->bridge[p];
-    b.pri = 0;
-    b.sec = 0x10 * (p + 1);
-    b.sub = b.sec + 0x0F;
-    b.mem_base = port_mem_base(p);
-    b.mem_limit = port_mem_base(p) + PORT_MEM_STRIDE - 1;
-    b.mem_en = b.bus_master = true;
-    cfg_write(sim, 0, p, 0, 0x18, b.pri | (b.sec << 8) | (b.sub << 16), 0x7);
-    uint32_t window = ((b.mem_base >> 16) & 0xFFF0) | (((b.mem_limit >> 16) & 0xFFF0) << 16);
-    cfg_write(sim, 0, p, 0, 0x20, window);
-    cfg_write(sim, 0, p, 0, 0x04, 0x6, 0x3);
-    cfg_write(sim, 0, p, 0, ROOT_PCIE_CAP + 0x08, 0x2100, 0x3);
-    b.mps = 128;
-    b.mrrs = 512;
-    b.ext_tag = true;
-    cfg_write(sim, b.sec, 0, 0, 0x10, uint32_t(port_mem_base(p)));
-    cfg_write(sim, b.sec, 0, 0, 0x04, 0x2, 0x3);
+    program_bridge(sim, p);
+    program_bar(sim, p);
   }
 }
 
