@@ -35,6 +35,7 @@ package tdy_pkg;
   localparam int unsigned HDR_FC_W = 8;
   localparam int unsigned DATA_FC_W = 12;
   localparam int unsigned TIMER_US_W = 24;  // programmable intervals in microseconds
+  localparam int unsigned CTO_DEFAULT_US = 50_000;  // completion timeout while CTO_US reads 0
 
   // TLP HEADER FIELDS
   typedef enum logic [2:0] {

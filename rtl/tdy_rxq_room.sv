@@ -250,7 +250,6 @@ module tdy_rxq_room
   // slot is swept once the completion read out from the old link has left.
   localparam int unsigned HELD_W = $clog2(POOL_LINES + 1) + 1;
 
-  localparam int unsigned CTO_RESET_US = 50000;  // CTO US of 0
 
   logic [TIMER_US_W-1:0] period_r;
   logic [TIMER_US_W-1:0] period_last;
@@ -259,7 +258,7 @@ module tdy_rxq_room
   logic clear_pending_r;
   logic clear;
 
-  assign period_last = (i_cto_us == '0) ? TIMER_US_W'(CTO_RESET_US) : i_cto_us;
+  assign period_last = (i_cto_us == '0) ? TIMER_US_W'(CTO_DEFAULT_US) : i_cto_us;
   assign period_end = i_tick_1us && !i_cto_disable && (held_r == '0) && (period_r >= period_last);
   assign clear = clear_pending_r && !i_cpl_old;
 

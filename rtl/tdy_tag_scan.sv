@@ -33,7 +33,6 @@ module tdy_tag_scan
 
   localparam int unsigned ENTRY_W = TAG_ENTRY_W;
   localparam int unsigned GEN_W = TAG_GEN_W;
-  localparam int unsigned CTO_DEFAULT_US = 50_000;
 
   // TIMER BASE
   logic [STAMP_W-1:0] now_r;
