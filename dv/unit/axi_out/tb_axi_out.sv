@@ -1611,6 +1611,44 @@ module tb_axi_out;
     stall_us[3] = '0;
   endtask
 
+  // Every slot is free again after the expiries: four writes per port, held
+  // at ports without tags, fill all sixteen slots and none is refused
+  task automatic test_np_slots_back();
+    int refused_before;
+    bit held;
+    setup_config(0);
+    np_block = '1;
+    refused_before = np_refused;
+    fork
+      begin
+        @(negedge clk);
+        for (int p = 0; p < NP; p++) begin
+          for (int i = 0; i < 4; i++) begin
+            req_t r;
+            r.id = 60 + 4 * p + i;
+            r.addr = AXI_CFG + {36'h0, 8'(1 + p * 16), 5'd0, 3'd0, 12'(16 + 4 * i)};
+            r.len = 0;
+            r.size = 2;
+            r.burst = 1;
+            issue_aw(r);
+          end
+        end
+      end
+      begin
+        @(negedge clk);
+        for (int i = 0; i < 4 * NP; i++) send_w(1);
+      end
+    join
+    repeat (100) @(posedge clk);
+    held = 1;
+    for (int id = 60; id < 60 + 4 * NP; id++) if (exp_b[id].size() == 0) held = 0;
+    check(held, "a write was answered while its port had no tags");
+    np_block = '0;
+    drain(20000);
+    check(np_refused == refused_before, $sformatf(
+          "%0d of %0d writes refused with every slot free", np_refused - refused_before, 4 * NP));
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after reset
   task automatic test_reset();
     int ready_seen;
@@ -1700,6 +1738,8 @@ module tb_axi_out;
     $display("busy port test done at cycle %0d, %0d errors", cycle, errors);
     test_np_expiry();
     $display("wait limit test done at cycle %0d, %0d errors", cycle, errors);
+    test_np_slots_back();
+    $display("slot return test done at cycle %0d, %0d errors", cycle, errors);
     test_port_share();
     $display("port share test done at cycle %0d, %0d errors", cycle, errors);
     test_read_after_write();
