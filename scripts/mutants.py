@@ -46,9 +46,9 @@ LINT_LIST = "rtl/tdy_rc.f"
 # A test named top:NAME runs the top-level test NAME on a full model of the copy
 TOP_PREFIX = "top:"
 
-# A row shown equivalent names its eqy file in the waiver column and does not
-# count as a waiver
-EQUIVALENT = re.compile(r"^equivalent: .*\((dv/mutants/[\w.]+\.eqy)\)\s*$")
+# A row shown equivalent names its eqy file, or its sby file for a proof under
+# input assumptions, in the waiver column and does not count as a waiver
+EQUIVALENT = re.compile(r"^equivalent: .*\((dv/mutants/[\w.]+\.(?:eqy|sby))\)\s*$")
 
 FIRST_VARIANT = {"common": "flops", "ord_tx": "flops", "tag_cpl": "flops", "axi_out": "flops",
                  "ctl": "full"}
@@ -221,15 +221,16 @@ def equivalence_file(row):
 
 
 def run_eqy(row, workdir):
-    """Prove the mutant equivalent to the original with the row's eqy file.
-    The file reads the original RTL from gold/ and the mutant from rtl/."""
+    """Prove the mutant equivalent to the original with the row's eqy or sby
+    file. The file reads the original RTL from gold/ and the mutant from rtl/."""
     shutil.copytree("rtl", os.path.join(workdir, "gold", "rtl"))
     source = equivalence_file(row)
     if not os.path.exists(source):
         return "no-eqy-file"
-    shutil.copy(source, os.path.join(workdir, "check.eqy"))
+    tool = "sby" if source.endswith(".sby") else "eqy"
+    shutil.copy(source, os.path.join(workdir, "check." + tool))
     try:
-        ran = subprocess.run(["eqy", "-f", "-d", "eqy", "check.eqy"], cwd=workdir,
+        ran = subprocess.run([tool, "-f", "-d", tool, "check." + tool], cwd=workdir,
                              capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return "timeout"
