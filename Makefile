@@ -330,8 +330,9 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # MUTANTS
-# Run after the unit tests, which must pass first and which fill the compiler
-# cache with every file a mutant leaves alone.
+# Run after the unit tests, which must pass first. The first mutant of a unit
+# fills the compiler cache with the files that the unit's later mutants leave
+# alone.
 # Rows that survive their test or have not been closed, each a line of the
 # README's known issues: run and reported, not failing the run
 MUTANTS_OPEN ?= 101,106,107,122,124,129,130,131,132

@@ -268,8 +268,9 @@ def run_unit(row, workdir, build_jobs, full):
     script = os.path.join(workdir, "dv", "unit", row["test"], "run.sh")
     # Only the models that contain the mutated file are built. The build folder
     # mirrors the unit test's own, so the compiler cache sees the same relative paths.
+    # Mutant models carry no coverage, which would only slow their compile.
     env = dict(os.environ, BUILD_DIR=os.path.join(os.path.abspath(workdir), "build", "unit", row["test"]),
-               JOBS=build_jobs, MUTATED=row["file"])
+               JOBS=build_jobs, MUTATED=row["file"], UNIT_VFLAGS="", UNIT_COV="")
     if not full:
         env["SEEDS"] = "1"
         if FIRST_VARIANT.get(row["test"]):

@@ -8,7 +8,7 @@ BUILD=${BUILD_DIR:-/tmp/build_axi_mst}
 # JOBS empty: make's job server sets the compile parallelism
 JOBS=${JOBS-8}
 mkdir -p "$BUILD"
-verilator ${UNIT_VFLAGS:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
+verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_axi_mst --Mdir "$BUILD/tb" rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_axi_mst_arb.sv rtl/tdy_axi_mst.sv \
   dv/unit/tb_watchdog.sv dv/unit/axi_mst/tb_axi_mst.sv > "$BUILD/tb.log" 2>&1 || { tail -30 "$BUILD/tb.log"; exit 2; }
 status=0

@@ -16,7 +16,7 @@ for variant in ${VARIANTS:-flops macros}; do
     define=""
   fi
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} $define --top-module tb_common \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} $define --top-module tb_common \
     --Mdir "$BUILD/$variant" $SOURCES > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }
   echo "common $variant:"

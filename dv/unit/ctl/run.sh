@@ -17,7 +17,7 @@ for variant in ${VARIANTS:-full min}; do
     params="-GP2P_EN=0 -GECRC_EN=0 -GHOTPLUG_EN=0"
     define=0
   fi
-  verilator ${UNIT_VFLAGS:-} --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style ${JOBS:+-j $JOBS} \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style ${JOBS:+-j $JOBS} \
     --top-module tb_ctl $params -CFLAGS "-O1 -DTB_FULL_BUILD=$define -I$ROOT/include" \
     --Mdir "$BUILD/$variant" $SOURCES "$ROOT/dv/unit/ctl/tb_ctl.cpp" > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }

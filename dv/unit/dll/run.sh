@@ -15,7 +15,7 @@ for file in rtl/tdy_crc*.sv rtl/tdy_dll*.sv; do
   [ -f "$file" ] && sources="$sources $file"
 done
 
-if ! verilator ${UNIT_VFLAGS:-} --cc --exe --build --assert ${jobs:+-j $jobs} -O2 --top-module tdy_dll \
+if ! verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --cc --exe --build --assert ${jobs:+-j $jobs} -O2 --top-module tdy_dll \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
     -CFLAGS "-std=c++17 -O1 -I$root/dv/unit/dll" --Mdir "$build" -o Vtb_dll \
     $sources "$root/dv/unit/dll/tb_dll.cpp" > "$build/build.log" 2>&1; then

@@ -15,7 +15,7 @@ dll=("$rtl/tdy_fifo.sv" "$rtl/tdy_ram_1p.sv" "$rtl/tdy_ram_1r1w.sv"
 
 # build_tb model top [verilator arguments and sources]
 build_tb() {
-  verilator ${UNIT_VFLAGS:-} --binary --assert ${jobs:+-j $jobs} -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${jobs:+-j $jobs} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$2" -Mdir "$build/$1" "${@:3}" >"$build/$1.log" 2>&1 ||
     { echo "build of $1 failed, see $build/$1.log"; exit 2; }
 }

@@ -4,7 +4,7 @@ BUILD=${BUILD_DIR:-/tmp/build_dpc/dpc}
 JOBS=${JOBS-8}
 RTL="$ROOT/rtl"
 mkdir -p "$BUILD"
-verilator ${UNIT_VFLAGS:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_dpc \
+verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_dpc \
   --Mdir "$BUILD/tb_dpc" "$RTL/tdy_pkg.sv" "$RTL/tdy_regs_pkg.sv" "$RTL/tdy_dpc.sv" \
   "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/dpc/tb_dpc.sv" > "$BUILD/tb_dpc.log" 2>&1 \
   || { tail -30 "$BUILD/tb_dpc.log"; exit 2; }

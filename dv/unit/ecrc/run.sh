@@ -19,7 +19,7 @@ for variant in ${VARIANTS:-plain xrand}; do
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ecrc --Mdir "$BUILD/$variant" \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ecrc --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "ecrc $variant seed $seed:"

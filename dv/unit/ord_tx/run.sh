@@ -19,7 +19,7 @@ for variant in ${VARIANTS:-flops macros}; do
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx --Mdir "$BUILD/$variant" \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "ord_tx $variant seed $seed:"
@@ -28,7 +28,7 @@ for variant in ${VARIANTS:-flops macros}; do
   done
 done
 # Merge in front of the queue inputs
-verilator ${UNIT_VFLAGS:-} --binary --assert ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_tx_merge \
+verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style --top-module tb_tx_merge \
   --Mdir "$BUILD/merge" rtl/tdy_pkg.sv rtl/tdy_tx_merge.sv dv/unit/ord_tx/tb_tx_merge.sv \
   > "$BUILD/merge.log" 2>&1 || { tail -30 "$BUILD/merge.log"; exit 2; }
 for seed in ${SEEDS:-1 2 3}; do

@@ -20,7 +20,7 @@ build() {
     return
   fi
   built="$built $name"
-  verilator ${UNIT_VFLAGS:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" --Mdir "$BUILD/$name" "$@" > "$BUILD/$name.log" 2>&1 \
     || { tail -30 "$BUILD/$name.log"; exit 2; }
 }

@@ -20,7 +20,7 @@ for variant in ${VARIANTS:-flops macros}; do
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} --binary --assert --timing ${JOBS:+-j $JOBS} --top-module tb_tag_cpl --Mdir "$BUILD/$variant" \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} --top-module tb_tag_cpl --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "tag_cpl $variant seed $seed:"
