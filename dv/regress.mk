@@ -1,9 +1,10 @@
 # SEEDED REGRESSION (outside CI)
-# Every top-level test on seeds 1 to SEEDS on both builds, in parallel. A failing
-# run is listed with the command that repeats it.
+# Every top-level test on seeds SEED_FIRST to SEEDS on both builds, in parallel. A
+# failing run is listed with the command that repeats it.
+SEED_FIRST ?= 1
 SEEDS ?= 20
 REGRESS_DIR = $(TB_BUILD)/regress
-REGRESS_SEEDS := $(shell seq 1 $(SEEDS))
+REGRESS_SEEDS := $(shell seq $(SEED_FIRST) $(SEEDS))
 # Seed by seed, so a run stopped early has every test on its first seeds
 REGRESS_RUNS := $(foreach seed,$(REGRESS_SEEDS),$(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS),$(REGRESS_DIR)/$(config)/$(test).$(seed))))
 
@@ -14,7 +15,7 @@ $(addsuffix .result,$(REGRESS_RUNS)): $(REGRESS_DIR)/%.result: tb-build
 	@rm -f $@
 	@config=$(firstword $(subst /, ,$*)); run=$(notdir $*); test=$${run%.*}; seed=$${run##*.}; \
 	if $(TB_BUILD)/$$config/Vtb +test=$$test +seed=$$seed +verilator+rand+reset+2 \
-	    +verilator+seed+$$seed > $(REGRESS_DIR)/$*.log 2>&1; then \
+	    +verilator+seed+$$seed +verilator+coverage+file+$(REGRESS_DIR)/$*.dat > $(REGRESS_DIR)/$*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
 	  echo fail > $@; \
