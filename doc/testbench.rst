@@ -1137,6 +1137,21 @@ tick every 4 cycles instead of every 320, and the table says where.
        in port 2 and nothing logged elsewhere; in the reduced build UR from
        port 0
      - a link lost between a device's completion of a peer read and its Ack
+   * - ``p2p_cpl_held_loss``
+     - 4 rounds: port 2's endpoint sends a 64-byte host write whose AW is
+       held 3,000 cycles, then port 0 sends a 64-byte peer read to port 2,
+       whose endpoint completes it at once and holds the Ack of the read;
+       the completion has no RO, so it waits behind the write in port 2's
+       receive buffer; the link of port 2 is lost 80 to 380 cycles (plus 0
+       to 9 drawn per round) after the completion left the endpoint, before
+       the replay timer runs out on the held Ack, then comes back
+     - with ``answer_unacked``: exactly one UR completion from the block per
+       read and none from the device, also 500 cycles after the link is
+       back and the AW hold has ended; only SURPRISE_DOWN in port 2 and
+       nothing logged elsewhere; every host write by the reference model;
+       in the reduced build UR from port 0
+     - a link lost while a peer read's completion waits in the target's
+       receive buffer
    * - ``p2p_cpl_region``
      - port 1's endpoint returns no posted credits and 40 CPU writes of 256
        bytes fill its P queue; port 2's endpoint sends four host writes whose
@@ -1177,7 +1192,9 @@ A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
 A release while the CPU sends new requests             ``meet_release``
 A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
                                                        reads that never left; ``p2p_cpl_ack_loss``
-                                                       for a completion passed on before the Ack
+                                                       for a completion passed on before the Ack;
+                                                       ``p2p_cpl_held_loss`` for one still in the
+                                                       receive buffer
 =====================================================  ==========================================
 
    * - ``dma_rd_epoch``
@@ -1409,6 +1426,9 @@ Test                        State      Notes
                                        the device (those lost from about 55 cycles after the completion
                                        left the endpoint), the others by one UR from the block, none
                                        twice or never
+``p2p_cpl_held_loss``       passes     full build, seeds 1 to 3: all 4 reads answered by one UR from
+                                       the block, none by the device; reduced build seed 1 passes;
+                                       trace check of seed 1 passes on both builds
 ``p2p_cpl_region``          passes     full build, seeds 1 to 5: 8 of 8 peer reads answered once with
                                        data, no status on any port; before peer reads reserved room in
                                        their target's completion region it failed with UNC_RX_OVERFLOW

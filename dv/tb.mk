@@ -23,9 +23,10 @@ TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tp
 # Containment with 512-byte reads held and R backpressure, and the throughput
 # measure against itself
 TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
-# Inbound read depth, peer completions into a full completion region and a
-# link lost between a peer read's completion and its Ack
-TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss
+# Inbound read depth, peer completions into a full completion region, a link
+# lost between a peer read's completion and its Ack, and one lost while that
+# completion waits in the receive buffer
+TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss p2p_cpl_held_loss
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -229,6 +229,94 @@ static void p2p_cpl_ack_loss(Sim &sim) {
 
 static RegisterTest reg_p2p_cpl_ack_loss("p2p_cpl_ack_loss", p2p_cpl_ack_loss);
 
+// PEER COMPLETION HELD AT A LINK LOSS
+// The target's endpoint first sends a host write whose B is held, then
+// completes a peer read at once and holds the read's Ack. The completion has
+// no RO, so it waits in the target's receive buffer behind the write, and the
+// target link is lost while it waits. The buffer is erased with the link, the
+// read is unacknowledged and unanswered, and the block must answer it once.
+
+static void p2p_cpl_held_loss(Sim &sim) {
+  std::unique_ptr<PeerModel> peer = peer_bench(sim);
+  const int source = 0, target = 2;
+  if (!sim.full_build) {
+    peer_reads_reduced(sim, *peer, source, target, 4);
+    return;
+  }
+  peer->answer_unacked = true;
+  Endpoint &src = *sim.eps[source];
+  Endpoint &ep = *sim.eps[target];
+  const uint64_t area = 0x98000;
+  const uint64_t hold_b = 3000;
+  const uint16_t requester = uint16_t(src.captured_bus) << 8;
+  // the loss comes before the replay timer (512 cycles) runs out on the held Ack
+  const int waits[] = {80, 180, 280, 380};
+
+  int tag = -1;
+  uint64_t completion_sent = 0;
+  auto prior_sent = ep.on_sent;
+  ep.on_sent = [&](int port, const Bytes &bytes) {
+    prior_sent(port, bytes);
+    Tlp t = Tlp::unpack(bytes, false);
+    if (t.kind() == K_CPLD && t.requester_id == requester && t.tag == tag && !completion_sent) completion_sent = sim.cycle;
+  };
+  ep.hold_acks_at = [&](const Tlp &t) { return t.kind() == K_MRD && t.requester_id == requester && t.tag == tag; };
+
+  int by_block = 0;
+  for (size_t round = 0; round < sizeof waits / sizeof waits[0]; round++) {
+    int wait = waits[round] + int(sim.rand_range(0, 9));
+    uint64_t forwarded = peer->completions_forwarded, refused = peer->reads_refused;
+    completion_sent = 0;
+
+    // host write of the target's endpoint, its B held
+    sim.mem->hold_aw_until = sim.cycle + hold_b;
+    ep.dma_write(host_pcie(target, 0x3000 + 0x100 * uint64_t(round)), random_bytes(sim, 64));
+    sim.step(200);
+
+    tag = src.dma_read(port_mem_base(target) + area + 0x40 * uint64_t(round), 64);
+    if (tag < 0) fail("no free tag for a peer read");
+    sim.run_until([&] { return completion_sent != 0; }, 20000, strf("round %zu: completion of the peer read sent", round));
+    sim.check(ep.ack_hold_seq >= 0, strf("round %zu: the target's endpoint holds no Ack", round));
+    sim.step(wait);
+    sim.check(sim.cycle < sim.mem->hold_aw_until, strf("round %zu: the B hold ended before the link loss", round));
+    sim.macs[target]->drop_link(600);
+    peer->target_down(target, false, false);
+    peer->wait_idle(20000);
+    int device = int(peer->completions_forwarded - forwarded), block = int(peer->reads_refused - refused);
+    sim.note(strf("round %zu: link lost %d cycles after the completion left the endpoint, answered by the %s", round, wait,
+                  device ? "device" : block ? "block" : "nobody"));
+    sim.check(device == 0 && block == 1,
+              strf("round %zu: %d completions from the device and %d from the block, expected one from the block", round, device,
+                   block));
+    by_block += block;
+
+    sim.run_until([&] { return sim.macs[target]->up() && ep.dl_state == 3; }, 40000, "target link back");
+    sim.run_until([&] { return block_dl_active(sim, target); }, 20000, "target in DL_Active");
+    sim.step(300);
+    peer->target_up(target);
+    sim.run_until([&] { return sim.cycle >= sim.mem->hold_aw_until; }, hold_b + 1000, "B hold to end");
+    sim.step(500);
+    sim.check(peer->completions_forwarded - forwarded + peer->reads_refused - refused == 1,
+              strf("round %zu: a second completion after the link returned", round));
+    uint32_t unc = regs_unc_status(sim, target), cor = regs_cor_status(sim, target);
+    sim.check((unc & ~TDY_RC_UNC_SURPRISE_DOWN) == 0, strf("round %zu: port %d UNC_STATUS %08x after the link loss", round, target, unc));
+    sim.check(cor == 0, strf("round %zu: port %d COR_STATUS %08x after the link loss", round, target, cor));
+    regs_clear_status(sim, target);
+  }
+  ep.hold_acks_at = nullptr;
+  ep.on_sent = prior_sent;
+  sim.note(strf("FIGURE peer completion held at a link loss: %d of %zu reads answered by the block", by_block,
+                sizeof waits / sizeof waits[0]));
+  wait_dma_idle(sim, PEER_SETTLE);
+  sim.dma->check_memory();
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != target) check_status_clear(sim, p, 0, "at the end");
+  peer->check_end();
+  sim.note(peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_held_loss("p2p_cpl_held_loss", p2p_cpl_held_loss);
+
 }  // namespace tdy
 
 namespace tdy {
