@@ -68,15 +68,55 @@ that does not is reported as ``no-build``. ``python3 scripts/mutants.py
 retire`` then moves it to ``dv/mutants/retired.tsv``, and later draws never
 take its line again. A row whose test is ``top:NAME`` is run against that
 top-level test on a full top-level model of the mutated copy, for files that
-no unit testbench contains (the port parts and ``tdy_rc``). A row whose
-waiver column starts with ``equivalent:`` names an eqy script
+no unit testbench contains (the port parts, ``tdy_inb`` and ``tdy_rc``). A
+survivor of the first seed is run again on every variant and seed of its unit
+test.
+
+A row whose waiver column starts with ``equivalent:`` names an eqy script
 (``dv/mutants/mNN.eqy``), and the row passes only when eqy proves the mutated
-copy equivalent. Such a row does not count as a waiver. A survivor of the
-first seed is run again on every variant and seed of its unit test.
+copy equivalent. A fault that is equivalent only for the inputs its unit can
+receive names an sby script (``dv/mutants/mNN.sby``) instead. The script puts
+the original and the mutated module side by side in a harness that states
+those input assumptions, and the row passes only when the proof holds. Such
+rows do not count as waivers.
 
 ``make mutants-top`` runs the first row of every unit (or the rows in
 ``MUTANTS_TOP_IDS``) against the full build's top-level suite, one top-level
 model per row. It runs outside CI.
+
+State of the table
+~~~~~~~~~~~~~~~~~~
+
+The table holds 123 rows, and 9 more are retired as not building.
+
+==========  =====  ============================================================
+Verdict     Count  Rows
+==========  =====  ============================================================
+killed      110    all others
+equivalent  10     59, 86 to 89, 94, 97, 98 and 131 with eqy, 101 with sby
+waived      1      80
+open        2      106 and 107, not run to the end (``MUTANTS_OPEN``)
+==========  =====  ============================================================
+
+Only rows 119 to 124 name top-level tests, because no unit testbench contains
+the port parts or ``tdy_inb``. Row 122 runs ``p2p_cpl_held_loss`` and row 124
+runs ``dma_ur_ca``, the tests that reach their lines (a peer completion taken
+from the receive buffer, and inbound error events). Rows 97 and 98 name
+``dma_random`` but run eqy only, so six rows build a top-level model.
+
+Row 55 is killed by the check in the ``axi_out`` testbench that all sixteen
+non-posted write slots are free again after the expiry test. Row 101 is
+equivalent only for beat streams in which the end beat holds the LCRC where
+the STP length puts it, as the MAC delivers them. The proof also lets a start
+beat cut a TLP short, as after a link loss, and it replaces the CRC engine,
+which the fault leaves alone, with a value common to both copies. A digest
+taken from a beat with eight DWs still to cover is then always overwritten by
+the next beat before the TLP ends.
+
+Rows 55, 101, 122, 124 and 129 to 132 were run for this state with
+``scripts/mutants.py run --ids``, and every other row keeps the verdict of its
+last run. Rows 106 and 107 hit the wall-clock limit twice while their ``rx``
+model compiled on the loaded machine.
 
 Formal proofs
 -------------
