@@ -20,13 +20,18 @@ does.
   top-level model per build. The top-level tests and their trace checks are
   make targets of their own, so they run side by side, and the summary lists
   them in order.
+* The unit testbench models are compiled at ``-O0`` (``UNIT_OPT`` in
+  ``dv/unit.mk``). Their runs take seconds, so the C++ compile is nearly all
+  of a unit's time, and ``-O0`` halves it. The top-level models keep ``-O2``,
+  because their runs are long.
 * The mutant runs start when the unit tests have passed and run in parallel.
   A mutant rebuilds only the model of its unit test that contains the mutated
-  file, with one variant and one seed.
+  file, with one variant and one seed, at ``-O0`` and without coverage.
 * When ccache is installed (``.ci/run`` installs it), Verilator compiles
-  through it, with the cache in the build folder. A mutant then recompiles
-  only the C++ files that its one-line change touches, because the unit
-  scripts name the sources from the top of the tree.
+  through it, with the cache in the build folder. The first mutant of a unit
+  fills it, and the later ones recompile only the C++ files that their
+  one-line change touches, because the unit scripts name the sources from
+  the top of the tree.
 * ``JOBS`` sets the number of jobs make runs at once when ``-j`` is not given
   (the core count by default). The Verilator builds take their compile jobs
   from make's job server, so ``make JOBS=3 test`` never runs more than three
