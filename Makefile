@@ -334,7 +334,7 @@ model:
 # cache with every file a mutant leaves alone.
 # Rows that survive their test or have not been closed, each a line of the
 # README's known issues: run and reported, not failing the run
-MUTANTS_OPEN ?= 106,107
+MUTANTS_OPEN ?= 106
 
 mutants: unit
 	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --known-open $(MUTANTS_OPEN)
