@@ -334,10 +334,10 @@ model:
 # cache with every file a mutant leaves alone.
 # Rows that survive their test or have not been closed, each a line of the
 # README's known issues: run and reported, not failing the run
-MUTANTS_OPEN ?= 106
+MUTANTS_OPEN ?=
 
 mutants: unit
-	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --known-open $(MUTANTS_OPEN)
+	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --known-open "$(MUTANTS_OPEN)"
 
 # One row of every unit (or MUTANTS_TOP_IDS) against the full build's top-level
 # suite, one mutant at a time, each with its own top-level model (outside CI)

@@ -92,10 +92,9 @@ The table holds 123 rows, and 9 more are retired as not building.
 ==========  =====  ============================================================
 Verdict     Count  Rows
 ==========  =====  ============================================================
-killed      111    all others
+killed      112    all others
 equivalent  10     59, 86 to 89, 94, 97, 98 and 131 with eqy, 101 with sby
 waived      1      80
-open        1      106, not run to the end (``MUTANTS_OPEN``)
 ==========  =====  ============================================================
 
 Only rows 119 to 124 name top-level tests, because no unit testbench contains
@@ -113,10 +112,10 @@ which the fault leaves alone, with a value common to both copies. A digest
 taken from a beat with eight DWs still to cover is then always overwritten by
 the next beat before the TLP ends.
 
-Rows 55, 101, 107, 122, 124 and 129 to 132 were run for this state with
+Rows 55, 101, 106, 107, 122, 124 and 129 to 132 were run for this state with
 ``scripts/mutants.py run --ids``, and every other row keeps the verdict of its
-last run. Row 106 hit the wall-clock limit twice while its ``rx`` model
-compiled on the loaded machine.
+last run. Rows 106 and 107 needed a wall-clock limit of 6,000 seconds,
+because their ``rx`` model compiled for most of an hour on the loaded machine.
 
 Formal proofs
 -------------
