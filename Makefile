@@ -178,35 +178,65 @@ GATE_CELLS = $(addprefix $(SYNTH_PLATFORM)/verilog/stdcell/,asap7sc7p5t_AO_RVT_T
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GATE_MACROS = $(shell sed -n 's|^macros/|rtl/macros/|p' rtl/macros.f)
+# The Liberty files that synthesis maps to, for the cell functions
+GATE_LIBS = $(sort $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_*)))
+GATE_UNIT_LIST = $(shell sed -n 's/^UNITS := //p' $(GATE_DIR)/synth/units.mk 2> /dev/null)
 
-.PHONY: gate-netlist gate-test gate-x
+.PHONY: gate-netlist gate-cells gate-test gate-x
 gate-netlist:
 	$(call SYNTH_UNITS,$(GATE_DIR)/synth,$(PNR_PARAMS))
+	$(MAKE) $(GATE_DIR)/synth/stat.txt
+
+# Cells and flip-flops of the whole netlist, every unit instance counted
+$(GATE_DIR)/synth/stat.txt: $(GATE_DIR)/synth/netlist.v
+	yosys -q -p 'read_liberty -lib $(GATE_LIBS) $(SYNTH_PLATFORM)/lib/NLDM/fake*.lib; read_verilog $<; \
+	  hierarchy -check -top tdy_rc; tee -q -o $@ stat -top tdy_rc'
+
+# Verilator takes each unit with its cells written out as the logic of their
+# Liberty functions, because the cell models, one instance per cell, made a
+# 67,000-cell unit take longer than 16 minutes to verilate. Child units and
+# RAM macros stay instances.
+$(GATE_DIR)/logic/%.v: $(GATE_DIR)/synth/units/%/netlist.v dv/gate/logic.tcl
+	mkdir -p $(@D)
+	yosys -q -l $(@D)/$*.log -c dv/gate/logic.tcl -- $< $* $@ $(GATE_LIBS)
 
 # The netlist's top is renamed, because the testbench shell takes its name.
-$(GATE_DIR)/tdy_rc_gate.v: $(GATE_DIR)/synth/netlist.v
+$(GATE_DIR)/logic/tdy_rc_gate.v: $(GATE_DIR)/logic/tdy_rc.v $(GATE_DIR)/synth/netlist.v
 	sed 's/^module tdy_rc(/module tdy_rc_gate(/' $< > $@
 	grep -q '^module tdy_rc_gate(' $@
 
-# Top-level test on the netlist with the ASAP7 cell models and the RAM macro
-# models. GATE_UNITS=all takes the whole netlist; a list of units takes their
-# netlists and keeps the RTL of the rest, top included. A listed unit must be
-# a unit of its own module, with every unit below it listed too.
+# Every cell type of the netlist, its Icarus model against its Liberty function
+gate-cells: $(GATE_DIR)/synth/netlist.v
+	mkdir -p $(GATE_DIR)/cells
+	yosys -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(GATE_DIR)/cells/functions.v'
+	sed -i 's/^module \(\w*\)(/module \1_lib(/' $(GATE_DIR)/cells/functions.v
+	python3 dv/gate/cellcheck.py $< $(GATE_DIR)/cells/functions.v $(GATE_DIR)/cells/tdy_gate_cells.v
+	iverilog -g2012 -o $(GATE_DIR)/cells/cells.vvp -s tdy_gate_cells $(GATE_CELLS) $(GATE_DIR)/cells/functions.v \
+	  $(GATE_DIR)/cells/tdy_gate_cells.v > $(GATE_DIR)/cells/build.log 2>&1 \
+	  || { grep -v sorry $(GATE_DIR)/cells/build.log | tail -n 20; exit 1; }
+	vvp -n $(GATE_DIR)/cells/cells.vvp > $(GATE_DIR)/cells/cells.log 2>&1 || { tail -n 20 $(GATE_DIR)/cells/cells.log; exit 1; }
+	grep '^PASS' $(GATE_DIR)/cells/cells.log
+
+# Top-level test on the netlist with the RAM macro models. GATE_UNITS=all
+# takes the whole netlist; a list of units takes their netlists and keeps the
+# RTL of the rest, top included. A listed unit must be a unit of its own
+# module, with every unit below it listed too.
 GATE_UNITS ?= all
 space := $(subst ,, )
-GATE_PART = $(if $(filter all,$(GATE_UNITS)),$(GATE_DIR)/tdy_rc_gate.v,\
+GATE_PART = $(if $(filter all,$(GATE_UNITS)),\
+  $(GATE_DIR)/logic/tdy_rc_gate.v $(foreach unit,$(filter-out tdy_rc,$(GATE_UNIT_LIST)),$(GATE_DIR)/logic/$(unit).v),\
   $(GATE_DIR)/tdy_rc_rtl.sv $(filter-out rtl/tdy_pkg.sv rtl/tdy_rc.sv $(GATE_UNITS:%=rtl/%.sv),$(addprefix rtl/,$(shell cat $(RTL_F)))) \
-  $(foreach unit,$(GATE_UNITS),$(GATE_DIR)/synth/units/$(unit)/netlist.v))
+  $(foreach unit,$(GATE_UNITS),$(GATE_DIR)/logic/$(unit).v))
 GATE_TB_DIR = $(GATE_DIR)/tb_$(subst $(space),_,$(GATE_UNITS))
-
 
 $(GATE_DIR)/tdy_rc_rtl.sv: rtl/tdy_rc.sv
 	sed 's/^module tdy_rc$$/module tdy_rc_gate/' $< > $@
 	grep -q '^module tdy_rc_gate$$' $@
 
 $(GATE_TB_DIR)/Vtb: $(GATE_PART) dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
+	$(if $(filter all,$(GATE_UNITS)),test -n '$(GATE_UNIT_LIST)')
 	mkdir -p $(GATE_TB_DIR)
-	+verilator $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_CELLS) $(GATE_MACROS) \
+	+verilator $(TB_VFLAGS) rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
 	  dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb $(abspath $(TB_SRCS))
 
 gate-test: $(GATE_TB_DIR)/Vtb
