@@ -236,7 +236,7 @@ $(GATE_DIR)/tdy_rc_rtl.sv: rtl/tdy_rc.sv
 $(GATE_TB_DIR)/Vtb: $(GATE_PART) dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
 	$(if $(filter all,$(GATE_UNITS)),test -n '$(GATE_UNIT_LIST)')
 	mkdir -p $(GATE_TB_DIR)
-	+verilator $(TB_VFLAGS) rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
+	+verilator $(TB_VFLAGS) -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
 	  dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb $(abspath $(TB_SRCS))
 
 gate-test: $(GATE_TB_DIR)/Vtb
