@@ -233,18 +233,11 @@ $(GATE_DIR)/tdy_rc_rtl.sv: rtl/tdy_rc.sv
 	sed 's/^module tdy_rc$$/module tdy_rc_gate/' $< > $@
 	grep -q '^module tdy_rc_gate$$' $@
 
-# Every unit at gate level is verilated on its own (a hierarchical block), so
-# the blocks run side by side and no Verilator process holds the whole netlist.
-GATE_BLOCKS = $(if $(filter all,$(GATE_UNITS)),$(filter-out tdy_rc,$(GATE_UNIT_LIST)),$(GATE_UNITS))
-
 $(GATE_TB_DIR)/Vtb: $(GATE_PART) dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
 	$(if $(filter all,$(GATE_UNITS)),test -n '$(GATE_UNIT_LIST)')
 	mkdir -p $(GATE_TB_DIR)
-	( echo '`verilator_config'; for block in $(GATE_BLOCKS); do echo "hier_block -module \"$$block\""; done ) \
-	  > $(GATE_TB_DIR)/blocks.vlt
-	+verilator $(TB_VFLAGS) -Wno-PINNOTFOUND --hierarchical $(GATE_TB_DIR)/blocks.vlt rtl/tdy_pkg.sv $(GATE_PART) \
-	  $(GATE_MACROS) dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb \
-	  $(abspath $(TB_SRCS))
+	+verilator $(TB_VFLAGS) -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
+	  dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb $(abspath $(TB_SRCS))
 
 gate-test: $(GATE_TB_DIR)/Vtb
 	$< +test=gate_smoke +seed=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
