@@ -103,19 +103,42 @@ Gate-level checks
 -----------------
 ``make gate-netlist`` runs the same split and unit jobs on the layout build
 (``PNR_PARAMS``: two ports, 4 KB replay and read-return buffers) in
-``build/gate/synth``. The netlist's top is renamed ``tdy_rc_gate`` and is
-simulated with the platform's RVT cell models
-(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT``, ``empty.v``) and the RAM
-macro models of ``rtl/macros``.
+``build/gate/synth``, and counts the cells and flip-flops of the linked
+netlist, every unit instance included, in ``stat.txt``. Every check below
+takes the unit netlists of that run, with the RAM macro models of
+``rtl/macros`` in place of the macros.
 
-- Verilator 5.052 accepts the cell models as they are, including the UDP
-  tables of the flip-flops, and ignores their specify blocks
-  (``-Wno-SPECIFYIGN``). A small testbench of ``DFFHQx4``, ``DFFHQNx1`` and
-  ``AO21x1`` against their functions passed in Verilator and in Icarus.
-- Icarus 13 reads the same files and reports that it does not support
-  ``ifnone`` with an edge-sensitive path in the flip-flops' specify blocks,
-  which it ignores. Timing checks are off, so the delayed data and clock nets
-  of the flip-flops follow their inputs.
+Icarus simulates the netlist with the platform's RVT cell models
+(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT``, ``empty.v``). Icarus 13
+reports that it does not support ``ifnone`` with an edge-sensitive path in the
+flip-flops' specify blocks, which it ignores. Timing checks are off, so the
+delayed data and clock nets of the flip-flops follow their inputs.
+
+Verilator does not take the cell models, because one module instance per
+cell is too slow to verilate at this size: ``tdy_axi_out_wpack`` alone
+(67,101 cells) had not finished after 16 minutes. Instead,
+``dv/gate/logic.tcl`` reads each unit's netlist into Yosys with the same
+Liberty files that synthesis mapped to, read with their cell functions
+(``read_liberty -ignore_miss_func``), and flattens the cells into the unit.
+Each cell becomes the gates of its Liberty function and each flip-flop an
+``always`` block. Child units and RAM macros stay instances, so the hierarchy
+and the macro models are those of the netlist. The script fails if any ASAP7
+cell is left as an instance, for example a cell without a function, and
+it removes only unused nets and the unused inverted state of the flip-flops.
+No logic is optimised or substituted.
+
+Verilator then needs about 9 KB per cell while it verilates (610 MB and
+50 seconds of CPU for the layout build's ``tdy_axi_out_wpack``, 64,575
+cells), so a model of the whole layout netlist needs about 12 GB. Its
+hierarchical mode does not lower that figure, because the first run and the
+run of every block both read every source file.
+
+``make gate-cells`` checks that these functions are the functions of the
+cell models. For every cell type in the netlist, ``dv/gate/cellcheck.py``
+writes an Icarus testbench that drives the platform model and the Liberty
+function side by side. A combinational cell gets every input value and a
+sequential cell 256 cycles of random data, with inputs changed away from the
+clock edge, and the outputs are compared after every change, X included.
 
 ``make gate-test`` builds the top-level testbench around the netlist and runs
 ``gate_smoke`` (``dv/tests/test_gate.cpp``). The testbench is written for four
@@ -219,7 +242,8 @@ were not checked.
 
 ``make gate-test GATE_UNITS="tdy_ord_rx tdy_inb_wr tdy_inb_wr_ret"`` ran on
 the netlists of those three units from the layout build, in both ports,
-with the RTL of every other unit. They are the receive ordering and the
+with the RTL of every other unit and with the cell models, before the Liberty
+functions replaced them. They are the receive ordering and the
 inbound write path, about 45,000 cells per port (15,846, 26,034 and about
 3,600), and all of them lie on the path of the inbound DMA writes and of the
 completions of outbound reads. Netlists and RTL were those before the merge
@@ -229,16 +253,92 @@ with seeds 1, 2 and 3 at the same cycle counts as the RTL model of the
 layout build, with 175 to 239 read beats, 20 write responses and 82 to 119
 TLPs checked (and 37 DMA bursts with seed 1).
 
-The layout build's netlist (``make gate-netlist``) was started but not
-finished in this release: it was given one Yosys job beside the full-build
-run, and it was stopped with 6 of its 90 units mapped, to leave the machine
-to the other runs. So ``make gate-x`` and ``make gate-test`` have not run on
-the whole layout netlist. We measured Verilator on one large unit:
-``tdy_axi_out_wpack`` alone (67,101 cells) had not finished verilating after
-16 minutes wall time (2.6 minutes of CPU, 1.6 GB). The layout netlist has
-well over ten times as many cells, so a whole-netlist model needs hours on this
-machine, and Icarus (54 seconds and 0.64 GB to compile the same unit) is the
-better tool for the whole netlist.
+Layout netlist
+~~~~~~~~~~~~~~
+
+``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
+units for 156 unit instances and shared its unit cache with a full-build
+synthesis running at the same time. No unit came from the cache, because the
+full-build run had not finished any unit the two builds share when ours
+needed it. 92 units were mapped in 68 minutes. The 93rd,
+``tdy_axi_out_refq`` (``u_axi_out.u_rd.u_refq``, 15,307 flip-flops before
+mapping), has the same unit file in both builds. The full-build job for it
+was still in ABC after more than two hours, so we stopped our own copy of
+that job and waited for the cache entry, which had not come when these notes
+were written. The layout netlist was therefore not linked, and
+``make gate-x`` and ``make gate-test`` did not run on the whole netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the layout netlist
+     - Cells
+     - Flip-flops
+   * - ``g_port[0].u_port``
+     - 441,896
+     - 69,935
+   * - ``g_port[1].u_port``
+     - 441,722
+     - 69,935
+   * - ``u_axi_out`` without ``tdy_axi_out_refq``
+     - 245,173
+     - 37,814
+   * - ``g_p2p.u_p2p``
+     - 88,850
+     - 17,886
+   * - ``u_regs``
+     - 13,454
+     - 2,247
+   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst``
+     - 3,725 each
+     - 1,331 each
+   * - Total of the 92 mapped units, every instance counted
+     - 1,238,553
+     - 200,479
+
+The 73 cell types of the 92 units matched their Liberty functions in
+the comparison that ``make gate-cells`` makes, run by hand on the
+concatenated unit netlists because the linked netlist was missing.
+
+Reset X checks (``make gate-x``) on instances of the layout netlist, every
+one passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (unit)
+     - Control outputs checked
+     - Run time, memory
+   * - ``g_port[0].u_port`` (``tdy_port_bd3807``, 52 unit netlists)
+     - 25, among them MAC transmit valid, the link requests, INTx, the port
+       interrupt, link up, fence, containment, free tags and the AXI manager
+       and peer valid and ready outputs
+     - 7.0 min, 4.3 GB
+   * - ``g_port[1].u_port`` (``tdy_port_24ef8c``, 52 unit netlists)
+     - the same 25
+     - 7.2 min, 4.3 GB
+   * - ``g_p2p.u_p2p`` (``tdy_p2p``)
+     - transmit valid and the peer ready outputs, 6 in all
+     - 71 s, 0.8 GB
+   * - ``u_regs`` (``tdy_regs``)
+     - ``o_apb_pready``, ``o_ras_irq``
+     - 9 s
+   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst`` (``tdy_axi_mst``)
+     - the 10 valid and ready outputs of each
+     - 3 s each
+   * - ``u_axi_out.u_wr``, ``u_rret``, ``u_ar_dec``, ``u_aw_dec``,
+       ``u_lcfg``, ``u_bord``, ``u_rd.u_issue``
+     - 13 in all, among them ``o_s_wready`` and ``o_rvalid``
+     - 73 s or less each
+
+``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
+outputs, so the check refuses them. ``u_axi_out.u_rd`` and ``u_axi_out``
+contain ``tdy_axi_out_refq`` and were not checked. The port runs need 4.3 GB
+each, so a run on the whole netlist needs about 12 GB.
+
+We measured the Verilator build of the whole netlist with a stand-in for the
+missing unit, in hierarchical mode, to see its memory. The first Verilator
+run had reached 7.4 GB when the machine ran out of memory and it was killed.
 
 Layout
 ------
