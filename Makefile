@@ -233,10 +233,13 @@ $(GATE_DIR)/tdy_rc_rtl.sv: rtl/tdy_rc.sv
 	sed 's/^module tdy_rc$$/module tdy_rc_gate/' $< > $@
 	grep -q '^module tdy_rc_gate$$' $@
 
+# Every C++ file of the model includes the class header, which holds every
+# net of the netlist and takes most of a file's compile time, so the model is
+# split into larger files than the RTL model.
 $(GATE_TB_DIR)/Vtb: $(GATE_PART) dv/gate/tdy_rc.sv $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tests/*.cpp)
 	$(if $(filter all,$(GATE_UNITS)),test -n '$(GATE_UNIT_LIST)')
 	mkdir -p $(GATE_TB_DIR)
-	+verilator $(TB_VFLAGS) -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
+	+verilator $(TB_VFLAGS) --output-split 40000 -Wno-PINNOTFOUND rtl/tdy_pkg.sv $(GATE_PART) $(GATE_MACROS) \
 	  dv/gate/tdy_rc.sv -CFLAGS "$(TB_CFLAGS) -DTDY_FULL_BUILD=1" --Mdir $(GATE_TB_DIR) -o Vtb $(abspath $(TB_SRCS))
 
 gate-test: $(GATE_TB_DIR)/Vtb
