@@ -131,7 +131,11 @@ Verilator then needs about 9 KB per cell while it verilates (610 MB and
 50 seconds of CPU for the layout build's ``tdy_axi_out_wpack``, 64,575
 cells), so a model of the whole layout netlist needs about 12 GB. Its
 hierarchical mode does not lower that figure, because the first run and the
-run of every block both read every source file.
+run of every block both read every source file. Every C++ file of the model
+includes the class header that declares every net. With half the netlist at
+gate level that header is 13 MB and takes 7.7 of the 10.4 seconds of CPU that
+one file of the RTL model's split needs, so the gate-level model is split
+into files ten times larger (``--output-split 40000``).
 
 ``make gate-cells`` checks that these functions are the functions of the
 cell models. For every cell type in the netlist, ``dv/gate/cellcheck.py``
@@ -258,47 +262,58 @@ Layout netlist
 
 ``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
 units for 156 unit instances and shared its unit cache with a full-build
-synthesis running at the same time. No unit came from the cache, because the
-full-build run had not finished any unit the two builds share when ours
-needed it. 92 units were mapped in 68 minutes. The 93rd,
-``tdy_axi_out_refq`` (``u_axi_out.u_rd.u_refq``, 15,307 flip-flops before
-mapping), has the same unit file in both builds. The full-build job for it
-was still in ABC after more than two hours, so we stopped our own copy of
-that job and waited for the cache entry, which had not come when these notes
-were written. The layout netlist was therefore not linked, and
-``make gate-x`` and ``make gate-test`` did not run on the whole netlist.
+synthesis running at the same time. 92 units were mapped by our own jobs in
+68 minutes, because the full-build run had not finished any unit that the
+two builds share when ours needed it. The 93rd, ``tdy_axi_out_refq``
+(``u_axi_out.u_rd.u_refq``), has the same unit file in both builds. Its
+full-build job spent 20 minutes of CPU in ABC but over two hours of wall
+time on the loaded machine, so we stopped our copy of that job and took the
+unit from the cache when it came, 2 hours 15 minutes after the start.
 
 .. list-table::
    :header-rows: 1
 
    * - Part of the layout netlist
-     - Cells
+     - Standard cells
      - Flip-flops
+     - RAM macros
    * - ``g_port[0].u_port``
-     - 441,896
+     - 441,763
      - 69,935
+     - 79
    * - ``g_port[1].u_port``
-     - 441,722
+     - 441,589
      - 69,935
-   * - ``u_axi_out`` without ``tdy_axi_out_refq``
-     - 245,173
-     - 37,814
+     - 79
+   * - ``u_axi_out``
+     - 348,005
+     - 53,121
+     - 10
+   * - ``u_axi_out.u_rd.u_refq`` (part of ``u_axi_out``)
+     - 102,858
+     - 15,307
+     - 0
    * - ``g_p2p.u_p2p``
-     - 88,850
+     - 88,830
      - 17,886
+     - 0
    * - ``u_regs``
      - 13,454
      - 2,247
+     - 0
    * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst``
-     - 3,725 each
+     - 3,723 each
      - 1,331 each
-   * - Total of the 92 mapped units, every instance counted
-     - 1,238,553
-     - 200,479
+     - 0
+   * - Whole netlist (the top adds one tie cell)
+     - 1,341,088
+     - 215,786
+     - 168
 
-The 73 cell types of the 92 units matched their Liberty functions in
-the comparison that ``make gate-cells`` makes, run by hand on the
-concatenated unit netlists because the linked netlist was missing.
+The figures are the sums of the unit reports over the unit instances. The
+whole-netlist ``stat.txt`` was not written, because the machine had no
+memory left for Yosys to read the 118 MB netlist. ``make gate-cells`` passed
+on the linked netlist: its 73 cell types match their Liberty functions.
 
 Reset X checks (``make gate-x``) on instances of the layout netlist, every
 one passed:
@@ -333,12 +348,16 @@ one passed:
 
 ``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
 outputs, so the check refuses them. ``u_axi_out.u_rd`` and ``u_axi_out``
-contain ``tdy_axi_out_refq`` and were not checked. The port runs need 4.3 GB
-each, so a run on the whole netlist needs about 12 GB.
+contain ``tdy_axi_out_refq``, which came too late for them: the run on
+``u_axi_out`` was started and then stopped to leave memory to the
+``gate_smoke`` build below. The port runs need 4.3 GB each, so a run on the
+whole netlist needs about 12 GB, and ``make gate-x`` did not run on the whole
+netlist, because the machine never had that much memory free.
 
-We measured the Verilator build of the whole netlist with a stand-in for the
-missing unit, in hierarchical mode, to see its memory. The first Verilator
-run had reached 7.4 GB when the machine ran out of memory and it was killed.
+``make gate-test GATE_UNITS=all`` did not run either. Before the last unit
+came, we built the whole model with a stand-in for it, with every unit as a
+hierarchical block, to see its memory. The first Verilator run had reached
+7.4 GB when the machine ran out of memory and it was killed.
 
 Layout
 ------
