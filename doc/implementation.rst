@@ -359,6 +359,21 @@ came, we built the whole model with a stand-in for it, with every unit as a
 hierarchical block, to see its memory. The first Verilator run had reached
 7.4 GB when the machine ran out of memory and it was killed.
 
+Instead, ``make gate-test`` ran with the largest list of units that can be
+at gate level while the rest stays RTL: the 33 units that are the only unit
+of their module, with every unit below them. They hold 615,351 cells and
+105,736 flip-flops of the layout netlist in both ports, among them
+``tdy_axi_out_wpack`` and ``tdy_axi_out_wr`` (outbound writes), ``tdy_tag``,
+``tdy_rxq``, ``tdy_ord_rx``, ``tdy_cpl`` and the ``tdy_inb_wr`` units
+(outbound read completions and inbound DMA writes), ``tdy_regs`` and
+``tdy_axi_mst``. The model took
+32.5 minutes to build (8 minutes of CPU to verilate, 5.6 GB), and
+``gate_smoke`` with seed 1 passed in 8 seconds at cycle 2324, with 175 read
+beats, 20 write responses, 84 TLPs and 37 DMA bursts checked. These are the
+figures of the RTL model of the layout build in the same shell
+(``make gate-test GATE_UNITS=``), and the run with ``tdy_ord_rx`` alone at
+gate level gave them too.
+
 Layout
 ------
 
