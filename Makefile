@@ -189,8 +189,8 @@ gate-netlist:
 
 # Cells and flip-flops of the whole netlist, every unit instance counted
 $(GATE_DIR)/synth/stat.txt: $(GATE_DIR)/synth/netlist.v
-	yosys -q -p 'read_liberty -lib $(GATE_LIBS) $(SYNTH_PLATFORM)/lib/NLDM/fake*.lib; read_verilog $<; \
-	  hierarchy -check -top tdy_rc; tee -q -o $@ stat -top tdy_rc'
+	yosys -q -p 'read_liberty -lib $(GATE_LIBS) $(SYNTH_PLATFORM)/lib/NLDM/fake*.lib; read_verilog $<' \
+	  -p 'hierarchy -check -top tdy_rc; tee -q -o $@ stat -top tdy_rc'
 
 # Verilator takes each unit with its cells written out as the logic of their
 # Liberty functions, because the cell models, one instance per cell, made a
