@@ -341,18 +341,21 @@ one passed:
    * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst`` (``tdy_axi_mst``)
      - the 10 valid and ready outputs of each
      - 3 s each
+   * - ``u_axi_out`` (``tdy_axi_out``, 17 unit netlists)
+     - the five AXI subordinate valid and ready outputs, ``o_txp_valid``,
+       ``o_np_valid``, ``o_line_free_valid``, ``o_lcfg_valid``
+     - 2.9 min, 3.3 GB
    * - ``u_axi_out.u_wr``, ``u_rret``, ``u_ar_dec``, ``u_aw_dec``,
        ``u_lcfg``, ``u_bord``, ``u_rd.u_issue``
      - 13 in all, among them ``o_s_wready`` and ``o_rvalid``
      - 73 s or less each
 
 ``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
-outputs, so the check refuses them. ``u_axi_out.u_rd`` and ``u_axi_out``
-contain ``tdy_axi_out_refq``, which came too late for them: the run on
-``u_axi_out`` was started and then stopped to leave memory to the
-``gate_smoke`` build below. The port runs need 4.3 GB each, so a run on the
-whole netlist needs about 12 GB, and ``make gate-x`` did not run on the whole
-netlist, because the machine never had that much memory free.
+outputs, so the check refuses them. The top has one tie cell and no logic of
+its own, so these runs cover every unit instance of the layout netlist and
+both ports. The whole netlist was not checked in one run: the port runs need
+4.3 GB each, so a run on the whole netlist needs about 12 GB, which the
+machine had free only in the last minutes before these notes were written.
 
 ``make gate-test GATE_UNITS=all`` did not run either. Before the last unit
 came, we built the whole model with a stand-in for it, with every unit as a
