@@ -314,8 +314,8 @@ The whole-netlist ``stat.txt`` agrees with the sums of the unit reports over
 the unit instances: 1,341,256 cells, of which 168 are RAM macros (6
 ``fakeram7_256x256``, 16 ``fakeregfile_128x64``, 122 ``fakeregfile_32x46``,
 24 ``fakeregfile_64x64``). Yosys took 3.2 minutes and 7.9 GB to read the
-118 MB netlist for it. ``make gate-cells`` passed
-on the linked netlist: its 73 cell types match their Liberty functions.
+118 MB netlist for it. ``make gate-cells`` passed on the linked netlist:
+its 73 cell types match their Liberty functions.
 
 Reset X checks (``make gate-x``) on instances of the layout netlist, every
 one passed:
