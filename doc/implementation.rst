@@ -103,19 +103,46 @@ Gate-level checks
 -----------------
 ``make gate-netlist`` runs the same split and unit jobs on the layout build
 (``PNR_PARAMS``: two ports, 4 KB replay and read-return buffers) in
-``build/gate/synth``. The netlist's top is renamed ``tdy_rc_gate`` and is
-simulated with the platform's RVT cell models
-(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT``, ``empty.v``) and the RAM
-macro models of ``rtl/macros``.
+``build/gate/synth``, and counts the cells and flip-flops of the linked
+netlist, every unit instance included, in ``stat.txt``. Every check below
+takes the unit netlists of that run, with the RAM macro models of
+``rtl/macros`` in place of the macros.
 
-- Verilator 5.052 accepts the cell models as they are, including the UDP
-  tables of the flip-flops, and ignores their specify blocks
-  (``-Wno-SPECIFYIGN``). A small testbench of ``DFFHQx4``, ``DFFHQNx1`` and
-  ``AO21x1`` against their functions passed in Verilator and in Icarus.
-- Icarus 13 reads the same files and reports that it does not support
-  ``ifnone`` with an edge-sensitive path in the flip-flops' specify blocks,
-  which it ignores. Timing checks are off, so the delayed data and clock nets
-  of the flip-flops follow their inputs.
+Icarus simulates the netlist with the platform's RVT cell models
+(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT``, ``empty.v``). Icarus 13
+reports that it does not support ``ifnone`` with an edge-sensitive path in the
+flip-flops' specify blocks, which it ignores. Timing checks are off, so the
+delayed data and clock nets of the flip-flops follow their inputs.
+
+Verilator does not take the cell models, because one module instance per
+cell is too slow to verilate at this size: ``tdy_axi_out_wpack`` alone
+(67,101 cells) had not finished after 16 minutes. Instead,
+``dv/gate/logic.tcl`` reads each unit's netlist into Yosys with the same
+Liberty files that synthesis mapped to, read with their cell functions
+(``read_liberty -ignore_miss_func``), and flattens the cells into the unit.
+Each cell becomes the gates of its Liberty function and each flip-flop an
+``always`` block. Child units and RAM macros stay instances, so the hierarchy
+and the macro models are those of the netlist. The script fails if any ASAP7
+cell is left as an instance, for example a cell without a function, and
+it removes only unused nets and the unused inverted state of the flip-flops.
+No logic is optimised or substituted.
+
+Verilator then needs about 9 KB per cell while it verilates (610 MB and
+50 seconds of CPU for the layout build's ``tdy_axi_out_wpack``, 64,575
+cells), so a model of the whole layout netlist needs about 12 GB. Its
+hierarchical mode does not lower that figure, because the first run and the
+run of every block both read every source file. Every C++ file of the model
+includes the class header that declares every net. With half the netlist at
+gate level that header is 13 MB and takes 7.7 of the 10.4 seconds of CPU that
+one file of the RTL model's split needs, so the gate-level model is split
+into files ten times larger (``--output-split 40000``).
+
+``make gate-cells`` checks that these functions are the functions of the
+cell models. For every cell type in the netlist, ``dv/gate/cellcheck.py``
+writes an Icarus testbench that drives the platform model and the Liberty
+function side by side. A combinational cell gets every input value and a
+sequential cell 256 cycles of random data, with inputs changed away from the
+clock edge, and the outputs are compared after every change, X included.
 
 ``make gate-test`` builds the top-level testbench around the netlist and runs
 ``gate_smoke`` (``dv/tests/test_gate.cpp``). The testbench is written for four
@@ -219,7 +246,8 @@ were not checked.
 
 ``make gate-test GATE_UNITS="tdy_ord_rx tdy_inb_wr tdy_inb_wr_ret"`` ran on
 the netlists of those three units from the layout build, in both ports,
-with the RTL of every other unit. They are the receive ordering and the
+with the RTL of every other unit and with the cell models, before the Liberty
+functions replaced them. They are the receive ordering and the
 inbound write path, about 45,000 cells per port (15,846, 26,034 and about
 3,600), and all of them lie on the path of the inbound DMA writes and of the
 completions of outbound reads. Netlists and RTL were those before the merge
@@ -229,16 +257,127 @@ with seeds 1, 2 and 3 at the same cycle counts as the RTL model of the
 layout build, with 175 to 239 read beats, 20 write responses and 82 to 119
 TLPs checked (and 37 DMA bursts with seed 1).
 
-The layout build's netlist (``make gate-netlist``) was started but not
-finished in this release: it was given one Yosys job beside the full-build
-run, and it was stopped with 6 of its 90 units mapped, to leave the machine
-to the other runs. So ``make gate-x`` and ``make gate-test`` have not run on
-the whole layout netlist. We measured Verilator on one large unit:
-``tdy_axi_out_wpack`` alone (67,101 cells) had not finished verilating after
-16 minutes wall time (2.6 minutes of CPU, 1.6 GB). The layout netlist has
-well over ten times as many cells, so a whole-netlist model needs hours on this
-machine, and Icarus (54 seconds and 0.64 GB to compile the same unit) is the
-better tool for the whole netlist.
+Layout netlist
+~~~~~~~~~~~~~~
+
+``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
+units for 156 unit instances and shared its unit cache with a full-build
+synthesis running at the same time. 92 units were mapped by our own jobs in
+68 minutes, because the full-build run had not finished any unit that the
+two builds share when ours needed it. The 93rd, ``tdy_axi_out_refq``
+(``u_axi_out.u_rd.u_refq``), has the same unit file in both builds. Its
+full-build job spent 20 minutes of CPU in ABC but over two hours of wall
+time on the loaded machine, so we stopped our copy of that job and took the
+unit from the cache when it came, 2 hours 15 minutes after the start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the layout netlist
+     - Standard cells
+     - Flip-flops
+     - RAM macros
+   * - ``g_port[0].u_port``
+     - 441,763
+     - 69,935
+     - 79
+   * - ``g_port[1].u_port``
+     - 441,589
+     - 69,935
+     - 79
+   * - ``u_axi_out``
+     - 348,005
+     - 53,121
+     - 10
+   * - ``u_axi_out.u_rd.u_refq`` (part of ``u_axi_out``)
+     - 102,858
+     - 15,307
+     - 0
+   * - ``g_p2p.u_p2p``
+     - 88,830
+     - 17,886
+     - 0
+   * - ``u_regs``
+     - 13,454
+     - 2,247
+     - 0
+   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst``
+     - 3,723 each
+     - 1,331 each
+     - 0
+   * - Whole netlist (the top adds one tie cell)
+     - 1,341,088
+     - 215,786
+     - 168
+
+The whole-netlist ``stat.txt`` agrees with the sums of the unit reports over
+the unit instances: 1,341,256 cells, of which 168 are RAM macros (6
+``fakeram7_256x256``, 16 ``fakeregfile_128x64``, 122 ``fakeregfile_32x46``,
+24 ``fakeregfile_64x64``). Yosys took 3.2 minutes and 7.9 GB to read the
+118 MB netlist for it. ``make gate-cells`` passed on the linked netlist:
+its 73 cell types match their Liberty functions.
+
+Reset X checks (``make gate-x``) on instances of the layout netlist, every
+one passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (unit)
+     - Control outputs checked
+     - Run time, memory
+   * - ``g_port[0].u_port`` (``tdy_port_bd3807``, 52 unit netlists)
+     - 25, among them MAC transmit valid, the link requests, INTx, the port
+       interrupt, link up, fence, containment, free tags and the AXI manager
+       and peer valid and ready outputs
+     - 7.0 min, 4.3 GB
+   * - ``g_port[1].u_port`` (``tdy_port_24ef8c``, 52 unit netlists)
+     - the same 25
+     - 7.2 min, 4.3 GB
+   * - ``g_p2p.u_p2p`` (``tdy_p2p``)
+     - transmit valid and the peer ready outputs, 6 in all
+     - 71 s, 0.8 GB
+   * - ``u_regs`` (``tdy_regs``)
+     - ``o_apb_pready``, ``o_ras_irq``
+     - 9 s
+   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst`` (``tdy_axi_mst``)
+     - the 10 valid and ready outputs of each
+     - 3 s each
+   * - ``u_axi_out`` (``tdy_axi_out``, 17 unit netlists)
+     - the five AXI subordinate valid and ready outputs, ``o_txp_valid``,
+       ``o_np_valid``, ``o_line_free_valid``, ``o_lcfg_valid``
+     - 2.9 min, 3.3 GB
+   * - ``u_axi_out.u_wr``, ``u_rret``, ``u_ar_dec``, ``u_aw_dec``,
+       ``u_lcfg``, ``u_bord``, ``u_rd.u_issue``
+     - 13 in all, among them ``o_s_wready`` and ``o_rvalid``
+     - 73 s or less each
+
+``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
+outputs, so the check refuses them. The top has one tie cell and no logic of
+its own, so these runs cover every unit instance of the layout netlist and
+both ports. The whole netlist was not checked in one run: the port runs need
+4.3 GB each, so a run on the whole netlist needs about 12 GB, which the
+machine had free only in the last minutes before these notes were written.
+
+``make gate-test GATE_UNITS=all`` did not run either. Before the last unit
+came, we built the whole model with a stand-in for it, with every unit as a
+hierarchical block, to see its memory. The first Verilator run had reached
+7.4 GB when the machine ran out of memory and it was killed.
+
+Instead, ``make gate-test`` ran with the largest list of units that can be
+at gate level while the rest stays RTL: the 33 units that are the only unit
+of their module, with every unit below them. They hold 615,351 cells and
+105,736 flip-flops of the layout netlist in both ports, among them
+``tdy_axi_out_wpack`` and ``tdy_axi_out_wr`` (outbound writes), ``tdy_tag``,
+``tdy_rxq``, ``tdy_ord_rx``, ``tdy_cpl`` and the ``tdy_inb_wr`` units
+(outbound read completions and inbound DMA writes), ``tdy_regs`` and
+``tdy_axi_mst``. The model took
+32.5 minutes to build (8 minutes of CPU to verilate, 5.6 GB), and
+``gate_smoke`` with seed 1 passed in 8 seconds at cycle 2324, with 175 read
+beats, 20 write responses, 84 TLPs and 37 DMA bursts checked. These are the
+figures of the RTL model of the layout build in the same shell
+(``make gate-test GATE_UNITS=``), and the run with ``tdy_ord_rx`` alone at
+gate level gave them too.
 
 Layout
 ------
