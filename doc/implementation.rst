@@ -242,17 +242,16 @@ better tool for the whole netlist.
 
 ``make synth SYNTH_JOBS=3`` was started on the final RTL and found 113
 distinct units for 286 unit instances. Under a load average of 25 to 45 its
-unit jobs ran slowly, and ``tdy_axi_out_refq`` was still in ABC after two
-hours of wall time (17 minutes of CPU) when this section was written, so
-that run's report is not given here.
+unit jobs ran slowly. ``tdy_axi_out_refq`` took 136 minutes of wall time,
+nearly all of it in ABC, and the run had not reached its report when this
+section was written, so that report is not given here.
 
 To time the final RTL before that report, we mapped the same unit files with
 the same script in a folder of our own, two or three jobs at a time, and
 timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
 
-- ``tdy_axi_out_refq`` was mapped with the default ABC script of Yosys in
-  place of the flow's speed script (3 minutes of ABC). It was timed in the
-  link of ``u_axi_out``, whose own ports carry the SDC's 900 ps.
+- ``tdy_axi_out_refq`` was timed with the main run's netlist of it (13,655
+  um2) in the link of ``u_axi_out``, whose own ports carry the SDC's 900 ps.
 - The block was linked with port 0 alone. Ports 1 to 3 were taken out of a
   copy of the top netlist, because the whole block needs about 6.7 GB in
   OpenSTA and 6 GB were free. The four ports differ in constants only. This
@@ -265,9 +264,9 @@ timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
      - Worst slack
      - Start point and end point
    * - ``u_axi_out.u_rd.u_refq``
-     - +674 ps
-     - ``u_share`` ``class_used_r[4][5]`` to ``u_free_fifo.count_r[7]``
-       (room check, split start, record taken)
+     - +867 ps
+     - a flip-flop of ``u_rd`` that the netlist leaves unnamed to
+       ``u_free_fifo.rptr_r[7]`` (anchor lookup, split start, record taken)
    * - ``g_port[0].u_port.u_req.u_tag.u_req``
      - +889 ps
      - ``g_p2p.u_p2p`` ``g_merge[0].u_np`` ``out_r[637]`` to ``skid_r[0]``
@@ -276,11 +275,11 @@ timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
      - +890 ps
      - the same peer read to ``txn_hdr_r[116]``
    * - ``u_axi_out.u_rd``
-     - +903 ps
-     - ``u_share`` ``class_used_r[4][5]`` to ``u_free_fifo.count_r[7]``
+     - +896 ps
+     - the same start point to ``u_free_fifo.count_r[7]``
    * - ``u_axi_out.u_rd.u_share``
-     - +922 ps
-     - ``class_used_r[4][5]`` to ``class_used_r[0][7]``
+     - +914 ps
+     - the same start point to ``class_used_r[0][7]``
    * - ``g_port[0].u_port.u_req.u_tag``
      - +936 ps
      - to ``span_r[6]``
@@ -291,13 +290,13 @@ timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
      - +1,107 ps or more
      -
 
-The lookup of a refused read's anchor reaches the same end point at +675 ps,
-and the release of an entry through the record counts at +1,831 ps. The
-other instances include ``u_room``, ``u_inb.u_rd`` with ``u_cplgen``,
-``u_issue`` and every unit of ``u_p2p``. No endpoint fails 320 MHz, so no
-RTL change was made. Ports 1 to 3 inside the block and the speed-script
-netlist of ``tdy_axi_out_refq`` were not timed. The cell, area and macro
-totals of the final RTL come from the main run's report only.
+The rows of ``u_axi_out`` come from its own link with ``u_refq``, the others
+from the port-0 link. The release of an entry through the record counts of
+``u_refq`` has +1,801 ps. The other instances include ``u_room``,
+``u_inb.u_rd`` with ``u_cplgen``, ``u_issue`` and every unit of ``u_p2p``.
+No endpoint fails 320 MHz, so no RTL change was made. Ports 1 to 3 inside
+the block were not timed. The cell, area and macro totals of the final RTL
+come from the main run's report only.
 
 Layout
 ------
