@@ -240,22 +240,28 @@ well over ten times as many cells, so a whole-netlist model needs hours on this
 machine, and Icarus (54 seconds and 0.64 GB to compile the same unit) is the
 better tool for the whole netlist.
 
-``make synth SYNTH_JOBS=3`` was started on the final RTL and found 113
-distinct units for 286 unit instances. Under a load average of 25 to 45 its
-unit jobs ran slowly. ``tdy_axi_out_refq`` took 136 minutes of wall time,
-nearly all of it in ABC, and the run had not reached its report when this
-section was written, so that report is not given here.
+``make synth SYNTH_JOBS=3`` on the final RTL found 113 distinct units for
+286 unit instances and took 157 minutes from the split to the report. 81
+units were taken from the cache, which the layout build's netlist run had
+filled with the units the two builds share. The longest and largest job was
+``tdy_axi_out_refq`` (136 minutes wall, nearly all of it in ABC, 0.34 GB).
 
-To time the final RTL before that report, we mapped the same unit files with
-the same script in a folder of our own, two or three jobs at a time, and
-timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
+.. list-table::
+   :header-rows: 1
 
-- ``tdy_axi_out_refq`` was timed with the main run's netlist of it (13,655
-  um2) in the link of ``u_axi_out``, whose own ports carry the SDC's 900 ps.
-- The block was linked with port 0 alone. Ports 1 to 3 were taken out of a
-  copy of the top netlist, because the whole block needs about 6.7 GB in
-  OpenSTA and 6 GB were free. The four ports differ in constants only. This
-  link took 3.5 GB and had ``tdy_axi_out_refq`` as a black box.
+   * - Figure
+     - Result
+   * - Cells, flip-flops, area
+     - 2,511,023 cells, 387,493 flip-flops, 483,042 um2
+   * - RAM macros
+     - 554 (16 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 244
+       ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
+   * - Setup at the slow corner, reset net ideal
+     - met on all 430,636 endpoints, worst slack +867 ps
+       (``u_axi_out.u_rd.u_refq``), WNS 0 ps, TNS 0 ps
+
+No data path fails 320 MHz, so no RTL change was needed. The worst
+instances of the report are these, with the same figures in every port:
 
 .. list-table::
    :header-rows: 1
@@ -267,36 +273,41 @@ timed links of them with OpenSTA and ``syn/tdy_rc.sdc``:
      - +867 ps
      - a flip-flop of ``u_rd`` that the netlist leaves unnamed to
        ``u_free_fifo.rptr_r[7]`` (anchor lookup, split start, record taken)
-   * - ``g_port[0].u_port.u_req.u_tag.u_req``
+   * - ``g_port[p].u_port.u_req.u_tag.u_req``
      - +889 ps
-     - ``g_p2p.u_p2p`` ``g_merge[0].u_np`` ``out_r[637]`` to ``skid_r[0]``
+     - ``g_p2p.u_p2p`` ``g_merge[p].u_np`` ``out_r[637]`` to ``skid_r[9]``
        (peer read through the room check of ``u_room`` and the NP merge)
-   * - ``g_port[0].u_port.u_req.u_tag.u_fwd``
+   * - ``g_port[p].u_port.u_req.u_tag.u_fwd``
      - +890 ps
-     - the same peer read to ``txn_hdr_r[116]``
+     - the same start point to ``txn_hdr_r[126]``
    * - ``u_axi_out.u_rd``
      - +896 ps
-     - the same start point to ``u_free_fifo.count_r[7]``
+     - the same start point as ``u_refq`` to ``u_free_fifo.count_r[7]``
    * - ``u_axi_out.u_rd.u_share``
      - +914 ps
-     - the same start point to ``class_used_r[0][7]``
-   * - ``g_port[0].u_port.u_req.u_tag``
+     - the same start point as ``u_refq`` to ``class_used_r[0][7]``
+   * - ``g_port[p].u_port.u_req.u_tag``
      - +936 ps
-     - to ``span_r[6]``
+     - the peer read to ``span_r[6]``
    * - ``u_axi_out.u_rret``
      - +1,037 ps
      - ``next_valid_r`` to ``desc_lines_r[2]``
-   * - every other instance of the port-0 link
-     - +1,107 ps or more
-     -
+   * - ``g_port[p].u_port.u_room``
+     - +1,146 ps
+     - the peer read to ``peer_r[8]``
+   * - ``g_port[p].u_port.u_inb.u_rd``
+     - +1,162 ps
+     - to the write address of the read-return buffer macros
 
-The rows of ``u_axi_out`` come from its own link with ``u_refq``, the others
-from the port-0 link. The release of an entry through the record counts of
-``u_refq`` has +1,801 ps. The other instances include ``u_room``,
-``u_inb.u_rd`` with ``u_cplgen``, ``u_issue`` and every unit of ``u_p2p``.
-No endpoint fails 320 MHz, so no RTL change was made. Ports 1 to 3 inside
-the block were not timed. The cell, area and macro totals of the final RTL
-come from the main run's report only.
+Before the report was ready, we timed the changed units from the same unit
+files, mapped with the same script in a folder of our own, two or three
+jobs at a time. We linked ``u_axi_out`` with the run's own netlist of
+``tdy_axi_out_refq`` (the SDC's 900 ps on the ports of ``u_axi_out``), and
+the block with port 0 alone, ports 1 to 3 taken out of a copy of the top
+netlist because the whole block needs about 6.7 GB in OpenSTA. These links
+gave the same worst slacks as the report for the rows from ``u_refq`` to
+``u_rret``, and the release of an entry through the record counts of
+``u_refq`` at +1,801 ps.
 
 Layout
 ------
