@@ -379,6 +379,75 @@ figures of the RTL model of the layout build in the same shell
 (``make gate-test GATE_UNITS=``), and the run with ``tdy_ord_rx`` alone at
 gate level gave them too.
 
+``make synth SYNTH_JOBS=3`` on the final RTL found 113 distinct units for
+286 unit instances and took 157 minutes from the split to the report. 81
+units were taken from the cache, which the layout build's netlist run had
+filled with the units the two builds share. The longest and largest job was
+``tdy_axi_out_refq`` (136 minutes wall, nearly all of it in ABC, 0.34 GB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells, flip-flops, area
+     - 2,511,023 cells, 387,493 flip-flops, 483,042 um2
+   * - RAM macros
+     - 554 (16 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 244
+       ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
+   * - Setup at the slow corner, reset net ideal
+     - met on all 430,636 endpoints, worst slack +867 ps
+       (``u_axi_out.u_rd.u_refq``), WNS 0 ps, TNS 0 ps
+
+No data path fails 320 MHz, so no RTL change was needed. The worst
+instances of the report are these, with the same figures in every port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack
+     - Start point and end point
+   * - ``u_axi_out.u_rd.u_refq``
+     - +867 ps
+     - a flip-flop of ``u_rd`` that the netlist leaves unnamed to
+       ``u_free_fifo.rptr_r[7]`` (anchor lookup, split start, record taken)
+   * - ``g_port[p].u_port.u_req.u_tag.u_req``
+     - +889 ps
+     - ``g_p2p.u_p2p`` ``g_merge[p].u_np`` ``out_r[637]`` to ``skid_r[9]``
+       (peer read through the room check of ``u_room`` and the NP merge)
+   * - ``g_port[p].u_port.u_req.u_tag.u_fwd``
+     - +890 ps
+     - the same start point to ``txn_hdr_r[126]``
+   * - ``u_axi_out.u_rd``
+     - +896 ps
+     - the same start point as ``u_refq`` to ``u_free_fifo.count_r[7]``
+   * - ``u_axi_out.u_rd.u_share``
+     - +914 ps
+     - the same start point as ``u_refq`` to ``class_used_r[0][7]``
+   * - ``g_port[p].u_port.u_req.u_tag``
+     - +936 ps
+     - the peer read to ``span_r[6]``
+   * - ``u_axi_out.u_rret``
+     - +1,037 ps
+     - ``next_valid_r`` to ``desc_lines_r[2]``
+   * - ``g_port[p].u_port.u_room``
+     - +1,146 ps
+     - the peer read to ``peer_r[8]``
+   * - ``g_port[p].u_port.u_inb.u_rd``
+     - +1,162 ps
+     - to the write address of the read-return buffer macros
+
+Before the report was ready, we timed the changed units from the same unit
+files, mapped with the same script in a folder of our own, two or three
+jobs at a time. We linked ``u_axi_out`` with the run's own netlist of
+``tdy_axi_out_refq`` (the SDC's 900 ps on the ports of ``u_axi_out``), and
+the block with port 0 alone, ports 1 to 3 taken out of a copy of the top
+netlist because the whole block needs about 6.7 GB in OpenSTA. These links
+gave the same worst slacks as the report for the rows from ``u_refq`` to
+``u_rret``, and the release of an entry through the record counts of
+``u_refq`` at +1,801 ps.
+
 Layout
 ------
 
