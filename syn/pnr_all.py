@@ -187,8 +187,10 @@ class Runner:
 
     def reserved_gb(self):
         total = 0.0
-        for process, estimate, _started in self.running.values():
+        for process, estimate, started in self.running.values():
             measured = tree_gb(process.pid) if process else 0.0
+            if not started and process and process.poll() is not None:
+                continue  # synthesized and waiting for memory, so it holds none
             total += max(estimate, measured)
         for pid in self.external:
             total += max(2.0, tree_gb(pid))
