@@ -265,13 +265,13 @@ class Runner:
                 del self.running[tag]
 
     def next_attempt(self):
-        """First attempts in list order, then the second attempts of units that missed or failed."""
+        """Attempts in list order, a unit's second as soon as its first has missed or failed."""
         try:
             self.units = parse_list(self.args.list)  # the list may be edited while the runner goes on
         except SystemExit as error:
             log(f"list not read again: {error}")
-        for attempt in (1, 2):
-            for unit, attempts in self.units:
+        for unit, attempts in self.units:
+            for attempt in (1, 2):
                 if attempt > len(attempts):
                     continue
                 tag = unit_tag(unit, attempt)
