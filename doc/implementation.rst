@@ -304,7 +304,8 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
 
 - A unit starts only when its memory estimate fits beside the units already
   running within ``PNR_MEMORY_GB`` (12 GB), counting the measured memory of
-  a running unit where it is larger than its estimate. A unit that does not
+  a running unit where it is larger than its estimate. A unit that has
+  synthesized and waits for memory holds none of it. A unit that does not
   fit waits until it can run alone. The detailed router takes the most
   memory, about 1 GB per 2,000 um2 of die on two cores, so the estimate is
   1 GB and the larger of 1 GB per 2,000 um2 of die and 1 GB per 3,000 cells.
@@ -315,8 +316,9 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
   and first error code in ``state.txt`` (or the kill, when the kernel ended
   it for memory) and is not run again until that file is removed. An
   attempt that runs past 180 minutes is stopped and recorded as failed.
-- The second attempt of a unit runs only when its first missed or failed,
-  after the first attempts of every other unit.
+- The second attempt of a unit runs when its first has missed or failed,
+  in the unit's place in the list, so it goes ahead of the first attempts
+  of the units below it.
 - ``make pnr-all-stop`` stops the runner and its units. The next
   ``make pnr-all`` takes every unfinished attempt up at the flow step where it
   stopped, and skips every attempt that has ended.
@@ -333,22 +335,76 @@ Only the first port is listed. The second port's instances are the same
 modules with the same parameters, apart from ``PORT``, which sets the port
 number in the configuration header and selects the own port's bridge.
 Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
-``g_mgr[1].u_mst`` is the same module with the same parameters.
+``g_mgr[1].u_mst`` is the same module with the same parameters. Where a
+parent has several instances of one module with the same parameters (the
+peer router's skid buffers, converters and merges), one of them is listed.
 
-The list puts first the units that were not changed in this release,
-with ``tdy_tag`` and ``tdy_cpl`` early among them because each takes hours
-and must run alone. The units that were changed are laid out on the merged
-RTL at the end, and the parents after their parts.
+Almost every unit is bound by its pins. With pins on M4 and M5 only, a
+unit of more than about 2,500 port bits gets a die over 100 um, whose
+detailed routing needs more memory than the shared machine has free beside
+the other runs. Some of the estimates, from the port bits of the layout
+build, are:
 
-- ``tdy_tag`` goes on from a run of ``make pnr`` at the default settings,
-  copied into ``build/pnr`` after it stopped in detailed routing.
-- ``tdy_cpl`` has one attempt in the list, at 30 % utilisation and a
-  placement density of 0.45. With its first run at 40 % it makes two.
-- ``tdy_tag`` has a second attempt at 30 % utilisation and 0.45.
-- Every other unit has a second attempt with ``PNR_PIN_LAYERS=2``, which
-  places pins on M6 and M7 as well as M4 and M5 and sizes the die for
-  twice the pins per um of edge. Most units are bound by their pins, so this
-  halves the die side and the router's memory falls with the die area.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Port bits
+     - Die, M4 and M5
+     - Estimate
+     - Die, M4 to M7
+     - Estimate
+   * - ``g_mgr[0].u_mst``
+     - 3,756
+     - 160 um
+     - 13.9 GB
+     - 82 um
+     - 4.4 GB
+   * - ``u_axi_out.u_rd``
+     - 5,554
+     - 235 um
+     - 28.7 GB
+     - 120 um
+     - 8.2 GB
+   * - ``g_port[0].u_port.u_rx.u_ord_rx``
+     - 6,717
+     - 284 um
+     - 41.3 GB
+     - 144 um
+     - 11.4 GB
+   * - ``g_port[0].u_port.u_inb.u_wr``
+     - 8,171
+     - 344 um
+     - 60.3 GB
+     - 174 um
+     - 16.2 GB
+   * - ``g_port[0].u_port.u_ctl``
+     - 12,874
+     - 540 um
+     - 147 GB
+     - 272 um
+     - 38.0 GB
+
+The list is therefore ordered to finish the most units, in these groups:
+
+- Small units with few pins: pins on M4 and M5 first, on four layers second.
+- Units past 40,000 cells after synthesis, which are recorded at once:
+  ``tdy_inb_rd`` (54,423 cells), ``tdy_ord_tx`` (63,698), ``tdy_axi_out_wr``
+  (88,909), ``tdy_p2p`` (87,075) and ``tdy_port_req`` (72,240).
+- Units bound by their pins: pins on M4 to M7 from the first attempt,
+  which cuts the die area and the router's time by about four. The second
+  attempt goes back to M4 and M5 where that die fits in 9 GB, and
+  otherwise keeps four layers at a placement density of 0.45.
+- The parts of the units past 40,000 cells. ``tdy_axi_out_wr`` has only
+  ``u_wpack`` as a part, and ``tdy_inb_rd`` only ``u_cplgen``, so most of
+  their logic is in no listed unit.
+- ``tdy_tag`` and ``tdy_cpl`` (about 36,000 cells each), which take hours
+  and must run alone. The earlier run of ``tdy_cpl`` at 40 % stopped in
+  global route (GRT-0183), so its one attempt here, at 30 % and a placement
+  density of 0.45, is its second.
+- ``tdy_ord_rx`` and ``tdy_inb_wr``, whose dies need 11 and 16 GB even with
+  four pin layers.
+- The parents, whole where they stay within 40,000 cells.
 
 Results
 ~~~~~~~
