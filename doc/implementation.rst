@@ -390,14 +390,16 @@ The list is therefore ordered to finish the most units, in these groups:
 - Small units with few pins: pins on M4 and M5 first, on four layers second.
 - Units past 40,000 cells after synthesis, which are recorded at once:
   ``tdy_inb_rd`` (54,423 cells), ``tdy_ord_tx`` (63,698), ``tdy_axi_out_wr``
-  (88,909), ``tdy_p2p`` (87,075) and ``tdy_port_req`` (72,240).
+  (88,909), ``tdy_p2p`` (87,075), ``tdy_port_req`` (72,240) and
+  ``tdy_axi_out_wpack`` (63,716).
 - Units bound by their pins: pins on M4 to M7 from the first attempt,
   which cuts the die area and the router's time by about four. The second
   attempt goes back to M4 and M5 where that die fits in 9 GB, and
   otherwise keeps four layers at a placement density of 0.45.
-- The parts of the units past 40,000 cells. ``tdy_axi_out_wr`` has only
-  ``u_wpack`` as a part, and ``tdy_inb_rd`` only ``u_cplgen``, so most of
-  their logic is in no listed unit.
+- The parts of the units past 40,000 cells. ``tdy_inb_rd`` has only
+  ``u_cplgen`` as a part, so most of its logic is in no listed unit.
+  The only part of ``tdy_axi_out_wr`` is ``u_wpack``, which is itself past
+  40,000 cells, so the outbound write path has no unit that can be laid out.
 - ``tdy_tag`` and ``tdy_cpl`` (about 36,000 cells each), which take hours
   and must run alone. The earlier run of ``tdy_cpl`` at 40 % stopped in
   global route (GRT-0183), so its one attempt here, at 30 % and a placement
