@@ -204,7 +204,7 @@ class Runner:
         """Waits until the unit fits in the budget beside the units already running."""
         while not self.stopping:
             with self.lock:
-                others = self.reserved_gb() - self.running[tag][1]
+                others = self.reserved_gb()  # this unit, synthesized and waiting, is not counted
                 alone = not self.external and not any(
                     started for other, (_process, _estimate, started) in self.running.items() if other != tag)
                 fits = others + estimate <= self.args.memory and available_gb() >= min(estimate, 4.0) + 1.0
