@@ -387,13 +387,14 @@ build, are:
 
 The list is therefore ordered to finish the most units, in these groups:
 
-- Small units with few pins: pins on M4 and M5 first, on four layers second.
+- Units with fewer than about 1,000 port bits: pins on M4 and M5 first, on
+  four layers second.
 - Units past 40,000 cells after synthesis, which are recorded at once:
   ``tdy_inb_rd`` (54,423 cells), ``tdy_ord_tx`` (63,698), ``tdy_axi_out_wr``
   (88,909), ``tdy_p2p`` (87,075), ``tdy_port_req`` (72,240),
   ``tdy_axi_out_wpack`` (63,716) and ``tdy_dll`` (51,528).
 - Units bound by their pins: pins on M4 to M7 from the first attempt,
-  which cuts the die area and the router's time by about four. The second
+  which cuts the die area by about four. The second
   attempt goes back to M4 and M5 where that die fits in 9 GB, and
   otherwise keeps four layers at a placement density of 0.45.
 - The parts of the units past 40,000 cells. ``tdy_inb_rd`` has only
