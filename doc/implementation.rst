@@ -398,7 +398,7 @@ The list is therefore ordered to finish the most units, in these groups:
   attempt goes back to M4 and M5 where that die fits in 9 GB, and
   otherwise keeps four layers at a placement density of 0.45.
 - The parts of the units past 40,000 cells. ``tdy_inb_rd`` has only
-  ``u_cplgen`` as a part, so most of its logic is in no listed unit.
+  ``u_cplgen`` as a part, so its own logic is in no listed unit.
   The only part of ``tdy_axi_out_wr`` is ``u_wpack``, which is itself past
   40,000 cells, so the outbound write path has no unit that can be laid out.
 - ``tdy_tag`` and ``tdy_cpl`` (about 36,000 cells each), which take hours
@@ -412,18 +412,29 @@ The list is therefore ordered to finish the most units, in these groups:
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-all`` on the RTL at the start of
-this release, before the split of the read tracker, the inbound files and
-the receive queue was merged, read with ``make pnr-report``. Units that
-start after that merge are synthesized from the merged RTL. Times are WC
-and BC worst slack after routing, with extracted parasitics, in ps. Cells and area are those of the
-routed unit, buffers and tie cells included.
+The figures below come from one ``make pnr-all`` run on the RTL of this
+release, started at 08:18 UTC with two runs of two cores each and a budget
+of 9 GB, and read with ``make pnr-report`` at 11:07 UTC while the run went
+on. The third run was added at 08:28 (``PNR_RUNS=3``), when 15 GB were free
+beside the synthesis jobs. The runner was restarted twice more before
+09:00 to take up changes to ``syn/pnr_all.py``, and every unit went on from
+the flow step where it had stopped. The last change, which stops a waiting
+unit from subtracting its own reserve, was made at 10:55 and takes effect
+at the runner's next start. The runs shared cores
+2 to 7 with synthesis, gate-level and simulation runs at a load of 25 to 35,
+so a unit had about one core.
+
+Times are WC and BC worst slack after routing, with extracted parasitics,
+in ps. Cells and area are those of the routed unit, buffers and tie cells
+included. Every unit in the table has every net routed and no antenna
+violation.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Module
+     - Attempt
      - Cells
      - Area (um2)
      - Util.
@@ -436,6 +447,7 @@ routed unit, buffers and tie cells included.
      - Result
    * - ``g_port[0].u_port.u_ctl.u_dpc``
      - ``tdy_dpc``
+     - 1
      - 234
      - 17.9
      - 9.3 %
@@ -448,59 +460,103 @@ routed unit, buffers and tie cells included.
      - met
    * - ``g_port[0].u_port.u_ctl.u_err``
      - ``tdy_err``
-     - 6,656
-     - 654.4
-     - 6.2 %
-     - +946.6
-     - +65.8
-     - +1,588.7
-     - +43.4
+     - 2
+     - 5,657
+     - 618.3
+     - 23.0 %
+     - +894.5
+     - +60.6
+     - +1,573.1
+     - +45.9
      - 0
-     - 0.641
+     - 0.576
+     - met
+   * - ``u_axi_out.u_lcfg``
+     - ``tdy_axi_out_lcfg``
+     - 1
+     - 847
+     - 82.9
+     - 43.2 %
+     - +1,019.3
+     - +76.9
+     - +1,177.6
+     - +52.1
+     - 0
+     - 0.145
+     - met
+   * - ``g_port[0].u_port.u_ctl.u_cfg``
+     - ``tdy_cfg``
+     - 1
+     - 2,692
+     - 330.1
+     - 45.8 %
+     - +792.6
+     - +78.8
+     - +1,064.4
+     - +49.6
+     - 0
+     - 0.334
      - met
 
-Both units have every net routed and no antenna violation. Their
-utilisation is low because their dies are sized for their pins (332 and
-2,468 port bits).
+``tdy_err`` has the figures of its second attempt, with pins on M4 to M7
+on a 56 um die. Its first attempt, with pins on M4 and M5 on a 107 um die,
+was killed by the kernel for memory in its first detailed routing
+iteration at 5.6 GB (estimate 6.7 GB), when two Icarus compiles of another
+run held 7.5 GB of the machine.
 
-Units not laid out yet, with the reason:
+The detailed router's peak memory was close to the estimates: 1.2 GB for
+``tdy_dpc`` and ``tdy_axi_out_lcfg`` (estimate 1.2 GB), 1.8 GB for
+``tdy_cfg`` (1.7 GB) and 2.9 GB for the second attempt of ``tdy_err``
+(2.6 GB). Detailed routing took 2 to 58 minutes per unit.
 
-- ``g_mgr[0].u_mst`` (``tdy_axi_mst``, 4,342 cells, 3,437 port bits) was
-  killed by the kernel for memory in its second detailed routing pass, at
-  10.2 GB after 46 minutes, with 1,973 violations left by the first pass.
-  Its die of 148 um is sized for its pins. Its second attempt is queued
-  behind the first attempts of the other units.
-- ``g_port[0].u_port.u_req.u_tag`` (``tdy_tag``, 35,692 cells) went
-  through global route on its first run. The detailed router was then
-  killed by the kernel for memory at 8.3 GB, 20 % into its first pass, on a
-  machine shared with simulation builds. The list takes it up from
-  detailed routing when it can run alone.
-- ``g_port[0].u_port.u_req.u_cpl`` (``tdy_cpl``, 36,239 cells, 24
-  ``fakeregfile_32x46``) stopped in global route on its first run at 40 %
-  (GRT-0183, heap underflow during 3D maze routing, after CTS had left 91
-  hold endpoints to repair). Its second and last attempt, at 30 %
-  utilisation and a placement density of 0.45, waits in the list for the
-  memory to run alone.
-- Every other unit of ``syn/pnr_units.txt`` has not been started. The
-  parents at the end of the list are laid out whole only where they stay
-  within 40,000 cells, and otherwise by the parts listed above them.
+Units not finished at 11:07 UTC, with their state:
 
-A trial of ``PNR_PIN_LAYERS=2`` on ``u_axi_out.u_lcfg``
-(``tdy_axi_out_lcfg``, merged RTL, ``make pnr`` into ``build/pnr_try``)
-placed its 330 pins on all four layers and met every target: 839 cells,
-82.2 um2, 50.2 % utilisation on a 17 um die, setup +981.1 ps and hold
-+77.8 ps at WC, setup +1,152.3 ps and hold +52.2 ps at BC, no DRC or
-antenna violation, every net routed, 0.141 mW. It is not a figure of the
-list, whose first attempt of that unit keeps the pins on M4 and M5.
+- ``g_port[0].u_port.u_dll.u_peer`` (``tdy_dll_peer``, 14,004 cells after
+  synthesis, 73 um die) was in detailed routing after 57 minutes, with
+  2,460 violations in its second optimization iteration, at 4.9 GB.
+- ``g_port[0].u_port.u_dll.u_rx`` (``tdy_dll_rx``, 10,371 cells) had just
+  started detailed routing. Its router was held there until that of
+  ``u_peer`` ends, because the two together would have left the machine
+  with about 1 GB free beside the other runs.
+- ``u_axi_out.u_bord`` (``tdy_axi_out_bord``, 14,648 cells, estimate
+  5.9 GB) was waiting for memory beside the two units above.
+- The units past 40,000 cells had been synthesized but not yet recorded by
+  the runner, which reaches them after ``u_room`` and ``u_dllp_crc``. None
+  of them is laid out. ``make pnr-report`` shows them as stopped, with
+  their cells after synthesis.
+- These units had been synthesized ahead and wait for their turn (shown
+  as stopped as well), with
+  their cells after synthesis: ``tdy_tx_merge`` (``u_txn_merge`` and
+  ``u_txc_merge`` 2,192, ``u_txp_merge`` 3,015), ``tdy_dll_tx`` (24,790),
+  ``tdy_axi_out_dec`` (``u_aw_dec`` 7,302, ``u_ar_dec`` 7,619),
+  ``tdy_regs`` (13,118), ``tdy_axi_mst`` (4,342), ``tdy_inb_chk``
+  (17,424), ``tdy_axi_out_rret`` (18,919), ``tdy_ord_rx`` (15,764) and
+  ``tdy_inb_wr`` (29,525).
+- Every other unit of the list had not started: ``u_room``,
+  ``u_dllp_crc``, ``u_ecrc_gen``, ``u_msg``, ``u_axi_out.u_rd``,
+  ``u_rxq``, ``u_cplgen``, the parts of ``tdy_ord_tx`` and ``tdy_p2p``,
+  ``tdy_tag``, ``tdy_cpl`` and the parents.
+
+The runner was left going, so later units may finish after these figures
+were taken. Every unit that finished met its targets, so no miss has a
+best figure to record yet.
 
 Known limits
 ~~~~~~~~~~~~
 
-- Most units have far more pins than logic. With pins on M4 and M5 only,
-  their dies are sized at 6 pins per um of edge, so the detailed router
-  spends its time and memory on empty area (about 1 GB per 2,000 um2).
-  Only their second attempts place pins on M6 and M7 as well.
-- On a machine shared with simulation builds, the detailed router of one
-  large unit can take most of the free memory. The runner checks the free
-  memory only before a unit starts, and a unit killed later is recorded
-  as failed with the step and the kill.
+- On this machine, shared with synthesis and simulation runs, the layout
+  list does not finish in one working day. A unit of a few thousand cells
+  takes 30 to 80 minutes, most of it in detailed routing, and ``tdy_tag``
+  and ``tdy_cpl`` are expected to take hours each, alone.
+- The runner checks the free memory only before a unit starts. A unit
+  killed later, when other runs grow, is recorded as failed with the step
+  and the kill, and the kernel may end a process of another run instead.
+- A unit waiting for memory holds one of the ``PNR_RUNS`` runs, so a large
+  unit can leave a run idle until the units beside it end.
+- ``tdy_inb_rd`` has only ``u_cplgen`` as a part, and the only part of
+  ``tdy_axi_out_wr``, ``tdy_axi_out_wpack``, is itself past 40,000 cells.
+  Their own logic is in no unit that can be laid out until the RTL is
+  split further.
+- ``tdy_ord_rx`` and ``tdy_inb_wr`` need 11 and 16 GB for their dies even
+  with four pin layers, and the parents are larger still. On this machine
+  they can run only alone, if at all.
