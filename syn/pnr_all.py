@@ -187,8 +187,10 @@ class Runner:
 
     def reserved_gb(self):
         total = 0.0
-        for process, estimate, _started in self.running.values():
+        for process, estimate, started in self.running.values():
             measured = tree_gb(process.pid) if process else 0.0
+            if not started and process and process.poll() is not None:
+                continue  # synthesized and waiting for memory, so it holds none
             total += max(estimate, measured)
         for pid in self.external:
             total += max(2.0, tree_gb(pid))
@@ -202,7 +204,7 @@ class Runner:
         """Waits until the unit fits in the budget beside the units already running."""
         while not self.stopping:
             with self.lock:
-                others = self.reserved_gb() - self.running[tag][1]
+                others = self.reserved_gb()  # this unit, synthesized and waiting, is not counted
                 alone = not self.external and not any(
                     started for other, (_process, _estimate, started) in self.running.items() if other != tag)
                 fits = others + estimate <= self.args.memory and available_gb() >= min(estimate, 4.0) + 1.0
@@ -263,13 +265,13 @@ class Runner:
                 del self.running[tag]
 
     def next_attempt(self):
-        """First attempts in list order, then the second attempts of units that missed or failed."""
+        """Attempts in list order, a unit's second as soon as its first has missed or failed."""
         try:
             self.units = parse_list(self.args.list)  # the list may be edited while the runner goes on
         except SystemExit as error:
             log(f"list not read again: {error}")
-        for attempt in (1, 2):
-            for unit, attempts in self.units:
+        for unit, attempts in self.units:
+            for attempt in (1, 2):
                 if attempt > len(attempts):
                     continue
                 tag = unit_tag(unit, attempt)
