@@ -26,7 +26,10 @@ does.
   because their runs are long.
 * The mutant runs start when the unit tests have passed and run in parallel.
   A mutant rebuilds only the model of its unit test that contains the mutated
-  file, with one variant and one seed, at ``-O0`` and without coverage.
+  file, with one variant and one seed, without coverage. Mutant models keep
+  the compiler's default optimisation, because a mutant that hangs its test
+  runs to the 20 million cycles of the cycle watchdog, and at ``-O0`` that can
+  take longer than the 20-minute limit of a row.
 * When ccache is installed (``.ci/run`` installs it), Verilator compiles
   through it, with the cache in the build folder. The first mutant of a unit
   fills it, and the later ones recompile only the C++ files that their

@@ -270,8 +270,10 @@ def run_unit(row, workdir, build_jobs, full):
     # Only the models that contain the mutated file are built. The build folder
     # mirrors the unit test's own, so the compiler cache sees the same relative paths.
     # Mutant models carry no coverage, which would only slow their compile.
+    # They keep the compiler's default optimisation: a mutant that hangs its
+    # test runs to the cycle watchdog, which at -O0 can outlast TIMEOUT_S.
     env = dict(os.environ, BUILD_DIR=os.path.join(os.path.abspath(workdir), "build", "unit", row["test"]),
-               JOBS=build_jobs, MUTATED=row["file"], UNIT_VFLAGS="", UNIT_COV="")
+               JOBS=build_jobs, MUTATED=row["file"], UNIT_VFLAGS="", UNIT_COV="", UNIT_OPT="")
     if not full:
         env["SEEDS"] = "1"
         if FIRST_VARIANT.get(row["test"]):
