@@ -355,9 +355,13 @@ one passed:
 ``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
 outputs, so the check refuses them. The top has one tie cell and no logic of
 its own, so these runs cover every unit instance of the layout netlist and
-both ports. The whole netlist was not checked in one run: the port runs need
-4.3 GB each, so a run on the whole netlist needs about 12 GB, which the
-machine had free only in the last minutes before these notes were written.
+both ports.
+
+``make gate-x`` on the whole netlist (``GATE_X_UNIT`` empty, 93 unit
+netlists) then passed in one run of 15 minutes: the 17 control outputs of
+the top (AXI valid and ready of every port, ``o_apb_pready``,
+``o_mac_tx_valid``, the link-control outputs, ``o_ras_irq`` and ``o_intx``)
+are known for the 512 cycles after reset.
 
 ``make gate-test GATE_UNITS=all`` did not run either. Before the last unit
 came, we built the whole model with a stand-in for it, with every unit as a
