@@ -126,13 +126,14 @@ runs the test command, `make ci`.
 | `make formal` | SymbiYosys proofs of tag exclusivity, the containment fence and the ordering rules |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against their tests |
 | `make coverage` | merges the counters of the test runs and checks lines, branches and cover points per unit against `dv/cover/exclusions.txt` |
-| `make regress SEEDS=N` | every top-level test on seeds 1 to N on both builds, with a command that repeats each failing run (outside CI) |
+| `make regress SEEDS=N` | every top-level test on seeds 1 to N (or `SEED_FIRST` to N) on both builds, with a command that repeats each failing run (outside CI) |
 | `make mutants-top` | the first mutant row of every unit against the top-level suite (outside CI) |
 | `make model` | the rumur models of the replay protocol (outside CI) |
 | `make flops` | flop bits of the full build per module and instance (outside CI) |
 | `make synth` | synthesis of the full build unit by unit with the ASAP7 cells and RAM macros, timed with OpenSTA at the slow corner (outside CI) |
 | `make pnr-all`, `make pnr-report` | every unit of the two-port layout build through the stock OpenROAD flow in the background, resuming where it stopped, and the table of results (outside CI) |
-| `make gate-x`, `make gate-test` | reset X check of a synthesized unit in Icarus, and the top-level smoke test with listed units at gate level (outside CI) |
+| `make gate-netlist`, `make gate-cells` | the layout build's netlist from the same per-unit synthesis, and a check of the cell functions used for simulation against the ASAP7 cell models (outside CI) |
+| `make gate-x`, `make gate-test` | reset X check of a synthesized unit instance, or of the whole netlist, in Icarus, and the top-level smoke test with listed units (or all) at gate level (outside CI) |
 
 `doc/verification.rst` describes the CI run, the mutants and the proofs,
 `doc/testbench.rst` the test plan, the cover points and the coverage rules,
@@ -165,15 +166,16 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,624 lines and 98.6 % of 2,399 branches in all; 3 exclusions; 267 of 413 cover points hit, 16 unreachable and 130 listed as not yet reached | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 104 killed, 8 proved equivalent with eqy, 2 waived, 3 surviving and 6 not run to the end before this release (listed in `MUTANTS_OPEN`) | `make mutants`, rows run one by one with `scripts/mutants.py run --ids` |
-| Mutant rows of each unit against the top-level suite | none given | 3 rows run, 3 killed; the other 14 not run | `make mutants-top` |
-| Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 7 complete and part of seed 8 (1,345 of 7,360 runs); the harness self-tests failed on every seed but 1 and `p2p_source_dpc` on seed 3, both testbench faults, now fixed (self-tests pass seeds 1 to 20 on both builds, `p2p_source_dpc` seeds 1 to 18); nothing else failed | `make regress SEEDS=20` (stopped), then the named tests by hand |
-| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires), RTL before this release's read-tracker, read-depth and receive-buffer changes | no negative setup slack | met: worst +1,082 ps (`u_axi_out.u_rret`), 395,158 endpoints, 2,335,358 cells, 398,531 um2, 334 RAM macros | `make synth` |
-| Reset X check of synthesized units in Icarus (one full-build port, `u_axi_out`, `u_regs`, `g_mgr[0].u_mst`, `g_p2p.u_p2p`) | every control output known after reset | holds | `make gate-x` |
-| Top-level smoke test with `tdy_ord_rx`, `tdy_inb_wr` and `tdy_inb_wr_ret` of both ports at gate level | passes | passes, seeds 1 to 3, cycle counts equal to the RTL model | `make gate-test` |
-| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC) and `tdy_err` (6,656 cells, +946.6 / +65.8 ps at WC) met; no other unit finished | `make pnr-all`, `make pnr-report` |
-| Flop bits of the full build after `proc` and memory mapping | none given | 385,846 before the completion-region room and the refusal queue; the room adds about 3,000 | `make flops` |
-| Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not met: with synthesis, layout and mutant runs beside it (load about 25 on 8 cores), the two coverage models took 33 minutes and the tests and the coverage step ended after 55 minutes; the 2-core time is not measured | `bash .ci/run` |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 112 killed, 10 proved equivalent (9 with eqy, 1 with an sby proof under stated input assumptions), 1 waived; every row run on its own with `scripts/mutants.py run --ids` | `make mutants` (the CI step) |
+| Mutant rows of each unit against the top-level suite | none given | not measured: the first of 19 rows was stopped before its top-level model finished compiling | `make mutants-top` |
+| Seeded regression, every top-level test on both builds | every run passes | seeds 9 to 13 on this release's RTL: 920 runs, all passed; seeds 1 to 7 passed on the RTL before the read-tracker, read-depth and receive-buffer changes (1,345 runs, after two testbench fixes); seed 8 and seeds 14 to 20 not run to the end on this RTL | `make regress SEED_FIRST=9 SEEDS=20` (stopped) |
+| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`) | `make synth` |
+| Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
+| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
+| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
+| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
+| Flop bits of the full build after `proc` and memory mapping | none given | 404,220 (`tdy_axi_out_refq` 10,905 of them) | `make flops` |
+| Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not met. On 2 cores (`taskset -c 0,1`, nproc 2) a run reached the mutant step after 54 minutes (top-level models 19, unit tests 23, formal and top-level tests 7, trace checks 6) and then ran 0.85 mutant rows a minute, so the whole run needs about 200 minutes; it was stopped at 87 minutes with 28 of 123 rows done. On 6 cores this release's tree finished everything but the mutants in 18 minutes, with the coverage step passing on its data; its mutant step had not ended when this table was written. The 8-core time was not measured for this release | `bash .ci/run` under `taskset` |
 
 ## Known issues
 
@@ -181,24 +183,24 @@ One line and its reason each: missing or unrun steps, missed or unmeasured
 targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
-- Mutant rows 101, 122 and 124 survive and rows 106, 107 and 129 to 132 were not run to the end before this release; they run in every `make mutants` and are reported without failing it (`MUTANTS_OPEN` in the Makefile). Row 101 looks equivalent for every legal beat stream but needs a proof under input assumptions, and rows 122 and 124 name top-level tests (`p2p_rd`, `dma_random`) that do not exercise their lines.
-- `make mutants-top` ran 3 of its 17 rows, because of machine load.
-- `make regress SEEDS=20` was stopped after seeds 1 to 7 and part of 8 on the RTL before the last testbench fixes; seeds 9 to 20 have not run.
-- `make synth` was not repeated on this release's RTL: the read-tracker refusal queue, the 128-read inbound path with its 64 KB buffer and the completion-region room are not timed, and the mapped RAM macro count of the 64 KB buffers is not in the synthesis figures.
-- Layout: only `tdy_dpc` and `tdy_err` (and `tdy_axi_out_lcfg` in a trial) are laid out; detailed routing on the shared machine took 30 to 60 minutes and 5 to 13 GB per unit, so `make pnr-all` runs one or two units at a time and most units have not started.
-- Layout: `tdy_axi_mst` was killed for memory in detailed routing (die sized for 3,437 pins on two layers), and `tdy_cpl`'s second attempt (30 %, density 0.45) and the resumed `tdy_tag` had not finished.
-- Gate level: the layout build's netlist was not finished, so the reset X check ran on full-build instances only (one port, the AXI units, the registers, the peer router) and `gate_smoke` with three units per port at gate level; Verilator did not finish a 67,000-cell unit in 16 minutes, so the whole netlist needs Icarus.
+- `make mutants-top` has not run: a full top-level model took over two hours to compile beside this release's synthesis, layout and regression runs, and its first row was stopped before it reported.
+- `make regress SEEDS=20`: seed 8 and seeds 14 to 20 have not run to the end on this release's RTL, and seeds 1 to 7 ran on the RTL before the last read-tracker, read-depth and receive-buffer changes; one seed of both builds took 25 to 35 minutes beside the synthesis and layout runs.
+- Layout: only `tdy_dpc`, `tdy_axi_out_lcfg`, `tdy_cfg` and `tdy_err` are laid out. Detailed routing took up to 80 minutes and 6 GB per unit on the shared machine, and `tdy_err`'s first attempt was killed for memory, so most units of `syn/pnr_units.txt` have not started.
+- Layout: seven units are past 40,000 cells after synthesis and are listed by their parts, but `tdy_inb_rd`'s only listed part is its completion generator and `tdy_axi_out_wr`'s only part (`tdy_axi_out_wpack`, 63,716 cells) is itself past 40,000, so these two need a further RTL split before all their logic can be laid out.
+- Gate level: the smoke test has not run with the whole netlist at gate level, because Verilator needs about 12 GB for it and the shared machine did not have that free; it passes with the 33 units that have modules of their own (615,351 of 1,341,088 cells) at gate level.
+- `make synth` took 157 minutes under a load of 25 to 45 on 8 cores, not about an hour: `tdy_axi_out_refq` alone spent 136 minutes in ABC, and 81 of the 113 units came from the cache of earlier runs of the same RTL.
 - Toggle coverage is not in CI and its cost is not measured.
 - 130 cover points are listed as gaps that the top-level tests do not reach yet (most are hit on some ports only, or need a TLP kind no test sends), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time: the one measured `bash .ci/run` ran beside other jobs (load about 25 on 8 cores) and passed tests and coverage after 55 minutes, against 30 minutes on 8 cores; the 2-core time is not measured, and the coverage models, 123 mutant rows and four top-level mutant builds make it likely to exceed 120 minutes on 2 cores.
+- CI time: the mutant step is the part that overruns. On 2 cores its 123 rows take about 145 minutes, so the run needs about 200 minutes against the 120-minute limit; on 8 cores the last CI run took 33 minutes against 30. Compiling unit models at `-O0` halved the unit step, but mutant models keep the default optimisation, because a mutant that hangs its test runs to the 20-million-cycle watchdog (row 15 outlasted the 20-minute row limit at `-O0`).
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
+- A TLP whose STP length is two DWs longer than the DWs received, with its end on a full beat, is checked against the ECRC digest left from the TLP before it, so it is logged as an ECRC error or as malformed depending on that TLP (mutant row 101 is proved equivalent only for beat streams whose length agrees).
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
 - A read burst within its port's share that lacks shared tracker entries waits at the splitter, and AR waits behind it for every port for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for entries.
 - At most 256 refused reads wait outside the tracker; past that they take entries of the class of reads without a TLP, and once those are full AR waits until the earliest held read of their IDs ends, at the latest at that port's completion timeout.
