@@ -194,7 +194,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time: the mutant step is the part that overruns. On 2 cores its 123 rows take about 145 minutes, so the run needs about 200 minutes against the 120-minute limit; on 8 cores the last CI run took 33 minutes against 30. Compiling unit models at `-O0` halved the unit step, but mutant models keep the default optimisation, because a mutant that hangs its test runs to the 20-million-cycle watchdog (row 15 outlasted the 20-minute row limit at `-O0`).
+- CI time: the mutant step is the part that overruns. On 2 cores its 123 rows take about 145 minutes, so the run needs about 200 minutes against the 120-minute limit; on 8 cores the last CI run took 33 minutes against 30. Compiling unit models at `-O0` halves each model's compile (`axi_out` 8.3 to 4.2 minutes on the loaded machine), but slower runs such as `msg`'s keep the 2-core unit step at 23 minutes (26 before), and mutant models keep the default optimisation, because a mutant that hangs its test runs to the 20-million-cycle watchdog (row 15 outlasted the 20-minute row limit at `-O0`).
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
