@@ -521,13 +521,17 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
   fit waits until it can run alone. The detailed router takes the most
   memory, about 1 GB per 2,000 um2 of die on two cores, so the estimate is
   1 GB and the larger of 1 GB per 2,000 um2 of die and 1 GB per 3,000 cells.
-- A unit of more than 40,000 cells after synthesis is not laid out. It is
+- A unit of more than 65,000 cells after synthesis is not laid out. It is
   recorded as failed at the size step and laid out by its submodules, which
-  the list names.
+  the list names. The 40,000-cell figure of the flow decides only whether
+  the whole block is laid out at once. A unit of about 60,000 cells routes
+  in about 18 GB when it runs alone, and a unit whose estimate exceeds the
+  budget runs only alone and only once that much memory is free.
 - An attempt ends met, missed or failed. A failed attempt records its step
   and first error code in ``state.txt`` (or the kill, when the kernel ended
   it for memory) and is not run again until that file is removed. An
-  attempt that runs past 180 minutes is stopped and recorded as failed.
+  attempt that runs past 180 minutes, or the ``RUN_MINUTES`` of its list
+  line, is stopped and recorded as failed.
 - The second attempt of a unit runs when its first has missed or failed,
   in the unit's place in the list, so it goes ahead of the first attempts
   of the units below it.
@@ -601,25 +605,33 @@ The list is therefore ordered to finish the most units, in these groups:
 
 - Units with fewer than about 1,000 port bits: pins on M4 and M5 first, on
   four layers second.
-- Units past 40,000 cells after synthesis, which are recorded at once:
-  ``tdy_inb_rd`` (54,423 cells), ``tdy_ord_tx`` (63,698), ``tdy_axi_out_wr``
-  (88,909), ``tdy_p2p`` (87,075), ``tdy_port_req`` (72,240),
-  ``tdy_axi_out_wpack`` (63,716) and ``tdy_dll`` (51,528).
 - Units bound by their pins: pins on M4 to M7 from the first attempt,
   which cuts the die area by about four. The second
   attempt goes back to M4 and M5 where that die fits in 9 GB, and
   otherwise keeps four layers at a placement density of 0.45.
-- The parts of the units past 40,000 cells. ``tdy_inb_rd`` has only
-  ``u_cplgen`` as a part, so its own logic is in no listed unit.
-  The only part of ``tdy_axi_out_wr`` is ``u_wpack``, which is itself past
-  40,000 cells, so the outbound write path has no unit that can be laid out.
+- The parts of the large units and of the units past 65,000 cells.
 - ``tdy_tag`` and ``tdy_cpl`` (about 36,000 cells each), which take hours
   and must run alone. The earlier run of ``tdy_cpl`` at 40 % stopped in
   global route (GRT-0183), so its one attempt here, at 30 % and a placement
   density of 0.45, is its second.
 - ``tdy_ord_rx`` and ``tdy_inb_wr``, whose dies need 11 and 16 GB even with
   four pin layers.
-- The parents, whole where they stay within 40,000 cells.
+- The units of 50,000 to 65,000 cells after synthesis, whole and alone with
+  ten hours each: ``tdy_dll`` (51,528 cells), ``tdy_inb_rd`` (54,423),
+  ``tdy_ord_tx`` (63,698) and ``tdy_axi_out_wpack`` (63,716).
+- Units past 65,000 cells, which are recorded at once: ``tdy_axi_out_wr``
+  (88,909), ``tdy_p2p`` (87,075) and ``tdy_port_req`` (72,240).
+- The parents, whole where they stay within 65,000 cells.
+
+A parent past 65,000 cells is laid out through its children. These parents
+are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p`` and ``tdy_axi_out_wr`` (and,
+where they pass the limit when they are reached, ``tdy_port_ctl``,
+``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). None of
+them is only instances and wires. Their own logic (the glue of
+``tdy_port_req`` and ``tdy_inb`` is one or two gates, while
+``tdy_axi_out_wr`` has its command, write data and non-posted queues and
+their control beside ``u_wpack``, about 25,000 cells) is in no laid out unit
+until it moves into a child of its own.
 
 Results
 ~~~~~~~
@@ -765,10 +777,8 @@ Known limits
   and the kill, and the kernel may end a process of another run instead.
 - A unit waiting for memory holds one of the ``PNR_RUNS`` runs, so a large
   unit can leave a run idle until the units beside it end.
-- ``tdy_inb_rd`` has only ``u_cplgen`` as a part, and the only part of
-  ``tdy_axi_out_wr``, ``tdy_axi_out_wpack``, is itself past 40,000 cells.
-  Their own logic is in no unit that can be laid out until the RTL is
-  split further.
+- The own logic of the parents laid out through their children is in no
+  laid out unit (see Units above).
 - ``tdy_ord_rx`` and ``tdy_inb_wr`` need 11 and 16 GB for their dies even
   with four pin layers, and the parents are larger still. On this machine
   they can run only alone, if at all.

@@ -9,7 +9,10 @@ import sys
 import threading
 import time
 
-CELL_LIMIT = 40000  # units past this are laid out by their submodules
+# A unit of about 60,000 cells routes in about 18 GB when it runs alone, so
+# a larger unit is laid out by its submodules. The 40,000-cell figure of the
+# flow decides only whether the whole block is laid out at once.
+CELL_LIMIT = 65000
 POLL_SECONDS = 20
 
 
@@ -165,7 +168,9 @@ class Runner:
 
     def command(self, target, unit, attempt, settings):
         tag = unit_tag(unit, attempt)
-        # PNR_ settings are the Makefile's own (die and pins), the rest go to the flow
+        # PNR_ settings are the Makefile's own (die and pins), RUN_MINUTES is
+        # the runner's, the rest go to the flow
+        settings = [setting for setting in settings if not setting.startswith("RUN_MINUTES=")]
         own = [setting for setting in settings if setting.startswith("PNR_")]
         flow = [setting for setting in settings if not setting.startswith("PNR_")]
         return ["make", "--no-print-directory", target, f"PNR_UNIT={unit}", f"PNR_ATTEMPT={attempt}",
@@ -208,7 +213,9 @@ class Runner:
                 alone = not self.external and not any(
                     started for other, (_process, _estimate, started) in self.running.items() if other != tag)
                 fits = others + estimate <= self.args.memory and available_gb() >= min(estimate, 4.0) + 1.0
-                if fits or alone:
+                # Alone, a unit still waits for the memory that other work on
+                # the machine holds, because the kernel would end it in routing.
+                if fits or (alone and available_gb() >= min(estimate, 20.0)):
                     self.running[tag][1:] = [estimate, True]
                     return True
             time.sleep(POLL_SECONDS)
@@ -216,6 +223,7 @@ class Runner:
 
     def attempt(self, unit, attempt, settings):
         tag = unit_tag(unit, attempt)
+        minutes_limit = int(dict(setting.split("=", 1) for setting in settings).get("RUN_MINUTES", self.args.timeout))
         work = os.path.join(self.args.root, tag)
         os.makedirs(work, exist_ok=True)
         log_path = os.path.join(work, "run.log")
@@ -223,7 +231,7 @@ class Runner:
         start = time.time()
         log(f"start {unit} attempt {attempt} {' '.join(settings)}")
 
-        code = self.run(tag, self.command("pnr-synth", unit, attempt, settings), log_path, 3600)
+        code = self.run(tag, self.command("pnr-synth", unit, attempt, settings), log_path, 3 * 3600)
         if code == 0:
             try:
                 cells = synth_cells(work)
@@ -240,13 +248,13 @@ class Runner:
             if not self.wait_memory(tag, estimate):
                 return
             write_state(work, "running")
-            remaining = self.args.timeout * 60 - (time.time() - start)
+            remaining = minutes_limit * 60 - (time.time() - start)
             code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path, max(remaining, 60))
         if self.stopping:
             return
         minutes = (time.time() - start) / 60
         if code is None:
-            write_state(work, f"failed {failed_step(work, tag)} time-out after {self.args.timeout} min")
+            write_state(work, f"failed {failed_step(work, tag)} time-out after {minutes_limit} min")
         elif os.path.exists(os.path.join(work, "report.txt")):
             write_state(work, finished(work))
         else:
