@@ -30,6 +30,9 @@ TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss p2p_cpl_held_loss
 # Requests and messages from below that the block refuses or drops, and the
 # Nak that answers PM_Active_State_Request_L1
 TB_TESTS += rx_unsupported
+# Ack and Nak outside the replay window, DLLPs with a bad CRC, and completions
+# under finite completion credits returned slowly
+TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -89,6 +89,8 @@ struct Packet {
 
 Packet frame_tlp(uint16_t seq, const Bytes &tlp);
 Packet frame_dllp(const uint8_t content[4]);
+Packet seq_dllp(uint8_t type, uint16_t seq);               // Ack 00h, Nak 10h
+Packet fc_dllp(uint8_t type, uint32_t hdr, uint32_t data);  // InitFC and UpdateFC, VC0, no scale
 uint16_t stp_seq(const Bytes &frame);
 uint8_t initial_byte(int port, uint64_t offset);
 
@@ -227,6 +229,10 @@ struct Endpoint {
   bool return_credits = true;
   bool hold_np_credits = false;  // NP credits are not returned, P credits still are
   bool finite_credits = false;
+  // Completion credits are finite only with finite_cpl_credits, and go back
+  // once every cpl_update_period cycles
+  bool finite_cpl_credits = false;
+  int cpl_update_period = 64;
   FcCredits advertise[3];
   double nullify_rate = 0;
   int replay_timeout = 600;
@@ -295,10 +301,13 @@ struct Endpoint {
   uint32_t hdr_alloc[3] = {}, data_alloc[3] = {}, hdr_used[3] = {}, data_used[3] = {};
   int update_timer = 0;
   int update_count = 0;
+  int cpl_update_timer = 0;
+  int cpl_update_count = 0;
 
   // statistics
   uint64_t tlps_in = 0, tlps_dup = 0, tlps_bad = 0, tlps_nullified = 0, naks_sent = 0;
   uint64_t tlps_out = 0, bad_dllps = 0, nullified_sent = 0;
+  uint64_t credits_used_up[3] = {};  // TLPs that left no header credit or fewer than 16 data credits
   std::map<uint16_t, int> tags_open;  // completions still queued per tag
   uint64_t digests_seen = 0, digests_bad = 0, digests_absent = 0;
   void check_digest(const Bytes &tlp);

@@ -99,6 +99,7 @@ void Endpoint::reset_link() {
   }
   peer_seen_fc2 = false;
   fc_sent_phase = 0;
+  cpl_update_timer = 0;
   // Requests that were in flight will never complete on this link.
   tl_out.clear();
   tags_open.clear();
@@ -110,13 +111,13 @@ void Endpoint::link_up() {
   fc_timer = 0;
 }
 
-static Packet fc_dllp(uint8_t type, uint32_t hdr, uint32_t data) {
+Packet fc_dllp(uint8_t type, uint32_t hdr, uint32_t data) {
   uint32_t dw = (uint32_t(type) << 24) | ((hdr & 0xFF) << 14) | (data & 0xFFF);
   uint8_t content[4] = {uint8_t(dw >> 24), uint8_t(dw >> 16), uint8_t(dw >> 8), uint8_t(dw)};
   return frame_dllp(content);
 }
 
-static Packet seq_dllp(uint8_t type, uint16_t seq) {
+Packet seq_dllp(uint8_t type, uint16_t seq) {
   uint8_t content[4] = {type, 0, uint8_t((seq >> 8) & 0xF), uint8_t(seq)};
   return frame_dllp(content);
 }
@@ -130,7 +131,7 @@ void Endpoint::tick() {
       fc_timer = FC_INIT_PERIOD;
       uint8_t base = dl_state == 1 ? 0x40 : 0xC0;
       for (int t = 0; t < 3; t++) {
-        bool infinite = !finite_credits || t == FC_CPL;
+        bool infinite = t == FC_CPL ? !finite_cpl_credits : !finite_credits;
         dllp_out.push_back(fc_dllp(base + 0x10 * t, infinite ? 0 : advertise[t].hdr, infinite ? 0 : advertise[t].data));
       }
       if (dl_state == 1) fc_sent_phase = 1;
@@ -165,6 +166,16 @@ void Endpoint::tick() {
       hdr_alloc[t] = hdr;
       data_alloc[t] = data;
       dllp_out.push_back(fc_dllp(0x80 + 0x10 * t, hdr, data));
+    }
+  }
+  if (dl_state == 3 && finite_cpl_credits && return_credits && ++cpl_update_timer >= cpl_update_period) {
+    cpl_update_timer = 0;
+    bool refresh = ++cpl_update_count % 8 == 0;
+    uint32_t hdr = advertise[FC_CPL].hdr + hdr_used[FC_CPL], data = advertise[FC_CPL].data + data_used[FC_CPL];
+    if (hdr != hdr_alloc[FC_CPL] || data != data_alloc[FC_CPL] || refresh) {
+      hdr_alloc[FC_CPL] = hdr;
+      data_alloc[FC_CPL] = data;
+      dllp_out.push_back(fc_dllp(0xA0, advertise[FC_CPL].hdr ? hdr : 0, advertise[FC_CPL].data ? data : 0));
     }
   }
 }
@@ -372,6 +383,20 @@ void Endpoint::receive(const Packet &packet) {
     data_used[type] += (t.data_dws() + 3) / 4;
     if (hdr_used[type] > hdr_alloc[type] || data_used[type] > data_alloc[type])
       sim.check(false, strf("port %d: block sent past the endpoint's %s credits", port, type ? "NP" : "P"));
+  }
+
+  // a field advertised as 0 is infinite
+  if (finite_cpl_credits && type == FC_CPL) {
+    hdr_used[type]++;
+    data_used[type] += (t.data_dws() + 3) / 4;
+    bool hdr_over = advertise[type].hdr && hdr_used[type] > hdr_alloc[type];
+    bool data_over = advertise[type].data && data_used[type] > data_alloc[type];
+    if (hdr_over || data_over)
+      sim.check(false, strf("port %d: block sent past the endpoint's CPL credits (%u of %u headers, %u of %u data)", port,
+                            hdr_used[type], hdr_alloc[type], data_used[type], data_alloc[type]));
+    if ((advertise[type].hdr && hdr_used[type] == hdr_alloc[type]) ||
+        (advertise[type].data && data_alloc[type] - data_used[type] < 16))
+      credits_used_up[type]++;
   }
   handle_request(t);
 }
