@@ -280,7 +280,8 @@ include dv/coverage.mk
 test: unit tb-test trace-check enum-expected-check
 
 # Every packet of the top-level traces re-checked with cocotbext-pcie; the
-# link error test corrupts packets on purpose, so its bad CRCs are counted.
+# link error tests and bad_dllp_dropped corrupt packets on purpose, so their
+# bad CRCs are counted.
 # Tests that put no packet on the block's MAC interfaces are left out: the
 # harness self-tests, the enumeration runs without the block, and the root
 # port header test, which is served inside the block.
@@ -290,7 +291,7 @@ TB_TRACES := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$
 
 $(addsuffix .check,$(TB_TRACES)): %.check: %.result $(VENV)/.done
 	@rm -f $@
-	@case $(notdir $*) in link_err|dma_link_err|ecrc_replay) flags=--bad-crc-ok ;; dma_malformed) flags=--malformed-ok ;; ecrc_rx) flags="--bad-ecrc-ok --malformed-ok" ;; p2p_ecrc) flags=--bad-ecrc-ok ;; *) flags= ;; esac; \
+	@case $(notdir $*) in link_err|dma_link_err|ecrc_replay|bad_dllp_dropped) flags=--bad-crc-ok ;; dma_malformed) flags=--malformed-ok ;; ecrc_rx) flags="--bad-ecrc-ok --malformed-ok" ;; p2p_ecrc) flags=--bad-ecrc-ok ;; *) flags= ;; esac; \
 	if $(PYTHON) dv/scripts/check_trace.py $$flags $*.trace > $*.check.log 2>&1; then \
 	  mv $*.check.log $@; \
 	fi
