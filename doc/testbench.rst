@@ -114,6 +114,16 @@ which the Acks stop: from its arrival until the link goes down, Acks and
 Naks carry the sequence number before it, so earlier TLPs are still
 acknowledged.
 
+Completion credits have a mode of their own, because the upstream port of a
+switch may advertise finite ones. In it the endpoint advertises the header
+and data credits that the test gives (0 keeps a field infinite) and returns
+them with an UpdateFC once per period that the test sets, and every eighth
+period without a change as well. It fails the test on a completion beyond
+the credits it has granted, and it counts the completions that leave it no
+header credit or fewer than 16 data credits. A test can also queue DLLPs of
+its own behind the endpoint's, such as an Ack or Nak outside the block's
+window, or a DLLP with a flipped CRC bit or with the error marker.
+
 The function has a Type 0 header with Vendor and Device ID, a 1 MB memory BAR0
 backed by a byte array and a 4 KB BAR1, both with the standard sizing
 protocol, a command register and a PCI Express capability. Memory reads are
@@ -559,6 +569,42 @@ tick every 4 cycles instead of every 320, and the table says where.
        within 4,000 cycles, surprise down logged, UR for the access at link
        up, normal service and configuration reads afterwards
      - link loss mid-TLP, link-down flush
+   * - ``acknak_outside_window``
+     - replay timer 8,000 cycles; on each port in turn the endpoint holds
+       its Acks for six 64-byte writes, then sends a Nak and an Ack of
+       SENT_SEQ + 1, SENT_SEQ + 2048 and ACKD_SEQ - 1, and then a Nak of
+       ACKD_SEQ; afterwards writes and reads on every port
+     - nothing replayed for the DLLPs outside the window, UNC_STATUS
+       DL_PROTOCOL alone with FIRST_ERR 4 and a zero header log, COR_STATUS
+       clear; the Nak of ACKD_SEQ replays exactly the six writes, so
+       ACKD_SEQ did not move and nothing was purged; every write once and
+       in order by the reference model; no status after the later traffic
+     - Ack and Nak outside the replay window
+   * - ``bad_dllp_dropped``
+     - every endpoint advertises 8 posted header and 128 data credits; on
+       each port in turn, with Acks held for six writes and the replay timer
+       at 8,000 cycles: a Nak of ACKD_SEQ with a CRC bit flipped, the same
+       Nak with a good CRC and the error marker, an Ack of SENT_SEQ with a
+       CRC bit flipped, then a good Nak of ACKD_SEQ; then posted credit
+       returns stopped and 24 writes, and once the block waits for credits
+       an UpdateFC P that carries 16 header and 256 data credits more than
+       its CRC covers
+     - no replay after the bad Naks and exactly six after the good one, so
+       the bad Ack purged nothing; COR_STATUS BAD_DLLP alone, UNC_STATUS
+       clear; no posted TLP on the credits of the bad UpdateFC, by the
+       endpoint's credit count as well; every write once and in order once
+       the credits return
+     - DLLPs discarded for their CRC or the error marker
+   * - ``cpl_credits_finite``
+     - MPS 256; the four endpoints advertise completion credits of 2
+       headers (data infinite), 24 data credits (headers infinite), 3
+       headers and 40 data credits, and 1 header and 16 data credits, and
+       return them every 200 cycles; 16 DMA reads of 512 bytes per port
+     - no completion beyond the credits granted (the endpoint's count),
+       every completion once, in order and with its data by the inbound
+       model, the credits used up at least once on every port, no error
+       logged
+     - completions under finite completion credits of the link partner
    * - ``block_reset``
      - traffic on all ports, then ``i_rst_n`` for 16 cycles while the
        endpoints keep their links up, with an AR presented in the first cycle
@@ -1332,6 +1378,11 @@ Test                        State      Notes
                                        53 DLLPs dropped, 19 TLPs nullified, goodput 92.0 % (seeds 2 to 6:
                                        92.0 % to 95.2 %)
 ``link_loss``               passes     every request answered 461 cycles after the loss
+``acknak_outside_window``   passes     7,125 cycles (reduced build 7,074), about 2 s of CPU
+``bad_dllp_dropped``        passes     11,689 cycles (reduced build 11,682), about 3.5 s of CPU; 8 of
+                                       the 24 writes of each port passed before the credits ran out
+``cpl_credits_finite``      passes     8,945 cycles (reduced build 8,741), about 3 s of CPU; 128
+                                       completions, 16 to 32 per port left the credits used up
 ``block_reset``             passes
 ``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
                                        stall limit
@@ -1484,6 +1535,15 @@ Test                        State      Notes
                                        has a 3 DW header and data (ports 0 and 2); every other check
                                        passes (known failure)
 ==========================  =========  ================================================================
+
+``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
+were run with seeds 1 to 5 on both builds (``make trace-check
+TB_TESTS="acknak_outside_window bad_dllp_dropped cpl_credits_finite"
+TB_SEED=N``), and every run and every trace check passed. The trace check
+counts the twelve DLLPs with a bad CRC of ``bad_dllp_dropped`` instead of
+failing on them, as for ``link_err``. The CPU times in the table are the
+user time of single ``Vtb`` runs of seeds 1 to 5 under ``/usr/bin/time``,
+and the three tests take about 17 s of CPU on both builds together.
 
 ``rx_unsupported`` was run with seeds 1 and 2 on both builds, and the
 packet trace checker passes on all four traces. On ports 0 and 2 the first
@@ -1859,7 +1919,12 @@ on the coverage models of this release's RTL before the read tracker changes
 of ``tdy_axi_out_rd``. It gives every cover point with its hits, summed
 over the ports, both builds and every top-level test. The rows of the points
 that ``rx_unsupported`` first reached add its hits with seed 1 on both
-builds, and the other rows leave it out. Where a point was not hit, the last column names the ports
+builds, and the other rows leave it out. In the same way the rows of
+``c_ack_outside_window``, ``c_nak_outside_window``, ``c_bad_dllp_discarded``,
+``c_cpl_credits_exhausted`` and ``c_cpl_credits_refilled`` give the hits of
+``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
+with seed 1 on both builds, which first reached them, and no other row counts
+these three tests. Where a point was not hit, the last column names the ports
 without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
 as a point that cannot be hit, or as a gap of the top-level tests.
 
@@ -1883,15 +1948,15 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_cpl``     ``c_cpl_known_ur``                             190
 ``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     37587
 ``u_cov_cpl``     ``c_cpl_unexpected``                            22
-``u_cov_dll_rx``  ``c_bad_dllp_discarded``                         0  not hit, gap
+``u_cov_dll_rx``  ``c_bad_dllp_discarded``                        32
 ``u_cov_dll_rx``  ``c_bad_tlp``                                 1017
 ``u_cov_dll_rx``  ``c_duplicate_tlp``                            889
 ``u_cov_dll_rx``  ``c_nak_sent``                                  91
 ``u_cov_dll_rx``  ``c_nullified_tlp``                             62
-``u_cov_dll_tx``  ``c_ack_outside_window``                         0  not hit, gap
+``u_cov_dll_tx``  ``c_ack_outside_window``                        24
 ``u_cov_dll_tx``  ``c_nak_during_replay``                          4
 ``u_cov_dll_tx``  ``c_nak_in_window``                            175
-``u_cov_dll_tx``  ``c_nak_outside_window``                         0  not hit, gap
+``u_cov_dll_tx``  ``c_nak_outside_window``                        24
 ``u_cov_dll_tx``  ``c_nak_replay``                               175
 ``u_cov_dll_tx``  ``c_replay_begin``                             254
 ``u_cov_dll_tx``  ``c_replay_rollover``                           16
@@ -1928,8 +1993,8 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_ord_rx``  ``c_msi_behind_4k_of_writes``                   64
 ``u_cov_ord_rx``  ``c_ro_cpl_passes_writes``                      40
 ``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 196
-``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                      0  not hit, gap
-``u_cov_ord_tx``  ``c_cpl_credits_refilled``                       0  not hit, gap
+``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                  36363
+``u_cov_ord_tx``  ``c_cpl_credits_refilled``                     184
 ``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25120
 ``u_cov_ord_tx``  ``c_np_credits_refilled``                       66
 ``u_cov_ord_tx``  ``c_p_credits_exhausted``                    49643
