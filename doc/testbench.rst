@@ -599,11 +599,13 @@ tick every 4 cycles instead of every 320, and the table says where.
      - MPS 256; the four endpoints advertise completion credits of 2
        headers (data infinite), 24 data credits (headers infinite), 3
        headers and 40 data credits, and 1 header and 16 data credits, and
-       return them every 200 cycles; 16 DMA reads of 512 bytes per port
+       return them every 200 cycles; 16 DMA reads of 512 bytes per port,
+       and 1,000 cycles later eight CPU writes of 256 bytes to each port
      - no completion beyond the credits granted (the endpoint's count),
        every completion once, in order and with its data by the inbound
-       model, the credits used up at least once on every port, no error
-       logged
+       model, the credits used up at least once on every port; the writes
+       at their endpoints within 2,000 cycles while completions of every
+       port still wait, and by the reference model; no error logged
      - completions under finite completion credits of the link partner
    * - ``block_reset``
      - traffic on all ports, then ``i_rst_n`` for 16 cycles while the
@@ -1381,8 +1383,9 @@ Test                        State      Notes
 ``acknak_outside_window``   passes     7,125 cycles (reduced build 7,074), about 2 s of CPU
 ``bad_dllp_dropped``        passes     11,689 cycles (reduced build 11,682), about 3.5 s of CPU; 8 of
                                        the 24 writes of each port passed before the credits ran out
-``cpl_credits_finite``      passes     8,945 cycles (reduced build 8,741), about 3 s of CPU; 128
-                                       completions, 16 to 32 per port left the credits used up
+``cpl_credits_finite``      passes     8,957 cycles (reduced build 8,753), about 3 s of CPU; 128
+                                       completions, 16 to 32 per port left the credits used up; the
+                                       writes took 262 cycles (reduced build 259)
 ``block_reset``             passes
 ``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
                                        stall limit
@@ -1993,7 +1996,7 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_ord_rx``  ``c_msi_behind_4k_of_writes``                   64
 ``u_cov_ord_rx``  ``c_ro_cpl_passes_writes``                      40
 ``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 196
-``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                  36363
+``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                  36337
 ``u_cov_ord_tx``  ``c_cpl_credits_refilled``                     184
 ``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25120
 ``u_cov_ord_tx``  ``c_np_credits_refilled``                       66

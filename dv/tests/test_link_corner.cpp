@@ -12,6 +12,7 @@ constexpr int HELD_TLPS = 6;            // posted writes left unacknowledged in 
 constexpr uint32_t LONG_REPLAY = 8000;  // cycles, so only a Nak replays during a case
 constexpr uint64_t QUIET_CYCLES = 300;  // a replay would have reached the endpoint by then
 constexpr uint64_t READ_AREA = 0x800000;
+constexpr uint64_t WRITE_PASS_CYCLES = 2000;  // posted writes to four ports, far below the completions' time
 
 static void watchdog(Sim &sim, uint64_t cycles) { sim.cycle_limit = std::min(sim.cycle_limit, sim.cycle + cycles); }
 
@@ -231,12 +232,26 @@ static void cpl_credits_finite(Sim &sim) {
   uint64_t start = sim.cycle;
   for (int p = 0; p < NUM_PORTS; p++)
     for (int i = 0; i < reads; i++) sim.eps[p]->dma_read(host_pcie(p, READ_AREA + 0x200 * i), 512);
+
+  // posted writes pass the completions that wait for credits
+  sim.step(1000);
+  uint64_t writes_start = sim.cycle;
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int i = 0; i < 8; i++) axi_write(sim, uint8_t(0x10 + p), port_mem_base(p) + 0x2000 + 0x100 * i, 4, 6, 1.0);
+  sim.run_until([&] { return sim.cpu->idle() && sim.ref->writes_drained(); }, WRITE_PASS_CYCLES,
+                "posted writes past the waiting completions");
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(!sim.dma->idle(p), strf("port %d: completions no longer waiting when the writes arrived", p));
+  sim.note(strf("32 writes of 256 bytes reached the endpoints %llu cycles after they were issued",
+                (unsigned long long)(sim.cycle - writes_start)));
   wait_dma_idle(sim, 200000);
   wait_idle(sim, 20000);
   sim.dma->check_memory();
   for (int p = 0; p < NUM_PORTS; p++) {
     Endpoint &ep = *sim.eps[p];
     sim.dma->check_errors(p);
+    uint32_t cor = regs_cor_status(sim, p);
+    sim.check(cor == 0, strf("port %d: COR_STATUS %08x, expected 0", p, cor));
     sim.check(ep.dma_reads_open() == 0, strf("port %d: %d reads still open", p, ep.dma_reads_open()));
     sim.check(ep.credits_used_up[FC_CPL] > 0, strf("port %d: the block never used up its completion credits", p));
     sim.note(strf("port %d: %u completions, %u data credits; %llu left the credits used up", p, ep.hdr_used[FC_CPL],
