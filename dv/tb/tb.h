@@ -749,6 +749,7 @@ std::shared_ptr<AxiTxn> axi_read(Sim &sim, uint8_t id, uint64_t addr, int beats,
 std::shared_ptr<AxiTxn> axi_write(Sim &sim, uint8_t id, uint64_t addr, int beats, int size, double strobe_density);
 void wait_idle(Sim &sim, uint64_t timeout);
 void wait_link_active(Sim &sim, int port, uint64_t timeout = 100000);
+void watchdog(Sim &sim, uint64_t cycles);  // the test fails this many cycles from now
 int find_cap(Sim &sim, int bus, int dev, int cap_id);
 
 // Runs body in a forked copy of the process, which starts from exactly the
@@ -803,6 +804,7 @@ struct TestEntry {
   void (*body)(Sim &);
 };
 std::vector<TestEntry> &tests();
+void run_named(Sim &sim, const char *name);  // the body of another registered test
 struct RegisterTest {
   RegisterTest(const char *name, void (*body)(Sim &)) { tests().push_back({name, body}); }
 };

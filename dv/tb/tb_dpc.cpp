@@ -11,6 +11,11 @@ bool block_dl_active(Sim &sim, int port) {
   return ((status & TDY_RC_PORT_LINK_STATUS_DL_STATE_MASK) >> TDY_RC_PORT_LINK_STATUS_DL_STATE_SHIFT) == TDY_RC_DL_ACTIVE;
 }
 
+void wait_port_back(Sim &sim, int port, const std::string &what) {
+  sim.run_until([&] { return sim.macs[port]->up() && sim.eps[port]->dl_state == 3; }, 40000, what + ": link back");
+  sim.run_until([&] { return block_dl_active(sim, port); }, 20000, what + ": block in DL_Active");
+}
+
 // BENCH
 
 DpcBench::DpcBench(Sim &sim) : sim_(sim) {

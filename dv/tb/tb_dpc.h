@@ -139,5 +139,6 @@ class DpcModel {
 int dpc_reason_of(DpcEvent event);
 uint16_t port_reg_addr(int port, uint32_t offset);
 bool block_dl_active(Sim &sim, int port);
+void wait_port_back(Sim &sim, int port, const std::string &what);  // link up at the endpoint and the block
 
 }  // namespace tdy

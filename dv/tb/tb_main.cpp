@@ -17,6 +17,12 @@ std::vector<TestEntry> &tests() {
   return list;
 }
 
+void run_named(Sim &sim, const char *name) {
+  for (const TestEntry &t : tests())
+    if (std::string(t.name) == name) return t.body(sim);
+  fail(strf("no test named %s", name));
+}
+
 }  // namespace tdy
 
 using namespace tdy;

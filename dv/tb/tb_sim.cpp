@@ -187,6 +187,8 @@ void wait_link_active(Sim &sim, int port, uint64_t timeout) {
   sim.run_until([&] { return sim.eps[port]->dl_state == 3; }, timeout, strf("port %d: link to DL_Active", port));
 }
 
+void watchdog(Sim &sim, uint64_t cycles) { sim.cycle_limit = std::min(sim.cycle_limit, sim.cycle + cycles); }
+
 int find_cap(Sim &sim, int bus, int dev, int cap_id) {
   int pointer = (cfg_read(sim, bus, dev, 0, 0x34).data & 0xFC);
   for (int hops = 0; pointer && hops < 48; hops++) {

@@ -1,121 +1,224 @@
-#include <algorithm>
-
-#include "tb.h"
+#include "tb_dpc.h"
+#include "tb_p2p.h"
 #include "tdy_rc_regs.h"
 
 namespace tdy {
 
-// INBOUND READ DEPTH
+constexpr uint64_t PEER_AREA = 0x80000;  // BAR offset of the peer reads in p2p_rd_linkdown
+constexpr uint64_t PEER_SETTLE = 60000;
 
-constexpr int READ_SLOTS = 128;          // AXI reads outstanding per port
-constexpr int RDBUF_LINES = 65536 / 64;  // read-return buffer of a port (RDBUF_BYTES), in 64-byte lines
-constexpr uint64_t DEPTH_AREA = 0x800000;
+// PEER READS AT A TARGET THAT GOES DOWN
+// Ports 0 and 3 send 64-byte peer reads to port 2, and port 2 goes down a
+// chosen number of cycles later. A monitor on port 2's MAC takes the
+// sequence number of each read that leaves and the Acks that reach the
+// block. At the event a read is queued (not left), left without an Ack, or
+// acknowledged. The first two must get exactly one completion, the last its
+// real completion or none, and no read gets two.
 
-// Counts the port's ARs between their handshake and their last R beat at the
-// manager, on top of the inbound model's own hooks.
-struct ArDepth {
-  ArDepth(Sim &sim, int port) : sim_(sim), port_(port) {
-    prior_ar_ = sim.mem->on_ar;
-    prior_r_ = sim.mem->on_r_last;
-    sim.mem->on_ar = [this](const MemBurst &b) {
-      prior_ar_(b);
-      if (b.port != port_) return;
-      open++;
-      if (open > peak) {
-        peak = open;
-        peak_cycle = sim_.cycle;
-      }
-    };
-    sim.mem->on_r_last = [this](const MemBurst &b) {
-      prior_r_(b);
-      if (b.port == port_) open--;
-    };
-  }
-  ~ArDepth() {
-    sim_.mem->on_ar = prior_ar_;
-    sim_.mem->on_r_last = prior_r_;
-  }
-  int open = 0, peak = 0;
-  uint64_t peak_cycle = 0;
+namespace {
 
- private:
-  Sim &sim_;
-  int port_;
-  std::function<void(const MemBurst &)> prior_ar_, prior_r_;
+enum class PeerMode { QUEUED, WIRE, UNACKED };
+
+struct PeerRun {
+  PeerMode mode;
+  uint64_t drop_after;
+  bool contain;
 };
 
-// One pass: count reads of the given size, each one AXI burst, from one
-// endpoint. The inbound model checks every burst and every completion's
-// fields and data; this pass checks the depth and the order of completions.
-static void depth_pass(Sim &sim, int port, int count, int bytes, int expect_peak) {
-  Endpoint &ep = *sim.eps[port];
-  ArDepth depth(sim, port);
-  std::vector<int> issued;
-  std::vector<int> returned;  // tag of every completion, in arrival order
-  auto prior = ep.on_completion;
-  ep.on_completion = [&](int p, const Tlp &c) {
-    prior(p, c);
-    returned.push_back(c.tag);
-  };
-  uint64_t base = host_pcie(port, DEPTH_AREA + 0x100000 * uint64_t(bytes == 64 ? 0 : 1));
-  for (int i = 0; i < count; i++) {
-    int tag = ep.dma_read(base + uint64_t(bytes) * i, bytes);
-    if (tag < 0) fail("no free tag for a read");
-    issued.push_back(tag);
-  }
-  uint64_t start = sim.cycle;
-  wait_dma_idle(sim, 200000);
-  ep.on_completion = prior;
-  sim.note(strf("FIGURE %d-byte reads: at most %d ARs of port %d outstanding at once (at cycle %llu, %llu cycles after the "
-                "first read was queued), %d expected",
-                bytes, depth.peak, port, (unsigned long long)depth.peak_cycle, (unsigned long long)(depth.peak_cycle - start),
-                expect_peak));
-  sim.check(depth.peak == expect_peak,
-            strf("%d-byte reads: %d ARs of port %d outstanding at once, expected %d", bytes, depth.peak, port, expect_peak));
-  sim.check(depth.open == 0, strf("%d ARs of port %d without their last R", depth.open, port));
+struct PeerRead {
+  int source = 0;
+  int seq = -1;
+  uint64_t ack_cycle = 0;
+  int completions = 0, synthesized = 0;
+};
 
-  // completions in request order, each request's completions together
-  size_t next = 0;
-  int out_of_order = 0;
-  for (int tag : returned) {
-    if (next < issued.size() && tag == issued[next]) continue;
-    if (next + 1 < issued.size() && tag == issued[next + 1]) {
-      next++;
-      continue;
-    }
-    if (out_of_order++ < 4) sim.check(false, strf("%d-byte reads: completion with tag %02x after request %zu (tag %02x)", bytes, tag, next,
-                                                  issued[next]));
-  }
-  sim.check(next + 1 == issued.size(), strf("%d-byte reads: completions of %zu of %d requests seen in order", bytes, next + 1, count));
-}
+}  // namespace
 
-static void dma_rd_depth(Sim &sim) {
-  const int port = 1;
+static void p2p_rd_linkdown(Sim &sim) {
+  watchdog(sim, 1500000);
+  const int target = 2;
+  const int sources[2] = {0, 3};
+  Endpoint &ep = *sim.eps[target];
+  ep.finite_credits = true;
+  ep.advertise[FC_P] = {8, 128};
+  ep.advertise[FC_NP] = {4, 4};
   setup_dma(sim);
-  sim.mem->set_latency(200, 6000);
-  sim.mem->set_backpressure(1.0, 0);
+  for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, 256);
+  for (int p = 0; p < NUM_PORTS; p++) sim.eps[p]->completion_id = sim.ref->bridge[p].sec << 8;
+  PeerModel peer(sim);
+  peer.answer_left_reads = true;
+  DpcModel dpc(sim);
 
-  // 64-byte reads take one slot and one line each, and 512-byte reads (the
-  // largest that is one burst at MAX_BURST 3) a slot and eight lines, so the
-  // read slots are the bound for both
-  int small = std::min(READ_SLOTS, RDBUF_LINES), large = std::min(READ_SLOTS, RDBUF_LINES / 8);
-  depth_pass(sim, port, small + 32, 64, small);
-  depth_pass(sim, port, large + 32, 512, large);
-  wait_idle(sim, 20000);
-  sim.dma->check_memory();
-  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
+  // the target endpoint's tag check does not tell requesters apart
+  sim.eps[0]->dma_tag_first = 0;
+  sim.eps[0]->dma_tag_count = 64;
+  sim.eps[3]->dma_tag_first = 192;
+  sim.eps[3]->dma_tag_count = 64;
+
+  std::map<uint32_t, PeerRead> reads;
+  bool watching = false;
+  uint16_t root = peer.root_id(target);
+  for (int s : sources) {
+    Endpoint &from = *sim.eps[s];
+    auto prior = from.on_completion;
+    from.on_completion = [&, prior](int p, const Tlp &c) {
+      auto it = reads.find((uint32_t(c.requester_id) << 10) | c.tag);
+      if (it != reads.end()) {
+        it->second.completions++;
+        if (c.completer_id == root) it->second.synthesized++;
+      }
+      prior(p, c);
+    };
+  }
+  sim.monitors.push_back([&] {
+    if (!watching || sim.in_reset) return;
+    Vtdy_rc &top = *sim.top;
+    int p = target;
+    if (get_bit(top.o_mac_tx_valid, p) && get_bit(top.i_mac_tx_ready, p) && get_bit(top.o_mac_tx_sop, p) &&
+        !get_bit(top.o_mac_tx_dllp, p)) {
+      uint8_t h[16];
+      for (int i = 0; i < 16; i++) h[i] = get_wide_byte(top.o_mac_tx_data, p * BEAT_BYTES + i);
+      bool read = (h[4] & 0x1F) == 0 && !((h[4] >> 5) & 2);
+      uint16_t requester = uint16_t((h[8] << 8) | h[9]);
+      uint16_t tag = uint16_t(h[10] | (((h[5] >> 7) & 1) << 9) | (((h[5] >> 3) & 1) << 8));
+      auto it = reads.find((uint32_t(requester) << 10) | tag);
+      if (read && it != reads.end() && it->second.seq < 0) it->second.seq = ((h[2] & 0xF) << 8) | h[3];
+    }
+    if (get_bit(top.i_mac_rx_valid, p) && get_bit(top.i_mac_rx_dllp, p)) {
+      uint8_t type = get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES);
+      if (type != 0x00) return;
+      int acked = ((get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 2) & 0xF) << 8) |
+                  get_wide_byte(top.i_mac_rx_data, p * BEAT_BYTES + 3);
+      for (auto &entry : reads) {
+        PeerRead &r = entry.second;
+        if (r.seq >= 0 && !r.ack_cycle && (acked - r.seq + SEQ_MOD) % SEQ_MOD < SEQ_MOD / 2) r.ack_cycle = sim.cycle;
+      }
+    }
+  });
+
+  std::vector<PeerRun> runs = {{PeerMode::QUEUED, 300, false}};
+  if (sim.full_build) {
+    for (uint64_t d : {60, 100, 140, 180, 220, 260, 320, 400}) runs.push_back({PeerMode::WIRE, d, false});
+    for (uint64_t d : {150, 300, 600, 1200}) runs.push_back({PeerMode::UNACKED, d, false});
+    runs.push_back({PeerMode::UNACKED, 400, true});
+  } else {
+    runs.push_back({PeerMode::UNACKED, 300, false});
+  }
+
+  uint64_t queued_total = 0, unacked_total = 0, acked_total = 0, refused_total = 0, real_total = 0;
+  uint64_t base = port_mem_base(target) + PEER_AREA;
+  int index = 0;
+  for (const PeerRun &run : runs) {
+    const char *names[] = {"queued", "wire", "unacked"};
+    std::string what = strf("run %d (%s, event %llu cycles after the reads%s)", index++, names[int(run.mode)],
+                            (unsigned long long)run.drop_after, run.contain ? ", containment with CPL_CA" : "");
+
+    // completions of acknowledged reads come 150 cycles after the read, so
+    // their Ack is always ahead of them
+    ep.regions = {{PEER_AREA, 2 * PEER_AREA, Behaviour::DELAY, run.mode == PeerMode::UNACKED ? 1000000u : 150u}};
+    ep.hold_np_credits = run.mode == PeerMode::QUEUED;
+    ep.send_acks = run.mode != PeerMode::UNACKED;
+    reads.clear();
+    watching = true;
+    for (int i = 0; i < 10; i++)
+      for (int s : sources) {
+        uint64_t addr = base + 0x1000 * uint64_t(s) + 0x40 * uint64_t((index * 10 + i) % 64);
+        int tag = sim.eps[s]->dma_read(addr, 64);
+        if (tag < 0) fail(what + ": no free tag");
+        PeerRead r;
+        r.source = s;
+        reads[(uint32_t(sim.eps[s]->dma_requester_id(DmaAttr())) << 10) | uint32_t(tag)] = r;
+      }
+    sim.step(run.drop_after);
+
+    uint64_t event = sim.cycle;
+    if (run.contain) {
+      dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_FATAL, true);
+      dpc.sw_trigger(target);
+      sim.ref->contained[target] = true;
+    } else {
+      sim.macs[target]->drop_link(400);
+    }
+    peer.target_down(target, run.contain, run.contain);
+    watching = false;
+    std::map<uint32_t, int> state;  // 0 queued, 1 left without Ack, 2 acknowledged, 3 Ack within 8 cycles
+    int counts[4] = {};
+    for (auto &entry : reads) {
+      const PeerRead &r = entry.second;
+      int s = r.seq < 0 ? 0 : !r.ack_cycle ? 1 : r.ack_cycle + 8 < event ? 2 : 3;
+      state[entry.first] = s;
+      counts[s]++;
+    }
+
+    peer.wait_idle(PEER_SETTLE);
+    sim.step(3000);
+    ep.hold_np_credits = false;
+    ep.send_acks = true;
+    if (run.contain) {
+      dpc.wait_not_busy(target, PEER_SETTLE);
+      sim.check(dpc.release(target), what + ": BUSY at the release");
+      sim.ref->contained[target] = false;
+      dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
+    }
+    wait_port_back(sim, target, what);
+    sim.step(300);
+    peer.target_up(target);
+
+    int refused = 0, real = 0;
+    for (auto &entry : reads) {
+      const PeerRead &r = entry.second;
+      int s = state[entry.first];
+      std::string read = strf("%s: read %04x tag %03x from port %d", what.c_str(), entry.first >> 10, entry.first & 0x3FF,
+                              r.source);
+      sim.check(r.completions <= 1, strf("%s got %d completions", read.c_str(), r.completions));
+      if (s == 0 || s == 1)
+        sim.check(r.completions == 1, strf("%s, %s at the event, got %d completions, expected one", read.c_str(),
+                                           s ? "sent without an Ack" : "queued", r.completions));
+      if (s == 2)
+        sim.check(r.synthesized == 0, strf("%s, acknowledged at the event, got a completion from the root complex",
+                                           read.c_str()));
+      refused += r.synthesized;
+      real += r.completions - r.synthesized;
+    }
+    queued_total += counts[0];
+    unacked_total += counts[1];
+    acked_total += counts[2];
+    refused_total += refused;
+    real_total += real;
+    sim.note(strf("%s: %d queued, %d sent without an Ack, %d acknowledged, %d acknowledged in the last 8 cycles; "
+                  "%d answered by the root complex, %d by the target",
+                  what.c_str(), counts[0], counts[1], counts[2], counts[3], refused, real));
+
+    uint32_t unc = regs_unc_status(sim, target);
+    uint32_t allowed = run.contain ? 0 : TDY_RC_UNC_SURPRISE_DOWN;
+    sim.check(!(unc & ~allowed), strf("%s: port %d UNC_STATUS %08x", what.c_str(), target, unc));
+    for (int s : sources) {
+      uint32_t own = regs_unc_status(sim, s);
+      sim.check(!(own & ~TDY_RC_UNC_UR), strf("%s: port %d UNC_STATUS %08x", what.c_str(), s, own));
+    }
+    for (int p = 0; p < NUM_PORTS; p++) {
+      regs_clear_status(sim, p);
+      sim.dma->unc_expected[p] = 0;
+      sim.dma->first_header[p].clear();
+      peer.ur_allowed[p] = false;
+    }
+  }
+
+  if (sim.full_build)
+    sim.check(queued_total && unacked_total && acked_total,
+              strf("the runs did not meet every state (%llu queued, %llu unacknowledged, %llu acknowledged)",
+                   (unsigned long long)queued_total, (unsigned long long)unacked_total, (unsigned long long)acked_total));
+  peer.wait_idle(PEER_SETTLE);
+  wait_dma_idle(sim, PEER_SETTLE);
+  peer.check_end();
+  sim.note(strf("%llu reads queued, %llu sent without an Ack and %llu acknowledged at the events; %llu answered by the "
+                "root complex, %llu by the target",
+                (unsigned long long)queued_total, (unsigned long long)unacked_total, (unsigned long long)acked_total,
+                (unsigned long long)refused_total, (unsigned long long)real_total));
+  sim.note(peer.summary());
 }
 
-static RegisterTest reg_dma_rd_depth("dma_rd_depth", dma_rd_depth);
-
-}  // namespace tdy
-
-#include "tb_dpc.h"
-#include "tb_p2p.h"
-
-namespace tdy {
-
-constexpr uint64_t PEER_SETTLE = 60000;
+static RegisterTest reg_p2p_rd_linkdown("p2p_rd_linkdown", p2p_rd_linkdown);
 
 static std::unique_ptr<PeerModel> peer_bench(Sim &sim) {
   setup_dma(sim);
@@ -318,10 +421,6 @@ static void p2p_cpl_held_loss(Sim &sim) {
 }
 
 static RegisterTest reg_p2p_cpl_held_loss("p2p_cpl_held_loss", p2p_cpl_held_loss);
-
-}  // namespace tdy
-
-namespace tdy {
 
 // PEER COMPLETIONS INTO A NEARLY FULL COMPLETION REGION
 // The target's completion region fills with completions of its own outbound
