@@ -14,8 +14,6 @@ constexpr uint64_t QUIET_CYCLES = 300;  // a replay would have reached the endpo
 constexpr uint64_t READ_AREA = 0x800000;
 constexpr uint64_t WRITE_PASS_CYCLES = 2000;  // posted writes to four ports, far below the completions' time
 
-static void watchdog(Sim &sim, uint64_t cycles) { sim.cycle_limit = std::min(sim.cycle_limit, sim.cycle + cycles); }
-
 static uint16_t seq_add(int seq, int delta) { return uint16_t(((seq + delta) % SEQ_MOD + SEQ_MOD) % SEQ_MOD); }
 
 static void set_replay_timer(Sim &sim, int port, uint32_t cycles) {
