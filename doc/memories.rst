@@ -174,6 +174,12 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
      - 3 x ``fakeregfile_128x64`` (29 bits unused)
      - 3 x ``fakeregfile_128x64``
 
+The refusal queue of ``tdy_axi_out_refq`` (one per block) has two arrays
+above 4,096 bits, the queue head (256 x 17 bit) and the link words (256 x 25
+bit). Each maps to 2 x ``fakeregfile_128x64`` (two rows, 39 bits unused or
+more). Its newest-entry and queue-tail tables (256 x 8 bit each) stay
+flip-flops.
+
 The Verilog models shipped with the platform do not match the ``fakeregfile``
 Liberty and LEF views, which have separate read and write ports (``rclk``,
 ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``, ``wen_in``, ``waddr_in``,

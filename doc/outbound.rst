@@ -409,27 +409,44 @@ it is therefore held as a record in the refusal queue
 (``tdy_axi_out_refq``) and takes no tracker entry. The queue has 256 records
 (``REFUSALS`` in ``tdy_axi_out_pkg``).
 
-===========================  ==================================================
-State                        Contents
-===========================  ==================================================
-free list                    count of never-used records, then a FIFO of 256
-beat RAM                     beat count per record, 256 x 9 bits, ``tdy_ram_1r1w``
-queue per ID                 busy flag, head and tail record, link per record
-count per tracker entry      records that follow the entry in its ID's order
-newest entry per ID          busy flag and entry, kept beside ``tdy_id_list``
-===========================  ==================================================
+The tables sit behind ``tdy_ram_1r1w``, so each has one read and one write
+port. The flags are flip-flops with reset, and a word of a table is read only
+while a flag says it was written.
 
-A record is queued behind the newest tracker entry of its ID, and that
-entry's count goes up. An entry whose count is not 0 stays at the head of its
-ID after its last beat. In the next cycle the oldest record of the ID leaves
-its queue and goes back to the free list, and one cycle later the entry's
-description is written again as an SLVERR answer with the record's beat count
-(data 0, RLAST on the last beat). The entry is then streamed once more, and
-it leaves the tracker at the last beat that finds its count at 0. It keeps
-its port class until then. The entries of one ID leave in order, so the
-oldest record of an ID always belongs to the entry at the head of that ID.
+================  ================================  ===================================================
+State             Size                              Contents
+================  ================================  ===================================================
+free list         counter and ``tdy_fifo`` of 256   never-used records, then returned ones
+newest entry      256 x 8 bits, flag per ID         newest tracker entry of each ID
+newest flag       one per tracker entry             the entry is the newest of its ID
+queue tail        256 x 8 bits, flag per ID         last record of each ID's queue
+queue head        256 x 17 bits                     first record of each ID's queue and its beat count
+link              256 x 25 bits, flag per record    next record of the ID, its anchor and beat count
+waiting flag      one per tracker entry             records wait behind the entry
+================  ================================  ===================================================
+
+A record is queued behind the newest tracker entry of its ID (its anchor),
+and the anchor's waiting flag is set. The newest entry and the queue tail are
+read at the command's ID in every cycle, and the splitter holds that ID from
+the cycle in which it loads the command, so the words are ready at the split.
+An append in the cycle before is taken from a register instead.
+
+An entry whose waiting flag is set stays at the head of its ID after its
+last beat. In that cycle the queue head of the ID is read, and in the next
+cycle the oldest record of the ID leaves its queue and goes back to the free
+list. One cycle later the entry's description is written again as an SLVERR
+answer with the record's beat count (data 0, RLAST on the last beat), and the
+link word of the record gives the new head of the queue. The anchor in the
+link word is compared with the entry, and the entry's waiting flag is cleared
+when the next record belongs to a later entry or the queue is empty. The
+entry is then streamed once more, so the flag is settled before its next
+last beat, and it leaves the tracker at the last beat that finds its flag
+clear. It keeps its
+port class until then. The entries of one ID leave in order, so the first
+records of an ID's queue always belong to the entry at the head of that ID.
 The splitter stops for the cycle in which a record is read out, because the
-description RAM has one write port.
+description RAM has one write port. This also keeps a new queue head written
+by a push apart from the head written for a record that leaves.
 
 A refused read takes a tracker entry in the class of reads without a TLP
 when its ID has no entry in the tracker, when the newest entry of its ID
