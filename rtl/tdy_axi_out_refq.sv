@@ -193,30 +193,30 @@ module tdy_axi_out_refq
   // Records of one ID leave in the order they came. The entries of an ID
   // leave in order too, so the records of the entry at the head of the ID's
   // list are the first ones of the ID's queue.
-  logic [         IDS-1:0] queue_busy_r;
-  logic [    REFUSALS-1:0] linked_r;  // the record's link word names its successor
-  logic [READ_ENTRIES-1:0] waiting_r;  // records wait behind the entry
-  logic [   REFUSAL_W-1:0] queue_tail_rdata;
-  logic                    tail_read;
-  logic                    push_to_head;
-  logic                    push_after_pop;
-  logic                    pop_last;
-  logic                    pending;
-  logic                    head_re;
-  logic                    head_we;
-  logic [        ID_W-1:0] head_waddr;
-  head_t                   head_wdata;
-  head_t                   head_rdata;
-  head_t                   pop_head;
-  logic                    head_fwd_r;
-  head_t                   head_fwd_word_r;
-  logic                    link_re;
-  link_t                   link_wdata;
-  link_t                   link_rdata;
-  logic                    advance_r;  // the popped record's successor becomes the head
-  logic [        ID_W-1:0] advance_id_r;
-  logic [     TRACK_W-1:0] advance_anchor_r;
-  logic [     BEATS_W-1:0] redo_beats_r;
+  logic  [         IDS-1:0] queue_busy_r;
+  logic  [    REFUSALS-1:0] linked_r;  // the record's link word names its successor
+  logic  [READ_ENTRIES-1:0] waiting_r;  // records wait behind the entry
+  logic  [   REFUSAL_W-1:0] queue_tail_rdata;
+  logic                     tail_read;
+  logic                     push_to_head;
+  logic                     push_after_pop;
+  logic                     pop_last;
+  logic                     pending;
+  logic                     head_re;
+  logic                     head_we;
+  logic  [        ID_W-1:0] head_waddr;
+  head_t                    head_wdata;
+  head_t                    head_rdata;
+  head_t                    pop_head;
+  logic                     head_fwd_r;
+  head_t                    head_fwd_word_r;
+  logic                     link_re;
+  link_t                    link_wdata;
+  link_t                    link_rdata;
+  logic                     advance_r;  // the popped record's successor becomes the head
+  logic  [        ID_W-1:0] advance_id_r;
+  logic  [     TRACK_W-1:0] advance_anchor_r;
+  logic  [     BEATS_W-1:0] redo_beats_r;
 
   // Queue tail, read at the split like the newest entry. Two pushes are at
   // least two cycles apart because a refusal ends its burst, so the word read
@@ -383,23 +383,26 @@ module tdy_axi_out_refq
   // in its ID's order of every record, the records behind every entry, and
   // the words of each RAM written since reset.
   logic [REFUSALS-1:0] rec_used_r;
-  logic [    ID_W-1:0] rec_id_r          [    REFUSALS];
-  logic [ TRACK_W-1:0] rec_anchor_r      [    REFUSALS];
-  logic [ BEATS_W-1:0] rec_beats_r       [    REFUSALS];
-  logic [        31:0] rec_order_r       [    REFUSALS];
-  logic [        31:0] id_pushed_r       [         IDS];
-  logic [        31:0] id_popped_r       [         IDS];
-  logic [        31:0] behind_r          [READ_ENTRIES];
-  logic [     IDS-1:0] newest_written_r;
-  logic [     IDS-1:0] tail_written_r;
-  logic [     IDS-1:0] head_written_r;
+  logic [ID_W-1:0] rec_id_r[REFUSALS];
+  logic [TRACK_W-1:0] rec_anchor_r[REFUSALS];
+  logic [BEATS_W-1:0] rec_beats_r[REFUSALS];
+  logic [31:0] rec_order_r[REFUSALS];
+
+  logic [31:0] id_pushed_r[IDS];
+  logic [31:0] id_popped_r[IDS];
+  logic [31:0] behind_r[READ_ENTRIES];
+
+  logic [IDS-1:0] newest_written_r;
+  logic [IDS-1:0] tail_written_r;
+  logic [IDS-1:0] head_written_r;
   logic [REFUSALS-1:0] link_written_r;
-  logic [        31:0] behind_total;
-  logic [        31:0] free_total;
-  logic [        31:0] used_total;
-  logic                waiting_agrees;
-  logic                taken_r;  // a record is taken one cycle before its push
-  logic                push_r;
+  logic [31:0] behind_total;
+  logic [31:0] free_total;
+  logic [31:0] used_total;
+  logic waiting_agrees;
+
+  logic taken_r;  // a record is taken one cycle before its push
+  logic push_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -421,7 +424,7 @@ module tdy_axi_out_refq
       taken_r <= i_rec_take;
       push_r  <= i_push;
       if (pop_r) begin
-        rec_used_r[pop_rec] <= 1'b0;
+        rec_used_r[pop_rec]   <= 1'b0;
         id_popped_r[pop_id_r] <= id_popped_r[pop_id_r] + 1;
       end
       for (int unsigned e = 0; e < READ_ENTRIES; e++) begin
@@ -527,12 +530,16 @@ module tdy_axi_out_refq
   a_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_agrees);
 
-  // Each ID's records leave in push order, each at the last beat of its anchor
-  a_queue_order :
+  // A record leaves at the last beat of its anchor, with its own beat count
+  a_pop_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop_r |-> queue_busy_r[pop_id_r] && rec_used_r[pop_rec] && (rec_id_r[pop_rec] == pop_id_r) &&
-      (rec_anchor_r[pop_rec] == pop_anchor_r) && (rec_order_r[pop_rec] == id_popped_r[pop_id_r]) &&
-      (rec_beats_r[pop_rec] == pop_head.beats));
+      (rec_anchor_r[pop_rec] == pop_anchor_r) && (rec_beats_r[pop_rec] == pop_head.beats));
+
+  // Each ID's records leave in push order
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_r |-> rec_order_r[pop_rec] == id_popped_r[pop_id_r]);
 
   // A queue is empty exactly when all its records have left
   a_queue_count :
