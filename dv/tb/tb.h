@@ -47,6 +47,9 @@ bool ecrc_good(const Bytes &tlp);                 // TD set and the last DW matc
 enum TlpKind { K_MRD, K_MWR, K_CFG0_RD, K_CFG0_WR, K_CFG1_RD, K_CFG1_WR, K_IORD, K_IOWR, K_CPL, K_CPLD, K_MSG, K_OTHER };
 enum FcType { FC_P = 0, FC_NP = 1, FC_CPL = 2 };
 enum CplStatus { CPL_SC = 0, CPL_UR = 1, CPL_CRS = 2, CPL_CA = 4 };
+constexpr uint8_t PREFIX_FMT = 4;  // Fmt of a TLP prefix DW
+constexpr uint32_t PREFIX_TPH = 0x90000000;    // End-End TLP Prefix, TPH, ST[15:8] in bits 23:16
+constexpr uint32_t PREFIX_PASID = 0x91000000;  // End-End TLP Prefix, PASID in bits 19:0
 
 struct Tlp {
   uint8_t fmt = 0;
@@ -70,6 +73,7 @@ struct Tlp {
   uint8_t cfg_bus = 0, cfg_dev = 0, cfg_fn = 0;
   uint16_t cfg_reg = 0;  // byte offset of the DW
   Bytes payload;
+  std::vector<uint32_t> prefixes;  // TLP prefix DWs ahead of the header
   bool bad_digest = false;  // sent with TD and a wrong digest, not packed
 
   TlpKind kind() const;
@@ -125,6 +129,7 @@ class MacPort {
   void sample();
   void drop_link(uint64_t hold_cycles);  // surprise link loss
   void drop_mid_rx_packet(uint64_t hold_cycles) { drop_pending_ = true; drop_hold_ = hold_cycles; }
+  void drop_mid_tx_packet(uint64_t hold_cycles) { drop_tx_pending_ = true; drop_hold_ = hold_cycles; }
   void push_to_block(const Packet &packet);
   void release_at(uint64_t cycle) { down_until_ = cycle; }
   bool up() const { return up_; }
@@ -154,6 +159,7 @@ class MacPort {
   uint64_t recovery_until_ = 0;
   bool held_ = false;
   bool drop_pending_ = false;
+  bool drop_tx_pending_ = false;
   uint64_t drop_hold_ = 0;
 
   // into the block

@@ -18,8 +18,10 @@ static bool byte_enabled(const Tlp &t, uint64_t i) {
   return (be >> (i % 4)) & 1;
 }
 
+// The check stage takes a prefix as the first header DW, and a header that
+// starts with one has no 3-DW form, so all four DWs are logged.
 static Bytes header_of(const Bytes &tlp) {
-  size_t size = (tlp[0] >> 5) & 1 ? 16 : 12;
+  size_t size = (tlp[0] >> 5) == PREFIX_FMT || ((tlp[0] >> 5) & 1) ? 16 : 12;
   return Bytes(tlp.begin(), tlp.begin() + std::min(size, tlp.size()));
 }
 
@@ -76,7 +78,7 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
   const Bridge &bridge = sim_.ref->bridge[port];
   TlpKind kind = t.kind();
   uint64_t bytes = uint64_t(t.length ? t.length : 1024) * 4;
-  bool malformed = t.tc != 0;
+  bool malformed = t.tc != 0 || !t.prefixes.empty();
   if (kind == K_MWR && bytes > uint64_t(bridge.mps)) malformed = true;
   if (kind == K_MRD && bytes > uint64_t(bridge.mrrs)) malformed = true;
   if ((kind == K_MWR || kind == K_MRD) && t.addr / PAGE != (t.addr + bytes - 1) / PAGE) malformed = true;
@@ -142,7 +144,7 @@ void DmaModel::on_sent(int port, const Bytes &bytes) {
 
   uint32_t error = 0;
   Route route = route_of(port, t, &error);
-  size_t header = (t.fmt & 1) ? 16 : 12;
+  size_t header = 4 * t.prefixes.size() + ((t.fmt & 1) ? 16 : 12);
   size_t expected_size = header + (t.fmt & 2 ? size_t(t.length ? t.length : 1024) * 4 : 0) + (t.td ? 4 : 0);
   if (bytes.size() != expected_size) {
     route = Route::MALFORMED;

@@ -217,10 +217,12 @@ bool Endpoint::pull(Packet &out) {
   int scanned = 0;
   for (auto it = tl_out.begin(); it != tl_out.end() && it->first <= sim.cycle && scanned < 64; ++it, scanned++) {
     const Bytes &bytes = it->second.first;
-    bool data = (bytes[0] >> 5) & 2;
-    int code = bytes[0] & 0x1F;
+    size_t at = 0;
+    while (at + 4 < bytes.size() && (bytes[at] >> 5) == PREFIX_FMT) at += 4;  // prefixes take the credits of their TLP
+    bool data = (bytes[at] >> 5) & 2;
+    int code = bytes[at] & 0x1F;
     int type = code == 0x0A || code == 0x0B ? FC_CPL : ((code == 0x00 && data) || (code & 0x18) == 0x10) ? FC_P : FC_NP;
-    int length = ((bytes[2] & 3) << 8) | bytes[3];
+    int length = ((bytes[at + 2] & 3) << 8) | bytes[at + 3];
     uint32_t data_need = data ? ((length ? length : 1024) + 3) / 4 : 0;
     bool blocked = waiting[FC_P] || waiting[type];
     if (!blocked && !peer_hdr_inf[type] && uint8_t(peer_hdr_limit[type] - (hdr_consumed[type] + 1)) > 128) blocked = true;

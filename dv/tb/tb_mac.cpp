@@ -13,6 +13,7 @@ void MacPort::reset_model() {
   recovery_until_ = 0;
   held_ = false;
   drop_pending_ = false;
+  drop_tx_pending_ = false;
   rx_pipe_.clear();
   rx_pos_ = -1;
   tx_pipe_.clear();
@@ -146,6 +147,12 @@ void MacPort::sample() {
       int count = eop ? 4 * (end_dw + 1) : BEAT_BYTES;
       for (int i = 0; i < count; i++) tx_packet_.bytes.push_back(get_wide_byte(t.o_mac_tx_data, p * BEAT_BYTES + i));
       tx_budget_ -= tx_packet_.dllp ? (eop ? 8 : 0) : count;
+      if (drop_tx_pending_ && !eop && !tx_packet_.dllp) {
+        drop_tx_pending_ = false;
+        sim_.note(strf("port %d: link lost after beat %zu of a transmitted TLP", p, tx_packet_.bytes.size() / BEAT_BYTES));
+        take_down(drop_hold_);
+        return;
+      }
       if (eop) {
         tx_in_packet_ = false;
         tx_packet_.err = get_bit(t.o_mac_tx_err, p);

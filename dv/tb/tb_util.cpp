@@ -151,10 +151,22 @@ Bytes Tlp::pack() const {
     }
   }
   out.insert(out.end(), payload.begin(), payload.end());
+  Bytes front;
+  for (uint32_t dw : prefixes)
+    for (int i = 0; i < 4; i++) front.push_back(uint8_t(dw >> (24 - 8 * i)));
+  out.insert(out.begin(), front.begin(), front.end());
   return out;
 }
 
 Tlp Tlp::unpack(const Bytes &b, bool strict) {
+  size_t skip = 0;
+  while (skip + 4 <= b.size() && (b[skip] >> 5) == PREFIX_FMT) skip += 4;
+  if (skip) {
+    Tlp t = unpack(Bytes(b.begin() + skip, b.end()), strict);
+    for (size_t at = 0; at < skip; at += 4)
+      t.prefixes.push_back(uint32_t(b[at] << 24 | b[at + 1] << 16 | b[at + 2] << 8 | b[at + 3]));
+    return t;
+  }
   Tlp t;
   if (b.size() < 12) fail(strf("TLP of %zu bytes is shorter than a header", b.size()));
   t.fmt = b[0] >> 5;
