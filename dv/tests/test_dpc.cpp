@@ -863,60 +863,63 @@ static RegisterTest reg_dpc_late_cpl("dpc_late_cpl", dpc_late_cpl);
 
 // REPLAY ROLLOVER DURING A TRIGGER
 
+// Every port takes the software trigger at its rollover, and the last port
+// then takes ERR_FATAL timed to arrive with its rollover.
 static void dpc_rollover(Sim &sim) {
-  const int f = 3;
   DpcBench bench(sim);
   DpcModel dpc(sim);
   common_setup(sim, bench);
   sim.cpu->r_backpressure = 0;
-  dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_FATAL);
-  Endpoint &ep = *sim.eps[f];
-  MacPort &mac = *sim.macs[f];
-  ep.regions = {{0x20000, 0x40000, Behaviour::DELAY, 20000}};
-  uint64_t rollover_after = 0;
+  for (int f = 0; f < NUM_PORTS; f++) {
+    dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_FATAL);
+    Endpoint &ep = *sim.eps[f];
+    MacPort &mac = *sim.macs[f];
+    ep.regions = {{0x20000, 0x40000, Behaviour::DELAY, 20000}};
+    uint64_t rollover_after = 0;
 
-  for (int pass = 0; pass < 2; pass++) {
-    std::string what = pass == 0 ? "software trigger at the rollover" : "ERR_FATAL at the rollover";
-    std::vector<Tracked> held;
-    ep.send_acks = false;
-    uint64_t start = sim.cycle;
-    uint64_t pulses = bench.retrain_pulses[f];
-    for (int i = 0; i < 16; i++)
-      track(axi_read(sim, uint8_t(0x10 + i % 4), port_mem_base(f) + 0x20000 + 0x10000 * pass + 0x40 * i, 1, 6), held);
-    record_answers(sim, held);
-    uint64_t trigger = 0;
-    if (pass == 0) {
-      sim.run_until([&] { return bench.retrain_pulses[f] > pulses; }, 20000, "replay rollover");
-      rollover_after = sim.cycle - start;
-      dpc.sw_trigger(f);
-      trigger = sim.cycle;
-      sim.note(strf("rollover %llu cycles after the reads, software trigger %llu cycles after it", (unsigned long long)rollover_after,
-                    (unsigned long long)(trigger - start - rollover_after)));
-    } else {
-      // ERR_FATAL timed to arrive with the rollover of the first pass
-      uint64_t lead = mac.cfg.latency + 8;
-      ep.queue_tlp(bench.error_message(f, MSG_ERR_FATAL), rollover_after > lead ? rollover_after - lead : 0);
-      sim.run_until([&] { return !mac.up(); }, 20000, "link disable after ERR_FATAL");
-      trigger = sim.cycle;
-      dpc.event(f, DpcEvent::ERR_FATAL);
-      sim.note(strf("ERR_FATAL contained the port %llu cycles after the reads, %llu retrain pulses in this pass",
-                    (unsigned long long)(trigger - start), (unsigned long long)(bench.retrain_pulses[f] - pulses)));
+    for (int pass = 0; pass < (f == NUM_PORTS - 1 ? 2 : 1); pass++) {
+      std::string what = strf("port %d: %s", f, pass == 0 ? "software trigger at the rollover" : "ERR_FATAL at the rollover");
+      std::vector<Tracked> held;
+      ep.send_acks = false;
+      uint64_t start = sim.cycle;
+      uint64_t pulses = bench.retrain_pulses[f];
+      for (int i = 0; i < 16; i++)
+        track(axi_read(sim, uint8_t(0x10 + i % 4), port_mem_base(f) + 0x20000 + 0x10000 * pass + 0x40 * i, 1, 6), held);
+      record_answers(sim, held);
+      uint64_t trigger = 0;
+      if (pass == 0) {
+        sim.run_until([&] { return bench.retrain_pulses[f] > pulses; }, 20000, "replay rollover");
+        rollover_after = sim.cycle - start;
+        dpc.sw_trigger(f);
+        trigger = sim.cycle;
+        sim.note(strf("rollover %llu cycles after the reads, software trigger %llu cycles after it", (unsigned long long)rollover_after,
+                      (unsigned long long)(trigger - start - rollover_after)));
+      } else {
+        // ERR_FATAL timed to arrive with the rollover of the first pass
+        uint64_t lead = mac.cfg.latency + 8;
+        ep.queue_tlp(bench.error_message(f, MSG_ERR_FATAL), rollover_after > lead ? rollover_after - lead : 0);
+        sim.run_until([&] { return !mac.up(); }, 20000, "link disable after ERR_FATAL");
+        trigger = sim.cycle;
+        dpc.event(f, DpcEvent::ERR_FATAL);
+        sim.note(strf("ERR_FATAL contained the port %llu cycles after the reads, %llu retrain pulses in this pass",
+                      (unsigned long long)(trigger - start), (unsigned long long)(bench.retrain_pulses[f] - pulses)));
+      }
+      contain(sim, f, Outcome::SLVERR);
+      sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, what + ": held reads");
+      sim.check(last_answer(held) - trigger <= ANSWER_LIMIT, what + ": held reads answered late");
+      uint64_t pulses_contained = bench.retrain_pulses[f];
+      dpc.wait_not_busy(f, 20000);
+      dpc.check_status(f, what);
+      sim.step(1500);
+      sim.check(!mac.up(), what + ": link up while contained");
+      sim.check(bench.retrain_pulses[f] == pulses_contained, what + ": retrain requested while contained");
+      ep.send_acks = true;
+      sim.check(dpc.release(f), what + ": BUSY at the release");
+      sim.ref->contained[f] = false;
+      dpc.check_status(f, "released");
+      retrain_and_probe(sim, bench, f, 1, what);
+      regs_clear_status(sim, f);
     }
-    contain(sim, f, Outcome::SLVERR);
-    sim.run_until([&] { return all_answered(held); }, ANSWER_LIMIT + 2000, what + ": held reads");
-    sim.check(last_answer(held) - trigger <= ANSWER_LIMIT, what + ": held reads answered late");
-    uint64_t pulses_contained = bench.retrain_pulses[f];
-    dpc.wait_not_busy(f, 20000);
-    dpc.check_status(f, what);
-    sim.step(1500);
-    sim.check(!mac.up(), what + ": link up while contained");
-    sim.check(bench.retrain_pulses[f] == pulses_contained, what + ": retrain requested while contained");
-    ep.send_acks = true;
-    sim.check(dpc.release(f), what + ": BUSY at the release");
-    sim.ref->contained[f] = false;
-    dpc.check_status(f, "released");
-    retrain_and_probe(sim, bench, f, 1, what);
-    regs_clear_status(sim, f);
   }
 }
 
@@ -960,70 +963,78 @@ static uint32_t config_value(const AxiTxn &txn) {
 }
 
 static void dpc_crs_switch(Sim &sim) {
-  const int f = 0;
   DpcBench bench(sim);
   DpcModel dpc(sim);
   common_setup(sim, bench);
   sim.tick_period = FAST_TICK;
+  std::vector<std::unique_ptr<PcieSwitch>> switches;
+  std::vector<std::unique_ptr<Endpoint>> functions;
 
-  // switch on port 0 with two endpoints; the model stops predicting this port
-  PcieSwitch sw(sim, 0x1D5C, 0x8000);
-  Endpoint first(sim, f), second(sim, f);
-  first.device_id = 0x7100;
-  second.device_id = 0x7200;
-  sw.add_downstream(0, 0x1D5C, 0x8001);
-  sw.add_downstream(1, 0x1D5C, 0x8002);
-  sw.attach(0, first);
-  sw.attach(1, second);
-  sw.connect(*sim.eps[f]);
-  sim.monitors.push_back([&sw] { sw.tick(); });
-  int sec = sim.ref->bridge[f].sec;
-  sim.ref->bridge[f].sec = sim.ref->bridge[f].sub = 0;
-  config_below(sim, true, sec, 0, 0x18, sec | ((sec + 1) << 8) | ((sec + 3) << 16), Outcome::LOCAL);
-  config_below(sim, true, sec + 1, 0, 0x18, (sec + 1) | ((sec + 2) << 8) | ((sec + 2) << 16), Outcome::LOCAL);
-  config_below(sim, true, sec + 1, 1, 0x18, (sec + 1) | ((sec + 3) << 8) | ((sec + 3) << 16), Outcome::LOCAL);
-  wait_idle(sim, 20000);
-  auto id = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::LOCAL);
-  wait_idle(sim, 20000);
-  sim.check(config_value(*id) == (0x1D5Cu | 0x7100u << 16), strf("endpoint below the switch reads ID %08x", config_value(*id)));
+  // each port in turn
+  for (int f = 0; f < NUM_PORTS; f++) {
+    // switch with two endpoints; the model stops predicting this port
+    switches.emplace_back(new PcieSwitch(sim, 0x1D5C, 0x8000));
+    functions.emplace_back(new Endpoint(sim, f));
+    functions.emplace_back(new Endpoint(sim, f));
+    PcieSwitch &sw = *switches.back();
+    Endpoint &first = *functions[functions.size() - 2], &second = *functions.back();
+    first.device_id = 0x7100;
+    second.device_id = 0x7200;
+    sw.add_downstream(0, 0x1D5C, 0x8001);
+    sw.add_downstream(1, 0x1D5C, 0x8002);
+    sw.attach(0, first);
+    sw.attach(1, second);
+    sw.connect(*sim.eps[f]);
+    PcieSwitch *model = &sw;
+    sim.monitors.push_back([model] { model->tick(); });
+    int sec = sim.ref->bridge[f].sec;
+    sim.ref->bridge[f].sec = sim.ref->bridge[f].sub = 0;
+    config_below(sim, true, sec, 0, 0x18, sec | ((sec + 1) << 8) | ((sec + 3) << 16), Outcome::LOCAL);
+    config_below(sim, true, sec + 1, 0, 0x18, (sec + 1) | ((sec + 2) << 8) | ((sec + 2) << 16), Outcome::LOCAL);
+    config_below(sim, true, sec + 1, 1, 0x18, (sec + 1) | ((sec + 3) << 8) | ((sec + 3) << 16), Outcome::LOCAL);
+    wait_idle(sim, 20000);
+    auto id = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::LOCAL);
+    wait_idle(sim, 20000);
+    sim.check(config_value(*id) == (0x1D5Cu | 0x7100u << 16), strf("endpoint below the switch reads ID %08x", config_value(*id)));
 
-  // CRS retries of one endpoint while the other sends ERR_FATAL
-  regs_set_crs(sim, f, 50, 100000);  // 200 cycles between retries
-  dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_FATAL);
-  regs_clear_status(sim, f);
-  first.crs_remaining = 20;
-  uint64_t requests = sw.requests;
-  auto retried = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::SLVERR);
-  sim.run_until([&] { return sw.requests >= requests + 2; }, 4000, "first CRS retry");
-  sim.step(60);
-  Tlp fatal = bench.error_message(f, MSG_ERR_FATAL);
-  fatal.requester_id = uint16_t(sec + 3) << 8;
-  sim.eps[f]->queue_tlp(fatal, 0);
-  uint64_t queued = sim.cycle;
-  sim.run_until([&] { return !retried->resp.empty(); }, ANSWER_LIMIT + 4000, "configuration read in CRS retry");
-  sim.note(strf("configuration read in CRS retry answered %llu cycles after ERR_FATAL was sent, %llu retries seen",
-                (unsigned long long)(sim.cycle - queued), (unsigned long long)(sw.requests - requests - 1)));
-  sim.check(sim.cycle - queued <= ANSWER_LIMIT, "configuration read in CRS retry answered late");
-  dpc.event(f, DpcEvent::ERR_FATAL);
-  sim.ref->contained[f] = true;
-  dpc.wait_not_busy(f, 20000);
-  dpc.check_status(f, "ERR_FATAL from below the switch");
-  uint32_t sources = sim.apb->read(port_reg_addr(f, TDY_RC_PORT_ERR_SRC_ID));
-  sim.check((sources >> 16) == uint32_t(sec + 3) << 8, strf("UNC_SOURCE %04x, expected %04x", sources >> 16, (sec + 3) << 8));
+    // CRS retries of one endpoint while the other sends ERR_FATAL
+    regs_set_crs(sim, f, 50, 100000);  // 200 cycles between retries
+    dpc.set_ctl(f, TDY_RC_DPC_TRIGGER_FATAL);
+    regs_clear_status(sim, f);
+    first.crs_remaining = 20;
+    uint64_t requests = sw.requests;
+    auto retried = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::SLVERR);
+    sim.run_until([&] { return sw.requests >= requests + 2; }, 4000, "first CRS retry");
+    sim.step(60);
+    Tlp fatal = bench.error_message(f, MSG_ERR_FATAL);
+    fatal.requester_id = uint16_t(sec + 3) << 8;
+    sim.eps[f]->queue_tlp(fatal, 0);
+    uint64_t queued = sim.cycle;
+    sim.run_until([&] { return !retried->resp.empty(); }, ANSWER_LIMIT + 4000, "configuration read in CRS retry");
+    sim.note(strf("configuration read in CRS retry answered %llu cycles after ERR_FATAL was sent, %llu retries seen",
+                  (unsigned long long)(sim.cycle - queued), (unsigned long long)(sw.requests - requests - 1)));
+    sim.check(sim.cycle - queued <= ANSWER_LIMIT, "configuration read in CRS retry answered late");
+    dpc.event(f, DpcEvent::ERR_FATAL);
+    sim.ref->contained[f] = true;
+    dpc.wait_not_busy(f, 20000);
+    dpc.check_status(f, "ERR_FATAL from below the switch");
+    uint32_t sources = sim.apb->read(port_reg_addr(f, TDY_RC_PORT_ERR_SRC_ID));
+    sim.check((sources >> 16) == uint32_t(sec + 3) << 8, strf("UNC_SOURCE %04x, expected %04x", sources >> 16, (sec + 3) << 8));
 
-  // release and retrain, then the retried endpoint answers
-  first.crs_remaining = 1;
-  sim.check(dpc.release(f), "BUSY at the release");
-  sim.ref->contained[f] = false;
-  dpc.check_status(f, "released");
-  sim.run_until([&] { return sim.macs[f]->up(); }, 20000, "link back up");
-  wait_link_active(sim, f, 20000);
-  sim.run_until([&] { return block_dl_active(sim, f); }, 20000, "block in DL_Active");
-  id = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::LOCAL);
-  auto other = config_below(sim, false, sec + 3, 0, 0, 0, Outcome::LOCAL);
-  wait_idle(sim, 40000);
-  sim.check(config_value(*id) == (0x1D5Cu | 0x7100u << 16), strf("endpoint with CRS reads ID %08x after the release", config_value(*id)));
-  sim.check(config_value(*other) == (0x1D5Cu | 0x7200u << 16), strf("second endpoint reads ID %08x after the release", config_value(*other)));
+    // release and retrain, then the retried endpoint answers
+    first.crs_remaining = 1;
+    sim.check(dpc.release(f), "BUSY at the release");
+    sim.ref->contained[f] = false;
+    dpc.check_status(f, "released");
+    sim.run_until([&] { return sim.macs[f]->up(); }, 20000, "link back up");
+    wait_link_active(sim, f, 20000);
+    sim.run_until([&] { return block_dl_active(sim, f); }, 20000, "block in DL_Active");
+    id = config_below(sim, false, sec + 2, 0, 0, 0, Outcome::LOCAL);
+    auto other = config_below(sim, false, sec + 3, 0, 0, 0, Outcome::LOCAL);
+    wait_idle(sim, 40000);
+    sim.check(config_value(*id) == (0x1D5Cu | 0x7100u << 16), strf("endpoint with CRS reads ID %08x after the release", config_value(*id)));
+    sim.check(config_value(*other) == (0x1D5Cu | 0x7200u << 16), strf("second endpoint reads ID %08x after the release", config_value(*other)));
+  }
 }
 
 static RegisterTest reg_dpc_crs_switch("dpc_crs_switch", dpc_crs_switch);

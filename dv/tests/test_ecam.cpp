@@ -99,9 +99,10 @@ static void ecam_ep(Sim &sim) {
     sim.check(bar.data == uint32_t(port_mem_base(p)), strf("port %d: BAR0 reads %08x", p, bar.data));
     cfg_write(sim, bus, 0, 0, 0x04, 0x2, 0x3);
 
-    // other devices on the secondary bus, and a Type 1 request below it
+    // other devices on the secondary bus, and Type 1 requests below it
     cfg_read(sim, bus, 1, 0, 0x00);
     cfg_read(sim, bus + 1, 0, 0, 0x00);
+    cfg_write(sim, bus + 1, 0, 0, 0x04, 0x2, 0x3);
     cfg_read(sim, bus, 0, 1, 0x00);
   }
 

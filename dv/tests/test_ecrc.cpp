@@ -9,8 +9,7 @@ namespace tdy {
 constexpr uint64_t READ_AREA = 0x800000;  // offset of the read-only half of a port's host area
 constexpr double LINK_CAPACITY = 24.6;     // TLP bytes per cycle of a x4 Gen4 link
 constexpr uint64_t IO_WINDOW = 0x380000000ull;
-constexpr int IO_PORT = 2;
-constexpr uint32_t IO_BASE = 0x1000;
+constexpr uint32_t IO_BASE = 0x1000;  // port p decodes 4 KB from IO_BASE + 1000h x p
 constexpr uint32_t GEN_EN = TDY_RC_PORT_ECRC_CTL_GEN_EN;
 
 static void finish(Sim &sim, uint64_t timeout = 40000) {
@@ -280,11 +279,14 @@ static void originate_all(Sim &sim) {
     cfg_read(sim, bus + 1, 0, 0, 0x00);  // Type 1, answered with UR by the endpoint
   }
 
-  // I/O through the bridge I/O window of one port
-  axi_read(sim, 0x30, IO_WINDOW + IO_BASE + 0x10, 1, 2);
-  wait_idle(sim, 20000);
-  axi_write(sim, 0x31, IO_WINDOW + IO_BASE + 0x14, 1, 2, 1.0);
-  wait_idle(sim, 20000);
+  // I/O through the bridge I/O window of each port
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint64_t io = IO_WINDOW + IO_BASE + 0x1000 * uint64_t(p);
+    axi_read(sim, 0x30, io + 0x10, 1, 2);
+    wait_idle(sim, 20000);
+    axi_write(sim, 0x31, io + 0x14, 1, 2, 1.0);
+    wait_idle(sim, 20000);
+  }
 
   // messages
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -302,9 +304,12 @@ static void open_io_window(Sim &sim) {
   io.base = IO_WINDOW;
   io.size_log2 = 16;
   regs_set_window(sim, 2, io);
-  cfg_write(sim, 0, IO_PORT, 0, 0x1C, ((IO_BASE >> 8) & 0xF0) | (IO_BASE & 0xF000), 0x3);  // base and limit 1000h..1FFFh
-  cfg_write(sim, 0, IO_PORT, 0, 0x30, 0);
-  cfg_write(sim, 0, IO_PORT, 0, 0x04, 0x7, 0x3);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t base = IO_BASE + 0x1000 * uint32_t(p);
+    cfg_write(sim, 0, p, 0, 0x1C, ((base >> 8) & 0xF0) | (base & 0xF000), 0x3);  // base and limit of one 4 KB page
+    cfg_write(sim, 0, p, 0, 0x30, 0);
+    cfg_write(sim, 0, p, 0, 0x04, 0x7, 0x3);
+  }
 }
 
 static void check_kinds(Sim &sim, const KindCount &count) {

@@ -40,6 +40,12 @@ static void errors(Sim &sim) {
   regs_set_ur_modes(sim, false, true);
   axi_read(sim, 2, base + 0x11000, 2, 6);
   wait_idle(sim, 20000);
+  for (int p = 1; p < NUM_PORTS; p++) {
+    sim.eps[p]->regions = {{0x11000, 0x12000, Behaviour::CA, 0}};
+    axi_read(sim, uint8_t(0x20 + p), port_mem_base(p) + 0x11000 + 0x40 * p, 2, 6);
+  }
+  wait_idle(sim, 20000);
+  for (int p = 1; p < NUM_PORTS; p++) sim.eps[p]->regions.clear();
   axi_read(sim, 3, base + 0x12000, 4, 6);
   wait_idle(sim, 20000);
   expect_status(sim, 0, TDY_RC_UNC_POISONED, "POISONED");
@@ -56,11 +62,23 @@ static void errors(Sim &sim) {
   axi_read(sim, 6, base + 0x15800, 32, 4);
   wait_idle(sim, 20000);
 
-  // unexpected completion
+  // unexpected completion, and an unexpected CplLk on every port
   regs_clear_status(sim, 0);
   ep.send_unexpected_completion(0x3F);
   sim.step(2000);
   expect_status(sim, 0, TDY_RC_UNC_UNEXPECTED_CPL, "UNEXPECTED_CPL");
+  for (int p = 0; p < NUM_PORTS; p++) {
+    regs_clear_status(sim, p);
+    Tlp locked;
+    locked.type = 0x0B;
+    locked.completer_id = uint16_t(sim.ref->bridge[p].sec) << 8;
+    locked.requester_id = uint16_t(sim.ref->root_bus << 8 | p << 3);
+    locked.tag = 0x3E;
+    locked.byte_count = 4;
+    sim.eps[p]->queue_tlp(locked);
+  }
+  sim.step(2000);
+  for (int p = 0; p < NUM_PORTS; p++) expect_status(sim, p, TDY_RC_UNC_UNEXPECTED_CPL, "UNEXPECTED_CPL after a CplLk");
   uint32_t severity = sim.apb->read(TDY_RC_PORT_REG(0, TDY_RC_PORT_UNC_SEVERITY));
   if (!(severity & TDY_RC_UNC_UNEXPECTED_CPL)) {
     uint32_t cor = regs_cor_status(sim, 0);
@@ -75,14 +93,17 @@ static void errors(Sim &sim) {
   cfg_write(sim, bus, 0, 3, 0x04, 0);
   regs_set_ur_modes(sim, false, true);
 
-  // CRS retried by hardware, within and beyond the limit
-  regs_set_crs(sim, 1, 20, 1000);
-  uint64_t retries_before = sim.ref->cfg_retries_seen;
-  sim.eps[1]->crs_remaining = 3;
-  CfgResult id = cfg_read(sim, bus, 0, 0, 0x00);
-  sim.check(id.resp == OKAY, "configuration read after three CRS completions");
-  sim.check(sim.ref->cfg_retries_seen - retries_before == 3,
-            strf("%llu retries seen for three CRS completions", (unsigned long long)(sim.ref->cfg_retries_seen - retries_before)));
+  // CRS retried by hardware within the limit on every port, beyond it on port 1
+  for (int p = 0; p < NUM_PORTS; p++) {
+    regs_set_crs(sim, p, 20, 1000);
+    uint64_t retries_before = sim.ref->cfg_retries_seen;
+    sim.eps[p]->crs_remaining = 3;
+    CfgResult id = cfg_read(sim, sim.ref->bridge[p].sec, 0, 0, 0x00);
+    sim.check(id.resp == OKAY, strf("port %d: configuration read after three CRS completions", p));
+    sim.check(sim.ref->cfg_retries_seen - retries_before == 3,
+              strf("port %d: %llu retries seen for three CRS completions", p,
+                   (unsigned long long)(sim.ref->cfg_retries_seen - retries_before)));
+  }
   sim.eps[1]->crs_remaining = 100000;
   regs_set_crs(sim, 1, 20, 200);
   cfg_read(sim, bus, 0, 0, 0x00, 400000);
@@ -123,40 +144,48 @@ static void late_cpl(Sim &sim) {
   sim.tick_period = FAST_TICK;
   const uint32_t cto_us = 250;
   const uint64_t cto_cycles = cto_us * FAST_TICK;
-  Endpoint &ep = *sim.eps[0];
-  uint64_t base = port_mem_base(0);
-  regs_set_cto(sim, 0, cto_us);
 
-  for (int mode = 0; mode < 2; mode++) {
-    bool tag10 = mode == 1;
-    uint32_t control2 = cfg_read(sim, 0, 0, 0, ROOT_PCIE_CAP + 0x28).data;
-    control2 = tag10 ? (control2 | (1u << 12)) : (control2 & ~(1u << 12));
-    cfg_write(sim, 0, 0, 0, ROOT_PCIE_CAP + 0x28, control2, 0x3);
-    sim.ref->bridge[0].tag10 = tag10;
-    regs_clear_status(sim, 0);
+  // every port, with 8-bit and then 10-bit tags
+  for (int port = 0; port < NUM_PORTS; port++) {
+    Endpoint &ep = *sim.eps[port];
+    uint64_t base = port_mem_base(port);
+    regs_set_cto(sim, port, cto_us);
+    for (int mode = 0; mode < 2; mode++) {
+      bool tag10 = mode == 1;
+      uint32_t control2 = cfg_read(sim, 0, port, 0, ROOT_PCIE_CAP + 0x28).data;
+      control2 = tag10 ? (control2 | (1u << 12)) : (control2 & ~(1u << 12));
+      cfg_write(sim, 0, port, 0, ROOT_PCIE_CAP + 0x28, control2, 0x3);
+      sim.ref->bridge[port].tag10 = tag10;
+      regs_clear_status(sim, port);
 
-    // read A completes after its timeout, read B is in flight when it lands
-    ep.regions = {{0x20000, 0x21000, Behaviour::LATE, cto_cycles + 300},
-                  {0x30000, 0x31000, Behaviour::DELAY, 0}};
-    size_t first_tag = ep.tags_seen.size();
-    auto a = axi_read(sim, 1, base + 0x20000 + 0x40 * mode, 1, 6);
-    answered_within(sim, a, cto_cycles + 4000);
-    sim.check(!ep.tl_out.empty(), "late completion not queued at the endpoint");
-    uint64_t late_due = ep.tl_out.empty() ? sim.cycle : ep.tl_out.begin()->first;
-    ep.regions[1].cycles = late_due - sim.cycle + 200;
-    sim.check(ep.regions[1].cycles + 300 < cto_cycles, "read B would time out itself");
-    auto b = axi_read(sim, 1, base + 0x30000 + 0x40 * mode, 1, 6);
-    answered_within(sim, b, 10000);
-    sim.step(200);
-    uint32_t status = regs_unc_status(sim, 0);
-    sim.check(status & TDY_RC_UNC_CPL_TIMEOUT, strf("%s tags: no completion timeout logged (%08x)", tag10 ? "10-bit" : "8-bit", status));
-    sim.check(status & TDY_RC_UNC_UNEXPECTED_CPL, strf("%s tags: late completion not logged as unexpected (%08x)", tag10 ? "10-bit" : "8-bit", status));
-    if (ep.tags_seen.size() >= first_tag + 2)
-      sim.note(strf("%s tags: timed-out read used tag %03x, the next read tag %03x", tag10 ? "10-bit" : "8-bit",
-                    ep.tags_seen[first_tag], ep.tags_seen[first_tag + 1]));
+      // read A completes after its timeout, read B is in flight when it lands
+      ep.regions = {{0x20000, 0x21000, Behaviour::LATE, cto_cycles + 300},
+                    {0x30000, 0x31000, Behaviour::DELAY, 0}};
+      size_t first_tag = ep.tags_seen.size();
+      auto a = axi_read(sim, 1, base + 0x20000 + 0x40 * mode, 1, 6);
+      answered_within(sim, a, cto_cycles + 4000);
+      sim.check(!ep.tl_out.empty(), strf("port %d: late completion not queued at the endpoint", port));
+      uint64_t late_due = ep.tl_out.empty() ? sim.cycle : ep.tl_out.begin()->first;
+      ep.regions[1].cycles = late_due - sim.cycle + 200;
+      sim.check(ep.regions[1].cycles + 300 < cto_cycles, strf("port %d: read B would time out itself", port));
+      auto b = axi_read(sim, 1, base + 0x30000 + 0x40 * mode, 1, 6);
+      answered_within(sim, b, 10000);
+      sim.step(200);
+      const char *tags = tag10 ? "10-bit" : "8-bit";
+      uint32_t status = regs_unc_status(sim, port);
+      sim.check(status & TDY_RC_UNC_CPL_TIMEOUT, strf("port %d, %s tags: no completion timeout logged (%08x)", port, tags, status));
+      sim.check(status & TDY_RC_UNC_UNEXPECTED_CPL,
+                strf("port %d, %s tags: late completion not logged as unexpected (%08x)", port, tags, status));
+      if (ep.tags_seen.size() >= first_tag + 2)
+        sim.note(strf("port %d, %s tags: timed-out read used tag %03x, the next read tag %03x", port, tags,
+                      ep.tags_seen[first_tag], ep.tags_seen[first_tag + 1]));
+    }
+    ep.regions.clear();
   }
 
   // the first split is poisoned, the rest arrives after four more reads
+  Endpoint &ep = *sim.eps[0];
+  uint64_t base = port_mem_base(0);
   regs_clear_status(sim, 0);
   ep.regions = {{0x40000, 0x41000, Behaviour::POISON_FIRST_LATE_REST, 3 * cto_cycles},
                 {0x50000, 0x51000, Behaviour::DELAY, 600}};

@@ -83,38 +83,17 @@ static void link_err(Sim &sim) {
 static RegisterTest reg_link_err("link_err", link_err);
 
 // LINK LOSS MID-TLP
+// On every port the link drops inside a TLP from the endpoint, and then inside
+// one from the block.
 
-static void link_loss(Sim &sim) {
-  setup_fabric(sim);
-  const int port = 1;
+static void link_back(Sim &sim, int port) {
   Endpoint &ep = *sim.eps[port];
   MacPort &mac = *sim.macs[port];
-  ep.regions = {{0x0000, 0x8000, Behaviour::DELAY, 400}};
-  regs_clear_status(sim, port);
-
-  for (int i = 0; i < 48; i++) axi_read(sim, uint8_t(i % 8), port_mem_base(port) + 0x200 * i, 8, 6);
-  for (int i = 0; i < 16; i++) axi_write(sim, uint8_t(0x30 + i % 4), port_mem_base(port) + 0x10000 + 0x100 * i, 4, 6, 1.0);
-  for (int p = 0; p < NUM_PORTS; p++)
-    if (p != port) axi_read(sim, uint8_t(0x40 + p), port_mem_base(p) + 0x100, 4, 6);
-
-  sim.run_until([&] { return sim.cpu->outstanding() >= 32; }, 20000, "reads to be in flight");
-  sim.run_until([&] { return !ep.tl_out.empty(); }, 20000, "completions on the way");
-  mac.drop_mid_rx_packet(3000);
-  sim.run_until([&] { return !mac.up(); }, 20000, "link loss inside a received TLP");
-  uint64_t lost_at = sim.cycle;
-  sim.ref->forget_port(port);
-
-  // every outstanding request answered once, within 4000 cycles
-  wait_idle(sim, 4000);
-  sim.note(strf("all requests answered %llu cycles after the link loss, %llu as UR", (unsigned long long)(sim.cycle - lost_at),
-                (unsigned long long)sim.ref->counters["answered_ur"]));
-  uint32_t unc = regs_unc_status(sim, port);
-  sim.check(unc & TDY_RC_UNC_SURPRISE_DOWN, strf("surprise down not logged (UNC_STATUS %08x)", unc));
 
   // accesses in the first cycle of link up and of DL_Active
   sim.cpu->valid_gap = 0;
   sim.run_until([&] { return mac.up(); }, 20000, "link back up");
-  auto at_link_up = axi_read(sim, 0x50, port_mem_base(port) + 0x9000, 1, 6);
+  axi_read(sim, 0x50, port_mem_base(port) + 0x9000, 1, 6);
   sim.run_until([&] { return ep.dl_state == 3; }, 20000, "endpoint in DL_Active");
   auto at_active = std::make_shared<AxiTxn>();
   at_active->id = 0x51;
@@ -132,8 +111,53 @@ static void link_loss(Sim &sim) {
   axi_write(sim, 0x53, port_mem_base(port) + 0xB000, 4, 6, 1.0);
   wait_idle(sim, 20000);
   CfgResult id = cfg_read(sim, sim.ref->bridge[port].sec, 0, 0, 0);
-  sim.check(id.resp == OKAY, "configuration read after the link came back");
-  (void)at_link_up;
+  sim.check(id.resp == OKAY, strf("port %d: configuration read after the link came back", port));
+  sim.cpu->valid_gap = 0.1;
+}
+
+static void answered_after_loss(Sim &sim, int port, const char *where) {
+  uint64_t lost_at = sim.cycle;
+  sim.ref->forget_port(port);
+
+  // every outstanding request answered once, within 4000 cycles
+  uint64_t ur_before = sim.ref->counters["answered_ur"];
+  wait_idle(sim, 4000);
+  sim.note(strf("port %d, loss inside a %s TLP: all requests answered %llu cycles later, %llu as UR", port, where,
+                (unsigned long long)(sim.cycle - lost_at), (unsigned long long)(sim.ref->counters["answered_ur"] - ur_before)));
+  uint32_t unc = regs_unc_status(sim, port);
+  sim.check(unc & TDY_RC_UNC_SURPRISE_DOWN, strf("port %d: surprise down not logged (UNC_STATUS %08x)", port, unc));
+}
+
+static void link_loss(Sim &sim) {
+  setup_fabric(sim);
+  for (int port = 0; port < NUM_PORTS; port++) {
+    Endpoint &ep = *sim.eps[port];
+    MacPort &mac = *sim.macs[port];
+    ep.regions = {{0x0000, 0x8000, Behaviour::DELAY, 400}};
+    regs_clear_status(sim, port);
+
+    // received TLP cut: completions of 512-byte reads on their way
+    for (int i = 0; i < 48; i++) axi_read(sim, uint8_t(i % 8), port_mem_base(port) + 0x200 * i, 8, 6);
+    for (int i = 0; i < 16; i++) axi_write(sim, uint8_t(0x30 + i % 4), port_mem_base(port) + 0x10000 + 0x100 * i, 4, 6, 1.0);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (p != port) axi_read(sim, uint8_t(0x40 + p), port_mem_base(p) + 0x100, 4, 6);
+    sim.run_until([&] { return sim.cpu->outstanding() >= 32; }, 20000, "reads to be in flight");
+    sim.run_until([&] { return !ep.tl_out.empty(); }, 20000, "completions on the way");
+    mac.drop_mid_rx_packet(3000);
+    sim.run_until([&] { return !mac.up(); }, 20000, "link loss inside a received TLP");
+    answered_after_loss(sim, port, "received");
+    link_back(sim, port);
+
+    // transmitted TLP cut: 256-byte writes and reads behind them
+    regs_clear_status(sim, port);
+    for (int i = 0; i < 16; i++) axi_write(sim, uint8_t(0x30 + i % 4), port_mem_base(port) + 0x20000 + 0x100 * i, 4, 6, 1.0);
+    for (int i = 0; i < 8; i++) axi_read(sim, uint8_t(i % 8), port_mem_base(port) + 0x4000 + 0x200 * i, 8, 6);
+    mac.drop_mid_tx_packet(3000);
+    sim.run_until([&] { return !mac.up(); }, 20000, "link loss inside a transmitted TLP");
+    answered_after_loss(sim, port, "transmitted");
+    link_back(sim, port);
+    ep.regions.clear();
+  }
 }
 
 static RegisterTest reg_link_loss("link_loss", link_loss);
