@@ -290,7 +290,7 @@ TB_TRACES := $(foreach config,$(TB_CONFIGS),$(addprefix $(TB_BUILD)/$(config)/,$
 
 $(addsuffix .check,$(TB_TRACES)): %.check: %.result $(VENV)/.done
 	@rm -f $@
-	@case $(notdir $*) in link_err|dma_link_err|ecrc_replay) flags=--bad-crc-ok ;; dma_malformed) flags=--malformed-ok ;; ecrc_rx) flags="--bad-ecrc-ok --malformed-ok" ;; p2p_ecrc) flags=--bad-ecrc-ok ;; *) flags= ;; esac; \
+	@case $(notdir $*) in link_err|dma_link_err|ecrc_replay) flags=--bad-crc-ok ;; dma_malformed|dma_prefix_td) flags=--malformed-ok ;; ecrc_rx) flags="--bad-ecrc-ok --malformed-ok" ;; p2p_ecrc) flags=--bad-ecrc-ok ;; *) flags= ;; esac; \
 	if $(PYTHON) dv/scripts/check_trace.py $$flags $*.trace > $*.check.log 2>&1; then \
 	  mv $*.check.log $@; \
 	fi

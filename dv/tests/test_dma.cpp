@@ -172,11 +172,89 @@ static void dma_malformed(Sim &sim) {
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)
     sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, "reference model: only malformed TLPs expected");
+
+  // TLP prefixes: a write and a read behind one are malformed, and the
+  // requests after them are still served
+  for (int p = 0; p < NUM_PORTS; p++) {
+    regs_clear_status(sim, p);
+    sim.dma->unc_expected[p] = 0;
+    sim.dma->first_header[p].clear();
+  }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    Tlp write;
+    write.fmt = 3;
+    write.length = 16;
+    write.addr = host_pcie(p, 0x20000);
+    write.first_be = write.last_be = 0xF;
+    write.requester_id = ep.dma_requester_id(DmaAttr());
+    write.payload = random_bytes(sim, 64);
+    write.prefixes = {PREFIX_TPH | uint32_t(sim.rand_range(0, 0xFF)) << 16};
+    Tlp read = write;
+    read.fmt = 1;
+    read.addr = host_pcie(p, READ_AREA + 0x3000);
+    read.payload.clear();
+    read.prefixes = {PREFIX_PASID | uint32_t(sim.rand_range(1, 0x7FFF))};  // bit 15 clear, see dma_prefix_td
+
+    // the read goes first on odd ports, so both header logs are compared
+    if (p % 2) std::swap(write, read);
+    ep.dma_raw(write);
+    ep.dma_write(host_pcie(p, 0x20040), random_bytes(sim, 64));
+    ep.dma_raw(read);
+    ep.dma_read(host_pcie(p, READ_AREA + 0x3040), 64);
+  }
+  sim.run_until([&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return false;
+    return true;
+  }, 20000, "endpoints to send the prefixed TLPs");
+  sim.step(500);
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
+  finish(sim);
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, strf("port %d: reference model expects MALFORMED only", p));
   sim.note(strf("%llu TLPs sent, %llu bursts checked", (unsigned long long)sim.dma->tlps_seen,
                 (unsigned long long)sim.dma->bursts_checked));
 }
 
 static RegisterTest reg_dma_malformed("dma_malformed", dma_malformed);
+
+// PREFIX BITS WHERE A HEADER HAS TD
+// Bit 15 of a PASID prefix lies where DW0 of a header has TD. The TLP behind
+// the prefix has no digest, so it must be malformed only.
+
+static void dma_prefix_td(Sim &sim) {
+  setup_dma(sim);
+  for (int p = 0; p < NUM_PORTS; p++) regs_clear_status(sim, p);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    Tlp read;
+    read.fmt = 1;
+    read.length = 16;
+    read.addr = host_pcie(p, READ_AREA + 0x3000);
+    read.first_be = read.last_be = 0xF;
+    read.requester_id = ep.dma_requester_id(DmaAttr());
+    read.prefixes = {PREFIX_PASID | 0x8000u | uint32_t(sim.rand_range(0, 0x7FFF))};
+    Tlp write = read;
+    write.fmt = 3;
+    write.addr = host_pcie(p, 0x20000);
+    write.payload = random_bytes(sim, 64);
+    ep.dma_raw(p % 2 ? write : read);
+    ep.dma_write(host_pcie(p, 0x20040), random_bytes(sim, 64));
+    ep.dma_read(host_pcie(p, READ_AREA + 0x3040), 64);
+  }
+  sim.run_until([&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return false;
+    return true;
+  }, 20000, "endpoints to send");
+  sim.step(500);
+  finish(sim);
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(sim.dma->unc_expected[p] == TDY_RC_UNC_MALFORMED, strf("port %d: reference model expects MALFORMED only", p));
+}
+
+static RegisterTest reg_dma_prefix_td("dma_prefix_td", dma_prefix_td);
 
 // UR AND CA
 
