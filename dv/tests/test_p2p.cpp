@@ -39,7 +39,7 @@ struct P2pBench {
   void config_below(bool write, int bus, int dev, int reg, uint32_t data);
   uint64_t area(const Target &to, const Requester &from) const { return to.bar + PEER_AREA + REQUESTER_AREA * from.index; }
   uint16_t requester_id(const Requester &r) const;
-  void write(const Requester &from, uint64_t addr, int bytes, bool ro = false, uint8_t at = 0);
+  void write(const Requester &from, uint64_t addr, int bytes, bool ro = false, uint8_t at = 0, bool ido = false);
   int read(const Requester &from, uint64_t addr, int bytes, uint8_t at = 0);
   void settle();
   void check_errors(int port, bool ur_optional = false);
@@ -163,11 +163,12 @@ uint16_t P2pBench::requester_id(const Requester &r) const {
   return r.id >= 0 ? uint16_t(r.id) : uint16_t(sim.eps[r.port]->captured_bus << 8);
 }
 
-void P2pBench::write(const Requester &from, uint64_t addr, int bytes, bool ro, uint8_t at) {
+void P2pBench::write(const Requester &from, uint64_t addr, int bytes, bool ro, uint8_t at, bool ido) {
   DmaAttr attr;
   attr.requester_id = from.id;
   attr.ro = ro;
   attr.at = at;
+  attr.ido = ido;
   sim.eps[from.port]->dma_write(addr, random_bytes(sim, size_t(bytes)), attr);
 }
 
@@ -233,11 +234,12 @@ void P2pBench::finish() {
 // The DWs a write touches, not its bytes, must fit in MPS.
 static int fit_mps(uint64_t start, int bytes, int mps) { return std::min(bytes, mps - int(start & 3)); }
 
-static void random_write(P2pBench &b, const Requester &from, const Target &to, int mps, double ro_rate) {
+static void random_write(P2pBench &b, const Requester &from, const Target &to, int mps, double ro_rate, double ido_rate = 0) {
   uint64_t page = b.area(to, from) + 4096 * b.sim.rand_range(0, WRITE_AREA / 4096 - 1);
   int bytes = int(b.sim.rand_range(1, uint64_t(mps)));
   uint64_t start = page + b.sim.rand_range(0, 4096 - uint64_t(bytes));
-  b.write(from, start, fit_mps(start, bytes, mps), b.sim.chance(ro_rate));
+  bool ro = b.sim.chance(ro_rate);
+  b.write(from, start, fit_mps(start, bytes, mps), ro, 0, b.sim.chance(ido_rate));
 }
 
 struct BlockCursor {
@@ -295,17 +297,35 @@ static std::vector<std::pair<int, size_t>> standard_pairs(const P2pBench &b) {
 
 // PEER WRITES
 
+// A third of the writes carry IDO, which every target must see unchanged.
 static void p2p_wr(Sim &sim) {
   P2pBench b(sim, true);
+  uint64_t ido_arrived[NUM_PORTS] = {};
+  for (const Target &t : b.targets) {
+    auto prior = t.ep->on_request;
+    t.ep->on_request = [&ido_arrived, prior](int port, const Tlp &tlp) {
+      if (tlp.kind() == K_MWR && (tlp.attr & 4)) ido_arrived[port]++;
+      if (prior) prior(port, tlp);
+    };
+  }
   auto pairs = standard_pairs(b);
   for (int round = 0; round < 40; round++) {
     for (auto &pair : pairs) {
       int writes = int(sim.rand_range(1, 3));
-      for (int i = 0; i < writes; i++) random_write(b, b.requesters[pair.first], b.targets[pair.second], 256, 0.3);
+      for (int i = 0; i < writes; i++) random_write(b, b.requesters[pair.first], b.targets[pair.second], 256, 0.3, 0.3);
     }
     sim.step(sim.rand_range(0, 150));
   }
   b.finish();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (sim.full_build)
+      sim.check(ido_arrived[p] > 0, strf("port %d: no peer write arrived with IDO", p));
+    else
+      sim.check(ido_arrived[p] == 0, strf("port %d: %llu writes with IDO went down the link in the reduced build", p,
+                                          (unsigned long long)ido_arrived[p]));
+  }
+  sim.note(strf("peer writes with IDO at ports 0 to 3: %llu %llu %llu %llu", (unsigned long long)ido_arrived[0],
+                (unsigned long long)ido_arrived[1], (unsigned long long)ido_arrived[2], (unsigned long long)ido_arrived[3]));
 }
 
 static RegisterTest reg_p2p_wr("p2p_wr", p2p_wr);
