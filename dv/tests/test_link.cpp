@@ -152,7 +152,7 @@ static void link_loss(Sim &sim) {
     regs_clear_status(sim, port);
     for (int i = 0; i < 16; i++) axi_write(sim, uint8_t(0x30 + i % 4), port_mem_base(port) + 0x20000 + 0x100 * i, 4, 6, 1.0);
     for (int i = 0; i < 8; i++) axi_read(sim, uint8_t(i % 8), port_mem_base(port) + 0x4000 + 0x200 * i, 8, 6);
-    mac.drop_mid_tx_packet(3000);
+    mac.drop_mid_tx_packet(1000);
     sim.run_until([&] { return !mac.up(); }, 20000, "link loss inside a transmitted TLP");
     answered_after_loss(sim, port, "transmitted");
     link_back(sim, port);
