@@ -506,7 +506,8 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``ecam_ep``
      - bus numbers and windows on all four ports, CfgRd0 of the endpoint ID,
        BAR sizing and programming, device 1 and function 1 on the secondary
-       bus, a Type 1 request below it, a memory read through the new BAR
+       bus, a Type 1 read and write below it, a memory read through the new
+       BAR
      - ID and sizing values from the endpoint model, every configuration TLP
        field, B of a configuration write only after its completion can have
        arrived
@@ -523,21 +524,24 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``errors``
      - port 0: reads that get UR (both memory modes), CA, poisoned, dropped
        (timeout 500 µs, fast tick), malformed, 64-byte splits; an unexpected
-       completion; port 1: configuration UR in both modes, CRS three times,
-       CRS past its limit, CRS Software Visibility on the Vendor ID and on
-       another register; port 3 with its link down; an address in no window
-       and one in no bridge window
+       completion; every port: a read answered CA, an unexpected CplLk,
+       a configuration read answered CRS three times; port 1: configuration
+       UR in both modes, CRS past its limit, CRS Software Visibility on the
+       Vendor ID and on another register; port 3 with its link down; an
+       address in no window and one in no bridge window
      - responses from the reference model, UNC_STATUS bits for poisoned,
-       malformed, timeout and unexpected completions, timeout not before its
+       malformed, timeout and unexpected completions (the CplLk on every
+       port), timeout not before its
        limit, a link-down answer within 200 cycles, retries counted on the
        link
      - error mapping of the interface specification
    * - ``late_cpl``
-     - fast tick, timeout 250 µs; in 8-bit and 10-bit tag modes a read whose
-       completion comes 600 cycles after its timeout, followed at once by a
-       read that is in flight when the late completion lands; then a
-       128-byte read whose first split is poisoned and whose second comes
-       after four further reads and while a fifth is in flight
+     - fast tick, timeout 250 µs; on every port, in 8-bit and 10-bit tag
+       modes, a read whose completion comes 600 cycles after its timeout,
+       followed at once by a read that is in flight when the late completion
+       lands; then on port 0 a 128-byte read whose first split is poisoned
+       and whose second comes after four further reads and while a fifth is
+       in flight
      - no stale data reaches the CPU, timeout, poisoned and unexpected
        completion logged, tag width per mode; the tag reuse seen is printed
      - review finding R2
@@ -551,10 +555,12 @@ tick every 4 cycles instead of every 320, and the table says where.
        least 85 % of the error-free run
      - link-error requirement, review findings R1, R3 and R12 in part
    * - ``link_loss``
-     - 48 delayed reads and 16 writes on port 1 and reads on the others, the
-       link lost after a middle beat of a received completion, back after
-       3,000 cycles; a read in the cycle the link comes up and one in the
-       cycle the endpoint reaches DL_Active
+     - on every port in turn: 48 delayed reads and 16 writes on the port and
+       reads on the others, the link lost after a middle beat of a received
+       completion, back after 3,000 cycles; then 16 writes of 256 bytes and 8
+       reads, the link lost after a middle beat of a transmitted write, back
+       after 1,000 cycles; after each loss a read in the cycle the link comes
+       up and one in the cycle the endpoint reaches DL_Active
      - every request answered exactly once with good data or the UR mapping
        within 4,000 cycles, surprise down logged, UR for the access at link
        up, normal service and configuration reads afterwards
@@ -606,10 +612,21 @@ tick every 4 cycles instead of every 320, and the table says where.
      - per port, each followed by a good write: MemWr above MPS, Length
        against payload size, MemWr and MemRd across 4 KB, MemRd above MRRS,
        byte enables with a hole, Last BE on one DW, TC 1; the first one
-       differs per port
+       differs per port; then per port a MemWr behind a TPH prefix and a
+       MemRd behind a PASID prefix (bit 15 clear), each followed by a good
+       request, the read first on odd ports
      - nothing malformed reaches AXI, the good writes do, UNC_STATUS is
-       MALFORMED only, header log of the first one
+       MALFORMED only, header log of the first one (for a prefixed TLP
+       HDR_LOG0 to 2 only, the prefix and the first two header DWs, because
+       the register specification gives no header size for a TLP that starts
+       with a prefix)
      - malformed checks of the receive check stage
+   * - ``dma_prefix_td``
+     - per port a MemRd or MemWr behind a PASID prefix with bit 15 set, where
+       DW0 of a header has TD, then a good write and read
+     - as ``dma_malformed``; the TLP behind the prefix has no digest, so
+       UNC_STATUS is MALFORMED only
+     - a prefix taken as malformed before any digest check
    * - ``dma_ur_ca``
      - port 0: write and read in no inbound window; port 1: poisoned write
        and read, read with AT 2, I/O read; port 2: SLVERR and DECERR on read
@@ -787,15 +804,15 @@ tick every 4 cycles instead of every 320, and the table says where.
        the held reads get SLVERR within 4,000 cycles
      - completion after its timeout with containment on
    * - ``dpc_rollover``
-     - port 3: the endpoint stops acknowledging while 16 reads are held;
-       SW_TRIGGER at the rollover's retrain pulse, then ERR_FATAL timed to
-       arrive at the rollover
+     - every port in turn: the endpoint stops acknowledging while 16 reads
+       are held, SW_TRIGGER at the rollover's retrain pulse; then on port 3
+       ERR_FATAL timed to arrive at the rollover
      - link disabled and no retrain while contained, every read answered
        once within 4,000 cycles, release and retrain
      - replay rollover during a trigger
    * - ``dpc_crs_switch``
-     - switch with two endpoints on port 0; a configuration read of the
-       first answered CRS every 50 µs while the second sends ERR_FATAL
+     - switch with two endpoints on every port in turn; a configuration read
+       of the first answered CRS every 50 µs while the second sends ERR_FATAL
      - the read in CRS retry ends with SLVERR, UNC_SOURCE names the second
        endpoint, both answer after release
      - CRS retries while ERR_FATAL arrives from below a switch
@@ -878,8 +895,8 @@ tick every 4 cycles instead of every 320, and the table says where.
      - ECRC check
    * - ``ecrc_gen``
      - GEN_EN 0, then 1, then 0 on every port, each time CPU memory, Type 0
-       and Type 1 configuration and I/O requests (bridge I/O window of port
-       2), inbound reads completed with data and with UR, PME_Turn_Off and,
+       and Type 1 configuration and I/O requests (a bridge I/O window on
+       every port), inbound reads completed with data and with UR, PME_Turn_Off and,
        in the full build, Set_Slot_Power_Limit; with GEN_EN 1 also the read
        workload of ``dma_rd_tput``; then GEN_EN on ports 1 and 3 only; then
        GEN_EN of a random port flipped every 50 to 400 cycles for 12,000
@@ -994,9 +1011,9 @@ tick every 4 cycles instead of every 320, and the table says where.
      - the peer model
    * - ``p2p_wr``
      - MPS 256; the switch on port 3; 40 rounds of one to three peer writes
-       of 1 to 256 bytes at any alignment, 30 % with RO, in both directions
-       between ports 0 and 1 and between port 2 and both functions below the
-       switch
+       of 1 to 256 bytes at any alignment, 30 % with RO and 30 % with IDO,
+       in both directions between ports 0 and 1 and between port 2 and both
+       functions below the switch
      - order per source and target, unchanged TLPs, S1 hold, target memory,
        no error logged; in the reduced build UR for every peer address
      - peer posted writes
@@ -1331,7 +1348,9 @@ Test                        State      Notes
 ``link_err``                passes     14 TLPs corrupted towards the endpoints and 13 towards the block,
                                        53 DLLPs dropped, 19 TLPs nullified, goodput 92.0 % (seeds 2 to 6:
                                        92.0 % to 95.2 %)
-``link_loss``               passes     every request answered 461 cycles after the loss
+``link_loss``               passes     every request answered 426 to 441 cycles after a loss inside a
+                                       received TLP and 75 to 83 cycles after one inside a transmitted
+                                       TLP
 ``block_reset``             passes
 ``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
                                        stall limit
@@ -1341,7 +1360,9 @@ Test                        State      Notes
 ``tb_mem_selftest``         passes
 ``tb_dma_selftest``         passes
 ``dma_split``               passes     2,711 bursts and 1,347 completions checked
-``dma_malformed``           passes     64 TLPs sent, the 32 malformed ones dropped and logged
+``dma_malformed``           passes     80 TLPs sent, the 40 malformed ones dropped and logged
+``dma_prefix_td``           fails      full build: UNC_ECRC logged instead of UNC_MALFORMED on every
+                                       port (the reduced build, without the ECRC check, passes)
 ``dma_ur_ca``               passes     10 bursts and 12 completions checked
 ``dma_wr_tput``             passes     99.9 to 100.2 % of link capacity on every port (the link rate,
                                        counted in whole bursts)
@@ -1394,10 +1415,10 @@ Test                        State      Notes
 ``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
 ``ecrc_rx``                 passes     first failed on the full build, where a completion with a bad
                                        digest also set UNC_POISONED; fixed in the RTL
-``ecrc_gen``                passes     165 TLPs with a digest at the endpoints in the full build, none in
-                                       the reduced build; read throughput with digests 99.3 to 99.6 %
-                                       of link capacity; 51 flips under traffic gave 5,367 TLPs with
-                                       a digest and 7,252 without
+``ecrc_gen``                passes     197 TLPs with a digest at the endpoints in the full build, none in
+                                       the reduced build; read throughput with digests 97.9 to 99.0 %
+                                       of link capacity; 51 flips under traffic gave 6,191 TLPs with
+                                       a digest and 6,008 without
 ``hp_events``               passes     port 2: 12 root port MSIs, 7 INTA rises and 9 Set_Slot_Power_Limit
                                        messages in the full build, none in the reduced build
 ``hp_surprise``             passes     33 of 49 requests of port 1 open at the removal, the last answered
@@ -1419,7 +1440,8 @@ Test                        State      Notes
 
 
 ``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
-``p2p_wr``                  passes     483 peer writes checked
+``p2p_wr``                  passes     516 peer writes checked, 167 of them with IDO (28, 28, 54 and
+                                       57 at ports 0 to 3)
 ``p2p_wr64``                passes     180 peer writes and 81 peer reads checked
 ``p2p_rd``                  passes     298 peer reads and 652 completions checked, 41 completions
                                        sent behind a peer write to their requester
@@ -1859,7 +1881,12 @@ on the coverage models of this release's RTL before the read tracker changes
 of ``tdy_axi_out_rd``. It gives every cover point with its hits, summed
 over the ports, both builds and every top-level test. The rows of the points
 that ``rx_unsupported`` first reached add its hits with seed 1 on both
-builds, and the other rows leave it out. Where a point was not hit, the last column names the ports
+builds, and the other rows leave it out. The rows of the ``u_cov_port``
+points that the port walks, the prefixed TLPs and the peer writes with IDO
+first reached on every port add the hits that ``errors``, ``late_cpl``,
+``ecam_ep``, ``ecrc_gen``, ``link_loss``, ``dpc_rollover``,
+``dpc_crs_switch``, ``dma_malformed`` and ``p2p_wr`` gained, and those of
+``dma_prefix_td``, with seed 1 on both builds. Where a point was not hit, the last column names the ports
 without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
 as a point that cannot be hit, or as a gap of the top-level tests.
 
@@ -1936,26 +1963,26 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_ord_tx``  ``c_p_credits_refilled``                        59
 ``u_cov_ord_tx``  ``c_ro_cpl_passes_posted``                      14
 ``u_cov_ord_tx``  ``c_tx_stall``                                  72
-``u_cov_port``    ``c_contained_in_replay``                        4  ports 0, 1, 2, gap
-``u_cov_port``    ``c_cpl_timeout``                              718  port 3, gap
-``u_cov_port``    ``c_err_fatal_below_switch``                     2  ports 1, 2, 3, gap
-``u_cov_port``    ``c_err_fatal_below_switch_after_crs``           2  ports 1, 2, 3, gap
-``u_cov_port``    ``c_link_loss_mid_rx_tlp``                      10  port 3, gap
-``u_cov_port``    ``c_link_loss_mid_tx_tlp``                       3  ports 0, 1, 3, gap
+``u_cov_port``    ``c_contained_in_replay``                       10
+``u_cov_port``    ``c_cpl_timeout``                              730
+``u_cov_port``    ``c_err_fatal_below_switch``                     8
+``u_cov_port``    ``c_err_fatal_below_switch_after_crs``           8
+``u_cov_port``    ``c_link_loss_mid_rx_tlp``                      16
+``u_cov_port``    ``c_link_loss_mid_tx_tlp``                      11
 ``u_cov_port``    ``c_rx_cas``                                    32
 ``u_cov_port``    ``c_rx_cfgrd0``                                  8
 ``u_cov_port``    ``c_rx_cfgrd1``                                  8
 ``u_cov_port``    ``c_rx_cfgwr0``                                  8
 ``u_cov_port``    ``c_rx_cfgwr1``                                  8
 ``u_cov_port``    ``c_rx_cpl``                                  2691
-``u_cov_port``    ``c_rx_cpl_ca``                                  3  ports 1, 3, gap
-``u_cov_port``    ``c_rx_cpl_crs``                                27  ports 2, 3, gap
+``u_cov_port``    ``c_rx_cpl_ca``                                  9
+``u_cov_port``    ``c_rx_cpl_crs``                                62
 ``u_cov_port``    ``c_rx_cpl_sc``                              54705
 ``u_cov_port``    ``c_rx_cpl_ur``                                283
 ``u_cov_port``    ``c_rx_cpld``                                52325
 ``u_cov_port``    ``c_rx_cpld_not_last``                       38247
 ``u_cov_port``    ``c_rx_cpld_rcb_split``                        216
-``u_cov_port``    ``c_rx_cpllk``                                   2  ports 1, 2, 3, gap
+``u_cov_port``    ``c_rx_cpllk``                                  10
 ``u_cov_port``    ``c_rx_fetchadd``                               32
 ``u_cov_port``    ``c_rx_ido``                                  2157
 ``u_cov_port``    ``c_rx_iord``                                   34
@@ -1982,7 +2009,7 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_rx_msgd``                                   16
 ``u_cov_port``    ``c_rx_mwr32``                               31425
 ``u_cov_port``    ``c_rx_mwr64``                               27893
-``u_cov_port``    ``c_rx_prefix``                                  0  ports 0, 1, 2, 3, gap
+``u_cov_port``    ``c_rx_prefix``                                 24
 ``u_cov_port``    ``c_rx_req_tag10``                           10543
 ``u_cov_port``    ``c_rx_req_tag5``                             2815
 ``u_cov_port``    ``c_rx_req_tag8``                            12671
@@ -1992,7 +2019,7 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_tx_cfgrd0``                                345
 ``u_cov_port``    ``c_tx_cfgrd1``                                768
 ``u_cov_port``    ``c_tx_cfgwr0``                               1796
-``u_cov_port``    ``c_tx_cfgwr1``                                584  port 2, gap
+``u_cov_port``    ``c_tx_cfgwr1``                                604
 ``u_cov_port``    ``c_tx_cpl``                                  2681
 ``u_cov_port``    ``c_tx_cpl_ca``                                 70
 ``u_cov_port``    ``c_tx_cpl_crs``                                 0  ports 0, 1, 2, 3, cannot be hit
@@ -2002,9 +2029,9 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_tx_cpld_not_last``                       23739
 ``u_cov_port``    ``c_tx_cpld_rcb_split``                       1727
 ``u_cov_port``    ``c_tx_fetchadd``                                0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_tx_ido``                                     0  ports 0, 1, 2, 3, gap
-``u_cov_port``    ``c_tx_iord``                                    8  ports 0, 1, 3, gap
-``u_cov_port``    ``c_tx_iowr``                                    8  ports 0, 1, 3, gap
+``u_cov_port``    ``c_tx_ido``                                   167
+``u_cov_port``    ``c_tx_iord``                                   32
+``u_cov_port``    ``c_tx_iowr``                                   32
 ``u_cov_port``    ``c_tx_mrd32``                               14895
 ``u_cov_port``    ``c_tx_mrd64``                                  93
 ``u_cov_port``    ``c_tx_msg``                                    36
@@ -2014,12 +2041,12 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_tx_msgd``                                  476
 ``u_cov_port``    ``c_tx_mwr32``                              130536
 ``u_cov_port``    ``c_tx_mwr64``                                 180
-``u_cov_port``    ``c_tx_req_tag10``                              16  ports 1, 2, 3, gap
+``u_cov_port``    ``c_tx_req_tag10``                              28
 ``u_cov_port``    ``c_tx_req_tag5``                             3540
 ``u_cov_port``    ``c_tx_req_tag8``                            14941
 ``u_cov_port``    ``c_tx_ro``                                   5471
 ``u_cov_port``    ``c_tx_swap``                                    0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_unexpected_cpl_after_timeout``              12  ports 1, 2, 3, gap
+``u_cov_port``    ``c_unexpected_cpl_after_timeout``              26
 ``u_cov_tag``     ``c_cpl_timeout``                              718
 ``u_cov_tag``     ``c_crs_limit_reached``                          2
 ``u_cov_tag``     ``c_crs_retry_sent``                            19
@@ -2050,12 +2077,6 @@ Not covered yet
   same race with a containment trigger in place of the link loss.
 * A slot event and its W1C in the same cycle while the subordinate carries
   other traffic, which would move the W1C's cycle.
-* The cover points listed as gaps in ``dv/cover/exclusions.txt``. No
-  top-level test sends upstream the requests that are answered UR
-  (configuration, I/O, MRdLk, AtomicOps), TLPs with a prefix, messages with
-  data or vendor-defined messages, or PM_Active_State_Request_L1. The link
+* The cover points listed as gaps in ``dv/cover/exclusions.txt``. The link
   partner never sends an Ack or Nak outside the replay window or a corrupted
-  DLLP, and no port runs out of completion credits. Many port-specific
-  points (INTx and error messages, I/O requests, 10-bit tags, completion
-  timeouts, link loss in the middle of a TLP) are reached on some ports
-  only.
+  DLLP, and no port runs out of completion credits.

@@ -190,11 +190,12 @@ Not done or not run:
 - Gate level: the smoke test has not run with the whole netlist at gate level, because Verilator needs about 12 GB for it and the shared machine did not have that free; it passes with the 33 units that have modules of their own (615,351 of 1,341,088 cells) at gate level.
 - `make synth` took 157 minutes under a load of 25 to 45 on 8 cores, not about an hour: `tdy_axi_out_refq` alone spent 136 minutes in ABC, and 81 of the 113 units came from the cache of earlier runs of the same RTL.
 - Toggle coverage is not in CI and its cost is not measured.
-- 47 cover points are listed as gaps that the top-level tests do not reach yet (most are hit on some ports only), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons.
+- 5 cover points are listed as gaps that the top-level tests do not reach yet (an Ack or a Nak outside the replay window, a corrupted DLLP, and completion credits run out and refilled), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons. The coverage row of the results table predates the port walks that retired 42 gaps, and `make coverage` has not been run since.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Failing tests and open mutant rows:
 - `rx_unsupported` (both builds, in `TB_KNOWN_FAIL`): when the first refused TLP has a 3 DW header and data (an AtomicOp), HDR_LOG3 holds its first data DW, while `doc/registers.rst` gives HDR_LOGi as header DW i, so the test expects 0 there. Every other check of the test passes. The fix is to clear DW 3 of the log for a 3 DW header.
+- `dma_prefix_td` (full build, in `TB_KNOWN_FAIL`): a MemRd or MemWr behind an End-End PASID prefix whose bit 15 is set (where DW0 of a header has TD) logs UNC_ECRC instead of UNC_MALFORMED on every port. The TLP behind the prefix has no digest and `doc/inbound.rst` takes a prefix as malformed, so the test expects MALFORMED. The reduced build, which only counts digests, passes.
 - Mutant row 6 (`tdy_regs.sv`, in `MUTANTS_OPEN`) survives its unit test: the fault updates the offset and data of a port's register-write bus while its valid is low, which every receiver ignores. The row still needs a proof of equivalence under that rule of the bus.
 
 Missed or unmeasured targets:
@@ -233,6 +234,7 @@ Weaknesses:
 - The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents only (producer and consumer tests, `dma_cpl_ro_pass`).
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
+- The register specification gives no header size for a TLP that starts with a prefix, so `dma_malformed` compares HDR_LOG0 to 2 of such a TLP only. The block logs four DWs there, the fourth being header DW 2 of the TLP behind the prefix.
 - `tdy_dll_peer` keeps the whole 128-bit header of each unacknowledged peer read (about 4,700 flop bits over four ports), and the stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The second port's layout units differ from the first only in `PORT`, which sets constants and the port's own index, so only port 0 is in the layout list.
