@@ -76,7 +76,7 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
   const Bridge &bridge = sim_.ref->bridge[port];
   TlpKind kind = t.kind();
   uint64_t bytes = uint64_t(t.length ? t.length : 1024) * 4;
-  bool malformed = t.tc != 0;
+  bool malformed = t.tc != 0 || !t.prefixes.empty();
   if (kind == K_MWR && bytes > uint64_t(bridge.mps)) malformed = true;
   if (kind == K_MRD && bytes > uint64_t(bridge.mrrs)) malformed = true;
   if ((kind == K_MWR || kind == K_MRD) && t.addr / PAGE != (t.addr + bytes - 1) / PAGE) malformed = true;
@@ -142,7 +142,7 @@ void DmaModel::on_sent(int port, const Bytes &bytes) {
 
   uint32_t error = 0;
   Route route = route_of(port, t, &error);
-  size_t header = (t.fmt & 1) ? 16 : 12;
+  size_t header = 4 * t.prefixes.size() + ((t.fmt & 1) ? 16 : 12);
   size_t expected_size = header + (t.fmt & 2 ? size_t(t.length ? t.length : 1024) * 4 : 0) + (t.td ? 4 : 0);
   if (bytes.size() != expected_size) {
     route = Route::MALFORMED;
@@ -545,7 +545,10 @@ void DmaModel::check_errors(int port) {
   uint32_t unc = regs_unc_status(sim_, port);
   sim_.check(unc == unc_expected[port], strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, unc_expected[port]));
   if (unc_expected[port] && !first_header[port].empty() && unc == unc_expected[port]) {
-    for (int i = 0; i < 4; i++) {
+    // The check stage takes a TLP prefix as header DW 0, and the register
+    // specification gives no header size for it, so HDR_LOG3 is not compared.
+    int dws = (first_header[port][0] >> 5) == PREFIX_FMT ? 3 : 4;
+    for (int i = 0; i < dws; i++) {
       uint32_t want = 0;
       for (int j = 0; j < 4; j++) {
         size_t at = 4 * i + j;
