@@ -80,7 +80,8 @@ A TLP is malformed when any of these holds:
 * the received count differs from the expected count or from the STP length;
 * the Fmt and Type pair is not one of MRd, MRdLk, MWr, IORd, IOWr, CfgRd0/1,
   CfgWr0/1, Msg, MsgD, Cpl, CplD, CplLk, CplDLk, FetchAdd, Swap or CAS (a TLP
-  prefix is malformed as well);
+  that starts with a prefix is malformed as well, and is not checked for
+  ECRC, because a prefix has no TD bit);
 * TC is not 0;
 * a TLP with data has a payload above the port's MPS (``128 << mps`` bytes);
 * a memory read (MRd or MRdLk) has a Length above the port's own

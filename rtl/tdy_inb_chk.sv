@@ -324,7 +324,8 @@ module tdy_inb_chk
     if (b2_valid_r) begin
       b3_r <= b2_r;
       b3_len_bad_r <= len_bad2;
-      b3_ecrc_bad_r <= ECRC_EN && h2_hdr_r.dw0.td && ecrc_bad;
+      // A prefix has no TD bit, so a prefixed TLP is left to the malformed check
+      b3_ecrc_bad_r <= ECRC_EN && h2_hdr_r.dw0.td && (h2_hdr_r.dw0.fmt != FMT_PREFIX) && ecrc_bad;
     end
     if (b2_valid_r && b2_r.sop) begin
       h3_hdr_r <= h2_hdr_r;
