@@ -600,4 +600,13 @@ module tdy_port
       .i_msg_txp_ready     (msg_txp_ready)
   );
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The message unit raises an interrupt write only after the B of the one
+  // before, when the write path holds none, so the write is taken in the
+  // cycle it is raised.
+  a_msi_taken_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(msi_wr_valid) |-> msi_wr_ready);
+`endif
+
 endmodule
