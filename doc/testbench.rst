@@ -817,6 +817,21 @@ tick every 4 cycles instead of every 320, and the table says where.
        MSI's AW (after its B in strict mode) and the flag visible only after
        the MSI; host memory image
      - MSI directly behind a 4 KB write, review case S5
+   * - ``msi_4k_aw_held``
+     - MPS 256; on every port 4 KB in 16 MemWr, an MSI and a flag write
+       while the other port of the pair writes 4 KB, with AWREADY of both
+       managers held low for 2,000 cycles, in three passes: the hold from
+       the AW of the last burst of the 4 KB write (write latency 200 to 600
+       cycles), the same with 24 RO writes of 128 bytes behind the MSI, and
+       the hold from the last B of the 4 KB write with every B 3,000 cycles
+       after its W and 40 RO writes of 256 bytes (two bursts each) behind
+       the MSI
+     - the last B of the 4 KB write inside the hold; in the third pass 64
+       bursts of the port on AXI without their B at that B; exactly one MSI
+       AW of the port, after the hold and that B, with the checks of
+       ``msi_4k``; exactly one MSI of the port in memory with its data;
+       every byte of the 4 KB write in memory; host memory image
+     - MSI directly behind a 4 KB write with the manager's AW held off
    * - ``msi_multi``
      - a switch with two endpoints on port 0 and three requester IDs on each
        other port; 24 rounds per port of up to three data writes, one MSI or
@@ -1213,7 +1228,8 @@ A configuration write and reads holding every tag      ``stall``
 An inbound write, then a read of one address           ``meet_inb_wr_rd``
 Inbound writes of two ports to one address             ``meet_inb_two_ports``
 A peer write and a host write to one target            ``meet_peer_cpu``
-An MSI and the writes before it                        ``msi_4k``, ``msi_multi``
+An MSI and the writes before it                        ``msi_4k``, ``msi_multi``,
+                                                       ``msi_4k_aw_held``
 A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_linkdown``,
                                                        ``dpc_midtlp``, ``dpc_fence``
 A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
@@ -1388,6 +1404,10 @@ Test                        State      Notes
 ``dpc_isolation``           passes     ports 1 and 2 paused at most 59 cycles
 ``msi_4k``                  passes     32 MSIs and 32 flag writes checked; each MSI AW came at most 14
                                        cycles after the last B it waited for
+``msi_4k_aw_held``          passes     12 MSIs raised while AW was held; each MSI AW came 1,396 to 1,514
+                                       cycles after the last B of its 4 KB write in the first two passes
+                                       and 2,001 to 2,006 in the third, at the end of the hold; also
+                                       passes seeds 2 to 5 on both builds
 ``msi_multi``               passes     192 MSIs (96 per window) and 160 writes behind MSIs checked
 ``intx``                    passes
 ``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit

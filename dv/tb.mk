@@ -30,6 +30,8 @@ TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss p2p_cpl_held_loss
 # Requests and messages from below that the block refuses or drops, and the
 # Nak that answers PM_Active_State_Request_L1
 TB_TESTS += rx_unsupported
+# An MSI behind a 4 KB write while the managers hold AWREADY low
+TB_TESTS += msi_4k_aw_held
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

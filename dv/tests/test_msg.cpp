@@ -425,6 +425,168 @@ static void msi_4k(Sim &sim) {
 
 static RegisterTest reg_msi_4k("msi_4k", msi_4k);
 
+// AN MSI BEHIND A 4 KB WRITE WITH AW HELD
+// AWREADY of both managers is held low while the MSI behind a 4 KB write may
+// go, on every port in turn, and the other port of the pair writes 4 KB at
+// the same time. Three passes:
+// - the hold starts at the AW of the last burst of the 4 KB write, so that
+//   write's last B and the MSI fall inside it
+// - the same with 24 RO writes of 128 bytes behind the MSI, which wait in
+//   the write path during the hold
+// - every B comes 3,000 cycles after its W, and behind the MSI come 40 RO
+//   writes of 256 bytes, two bursts each, so that more bursts of the port
+//   wait for their B than its FIFO of 64 issued bursts holds; the hold
+//   starts at the last B of the 4 KB write
+
+constexpr uint64_t MSI_AW_HOLD = 2000;       // cycles, beyond the longest write latency of the first passes
+constexpr int MSI_FULL_LATENCY = 3000;       // B latency of the third pass
+constexpr uint64_t ISSUED_BURSTS = 64;       // FIFO of issued bursts of a port
+
+enum class MsiHoldPass { AT_LAST_AW, RO_BEHIND, BURSTS_FULL };
+
+struct MsiHoldRound {
+  int port = -1;
+  MsiHoldPass pass = MsiHoldPass::AT_LAST_AW;
+  uint64_t page_end = 0;     // AXI address just past the 4 KB write
+  uint64_t bytes_b = 0;      // host bytes of the port with their B once the 4 KB write has its B
+  uint64_t hold_cycle = 0;   // AWREADY pulled low
+  uint64_t last_b = 0;       // B of the last byte of the 4 KB write
+  uint64_t msi_aw = 0;
+  int msi_aws = 0;
+  uint64_t aws = 0, bs = 0;  // host bursts of the port on AW and on B
+  uint64_t open_at_last_b = 0;
+};
+
+static void msi_4k_aw_held(Sim &sim) {
+  MsiHoldRound round;
+  MsgBench bench(sim);
+  msg_setup(sim, bench);
+  for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, 256);
+  sim.mem->set_backpressure(0.7, 0.2);
+
+  // the hold, and the cycles that show where the MSI fell
+  auto prior_aw = sim.mem->on_aw;
+  sim.mem->on_aw = [&sim, &bench, &round, prior_aw](const MemBurst &m) {
+    prior_aw(m);
+    if (m.port != round.port) return;
+    if (bench.interrupt(m.addr)) {
+      round.msi_aw = sim.cycle;
+      round.msi_aws++;
+      return;
+    }
+    round.aws++;
+    uint64_t end = m.addr + uint64_t(m.beats) * AXI_BYTES;
+    if (round.pass != MsiHoldPass::BURSTS_FULL && !round.hold_cycle && m.addr < round.page_end && end >= round.page_end) {
+      round.hold_cycle = sim.cycle;
+      sim.mem->hold_aw_until = sim.cycle + MSI_AW_HOLD;
+    }
+  };
+  auto prior_b = sim.mem->on_b;
+  sim.mem->on_b = [&sim, &bench, &round, prior_b](const MemBurst &m) {
+    prior_b(m);
+    if (m.port != round.port || bench.interrupt(m.addr)) return;
+    round.bs++;
+    if (round.last_b || bench.host_bytes_b[m.port] < round.bytes_b) return;
+    round.last_b = sim.cycle;
+    round.open_at_last_b = round.aws - round.bs;
+    if (round.pass == MsiHoldPass::BURSTS_FULL) {
+      round.hold_cycle = sim.cycle;
+      sim.mem->hold_aw_until = sim.cycle + MSI_AW_HOLD;
+    }
+  };
+
+  int index = 0, held = 0;
+  for (MsiHoldPass pass : {MsiHoldPass::AT_LAST_AW, MsiHoldPass::RO_BEHIND, MsiHoldPass::BURSTS_FULL}) {
+    bool full = pass == MsiHoldPass::BURSTS_FULL;
+    sim.mem->write_latency_min = full ? MSI_FULL_LATENCY : 200;
+    sim.mem->write_latency_max = full ? MSI_FULL_LATENCY : 600;
+    for (int p = 0; p < NUM_PORTS; p++, index++) {
+      Endpoint &ep = *sim.eps[p];
+      Endpoint &partner = *sim.eps[p ^ 1];
+      const char *names[] = {"", " with RO writes behind the MSI", " with the issued bursts full"};
+      std::string what = strf("port %d%s", p, names[int(pass)]);
+      uint64_t page = 0x10000 + 0x1000 * uint64_t(index);
+      round = MsiHoldRound();
+      round.port = p;
+      round.pass = pass;
+      round.page_end = sim.dma->expect_host(host_pcie(p, page)) + 4096;
+      round.bytes_b = bench.host_bytes_b[p] + 4096;
+      uint64_t visible[NUM_PORTS];
+      for (int q = 0; q < NUM_PORTS; q++) visible[q] = bench.msis_visible[q];
+
+      // 4 KB, the MSI, the writes with RO, a flag write, and the partner's 4 KB
+      for (int i = 0; i < 16; i++) ep.dma_write(host_pcie(p, page + 256 * i), random_bytes(sim, 256));
+      uint64_t msi_offset = 0x40 * uint64_t(p) + 4 * uint64_t(index % 16);
+      uint32_t msi_data = 0x5000u | uint32_t(index << 4) | uint32_t(p);
+      bench.send_msi(ep, msi_offset, msi_data, ep.dma_requester_id(DmaAttr()));
+      DmaAttr ro;
+      ro.ro = true;
+      uint64_t ro_area = 0x100000 + 0x10000 * uint64_t(index);
+      if (pass == MsiHoldPass::RO_BEHIND)
+        for (int i = 0; i < 24; i++) ep.dma_write(host_pcie(p, ro_area + 128 * i), random_bytes(sim, 128), ro);
+      if (full)
+        for (int i = 0; i < 40; i++) ep.dma_write(host_pcie(p, ro_area + 0x180 + 0x200 * i), random_bytes(sim, 256), ro);
+      uint64_t flag = host_pcie(p, 0x80000 + 0x40 * uint64_t(index));
+      bench.flag_lines.insert(sim.dma->expect_host(flag));
+      ep.dma_write(flag, random_bytes(sim, 4));
+      for (int i = 0; i < 16; i++) partner.dma_write(host_pcie(p ^ 1, 0x60000 + 0x1000 * uint64_t(index) + 256 * i), random_bytes(sim, 256));
+
+      wait_dma_idle(sim, 60000);
+      bench.wait_msis(20000);
+      sim.run_until([&] { return sim.mem->idle(); }, 20000, "manager traffic to end");
+
+      // the hold covered the moment the MSI could go
+      bool covered = round.hold_cycle && round.last_b >= round.hold_cycle && round.last_b < round.hold_cycle + MSI_AW_HOLD;
+      sim.check(covered, strf("%s: the last B of the 4 KB write at cycle %llu, outside the AW hold from %llu to %llu", what.c_str(),
+                              (unsigned long long)round.last_b, (unsigned long long)round.hold_cycle,
+                              (unsigned long long)(round.hold_cycle + MSI_AW_HOLD)));
+      if (covered) held++;
+      if (full)
+        sim.check(round.open_at_last_b + 1 >= ISSUED_BURSTS,
+                  strf("%s: %llu bursts of the port without their B at the last B of the 4 KB write, expected %llu", what.c_str(),
+                       (unsigned long long)(round.open_at_last_b + 1), (unsigned long long)ISSUED_BURSTS));
+
+      // exactly one interrupt write of the port, after the hold and the last B
+      sim.check(round.msi_aws == 1, strf("%s: %d MSI AWs, expected one", what.c_str(), round.msi_aws));
+      sim.check(round.msi_aw >= round.hold_cycle + MSI_AW_HOLD && round.msi_aw > round.last_b,
+                strf("%s: MSI AW at cycle %llu, the hold ended at %llu and the last B came at %llu", what.c_str(),
+                     (unsigned long long)round.msi_aw, (unsigned long long)(round.hold_cycle + MSI_AW_HOLD),
+                     (unsigned long long)round.last_b));
+      for (int q = 0; q < NUM_PORTS; q++)
+        sim.check(bench.msis_visible[q] - visible[q] == uint64_t(q == p),
+                  strf("%s: %llu MSIs of port %d reached memory, expected %d", what.c_str(),
+                       (unsigned long long)(bench.msis_visible[q] - visible[q]), q, int(q == p)));
+      uint64_t msi_axi = MSI_WINDOW + msi_offset;
+      uint32_t got = 0;
+      for (int i = 0; i < 4; i++) got |= uint32_t(sim.mem->peek(msi_axi + i)) << (8 * i);
+      sim.check(got == msi_data,
+                strf("%s: MSI word at %llx reads %08x, expected %08x", what.c_str(), (unsigned long long)msi_axi, got, msi_data));
+
+      // every byte of the 4 KB write
+      uint64_t axi = round.page_end - 4096;
+      int missing = 0;
+      for (uint64_t i = 0; i < 4096; i++) {
+        auto expected = sim.dma->image.find(axi + i);
+        if (expected == sim.dma->image.end() || sim.mem->peek(axi + i) != expected->second) missing++;
+      }
+      sim.check(missing == 0, strf("%s: %d bytes of the 4 KB write differ in memory", what.c_str(), missing));
+      sim.note(strf("%s: AW held from cycle %llu, last B of the 4 KB write %llu cycles later with %llu later bursts of the port "
+                    "on AXI without their B, MSI AW %llu cycles after that",
+                    what.c_str(), (unsigned long long)round.hold_cycle, (unsigned long long)(round.last_b - round.hold_cycle),
+                    (unsigned long long)round.open_at_last_b, (unsigned long long)(round.msi_aw - round.last_b)));
+    }
+  }
+  round = MsiHoldRound();
+  sim.note(strf("%d of %d MSIs raised while AW was held, %llu MSIs and %llu flag writes checked, %llu cycles of AW valid and not ready",
+                held, index, (unsigned long long)bench.msis_checked, (unsigned long long)bench.flags_checked,
+                (unsigned long long)sim.mem->aw_held_cycles));
+  sim.check(bench.msis_checked == uint64_t(index), "not every MSI was checked");
+  sim.check(bench.flags_checked == uint64_t(index), "not every flag write was checked");
+  msg_finish(sim, bench, {0, 1, 2, 3});
+}
+
+static RegisterTest reg_msi_4k_aw_held("msi_4k_aw_held", msi_4k_aw_held);
+
 // SWITCH BELOW A PORT
 // Two endpoints below a switch on one port. Their upstream TLPs are sent by
 // the endpoint that carries the switch's upstream link, with their own
