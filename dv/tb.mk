@@ -35,6 +35,8 @@ TB_TESTS += rx_unsupported
 TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite
 # A TLP prefix whose bits fall where a header has TD
 TB_TESTS += dma_prefix_td
+# An MSI behind a 4 KB write while the managers hold AWREADY low
+TB_TESTS += msi_4k_aw_held
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
