@@ -17,10 +17,13 @@ the error belongs to a TLP, its header. Any number of slots may be active in
 one cycle and their bits are OR-ed.
 
 The unit has two register stages. The first merges the slots and picks the
-header that may be logged. The second updates the status, the log and the root
-error registers. With an event in cycle t, the status bit reads back through
-APB from cycle t + 2 on, and ``o_irq`` and ``o_dpc_trigger`` change in the same
-cycle. ``o_ras_irq`` follows one cycle later.
+header that may be logged. It clears DW 3 of a 3 DW header (Fmt 000b or 010b),
+because the sources pass four DWs whatever the header size, and the receive
+path's DW 3 is then the first data DW or the digest. The second updates the
+status, the log and the root error registers. With an event in cycle t, the
+status bit reads back through APB from cycle t + 2 on, and ``o_irq`` and
+``o_dpc_trigger`` change in the same cycle. ``o_ras_irq`` follows one cycle
+later.
 
 - A status bit is set for every error, masked or not. Software clears it by
   writing 1.
@@ -168,7 +171,7 @@ two cycles running, in both orders and with either slot lower, a clear of the
 logged bit in the cycle of a new error, and a masked repeat of a cleared
 error. It checks the first error pointer and all four header log DWs against
 the rule that the earlier error, or in one cycle the lower slot, keeps the
-log.
+log, with DW 3 at zero for a 3 DW header.
 
 Limits of this release
 ----------------------

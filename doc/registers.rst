@@ -245,7 +245,9 @@ HDR_LOGi  31:0 DW    RO     0     header DW i of that error, first byte on
 PTR and the header log are valid while the UNC_STATUS bit that PTR names is
 set. Clearing that bit lets the next unmasked uncorrectable error record
 itself. An error without a header (surprise down, for example) records PTR
-and a header log of zero.
+and a header log of zero. A 3 DW header (Fmt 000b or 010b) leaves HDR_LOG3 at
+zero, so the first data DW of a write, an AtomicOp or a completion is never
+logged.
 
 Root error reporting
 ~~~~~~~~~~~~~~~~~~~~

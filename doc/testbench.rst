@@ -1480,18 +1480,17 @@ Test                        State      Notes
                                        reads, seeds 1 to 5 on both builds; before the request queue of
                                        the completion builder was sized for 128 it failed with 34 (and
                                        16 of the 16 that the 8 KB buffer then allowed)
-``rx_unsupported``          fails      HDR_LOG3 holds the first payload DW when the first refused TLP
-                                       has a 3 DW header and data (ports 0 and 2); every other check
-                                       passes (known failure)
+``rx_unsupported``          passes     every refused TLP answered with UR, header logs of the first
+                                       one on every port, with HDR_LOG3 zero for the 3 DW AtomicOps of
+                                       ports 0 and 2
 ==========================  =========  ================================================================
 
 ``rx_unsupported`` was run with seeds 1 and 2 on both builds, and the
 packet trace checker passes on all four traces. On ports 0 and 2 the first
-refused TLP is a FetchAdd and a CAS with a 3 DW header. The register map
-gives HDR_LOGi as header DW i of the error, and the inbound model expects
-zero in DW 3 for a 3 DW header, but the block logs the first payload DW
-there. Either the log or the register description has to change, and the
-test stays a known failure until one does.
+refused TLP is a FetchAdd and a CAS with a 3 DW header. The block logged the
+first payload DW in HDR_LOG3 then, against the register map, so the test
+failed there. Since the log clears DW 3 of a 3 DW header, the test passes
+with seed 1 on both builds.
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2

@@ -83,6 +83,24 @@ module tdy_err
     end
   end
 
+  // A 3 DW header logs zero in DW 3, because the receive and completion paths
+  // carry the first data DW (or the digest) there
+  tdy_tlp_hdr_t log_hdr;
+  logic         log_hdr_3dw;
+
+  assign log_hdr_3dw = (i_evt[log_source].hdr.dw0.fmt == FMT_3DW)
+                    || (i_evt[log_source].hdr.dw0.fmt == FMT_3DW_DATA);
+
+  always_comb begin
+    log_hdr = '0;
+    if (i_evt[log_source].hdr_valid) begin
+      log_hdr = i_evt[log_source].hdr;
+      if (log_hdr_3dw) begin
+        log_hdr.dw3 = '0;
+      end
+    end
+  end
+
   logic         [     31:0] evt_unc_r;
   logic         [     31:0] evt_advisory_r;
   logic         [     15:0] evt_cor_r;
@@ -108,7 +126,7 @@ module tdy_err
       evt_cor_r      <= merge_cor & COR_IMPLEMENTED;
       cand_valid_r   <= log_valid;
       cand_ptr_r     <= lowest_bit(log_bits);
-      cand_hdr_r     <= i_evt[log_source].hdr_valid ? i_evt[log_source].hdr : '0;
+      cand_hdr_r     <= log_hdr;
       msg_valid_r    <= i_err_msg_valid && (i_err_msg.severity != SEV_NONE);
       msg_r          <= i_err_msg;
     end

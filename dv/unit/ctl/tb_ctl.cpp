@@ -547,13 +547,13 @@ void test_errors(Bench& b) {
   malformed.hdr[0] = 0x40000001u;
   malformed.hdr[1] = 0x0100000Fu;
   malformed.hdr[2] = 0xFEE00000u;
-  malformed.hdr[3] = 0x00000000u;
+  malformed.hdr[3] = 0x5A5AC3C3u;  // first data DW of a 3 DW header, not logged
   bool dpc = b.inject(port, malformed);
   b.check(!dpc, "no DPC trigger while trigger enable is off");
   b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_UNC_STATUS)), TDY_RC_UNC_MALFORMED, "malformed status");
   b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_FIRST_ERR)), 18, "first error pointer malformed");
   for (int i = 0; i < 4; i++) {
-    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_HDR_LOG(i))), malformed.hdr[i], "header log DW");
+    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_HDR_LOG(i))), i == 3 ? 0 : malformed.hdr[i], "header log DW");
   }
   b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_ROOT_ERR_STATUS)), 0,
              "no root status without reporting enables");
@@ -960,11 +960,18 @@ Bench::Event log_event(const LogEvent& e) {
   return out;
 }
 
+// DW 3 of a 3 DW header (Fmt 000b or 010b) is logged as zero
+uint32_t logged_dw(const Bench::Event& e, int i) {
+  unsigned fmt = e.hdr[0] >> 29;
+  bool three_dw = fmt == 0 || fmt == 2;
+  return (i == 3 && three_dw) ? 0 : e.hdr[i];
+}
+
 void check_log(Bench& b, unsigned port, const LogEvent& want, const std::string& what) {
   Bench::Event e = log_event(want);
   b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_FIRST_ERR)), want.bit, what + ": first error pointer");
   for (int i = 0; i < 4; i++) {
-    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_HDR_LOG(i))), e.hdr[i], what + ": header log DW");
+    b.check_eq(b.rd(port_reg(port, TDY_RC_PORT_HDR_LOG(i))), logged_dw(e, i), what + ": header log DW");
   }
 }
 

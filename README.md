@@ -194,7 +194,6 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Failing tests and open mutant rows:
-- `rx_unsupported` (both builds, in `TB_KNOWN_FAIL`): when the first refused TLP has a 3 DW header and data (an AtomicOp), HDR_LOG3 holds its first data DW, while `doc/registers.rst` gives HDR_LOGi as header DW i, so the test expects 0 there. Every other check of the test passes. The fix is to clear DW 3 of the log for a 3 DW header.
 - Mutant row 6 (`tdy_regs.sv`, in `MUTANTS_OPEN`) survives its unit test: the fault updates the offset and data of a port's register-write bus while its valid is low, which every receiver ignores. The row still needs a proof of equivalence under that rule of the bus.
 
 Missed or unmeasured targets:
