@@ -108,9 +108,8 @@ The table holds 123 rows, and 9 more are retired as not building.
 Verdict     Count  Rows
 ==========  =====  ============================================================
 killed      111    all others
-equivalent  10     59, 86 to 89, 94, 97, 98 and 131 with eqy, 101 with sby
+equivalent  11     59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
 waived      1      80
-open        1      6
 ==========  =====  ============================================================
 
 Only rows 119 to 124 name top-level tests, because no unit testbench contains
@@ -128,11 +127,15 @@ which the fault leaves alone, with a value common to both copies. A digest
 taken from a beat with eight DWs still to cover is then always overwritten by
 the next beat before the TLP ends.
 
-Row 6 survives the ``ctl`` test. The fault updates the offset and data of a
-port's register-write bus in cycles where its valid is low, and every
-receiver of the bus qualifies them with valid. The row stays open
-(``MUTANTS_OPEN``) until a proof under that rule of the bus is written, in the
-way of row 101's.
+Row 6 survives the ``ctl`` test, because the fault updates the offset and
+data of a port's register-write bus only in cycles where its valid is low.
+Its receivers (``tdy_err``, ``tdy_dpc`` and ``tdy_msg_tx``) read offset and
+data only while valid is high. ``dv/mutants/m6.sby`` runs the original and
+the faulty ``tdy_regs`` side by side from reset on any APB and status input,
+and proves by k-induction that every output is equal, the write bus taken as
+a receiver sees it (valid, and offset and data while valid is high). Every
+register of the block drives an output, so these equalities are the whole
+induction invariant.
 
 Every row was run for this state by ``make mutants`` in one dry run of the CI
 on six cores.

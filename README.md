@@ -166,7 +166,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,624 lines and 98.6 % of 2,399 branches in all; 3 exclusions; 350 of 413 cover points hit, 16 unreachable and 47 listed as not yet reached | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 10 proved equivalent (9 with eqy, 1 with an sby proof under stated input assumptions), 1 waived, 1 open (row 6, survives); every row run in one CI dry run on 6 cores | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived; every row run in one CI dry run on 6 cores, where row 6 still survived; its sby proof then passed in a run of that row alone (616 s on the shared machine) | `make mutants` (the CI step), `scripts/mutants.py run --ids 6` |
 | Mutant rows of each unit against the top-level suite | none given | 16 of 19 rows run: 14 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx` and `p2p_wr`), row 41 survived, row 89 (proved equivalent with eqy) timed out after its run was paused; rows 97, 119 and 124 did not finish | `make mutants-top` (stopped) |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 4 and 9 to 20 on this release's RTL with the tests before `rx_unsupported` and the reduced-build peer checks: 2,966 runs, all passed; seeds 5 to 8 did not run to the end | `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`) | `make synth` |
@@ -192,9 +192,6 @@ Not done or not run:
 - Toggle coverage is not in CI and its cost is not measured.
 - 47 cover points are listed as gaps that the top-level tests do not reach yet (most are hit on some ports only), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
-
-Failing tests and open mutant rows:
-- Mutant row 6 (`tdy_regs.sv`, in `MUTANTS_OPEN`) survives its unit test: the fault updates the offset and data of a port's register-write bus while its valid is low, which every receiver ignores. The row still needs a proof of equivalence under that rule of the bus.
 
 Missed or unmeasured targets:
 - CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end.
