@@ -468,11 +468,14 @@ Peer reads
 
 A peer read that ``tdy_dll`` takes is owed a completion by ``tdy_p2p`` until
 the link partner acknowledges it. ``tdy_ord_tx`` marks its first beat with
-``i_tx_owe`` and gives its header, and ``tdy_dll_peer`` keeps the header with
-the read's sequence number in a ring of ``PEER_READS`` flip-flop entries, in
-sequence order. Only the header is kept. The entry is written when the first
-beat is accepted, so a read in the LCRC stages, in the output FIFO, in the
-replay buffer or being replayed is held alike.
+``i_tx_owe`` and gives its header, and ``tdy_dll_peer`` keeps the read with
+its sequence number in a ring of ``PEER_READS`` flip-flop entries, in
+sequence order. An entry holds only the fields that the synthesized
+completion needs (``tdy_p2p_read_t``: requester ID, 10-bit tag, TC, RO, NS,
+Length, byte enables and address bits 6:2), 54 bits instead of the 128-bit
+header. The entry is written when the first beat is accepted, so a read in
+the LCRC stages, in the output FIFO, in the replay buffer or being replayed
+is held alike.
 
 While the link is in DL_Active the entries leave one per cycle from the head
 once ACKD_SEQ covers them, that is when ``(S - ACKD_SEQ - 1) mod 4096`` is no
@@ -484,10 +487,12 @@ In the first cycle out of DL_Active the ring records ACKD_SEQ and the size of
 the unacknowledged window, including a TLP accepted in that cycle, and marks
 every entry for a walk. The walk takes one entry per cycle, compares it with
 the recorded window and reports it on ``o_peer_drop`` if it was still
-unacknowledged. An entry whose Ack arrived before the loss and which had not
-left yet is passed over. ``i_peer_drop_hold`` stops the walk at an entry to
-report. ``tdy_ord_tx`` forwards the reports to ``tdy_p2p`` on
-``o_peer_np_drop`` (Transmit queues and arbitration, Discarded peer reads).
+unacknowledged. A report is the 3 DW MemRd header of those fields
+(``tdy_p2p_read_hdr``), with every other header bit zero. An entry whose Ack
+arrived before the loss and which had not left yet is passed over.
+``i_peer_drop_hold`` stops the walk at an entry to report. ``tdy_ord_tx``
+forwards the reports to ``tdy_p2p`` on ``o_peer_np_drop`` (Transmit queues
+and arbitration, Discarded peer reads).
 
 A read whose completion has gone on to its requester is not reported either.
 ``tdy_port_rx`` raises ``i_cpl_taken`` with the header when the receive
@@ -518,13 +523,15 @@ runs, so no new peer read joins the ring until every lost one is reported.
 against it, so the ring never overflows. Other TLPs are never held by it.
 
 The ``tdy_dll`` testbench (``make unit-dll``) marks a third of its TLPs as
-peer reads with a random header and tracks each Ack it drives. A read whose
-Ack had reached the unit 8 cycles before the loss must not be reported, a
-read that no Ack covers must be reported exactly once with its header, and
-the hold input is driven at random. Its tests are ``peer_loss`` (thirty link
-losses in random traffic), ``peer_partial_ack`` (one Ack for part of the
-reads, then the loss), ``peer_replay`` (the loss during the replay after a
-Nak) and ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
+peer reads with a random 3 DW or 4 DW MemRd header and tracks each Ack it
+drives. A read whose Ack had reached the unit 8 cycles before the loss must
+not be reported, a read that no Ack covers must be reported exactly once
+with the report header that the testbench builds from its fields, and the
+hold input is driven at random. Every read taken has a report of its own, so
+a report names its read. Its tests are ``peer_loss`` (thirty link losses in
+random traffic), ``peer_partial_ack`` (one Ack for part of the reads, then
+the loss), ``peer_replay`` (the loss during the replay after a Nak) and
+``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
 the next ones wait for ``o_peer_free``). The testbench also stands in for
 ``tdy_port_rx`` on ``i_cpl_taken``, and a read whose requester ID and tag it
 has handed over must not be reported. ``peer_answered`` takes five reads

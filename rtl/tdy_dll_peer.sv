@@ -1,6 +1,7 @@
 // Peer reads taken by the link layer and not yet acknowledged, reported when the link is lost.
 module tdy_dll_peer
   import tdy_pkg::*;
+  import tdy_p2p_pkg::*;
 #(
     parameter int unsigned ENTRIES = 16  // power of two
 ) (
@@ -29,9 +30,9 @@ module tdy_dll_peer
   localparam int unsigned KEY_W = 26;  // requester ID and 10-bit tag
 
   // verilator lint_off UNUSEDSIGNAL
-  // Each key takes the whole header for clarity at the call.
-  function automatic logic [KEY_W-1:0] request_key(input tdy_tlp_hdr_t hdr);
-    return {hdr.dw1[31:16], hdr.dw0.tag9, hdr.dw0.tag8, hdr.dw1[15:8]};
+  // Each key takes the whole read or header for clarity at the call.
+  function automatic logic [KEY_W-1:0] request_key(input tdy_p2p_read_t read);
+    return {read.requester_id, read.tag9, read.tag8, read.tag};
   endfunction
 
   function automatic logic [KEY_W-1:0] completion_key(input tdy_tlp_hdr_t hdr);
@@ -45,35 +46,36 @@ module tdy_dll_peer
 
   // Entries from rd_r to walk_end_r were held when the link was lost and are
   // walked one per cycle. Entries from walk_end_r to wr_r are live and leave
-  // in order as the partner acknowledges them.
-  tdy_tlp_hdr_t               hdr_r                                           [ENTRIES];
-  logic         [  SEQ_W-1:0] seq_r                                           [ENTRIES];
-  logic         [    PTR_W:0] wr_r;
-  logic         [    PTR_W:0] rd_r;
-  logic         [    PTR_W:0] walk_end_r;
-  logic                       active_r;
-  logic         [  SEQ_W-1:0] lost_ackd_r;  // ACKD_SEQ when the link was lost
-  logic         [  SEQ_W-1:0] lost_held_r;  // TLPs unacknowledged then
-  logic         [COUNT_W-1:0] free_r;
+  // in order as the partner acknowledges them. An entry keeps only the fields
+  // of the read that its synthesized completion needs.
+  tdy_p2p_read_t               read_r                                          [ENTRIES];
+  logic          [  SEQ_W-1:0] seq_r                                           [ENTRIES];
+  logic          [    PTR_W:0] wr_r;
+  logic          [    PTR_W:0] rd_r;
+  logic          [    PTR_W:0] walk_end_r;
+  logic                        active_r;
+  logic          [  SEQ_W-1:0] lost_ackd_r;  // ACKD_SEQ when the link was lost
+  logic          [  SEQ_W-1:0] lost_held_r;  // TLPs unacknowledged then
+  logic          [COUNT_W-1:0] free_r;
 
-  logic         [  PTR_W-1:0] wr_slot;
-  logic         [  PTR_W-1:0] rd_slot;
-  logic                       push;
-  logic                       loss;
-  logic                       walking;
-  logic                       head_valid;
-  logic         [  SEQ_W-1:0] held_now;
-  logic         [  SEQ_W-1:0] head_distance;
-  logic         [  SEQ_W-1:0] lost_distance;
-  logic                       head_acked;
-  logic                       head_owed;
-  logic                       head_answered;
-  logic                       purge;
-  logic                       step;
-  logic         [    PTR_W:0] wr_nxt;
-  logic         [    PTR_W:0] rd_nxt;
-  logic         [    PTR_W:0] walk_end_nxt;
-  logic         [    PTR_W:0] used_nxt;
+  logic          [  PTR_W-1:0] wr_slot;
+  logic          [  PTR_W-1:0] rd_slot;
+  logic                        push;
+  logic                        loss;
+  logic                        walking;
+  logic                        head_valid;
+  logic          [  SEQ_W-1:0] held_now;
+  logic          [  SEQ_W-1:0] head_distance;
+  logic          [  SEQ_W-1:0] lost_distance;
+  logic                        head_acked;
+  logic                        head_owed;
+  logic                        head_answered;
+  logic                        purge;
+  logic                        step;
+  logic          [    PTR_W:0] wr_nxt;
+  logic          [    PTR_W:0] rd_nxt;
+  logic          [    PTR_W:0] walk_end_nxt;
+  logic          [    PTR_W:0] used_nxt;
 
   assign wr_slot = wr_r[PTR_W-1:0];
   assign rd_slot = rd_r[PTR_W-1:0];
@@ -106,7 +108,7 @@ module tdy_dll_peer
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       pushed[e]  = push && (wr_slot == PTR_W'(e));
-      hit_nxt[e] = answer_r && (request_key(hdr_r[e]) == answer_key_r) && !pushed[e];
+      hit_nxt[e] = answer_r && (request_key(read_r[e]) == answer_key_r) && !pushed[e];
     end
   end
 
@@ -139,7 +141,7 @@ module tdy_dll_peer
   assign lost_distance = seq_r[rd_slot] - lost_ackd_r - SEQ_ONE;
   assign head_owed = walking && (lost_distance < lost_held_r) && !head_answered;
   assign o_report_valid = head_owed && !i_hold;
-  assign o_report = hdr_r[rd_slot];
+  assign o_report = tdy_p2p_read_hdr(read_r[rd_slot]);
   assign step = walking && !(head_owed && i_hold);
 
   always_comb begin
@@ -178,8 +180,8 @@ module tdy_dll_peer
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      hdr_r[wr_slot] <= i_take_hdr;
-      seq_r[wr_slot] <= i_next_seq;
+      read_r[wr_slot] <= tdy_p2p_read(i_take_hdr);
+      seq_r[wr_slot]  <= i_next_seq;
     end
   end
 
@@ -217,7 +219,7 @@ module tdy_dll_peer
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      ref_hit[e] = request_key(hdr_r[e]) == completion_key(i_answer_hdr);
+      ref_hit[e] = request_key(read_r[e]) == completion_key(i_answer_hdr);
     end
   end
 

@@ -10,7 +10,7 @@ build=${BUILD_DIR:-/tmp/build_dll_unit}
 jobs=${JOBS-8}
 mkdir -p "$build"
 
-sources="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv"
+sources="rtl/tdy_pkg.sv rtl/tdy_p2p_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv"
 for file in rtl/tdy_crc*.sv rtl/tdy_dll*.sv; do
   [ -f "$file" ] && sources="$sources $file"
 done

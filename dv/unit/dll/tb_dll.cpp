@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -180,6 +181,21 @@ static uint32_t completion_key(const uint32_t* hdr) {
   return ((hdr[1] >> 16) << 10) | (((hdr[3] >> 23) & 1) << 9) | (((hdr[3] >> 19) & 1) << 8) | ((hdr[1] >> 8) & 0xFF);
 }
 
+// The report of a peer read: the 3 DW MemRd header that carries the fields a
+// synthesized completion needs, which are the tag bits, TC, RO, NS and Length
+// of DW0, all of DW1, and address bits 6:2 (of DW3 in a 4 DW header)
+using Report = std::array<uint32_t, 4>;
+
+static Report peer_report(const uint32_t* hdr) {
+  bool four_dw = (hdr[3] >> 29) & 1;
+  Report report;
+  report[3] = hdr[3] & 0x00F833FFu;
+  report[2] = hdr[2];
+  report[1] = (four_dw ? hdr[0] : hdr[1]) & 0x7Cu;
+  report[0] = 0;
+  return report;
+}
+
 static Bytes make_write(std::mt19937& rng, int dwords) {
   Bytes tlp = make_tlp(rng, 0);
   tlp[0] = 0x40;
@@ -272,6 +288,7 @@ struct Bench {
   int drop_hold_percent = 0;
   uint64_t owed_taken = 0, owed_reported = 0, free_waits = 0;
   std::map<int, std::pair<uint32_t, uint32_t>> fixed_hdr;  // DW0 and DW1 of a peer read by id
+  std::map<Report, int> report_id;  // every read taken, by its report
 
   // completions of the receive path handed on, standing in for tdy_port_rx:
   // a read whose requester ID and tag they carry is answered, never reported
@@ -695,15 +712,18 @@ struct Bench {
     uint64_t until = link_up ? cycle : loss_cycle;
     if (top->i_peer_drop_hold && top->o_peer_drop_valid) fail("peer read reported while the report path is held");
     if (top->o_peer_drop_valid) {
-      int id = int(top->o_peer_drop[0]);
+      Report report;
+      for (int i = 0; i < 4; i++) report[i] = top->o_peer_drop[i];
+      auto named = report_id.find(report);
+      int id = named == report_id.end() ? -1 : named->second;
       auto entry = owed.find(id);
-      if (answered.count(id)) {
+      if (id < 0) {
+        fail("report %08x %08x %08x %08x matches no peer read taken", report[3], report[2], report[1], report[0]);
+      } else if (answered.count(id)) {
         fail("peer read %d (%03x) reported after its completion was handed on", id, answered[id]);
       } else if (entry == owed.end()) {
         fail("report of peer read %d, not owed or already reported", id);
       } else {
-        for (int i = 0; i < 4; i++)
-          if (top->o_peer_drop[i] != entry->second.hdr[i]) fail("report header word %d of peer read %d", i, id);
         if (link_up) fail("peer read %d reported with the link up", id);
         if (acked_by(entry->second.seq, until))
           fail("peer read %d (%03x) reported after its Ack", id, entry->second.seq);
@@ -794,12 +814,18 @@ struct Bench {
       if (!tx_owe_queue.empty()) {
         tx_current_owe = tx_owe_queue.front();
         tx_owe_queue.pop_front();
-        tx_current_hdr[0] = uint32_t(tx_current_owe);
-        for (int i = 1; i < 4; i++) tx_current_hdr[i] = uint32_t(rng());
+        // A MemRd with a 3 or 4 DW header and the other fields random. Its
+        // address is drawn again until no read taken has the same report.
+        for (int i = 0; i < 4; i++) tx_current_hdr[i] = uint32_t(rng());
+        tx_current_hdr[3] &= 0x20FFFFFFu;
         auto fixed = fixed_hdr.find(tx_current_owe);
         if (fixed != fixed_hdr.end()) {
           tx_current_hdr[3] = fixed->second.first;
           tx_current_hdr[2] = fixed->second.second;
+        }
+        while (report_id.count(peer_report(tx_current_hdr))) {
+          tx_current_hdr[1] = uint32_t(rng());
+          tx_current_hdr[0] = uint32_t(rng());
         }
       }
       tx_beat = 0;
@@ -891,6 +917,7 @@ struct Bench {
             Owed entry;
             entry.seq = tx_seq;
             for (int i = 0; i < 4; i++) entry.hdr[i] = tx_current_hdr[i];
+            report_id[peer_report(tx_current_hdr)] = tx_current_owe;
             owed[tx_current_owe] = entry;
             owed_taken++;
           }

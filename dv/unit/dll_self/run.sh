@@ -9,7 +9,7 @@ build="${1:-${TMPDIR:-/tmp}/tdy_dll_self}"
 jobs="${JOBS-$(nproc 2>/dev/null || echo 2)}"
 mkdir -p "$build"
 
-common=("$rtl/tdy_pkg.sv" "$rtl/tdy_crc32.sv" "$rtl/tdy_crc16.sv" "$here/../tb_watchdog.sv")
+common=("$rtl/tdy_pkg.sv" "$rtl/tdy_p2p_pkg.sv" "$rtl/tdy_crc32.sv" "$rtl/tdy_crc16.sv" "$here/../tb_watchdog.sv")
 dll=("$rtl/tdy_fifo.sv" "$rtl/tdy_ram_1p.sv" "$rtl/tdy_ram_1r1w.sv"
   "$rtl/tdy_dll_peer.sv" "$rtl/tdy_dll_tx.sv" "$rtl/tdy_dll_rx.sv" "$rtl/tdy_dll.sv")
 

@@ -174,7 +174,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
-| Flop bits of the full build after `proc` and memory mapping | none given | 404,220 (`tdy_axi_out_refq` 10,905 of them) | `make flops` |
+| Flop bits of the full build after `proc` and memory mapping | none given | 399,484 (`tdy_axi_out_refq` 10,905 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not shown. On 6 cores (`taskset -c 2-7`, nproc 6) this tree's run took 42 minutes, and passed: 20 minutes to the end of the top-level tests, then the mutant step (a unit or eqy row 3 to 274 seconds, a top-level row 5 to 10 minutes). 8 cores and 2 cores were not measured on this tree; the last landing took 49 minutes on 8 cores with the old mutant step, and a 2-core run of an earlier tree reached the mutant step after about 50 minutes | `bash .ci/run` under `taskset -c 2-7` |
 
 ## Known issues
@@ -229,7 +229,7 @@ Weaknesses:
 - The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents only (producer and consumer tests, `dma_cpl_ro_pass`).
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
-- `tdy_dll_peer` keeps the whole 128-bit header of each unacknowledged peer read (about 4,700 flop bits over four ports), and the stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
+- The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The second port's layout units differ from the first only in `PORT`, which sets constants and the port's own index, so only port 0 is in the layout list.
 - Several port units (`tdy_inb_rd`, `tdy_inb_chk`, `tdy_inb_cplgen`, `tdy_cfg`, `tdy_msg`, the `tdy_port` parts, `tdy_p2p_ans`) differ per port in a constant, so `make synth` maps them once per port.
