@@ -194,7 +194,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end.
+- CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end. Row 6 now runs an sby proof that took 616 s alone on the shared machine, longer than any unit or eqy row of that run, and no CI run has included it yet.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
