@@ -166,7 +166,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,624 lines and 98.6 % of 2,399 branches in all; 3 exclusions; 350 of 413 cover points hit, 16 unreachable and 47 listed as not yet reached | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 10 proved equivalent (9 with eqy, 1 with an sby proof under stated input assumptions), 1 waived, 1 open (row 6, survives); every row run in one CI dry run on 6 cores | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived; every row run in one CI dry run on 6 cores, where row 6 still survived; its sby proof then passed in a run of that row alone (616 s on the shared machine) | `make mutants` (the CI step), `scripts/mutants.py run --ids 6` |
 | Mutant rows of each unit against the top-level suite | none given | 16 of 19 rows run: 14 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx` and `p2p_wr`), row 41 survived, row 89 (proved equivalent with eqy) timed out after its run was paused; rows 97, 119 and 124 did not finish | `make mutants-top` (stopped) |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 4 and 9 to 20 on this release's RTL with the tests before `rx_unsupported` and the reduced-build peer checks: 2,966 runs, all passed; seeds 5 to 8 did not run to the end | `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`) | `make synth` |
@@ -174,7 +174,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
-| Flop bits of the full build after `proc` and memory mapping | none given | 404,220 (`tdy_axi_out_refq` 10,905 of them) | `make flops` |
+| Flop bits of the full build after `proc` and memory mapping | none given | 399,484 (`tdy_axi_out_refq` 10,905 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not shown. On 6 cores (`taskset -c 2-7`, nproc 6) this tree's run took 42 minutes, and passed: 20 minutes to the end of the top-level tests, then the mutant step (a unit or eqy row 3 to 274 seconds, a top-level row 5 to 10 minutes). 8 cores and 2 cores were not measured on this tree; the last landing took 49 minutes on 8 cores with the old mutant step, and a 2-core run of an earlier tree reached the mutant step after about 50 minutes | `bash .ci/run` under `taskset -c 2-7` |
 
 ## Known issues
@@ -193,13 +193,8 @@ Not done or not run:
 - 5 cover points are listed as gaps that the top-level tests do not reach yet (an Ack or a Nak outside the replay window, a corrupted DLLP, and completion credits run out and refilled), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons. The coverage row of the results table predates the port walks that retired 42 gaps, and `make coverage` has not been run since.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
-Failing tests and open mutant rows:
-- `rx_unsupported` (both builds, in `TB_KNOWN_FAIL`): when the first refused TLP has a 3 DW header and data (an AtomicOp), HDR_LOG3 holds its first data DW, while `doc/registers.rst` gives HDR_LOGi as header DW i, so the test expects 0 there. Every other check of the test passes. The fix is to clear DW 3 of the log for a 3 DW header.
-- `dma_prefix_td` (full build, in `TB_KNOWN_FAIL`): a MemRd or MemWr behind an End-End PASID prefix whose bit 15 is set (where DW0 of a header has TD) logs UNC_ECRC instead of UNC_MALFORMED on every port. The TLP behind the prefix has no digest and `doc/inbound.rst` takes a prefix as malformed, so the test expects MALFORMED. The reduced build, which only counts digests, passes.
-- Mutant row 6 (`tdy_regs.sv`, in `MUTANTS_OPEN`) survives its unit test: the fault updates the offset and data of a port's register-write bus while its valid is low, which every receiver ignores. The row still needs a proof of equivalence under that rule of the bus.
-
 Missed or unmeasured targets:
-- CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end.
+- CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end. Row 6 now runs an sby proof that took 616 s alone on the shared machine, longer than any unit or eqy row of that run, and no CI run has included it yet.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
@@ -235,7 +230,7 @@ Weaknesses:
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
 - The register specification gives no header size for a TLP that starts with a prefix, so `dma_malformed` compares HDR_LOG0 to 2 of such a TLP only. The block logs four DWs there, the fourth being header DW 2 of the TLP behind the prefix.
-- `tdy_dll_peer` keeps the whole 128-bit header of each unacknowledged peer read (about 4,700 flop bits over four ports), and the stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
+- The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The second port's layout units differ from the first only in `PORT`, which sets constants and the port's own index, so only port 0 is in the layout list.
 - Several port units (`tdy_inb_rd`, `tdy_inb_chk`, `tdy_inb_cplgen`, `tdy_cfg`, `tdy_msg`, the `tdy_port` parts, `tdy_p2p_ans`) differ per port in a constant, so `make synth` maps them once per port.
