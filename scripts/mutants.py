@@ -368,7 +368,11 @@ def run_unit(row, workdir, build_jobs, full, profile, no_cov):
     # Only the models that contain the mutated file are built. The build folder
     # and the flags are the unit step's own, so the compiler cache serves every
     # file that the fault leaves alone.
-    env = dict(os.environ, BUILD_DIR=folder, JOBS=build_jobs, MUTATED=row["file"])
+    # A unit row compiles one file at a time and outside make's job server,
+    # because a run stopped at its first failure is killed with its process
+    # group, and a compile killed that way never hands its job token back.
+    env = dict(os.environ, BUILD_DIR=folder, JOBS=build_jobs or "1", MUTATED=row["file"])
+    env.pop("MAKEFLAGS", None)
     if row["test"] in no_cov:
         env.update(UNIT_VFLAGS="", UNIT_COV="")
     stop_early, cycles = profile
@@ -605,7 +609,8 @@ def main():
                             help="wall-clock seconds per test run, raised on a loaded machine")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
-                            help="compile jobs per mutant, empty for make's job server")
+                            help="compile jobs per mutant; empty compiles a unit row one file at a time"
+                            " and a top-level row from make's job server")
     run_parser.add_argument("--gold", default="",
                             help="build folder of the unit step, whose outputs set the early stop and cycle limit")
     run_parser.add_argument("--no-cov", default="", help="unit tests built without coverage")

@@ -1,7 +1,7 @@
 #!/bin/sh
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 BUILD=${BUILD_DIR:-/tmp/build_inb/inb}
-JOBS=${JOBS:-3}
+JOBS=${JOBS-3}
 RTL="$ROOT/rtl"
 SOURCES="$RTL/tdy_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_ram_1r1w.sv $RTL/tdy_inb_wr_ret.sv $RTL/tdy_inb_wr_w.sv $RTL/tdy_inb_wr_xlat.sv $RTL/tdy_inb_wr.sv \
   $RTL/tdy_axi_mst_arb.sv $RTL/tdy_axi_mst.sv $ROOT/dv/unit/tb_watchdog.sv $ROOT/dv/unit/inb/tb_inb.sv"
@@ -15,7 +15,7 @@ for variant in ${VARIANTS:-flops macros}; do
     plus=""
   fi
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_inb --Mdir "$BUILD/$variant" $extra $SOURCES > "$BUILD/$variant.log" 2>&1 \
     || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2}; do
@@ -27,7 +27,7 @@ for variant in ${VARIANTS:-flops macros}; do
 done
 
 # IDO rules of the receive ordering with external retirement
-verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_ord_ido --Mdir "$BUILD/ord_ido" "$RTL/tdy_pkg.sv" "$RTL/tdy_ord_rx.sv" \
   "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/inb/tb_ord_ido.sv" > "$BUILD/ord_ido.log" 2>&1 \
   || { tail -30 "$BUILD/ord_ido.log"; exit 2; }

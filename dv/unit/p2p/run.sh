@@ -1,12 +1,12 @@
 #!/bin/sh
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 BUILD=${BUILD_DIR:-/tmp/build_p2p/unit}
-JOBS=${JOBS:-8}
+JOBS=${JOBS-8}
 RTL="$ROOT/rtl"
 mkdir -p "$BUILD"
 status=0
 
-verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing -j "$JOBS" -Wno-fatal -Wno-lint -Wno-style \
+verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_p2p --Mdir "$BUILD/tb_p2p" \
   "$RTL/tdy_pkg.sv" "$RTL/tdy_p2p_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_p2p_conv.sv" \
   "$RTL/tdy_p2p_merge.sv" "$RTL/tdy_p2p_ans.sv" "$RTL/tdy_p2p_skid.sv" "$RTL/tdy_p2p.sv" \
