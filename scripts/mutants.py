@@ -257,14 +257,16 @@ def run_eqy(row, workdir):
     return "not-equivalent"
 
 
-def top_cycles(gold_top, test):
-    """Cycles of the test's passing run on the tree's own full model, or None."""
+def top_profile(gold_top, test):
+    """Whether the test's passing run on the tree's own full model is free of
+    failure lines, and the cycles it took, from that run's log."""
     path = os.path.join(gold_top, test + ".log") if gold_top else ""
     if not os.path.exists(path):
-        return None
+        return False, None
     with open(path, errors="replace") as handle:
-        match = TOP_PASS.search(handle.read())
-    return int(match.group(1)) if match else None
+        text = handle.read()
+    match = TOP_PASS.search(text)
+    return not FAIL_LINE.search(text), int(match.group(1)) if match else None
 
 
 def run_top_test(row, workdir, build_jobs, gold_top):
@@ -285,15 +287,17 @@ def run_top_test(row, workdir, build_jobs, gold_top):
         with open(workdir + ".log", "w") as handle:
             handle.write(built.stdout + built.stderr)
         return "no-build"
-    cycles = top_cycles(gold_top, test)
+    stop_early, cycles = top_profile(gold_top, test)
     limit = [f"+maxcycles={CYCLE_MARGIN * cycles}"] if cycles else []
-    try:
-        ran = subprocess.run([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2",
-                              "+verilator+seed+1"] + limit, capture_output=True, text=True,
-                             cwd=workdir, timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    return "killed" if ran.returncode != 0 else "survived"
+    # Every ERROR line of the testbench is a failed check, after which the test
+    # can only end in FAIL, so the run stops at the first one unless the
+    # test's passing run prints such lines too.
+    env.pop("MAKEFLAGS", None)
+    status = watch([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"] + limit,
+                   env, None, workdir + ".test.log", stop_early, cwd=workdir)
+    if status in ("failed", "timeout"):
+        return "killed" if status == "failed" else status
+    return "killed" if status != 0 else "survived"
 
 
 def unit_outputs(folder):
@@ -318,12 +322,13 @@ def gold_profile(gold, test):
     return not FAIL_LINE.search(text), max(cycles) if cycles else None
 
 
-def watch(command, env, folder, log, stop_early):
-    """Run a unit script and return its exit status, "failed" at the first
-    failure line in any of its outputs when stop_early, or "timeout"."""
+def watch(command, env, folder, log, stop_early, cwd=None):
+    """Run a unit script or a model and return its exit status, "failed" at the
+    first failure line in its log or, for a unit, any of its outputs when
+    stop_early, or "timeout"."""
     with open(log, "w") as out:
         proc = subprocess.Popen(["stdbuf", "-oL"] + command, stdout=out, stderr=subprocess.STDOUT,
-                                env=env, start_new_session=True)
+                                env=env, cwd=cwd, start_new_session=True)
     offsets = {}
     deadline = time.monotonic() + TIMEOUT_S
 
@@ -335,7 +340,7 @@ def watch(command, env, folder, log, stop_early):
         proc.wait()
 
     def failure_seen():
-        for path in [log] + unit_outputs(folder):
+        for path in [log] + (unit_outputs(folder) if folder else []):
             with open(path, "rb") as handle:
                 handle.seek(offsets.get(path, 0))
                 data = handle.read()
@@ -456,6 +461,11 @@ def run(args):
     if args.gold:
         for test in sorted({row["test"] for row in chosen if not row["test"].startswith(TOP_PREFIX)}):
             profiles[test] = stop_early, cycles = gold_profile(args.gold, test)
+            print(f"{test}: {'stops at the first failure' if stop_early else 'runs to its end'},"
+                  f" cycle limit {CYCLE_MARGIN * cycles if cycles else 'of the testbench'}")
+    if args.gold_top:
+        for test in sorted({row["test"] for row in chosen if row["test"].startswith(TOP_PREFIX)}):
+            stop_early, cycles = top_profile(args.gold_top, test[len(TOP_PREFIX):])
             print(f"{test}: {'stops at the first failure' if stop_early else 'runs to its end'},"
                   f" cycle limit {CYCLE_MARGIN * cycles if cycles else 'of the testbench'}")
     # the top-level rows build the largest models, so they start first
