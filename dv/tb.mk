@@ -34,8 +34,10 @@ TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_REGS_INC)/tdy_rc_regs.h $(wildcard rtl/*.sv rtl/*/*.sv)
-TB_VFLAGS := --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --top-module tdy_rc \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split 4000 --output-split-cfuncs 500
+# Statements per C++ file of a model
+TB_SPLIT ?= 4000
+TB_VFLAGS = --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --top-module tdy_rc \
+  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split $(TB_SPLIT) --output-split-cfuncs 500
 # The mutant step builds its top-level models at -O0 and without coverage,
 # because each of them runs one test
 TB_OPT ?= -O2
