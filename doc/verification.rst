@@ -26,12 +26,22 @@ does.
 * The mutant runs start when the unit tests have passed, and run in
   parallel. A unit row rebuilds only the models of its unit test that contain
   the mutated file, with one variant and one seed and with the unit step's
-  own flags. A top-level row waits for its test's run on the tree's own full
-  model, then rebuilds the full model at ``-O0`` and without coverage, with
-  its compile jobs from make's job server. Its cycle limit is four times the
-  cycles of that passing run. A one-line change reorders the model's root class, which nearly
-  every C++ file of a top-level model includes, so the cache can rarely
-  serve such a model, and ``-O0`` compiles it in about 40 % of the time.
+  own flags. It compiles one file at a time and outside make's job server,
+  because a row stopped at its first failure is killed with its process group,
+  and a compile killed that way would never give its job token back.
+* A top-level row waits for its test's run on the tree's own full model, then
+  rebuilds the full model at ``-O0``, without coverage and in files of 40,000
+  statements instead of 4,000, with its compile jobs from make's job server. A
+  one-line change reorders the model's root class, which every C++ file of
+  the model includes, so the cache can rarely serve such a model. Every file
+  first loads the root class's precompiled header (about 100 MB), so ten times
+  fewer files cut the compile of row 121's model from 359 to 252 CPU seconds
+  (``make TB_OPT=-O0 TB_COV_VFLAGS= TB_SPLIT=40000 build/tb/full/Vtb`` in the
+  row's copy, without the cache).
+  The row's cycle limit is four times the cycles of the passing run, and its
+  run stops at the first ``ERROR`` or ``FAIL`` line, because after a failed
+  check the test can only end in ``FAIL``. A test whose passing run prints
+  such lines runs to its end.
 * When ccache is installed (``.ci/run`` installs it), Verilator compiles
   through it, with the cache in the build folder. The unit step fills it, so
   a unit row recompiles only the few C++ files that its one-line change
