@@ -8,9 +8,11 @@ UNIT_BUILD = $(abspath $(BUILD))/unit
 UNIT_JOBS ?=
 
 # Unit models compile without C++ optimisation, which halves their compile.
-# Most unit runs still take seconds, and the longest (msg, three seeds) a few
-# minutes.
+# Most unit runs still take seconds.
 export UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# A test bound by its runs takes these flags instead (Verilator's defaults).
+# The msg test's longest run took 61.6 CPU seconds at -O0 and 6.6 with them.
+export UNIT_OPT_RUN := -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_GLOBAL=-Os
 
 .PHONY: unit $(addprefix unit-,$(UNIT_TESTS))
 

@@ -10,7 +10,7 @@ status=0
 build() {
   name=$1
   shift
-  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT_RUN:-${UNIT_OPT:-}} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$name" --Mdir "$BUILD/$name" "$@" > "$BUILD/$name.log" 2>&1 \
     || { tail -30 "$BUILD/$name.log"; exit 2; }
 }
