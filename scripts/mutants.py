@@ -62,6 +62,8 @@ FAIL_LINE = re.compile(r"^(\[\d+\] )?(FAIL\b|ERROR\b)", re.MULTILINE)
 # run, so that a hang ends at the watchdog within seconds.
 CYCLE_MARGIN = 4
 CYCLES_LINE = re.compile(r"^watchdog: (\d+) cycles", re.MULTILINE)
+# Statements per C++ file of a top-level row's model
+TOP_SPLIT = 40000
 # A top-level row's cycle limit is set the same way from its test's passing run
 TOP_PASS = re.compile(r"^PASS \S+ at cycle (\d+)", re.MULTILINE)
 POLL_S = 0.5
@@ -257,14 +259,16 @@ def run_eqy(row, workdir):
     return "not-equivalent"
 
 
-def top_cycles(gold_top, test):
-    """Cycles of the test's passing run on the tree's own full model, or None."""
+def top_profile(gold_top, test):
+    """Whether the test's passing run on the tree's own full model is free of
+    failure lines, and the cycles it took, from that run's log."""
     path = os.path.join(gold_top, test + ".log") if gold_top else ""
     if not os.path.exists(path):
-        return None
+        return False, None
     with open(path, errors="replace") as handle:
-        match = TOP_PASS.search(handle.read())
-    return int(match.group(1)) if match else None
+        text = handle.read()
+    match = TOP_PASS.search(text)
+    return not FAIL_LINE.search(text), int(match.group(1)) if match else None
 
 
 def run_top_test(row, workdir, build_jobs, gold_top):
@@ -273,9 +277,12 @@ def run_top_test(row, workdir, build_jobs, gold_top):
     env = dict(os.environ, CCACHE_BASEDIR=workdir)
     # A one-line change reorders the model's root class, which nearly every C++
     # file includes, so the cache rarely serves it. The model is built at -O0
-    # without coverage, which compiles in about 40 % of the time, and its
-    # compile jobs come from make's job server unless build_jobs is given.
-    command = ["make", "-C", workdir, "TB_OPT=-O0", "TB_COV_VFLAGS=", "build/tb/full/Vtb"]
+    # without coverage, which compiles in about 40 % of the time, and in ten
+    # times larger files than the tree's own model, because every file loads
+    # the root class's 100 MB precompiled header first. Its compile jobs come
+    # from make's job server unless build_jobs is given.
+    command = ["make", "-C", workdir, "TB_OPT=-O0", "TB_COV_VFLAGS=", f"TB_SPLIT={TOP_SPLIT}",
+               "build/tb/full/Vtb"]
     if build_jobs:
         env.pop("MAKEFLAGS", None)
         command.insert(3, f"JOBS={build_jobs}")
@@ -285,15 +292,17 @@ def run_top_test(row, workdir, build_jobs, gold_top):
         with open(workdir + ".log", "w") as handle:
             handle.write(built.stdout + built.stderr)
         return "no-build"
-    cycles = top_cycles(gold_top, test)
+    stop_early, cycles = top_profile(gold_top, test)
     limit = [f"+maxcycles={CYCLE_MARGIN * cycles}"] if cycles else []
-    try:
-        ran = subprocess.run([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2",
-                              "+verilator+seed+1"] + limit, capture_output=True, text=True,
-                             cwd=workdir, timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    return "killed" if ran.returncode != 0 else "survived"
+    # Every ERROR line of the testbench is a failed check, after which the test
+    # can only end in FAIL, so the run stops at the first one unless the
+    # test's passing run prints such lines too.
+    env.pop("MAKEFLAGS", None)
+    status = watch([model, f"+test={test}", "+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"] + limit,
+                   env, None, workdir + ".test.log", stop_early, cwd=workdir)
+    if status in ("failed", "timeout"):
+        return "killed" if status == "failed" else status
+    return "killed" if status != 0 else "survived"
 
 
 def unit_outputs(folder):
@@ -318,12 +327,13 @@ def gold_profile(gold, test):
     return not FAIL_LINE.search(text), max(cycles) if cycles else None
 
 
-def watch(command, env, folder, log, stop_early):
-    """Run a unit script and return its exit status, "failed" at the first
-    failure line in any of its outputs when stop_early, or "timeout"."""
+def watch(command, env, folder, log, stop_early, cwd=None):
+    """Run a unit script or a model and return its exit status, "failed" at the
+    first failure line in its log or, for a unit, any of its outputs when
+    stop_early, or "timeout"."""
     with open(log, "w") as out:
         proc = subprocess.Popen(["stdbuf", "-oL"] + command, stdout=out, stderr=subprocess.STDOUT,
-                                env=env, start_new_session=True)
+                                env=env, cwd=cwd, start_new_session=True)
     offsets = {}
     deadline = time.monotonic() + TIMEOUT_S
 
@@ -335,7 +345,7 @@ def watch(command, env, folder, log, stop_early):
         proc.wait()
 
     def failure_seen():
-        for path in [log] + unit_outputs(folder):
+        for path in [log] + (unit_outputs(folder) if folder else []):
             with open(path, "rb") as handle:
                 handle.seek(offsets.get(path, 0))
                 data = handle.read()
@@ -368,7 +378,11 @@ def run_unit(row, workdir, build_jobs, full, profile, no_cov):
     # Only the models that contain the mutated file are built. The build folder
     # and the flags are the unit step's own, so the compiler cache serves every
     # file that the fault leaves alone.
-    env = dict(os.environ, BUILD_DIR=folder, JOBS=build_jobs, MUTATED=row["file"])
+    # A unit row compiles one file at a time and outside make's job server,
+    # because a run stopped at its first failure is killed with its process
+    # group, and a compile killed that way never hands its job token back.
+    env = dict(os.environ, BUILD_DIR=folder, JOBS=build_jobs or "1", MUTATED=row["file"])
+    env.pop("MAKEFLAGS", None)
     if row["test"] in no_cov:
         env.update(UNIT_VFLAGS="", UNIT_COV="")
     stop_early, cycles = profile
@@ -452,6 +466,11 @@ def run(args):
     if args.gold:
         for test in sorted({row["test"] for row in chosen if not row["test"].startswith(TOP_PREFIX)}):
             profiles[test] = stop_early, cycles = gold_profile(args.gold, test)
+            print(f"{test}: {'stops at the first failure' if stop_early else 'runs to its end'},"
+                  f" cycle limit {CYCLE_MARGIN * cycles if cycles else 'of the testbench'}")
+    if args.gold_top:
+        for test in sorted({row["test"] for row in chosen if row["test"].startswith(TOP_PREFIX)}):
+            stop_early, cycles = top_profile(args.gold_top, test[len(TOP_PREFIX):])
             print(f"{test}: {'stops at the first failure' if stop_early else 'runs to its end'},"
                   f" cycle limit {CYCLE_MARGIN * cycles if cycles else 'of the testbench'}")
     # the top-level rows build the largest models, so they start first
@@ -605,7 +624,8 @@ def main():
                             help="wall-clock seconds per test run, raised on a loaded machine")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="mutants at once")
     run_parser.add_argument("--build-jobs", default="",
-                            help="compile jobs per mutant, empty for make's job server")
+                            help="compile jobs per mutant; empty compiles a unit row one file at a time"
+                            " and a top-level row from make's job server")
     run_parser.add_argument("--gold", default="",
                             help="build folder of the unit step, whose outputs set the early stop and cycle limit")
     run_parser.add_argument("--no-cov", default="", help="unit tests built without coverage")
