@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, a review of the design added
-D1 to D8, and a review of the later design added D9 to D11. Each finding
+D1 to D8, a review of the later design added D9 to D11, and a review of
+the coverage and sign-off work added D12 to D15. Each finding
 below was accepted, and the plan and this specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -376,3 +377,46 @@ covers the finding, or says that none does yet.
        ``axi_out`` unit test ``test_port_share`` (280 refused reads behind
        held IDs); refusal queue assertions ``a_records_kept``,
        ``a_pop_owner`` and ``a_push_free``
+   * - D12
+     - A port stops answering with 96 reads held, and refused reads queue
+       behind them. The refusal queue kept its per-ID head, tail and newest
+       entry tables and its record links in flip-flops read by index, and a
+       9-bit count for each of the 240 tracker entries, updated every cycle.
+       In the layout build that was 102,858 cells and 15,307 flip-flops for a
+       structure used only while a port is stuck, and the unit took 136
+       minutes of ABC in synthesis.
+     - medium
+     - The tables and links sit behind ``tdy_ram_1r1w``, each read a cycle
+       ahead of its use. The counts are replaced by one waiting flag per
+       tracker entry, set by a push and cleared when the next record at the
+       head of the ID's queue belongs to a later entry. Behaviour and bound
+       are unchanged. The unit now has 47,003 cells and 7,545 flip-flops
+       (``make pnr-synth PNR_UNIT=u_axi_out.u_rd.u_refq``).
+     - ``axi_out`` unit test (cycle-identical output); top-level
+       ``rd_tracker_share`` (both builds, seeds 1 to 5); assertions
+       ``a_waiting``, ``a_queue_order`` and the RAM ``a_*_written`` checks
+   * - D13
+     - An AtomicOp (3 DW header with data) is refused as UR and is the first
+       error. HDR_LOG3 held its first data DW, while the register map gives
+       HDR_LOGi as header DW i.
+     - low
+     - ``tdy_err`` clears DW 3 of the log for Fmt 000b and 010b, so every
+       source of a header log follows one rule.
+     - top-level ``rx_unsupported`` (both builds); ``ctl`` unit test
+   * - D14
+     - A MemWr behind an End-End prefix whose bit 15 is set, where DW0 of a
+       header has TD. The check stage took that bit as TD, checked a digest
+       the TLP does not have and logged UNC_ECRC instead of UNC_MALFORMED.
+     - low
+     - The ECRC check leaves out a TLP that starts with a prefix, so it is
+       logged as malformed.
+     - top-level ``dma_prefix_td``, ``dma_malformed`` (every port)
+   * - D15
+     - Each port's link layer kept the whole 128-bit header of every
+       unacknowledged peer read, about 4,700 flip-flop bits over four ports,
+       of which the synthesized completion uses a few fields.
+     - low
+     - ``tdy_dll_peer`` keeps the 54-bit peer read record of ``tdy_p2p_pkg``
+       and rebuilds the header from it, as the transmit queue already does.
+     - ``dll`` and ``dll_self`` unit tests; top-level ``p2p_cpl_ack_loss``,
+       ``p2p_cpl_held_loss``, ``p2p_rd_linkdown``, ``meet_peer_ack``
