@@ -1881,14 +1881,11 @@ Reachable logic that the tests miss is never excluded. The step fails when
 an excluded line or branch was hit, so an exclusion cannot hide code that
 runs.
 
-Cover points that are not hit are listed in the same file, each with its
-reason, in one of two kinds. ``point NAME REASON`` names a point that no
-stimulus can hit (a TLP the block never sends, for example), and ``gap NAME
-REASON`` a point that the top-level tests do not reach yet. A ``*`` in the
-name stands for any text, such as a port index. The report counts the two
-kinds apart, the gaps are the top-level tests still owed, and the step fails
-when a listed point is hit, so a list entry is dropped as soon as a test
-reaches it.
+A cover point that no stimulus can hit (a TLP the block never sends, for
+example) is listed in the same file as ``point NAME REASON``. A ``*`` in the
+name stands for any text, such as a port index. The step fails on every
+other point that is not hit, and on a listed point that is hit, so a point
+the tests miss can never pass the step.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2164,6 +2161,3 @@ Not covered yet
   same race with a containment trigger in place of the link loss.
 * A slot event and its W1C in the same cycle while the subordinate carries
   other traffic, which would move the W1C's cycle.
-* The cover points listed as gaps in ``dv/cover/exclusions.txt``. The link
-  partner never sends an Ack or Nak outside the replay window or a corrupted
-  DLLP, and no port runs out of completion credits.

@@ -123,8 +123,8 @@ def points(path):
 
 # EXCLUSIONS
 # FILE LINES REASON excludes source lines and the branch arms that start on
-# them. point NAME REASON lists a cover point that cannot be hit, and gap
-# NAME REASON one that the tests do not reach yet.
+# them. point NAME REASON lists a cover point that cannot be hit. A point
+# the tests miss is not listed, so it fails the step.
 def exclusions(path):
     ranges = []
     cover = {}
@@ -136,8 +136,8 @@ def exclusions(path):
         where = f"{path}:{number}"
         if len(parts) < 3 or len(parts[2]) < 20:
             fail(f"{where}: an exclusion needs its file or point, its lines and a reason")
-        if parts[0] in ("point", "gap"):
-            cover[parts[1]] = [parts[2], where, False, parts[0]]
+        if parts[0] == "point":
+            cover[parts[1]] = [parts[2], where, False]
             continue
         if not parts[0].startswith("rtl/") or not os.path.isfile(parts[0]):
             fail(f"{where}: no RTL file {parts[0]}")
@@ -284,7 +284,7 @@ def main():
         regex = re.compile("^" + ".*".join(re.escape(part) for part in pattern.split("*")) + "$")
         patterns.append((regex, pattern, entry))
     lines_out = []
-    kinds = {"point": 0, "gap": 0}
+    unreachable = 0
     for name in sorted(cover):
         matches = [item for item in patterns if item[0].match(name)]
         for regex, pattern, entry in matches:
@@ -294,21 +294,18 @@ def main():
         note = ""
         if cover[name] == 0:
             if matches:
-                entry = matches[0][2]
-                kinds[entry[3]] += 1
-                label = "cannot be hit" if entry[3] == "point" else "not reached by the tests"
-                note = f"  not hit, {label}: {entry[0]}"
+                unreachable += 1
+                note = f"  not hit, cannot be hit: {matches[0][2][0]}"
             else:
                 note = "  NOT HIT"
                 errors.append(f"cover point {name} not hit and not listed")
         lines_out.append(f"{cover[name]:>10}  {name}{note}")
-    print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {kinds['point']} listed as "
-          f"unreachable, {kinds['gap']} listed as not reached by the tests, "
-          f"{len(unhit) - kinds['point'] - kinds['gap']} not hit and not listed")
+    print(f"Cover points: {len(cover)}, {len(cover) - len(unhit)} hit, {unreachable} listed as "
+          f"unreachable, {len(unhit) - unreachable} not hit and not listed")
     print()
     for text in lines_out:
         print(text)
-    for _, pattern, (_, where, used, _) in patterns:
+    for _, pattern, (_, where, used) in patterns:
         if not used:
             errors.append(f"{where}: no cover point {pattern}")
 
