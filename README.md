@@ -167,7 +167,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,624 lines and 98.6 % of 2,399 branches in all; 3 exclusions; 350 of 413 cover points hit, 16 unreachable and 47 listed as not yet reached | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived; every row run in one CI dry run on 6 cores, where row 6 still survived; its sby proof then passed in a run of that row alone (616 s on the shared machine) | `make mutants` (the CI step), `scripts/mutants.py run --ids 6` |
-| Mutant rows of each unit against the top-level suite | none given | 16 of 19 rows run: 14 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx` and `p2p_wr`), row 41 survived, row 89 (proved equivalent with eqy) timed out after its run was paused; rows 97, 119 and 124 did not finish | `make mutants-top` (stopped) |
+| Mutant rows of each unit against the top-level suite | none given | on the RTL before this release's refusal queue, header log, peer read record and prefix changes: 16 of 19 rows run, 14 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx` and `p2p_wr`), row 41 survived, row 89 (proved equivalent with eqy) timed out after its run was paused, rows 97, 119 and 124 did not finish; row 41 alone again with `msi_4k_aw_held` in the suite: survived all 94 tests | `make mutants-top` (stopped), `make mutants-top MUTANTS_TOP_IDS=41` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 4 and 9 to 20 on this release's RTL with the tests before `rx_unsupported` and the reduced-build peer checks: 2,966 runs, all passed; seeds 5 to 8 did not run to the end | `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`) | `make synth` |
 | Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
@@ -200,7 +200,7 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
-- Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) is killed by its unit test but survives the whole top-level suite, because in no top-level test is a port's interrupt write request held off (ready low) when it is raised.
+- Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) is killed by its unit test but survives the whole top-level suite, `msi_4k_aw_held` included (an MSI behind a 4 KB write on every port while both managers hold AWREADY low). The fault drops a request only when the write path is not ready in the cycle it is raised, and `tdy_msg` raises the next interrupt write only after the B of the last, when the write path holds none. The assertion `a_msi_taken_at_once` of `tdy_port` checks that premise in every top-level run; no proof of the row's equivalence in the port has been written.
 - The inbound reference model classifies memory requests only and takes every message for malformed, so a top-level test that sends messages and checks error registers must set its own expectations (`rx_unsupported` does).
 - A TLP whose STP length is two DWs longer than the DWs received, with its end on a full beat, is checked against the ECRC digest left from the TLP before it, so it is logged as an ECRC error or as malformed depending on that TLP (mutant row 101 is proved equivalent only for beat streams whose length agrees).
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
