@@ -208,6 +208,8 @@ Weaknesses:
 - At most 256 refused reads wait outside the tracker; past that they take entries of the class of reads without a TLP, and once those are full AR waits until the earliest held read of their IDs ends, at the latest at that port's completion timeout.
 - Immediate answers (DECERR, UR, SLVERR for a contained port or a bad shape) still take a tracker entry each, and one that shares an ID with reads held at a port that stopped answering keeps it until those reads end; no test covers this.
 - Refused reads behind one tracker entry are streamed one at a time, about 5 to 6 cycles each, and the splitter pauses a cycle for each; neither cost is measured.
+- The refusal queue relies on the timing of the read splitter around it (pushes at least two cycles apart, the query ID held from the load cycle, the split stage idle in the cycle after a pop, no second last beat of an entry within two cycles of its pop). Each rule is an assertion of `tdy_axi_out_refq` and none has a fallback in logic.
+- The per-ID newest-entry and queue-tail tables and the free-record FIFO of the refusal queue (2,048 bits each) stay in flip-flops, because the RAM wrappers keep every array of 4,096 bits or less in flip-flops.
 - The read-return buffer is 64 KB per port (64 `fakeregfile_128x64` macros each), because 128 outstanding reads of one 512-byte burst need it; the layout build keeps 4 KB, which bounds the outstanding bursts by its lines.
 - Own reads and peer reads reserve the worst case of their completions (two lines per 64-byte block) from one pool of 129 completion-region lines per port, with at most 16 peer reads per target; a 512-byte peer read holds 16 to 18 lines however its device splits it, and no peer read rate is specified or measured.
 - A peer read waiting for completion-region room holds its target's NP merge in `tdy_p2p`, so peer reads from other ports to that target and its own port's later peer reads to every target wait too.
