@@ -34,8 +34,10 @@ TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_REGS_INC)/tdy_rc_regs.h $(wildcard rtl/*.sv rtl/*/*.sv)
-# Statements per C++ file of a model
-TB_SPLIT ?= 4000
+# Statements per C++ file of a model. Every file first loads the root class's
+# precompiled header (about 100 MB), so larger files compile the full model in
+# 548 CPU seconds instead of 694 at 4,000.
+TB_SPLIT ?= 40000
 TB_VFLAGS = --cc --exe --build $(if $(TB_JOBS),-j $(TB_JOBS)) --assert -O2 --top-module tdy_rc \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split $(TB_SPLIT) --output-split-cfuncs 500
 # The mutant step builds its top-level models at -O0 and without coverage,

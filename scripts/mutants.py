@@ -62,8 +62,6 @@ FAIL_LINE = re.compile(r"^(\[\d+\] )?(FAIL\b|ERROR\b)", re.MULTILINE)
 # run, so that a hang ends at the watchdog within seconds.
 CYCLE_MARGIN = 4
 CYCLES_LINE = re.compile(r"^watchdog: (\d+) cycles", re.MULTILINE)
-# Statements per C++ file of a top-level row's model
-TOP_SPLIT = 40000
 # A top-level row's cycle limit is set the same way from its test's passing run
 TOP_PASS = re.compile(r"^PASS \S+ at cycle (\d+)", re.MULTILINE)
 POLL_S = 0.5
@@ -277,12 +275,10 @@ def run_top_test(row, workdir, build_jobs, gold_top):
     env = dict(os.environ, CCACHE_BASEDIR=workdir)
     # A one-line change reorders the model's root class, which nearly every C++
     # file includes, so the cache rarely serves it. The model is built at -O0
-    # without coverage, which compiles in about 40 % of the time, and in ten
-    # times larger files than the tree's own model, because every file loads
-    # the root class's 100 MB precompiled header first. Its compile jobs come
-    # from make's job server unless build_jobs is given.
-    command = ["make", "-C", workdir, "TB_OPT=-O0", "TB_COV_VFLAGS=", f"TB_SPLIT={TOP_SPLIT}",
-               "build/tb/full/Vtb"]
+    # without coverage, which compiles in about 40 % of the time, and in the
+    # large files of the tree's own model. Its compile jobs come from make's
+    # job server unless build_jobs is given.
+    command = ["make", "-C", workdir, "TB_OPT=-O0", "TB_COV_VFLAGS=", "build/tb/full/Vtb"]
     if build_jobs:
         env.pop("MAKEFLAGS", None)
         command.insert(3, f"JOBS={build_jobs}")
