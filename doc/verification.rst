@@ -21,7 +21,9 @@ does.
   make targets of their own, so they run side by side, and the summary lists
   them in order.
 * The unit testbench models are compiled at ``-O0`` (``UNIT_OPT`` in
-  ``dv/unit.mk``), which halves their compile. The top-level models keep
+  ``dv/unit.mk``), which halves their compile. The ``msg`` test is bound by
+  its runs and takes Verilator's default optimisation (``UNIT_OPT_RUN``),
+  which cut its step from 258 to 132 CPU seconds. The top-level models keep
   ``-O2``, because their runs are long.
 * The mutant runs start when the unit tests have passed, and run in
   parallel. A unit row rebuilds only the models of its unit test that contain
@@ -29,19 +31,22 @@ does.
   own flags. It compiles one file at a time and outside make's job server,
   because a row stopped at its first failure is killed with its process group,
   and a compile killed that way would never give its job token back.
+* The top-level models are written in C++ files of 40,000 statements
+  (``TB_SPLIT`` in ``dv/tb.mk``). Every file first loads the root class's
+  precompiled header (about 100 MB), so ten times fewer files than at 4,000
+  cut the full model's compile from 694 to 548 CPU seconds, and the compile of
+  row 121's mutant model from 359 to 252 (``make build/tb/full/Vtb``, and in
+  the row's copy ``make TB_OPT=-O0 TB_COV_VFLAGS= build/tb/full/Vtb``, both
+  without the cache). The test runs took the same time on either model.
 * A top-level row waits for its test's run on the tree's own full model, then
-  rebuilds the full model at ``-O0``, without coverage and in files of 40,000
-  statements instead of 4,000, with its compile jobs from make's job server. A
-  one-line change reorders the model's root class, which every C++ file of
-  the model includes, so the cache can rarely serve such a model. Every file
-  first loads the root class's precompiled header (about 100 MB), so ten times
-  fewer files cut the compile of row 121's model from 359 to 252 CPU seconds
-  (``make TB_OPT=-O0 TB_COV_VFLAGS= TB_SPLIT=40000 build/tb/full/Vtb`` in the
-  row's copy, without the cache).
-  The row's cycle limit is four times the cycles of the passing run, and its
-  run stops at the first ``ERROR`` or ``FAIL`` line, because after a failed
-  check the test can only end in ``FAIL``. A test whose passing run prints
-  such lines runs to its end.
+  rebuilds the full model at ``-O0`` and without coverage, with its compile
+  jobs from make's job server. A one-line change reorders the model's root
+  class, which every C++ file of the model includes, so the cache can rarely
+  serve such a model. The row's cycle limit is four times the cycles of the
+  passing run, and its run stops at the first ``ERROR`` or ``FAIL`` line,
+  because after a failed check the test can only end in ``FAIL`` (row 121
+  then stops 1.5 seconds into ``mmio`` instead of after 48 CPU seconds). A
+  test whose passing run prints such lines runs to its end.
 * When ccache is installed (``.ci/run`` installs it), Verilator compiles
   through it, with the cache in the build folder. The unit step fills it, so
   a unit row recompiles only the few C++ files that its one-line change
@@ -56,6 +61,26 @@ does.
   (the core count by default). The Verilator builds take their compile jobs
   from make's job server, so ``make JOBS=3 test`` never runs more than three
   compiles at once.
+
+We measure the run in CPU time, because the machine is shared. On two cores
+its length is close to the total CPU time over two, since the steps run side
+by side up to the last mutant rows. One run of ``make -j4 JOBS=4 ci`` on the
+tree before the cuts above, every recipe timed, gave these CPU minutes up to
+the mutant step:
+
+==================================================  ===========
+Step                                                CPU minutes
+==================================================  ===========
+Top-level models (full 11.6, min 9.7)               21.3
+Unit testbenches, 14 of 16 tests                    26.1
+Lint, elaboration and the common and ord_tx tests   5.0
+Top-level tests, both builds (188 runs)             16.1
+Formal (14 runs)                                    4.8
+Trace checks (174 runs)                             1.3
+==================================================  ===========
+
+That is 75 CPU minutes, or about 38 minutes on two cores, before the mutant
+step. The mutant step and the coverage merge are not in the table.
 
 Top-level tests that fail for a known reason are listed in ``TB_KNOWN_FAIL``
 of ``dv/tb.mk``. They run in every CI run and are reported as known failures,
