@@ -452,6 +452,16 @@ gave the same worst slacks as the report for the rows from ``u_refq`` to
 ``u_rret``, and the release of an entry through the record counts of
 ``u_refq`` at +1,801 ps.
 
+The figures above are those of the RTL before the refusal queue kept its
+tables and links in RAM wrappers. The whole block has not been synthesized
+since. The rebuilt unit alone (``make synth SYNTH_TOP=tdy_axi_out_refq``)
+took 6 minutes and gave 45,480 cells, 7,545 flip-flops and 4
+``fakeregfile_128x64`` macros, with setup met at +698 ps from
+``i_query_id`` to ``o_anchor_entry`` through the port delays of the SDC.
+In the layout build (``make pnr-synth PNR_UNIT=u_axi_out.u_rd.u_refq``) it
+has 47,003 cells and 7,545 flip-flops, against 102,858 and 15,307 before,
+and its synthesis took 6.5 minutes.
+
 Layout
 ------
 
