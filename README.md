@@ -169,12 +169,12 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived; every row run in one CI dry run on 6 cores, where row 6 still survived; its sby proof then passed in a run of that row alone (616 s on the shared machine) | `make mutants` (the CI step), `scripts/mutants.py run --ids 6` |
 | Mutant rows of each unit against the top-level suite | none given | on the RTL before this release's refusal queue, header log, peer read record and prefix changes: 16 of 19 rows run, 14 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx` and `p2p_wr`), row 41 survived, row 89 (proved equivalent with eqy) timed out after its run was paused, rows 97, 119 and 124 did not finish; row 41 alone again with `msi_4k_aw_held` in the suite: survived all 94 tests | `make mutants-top` (stopped), `make mutants-top MUTANTS_TOP_IDS=41` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 4 and 9 to 20 on this release's RTL with the tests before `rx_unsupported` and the reduced-build peer checks: 2,966 runs, all passed; seeds 5 to 8 did not run to the end | `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
-| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`) | `make synth` |
+| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL before the refusal queue change, met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); the rebuilt `tdy_axi_out_refq` alone met at +698 ps (45,480 cells, 7,545 flops, 4 macros, 6 minutes); the whole block was not synthesized again | `make synth`, `make synth SYNTH_TOP=tdy_axi_out_refq` |
 | Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
-| Flop bits of the full build after `proc` and memory mapping | none given | 399,484 (`tdy_axi_out_refq` 10,905 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
+| Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not shown. On 6 cores (`taskset -c 2-7`, nproc 6) this tree's run took 42 minutes, and passed: 20 minutes to the end of the top-level tests, then the mutant step (a unit or eqy row 3 to 274 seconds, a top-level row 5 to 10 minutes). 8 cores and 2 cores were not measured on this tree; the last landing took 49 minutes on 8 cores with the old mutant step, and a 2-core run of an earlier tree reached the mutant step after about 50 minutes | `bash .ci/run` under `taskset -c 2-7` |
 
 ## Known issues
@@ -188,7 +188,7 @@ Not done or not run:
 - Layout: only `tdy_dpc`, `tdy_axi_out_lcfg`, `tdy_cfg` and `tdy_err` are laid out. Detailed routing took up to 80 minutes and 6 GB per unit on the shared machine, and `tdy_err`'s first attempt was killed for memory, so most units of `syn/pnr_units.txt` have not started.
 - Layout: seven units are past 40,000 cells after synthesis and are listed by their parts, but `tdy_inb_rd`'s only listed part is its completion generator and `tdy_axi_out_wr`'s only part (`tdy_axi_out_wpack`, 63,716 cells) is itself past 40,000, so these two need a further RTL split before all their logic can be laid out.
 - Gate level: the smoke test has not run with the whole netlist at gate level, because Verilator needs about 12 GB for it and the shared machine did not have that free; it passes with the 33 units that have modules of their own (615,351 of 1,341,088 cells) at gate level.
-- `make synth` took 157 minutes under a load of 25 to 45 on 8 cores, not about an hour: `tdy_axi_out_refq` alone spent 136 minutes in ABC, and 81 of the 113 units came from the cache of earlier runs of the same RTL.
+- `make synth` has not run on this release's RTL. Its last run, on the RTL before the refusal queue change, took 157 minutes under a load of 25 to 45 on 8 cores, 136 of them for `tdy_axi_out_refq` in ABC; the rebuilt unit takes 6 minutes alone, so an hour on 8 cores is expected but not measured.
 - Toggle coverage is not in CI and its cost is not measured.
 - 5 cover points are listed as gaps that the top-level tests do not reach yet (an Ack or a Nak outside the replay window, a corrupted DLLP, and completion credits run out and refilled), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons. The coverage row of the results table predates the port walks that retired 42 gaps, and `make coverage` has not been run since.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
