@@ -323,6 +323,13 @@ for B. At the end every predicted burst and completion must have been seen,
 host memory must equal the image byte by byte, and no other byte may have
 changed.
 
+The header log of the first error is compared as HDR_LOG0 to 3 against the
+header DWs of its TLP, with HDR_LOG3 zero for a 3 DW header
+(``regs_check_header_log`` in ``dv/tb/tb_regs.cpp``). The inbound model, the
+peer tests, ``meet_peer_cpu``, ``meet_peer_ack`` and ``ecrc_rx`` all use it.
+Behind a TLP prefix only HDR_LOG0 to 2 are compared, because the register
+specification gives no header size there.
+
 Containment model
 ~~~~~~~~~~~~~~~~~
 

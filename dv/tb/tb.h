@@ -785,6 +785,7 @@ void regs_set_tx_stall(Sim &sim, int port, uint32_t microseconds);
 uint32_t regs_unc_status(Sim &sim, int port);
 uint32_t regs_cor_status(Sim &sim, int port);
 void regs_clear_status(Sim &sim, int port);
+void regs_check_header_log(Sim &sim, int port, const Bytes &header);  // HDR_LOG0 to 3 of the first error
 void regs_check_error_bit(Sim &sim, int port, uint32_t bit, const std::string &name);  // mask and severity writable
 uint32_t regs_id(Sim &sim);
 uint32_t regs_link_status(Sim &sim, int port);

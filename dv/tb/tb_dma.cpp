@@ -544,20 +544,8 @@ void DmaModel::check_memory() {
 void DmaModel::check_errors(int port) {
   uint32_t unc = regs_unc_status(sim_, port);
   sim_.check(unc == unc_expected[port], strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, unc_expected[port]));
-  if (unc_expected[port] && !first_header[port].empty() && unc == unc_expected[port]) {
-    // The check stage takes a TLP prefix as header DW 0, and the register
-    // specification gives no header size for it, so HDR_LOG3 is not compared.
-    int dws = (first_header[port][0] >> 5) == PREFIX_FMT ? 3 : 4;
-    for (int i = 0; i < dws; i++) {
-      uint32_t want = 0;
-      for (int j = 0; j < 4; j++) {
-        size_t at = 4 * i + j;
-        want = (want << 8) | (at < first_header[port].size() ? first_header[port][at] : 0);
-      }
-      uint32_t seen = sim_.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(i))));
-      sim_.check(seen == want, strf("port %d: HDR_LOG%d %08x, expected %08x", port, i, seen, want));
-    }
-  }
+  if (unc_expected[port] && !first_header[port].empty() && unc == unc_expected[port])
+    regs_check_header_log(sim_, port, first_header[port]);
 }
 
 // REGISTERS AND SETUP

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "tb.h"
 #include "tdy_rc_regs.h"
 
@@ -58,6 +60,26 @@ uint32_t regs_cor_status(Sim &sim, int port) { return sim.apb->read(port_reg(por
 void regs_clear_status(Sim &sim, int port) {
   sim.apb->write(port_reg(port, TDY_RC_PORT_UNC_STATUS), TDY_RC_UNC_IMPLEMENTED);
   sim.apb->write(port_reg(port, TDY_RC_PORT_COR_STATUS), TDY_RC_COR_IMPLEMENTED);
+}
+
+// A 3 DW header (Fmt 000b or 010b) leaves HDR_LOG3 at zero. The check stage
+// takes a TLP prefix as header DW 0, and the register specification gives no
+// header size behind a prefix, so HDR_LOG3 is not compared there.
+void regs_check_header_log(Sim &sim, int port, const Bytes &header) {
+  if (header.empty()) {
+    sim.check(false, strf("port %d: no header to compare the header log with", port));
+    return;
+  }
+  uint8_t fmt = header[0] >> 5;
+  bool prefixed = fmt == PREFIX_FMT;
+  size_t end = !prefixed && !(fmt & 1) ? std::min<size_t>(header.size(), 12) : header.size();
+  int logged = prefixed ? 3 : 4;
+  for (int i = 0; i < logged; i++) {
+    uint32_t want = 0;
+    for (size_t at = 4 * size_t(i); at < 4 * size_t(i) + 4; at++) want = (want << 8) | (at < end ? header[at] : 0);
+    uint32_t seen = sim.apb->read(port_reg(port, TDY_RC_PORT_HDR_LOG(i)));
+    sim.check(seen == want, strf("port %d: HDR_LOG%d %08x, expected %08x", port, i, seen, want));
+  }
 }
 
 // The mask and severity bits of an error stay read-write in a build that

@@ -166,15 +166,8 @@ static void ecrc_rx(Sim &sim) {
   sim.dma->unc_expected[3] = TDY_RC_UNC_POISONED;
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
 
-  // The header log of a 3 DW header is compared on its three DWs only.
-  if (checked && bad_cpl_header.size() == 12) {
-    for (int i = 0; i < 3; i++) {
-      uint32_t want = 0;
-      for (int j = 0; j < 4; j++) want = (want << 8) | bad_cpl_header[4 * i + j];
-      uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(2, TDY_RC_PORT_HDR_LOG(i))));
-      sim.check(seen == want, strf("port 2: HDR_LOG%d %08x, expected %08x", i, seen, want));
-    }
-  }
+  // header of the first bad completion, HDR_LOG3 zero
+  if (checked) regs_check_header_log(sim, 2, bad_cpl_header);
   sim.check(sim.dma->unc_expected[0] == (unc2 | TDY_RC_UNC_POISONED) &&
                 sim.dma->unc_expected[1] == (unc2 | TDY_RC_UNC_MALFORMED),
             "reference model: expected error bits");

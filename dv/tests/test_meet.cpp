@@ -376,18 +376,13 @@ static RegisterTest reg_meet_release("meet_release", meet_release);
 
 // PEER BENCH WITHOUT A SWITCH
 
-// UNC_STATUS and the header DWs logged, against the inbound model. HDR_LOG3
-// is left out for 3-DW headers, as in the peer tests.
+// UNC_STATUS and the header log, against the inbound model
 static void check_unc(Sim &sim, int port) {
   uint32_t unc = regs_unc_status(sim, port);
   uint32_t want = sim.dma->unc_expected[port];
   const Bytes &header = sim.dma->first_header[port];
   sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
-  for (size_t i = 0; unc == want && want && i < header.size() / 4; i++) {
-    uint32_t dw = uint32_t(header[4 * i] << 24 | header[4 * i + 1] << 16 | header[4 * i + 2] << 8 | header[4 * i + 3]);
-    uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(int(i)))));
-    sim.check(seen == dw, strf("port %d: HDR_LOG%zu %08x, expected %08x", port, i, seen, dw));
-  }
+  if (unc == want && want && !header.empty()) regs_check_header_log(sim, port, header);
 }
 
 static std::unique_ptr<PeerModel> peer_setup(Sim &sim) {

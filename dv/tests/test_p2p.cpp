@@ -191,8 +191,6 @@ void P2pBench::settle() {
 
 // UNC_STATUS and the header log against the inbound model, then cleared for
 // the next step. UNC_UR is left out where a request met a target going down.
-// The peer addresses lie below 4 GB, and HDR_LOG3 of a 3-DW header is not
-// compared, because the register specification names header DWs only.
 void P2pBench::check_errors(int port, bool ur_optional) {
   uint32_t unc = regs_unc_status(sim, port);
   peer->check_unrouted_ur(port, unc, ur_optional);
@@ -203,11 +201,7 @@ void P2pBench::check_errors(int port, bool ur_optional) {
               strf("port %d: UNC_STATUS %08x, expected %08x with UR optional", port, unc, want));
   } else {
     sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
-    for (size_t i = 0; unc == want && want && i < header.size() / 4; i++) {
-      uint32_t dw = uint32_t(header[4 * i] << 24 | header[4 * i + 1] << 16 | header[4 * i + 2] << 8 | header[4 * i + 3]);
-      uint32_t seen = sim.apb->read(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_HDR_LOG(int(i)))));
-      sim.check(seen == dw, strf("port %d: HDR_LOG%zu %08x, expected %08x", port, i, seen, dw));
-    }
+    if (unc == want && want && !header.empty()) regs_check_header_log(sim, port, header);
   }
   regs_clear_status(sim, port);
   sim.dma->unc_expected[port] = 0;
