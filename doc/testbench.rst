@@ -1604,6 +1604,14 @@ first payload DW in HDR_LOG3 then, against the register map, so the test
 failed there. Since the log clears DW 3 of a 3 DW header, the test passes
 with seed 1 on both builds.
 
+The peer tests, ``meet_peer_cpu``, ``meet_peer_ack`` and ``ecrc_rx`` now
+compare HDR_LOG3 of a 3 DW header against zero. They were run with seeds 1
+and 2 on both builds, built at ``TB_OPT=-O1`` without coverage, and pass. In
+the full build with these seeds a 3 DW header log is compared in ``ecrc_rx``
+(the first completion with a bad digest), ``p2p_acs`` (12 per run) and
+``p2p_ecrc`` (2 per run). The other tests log no header there, and
+``p2p_cpl`` checks UNC_STATUS of the completer's port without its header log.
+
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2
 +verilator+seed+N``. ``dma_rd_epoch`` failed with every seed on both builds
