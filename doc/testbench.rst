@@ -323,6 +323,13 @@ for B. At the end every predicted burst and completion must have been seen,
 host memory must equal the image byte by byte, and no other byte may have
 changed.
 
+The header log of the first error is compared as HDR_LOG0 to 3 against the
+header DWs of its TLP, with HDR_LOG3 zero for a 3 DW header
+(``regs_check_header_log`` in ``dv/tb/tb_regs.cpp``). The inbound model, the
+peer tests, ``meet_peer_cpu``, ``meet_peer_ack`` and ``ecrc_rx`` all use it.
+Behind a TLP prefix only HDR_LOG0 to 2 are compared, because the register
+specification gives no header size there.
+
 Containment model
 ~~~~~~~~~~~~~~~~~
 
@@ -1596,6 +1603,14 @@ refused TLP is a FetchAdd and a CAS with a 3 DW header. The block logged the
 first payload DW in HDR_LOG3 then, against the register map, so the test
 failed there. Since the log clears DW 3 of a 3 DW header, the test passes
 with seed 1 on both builds.
+
+The peer tests, ``meet_peer_cpu``, ``meet_peer_ack`` and ``ecrc_rx`` now
+compare HDR_LOG3 of a 3 DW header against zero. They were run with seeds 1
+and 2 on both builds, built at ``TB_OPT=-O1`` without coverage, and pass. In
+the full build with these seeds a 3 DW header log is compared in ``ecrc_rx``
+(the first completion with a bad digest), ``p2p_acs`` (12 per run) and
+``p2p_ecrc`` (2 per run). The other tests log no header there, and
+``p2p_cpl`` checks UNC_STATUS of the completer's port without its header log.
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2
