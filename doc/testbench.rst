@@ -1970,24 +1970,12 @@ Some events cannot be stated exactly from the signals at hand:
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-The table comes from the top-level suite (``make tb-test JOBS=3``, seed 1)
-on the coverage models of this release's RTL before the read tracker changes
-of ``tdy_axi_out_rd``. It gives every cover point with its hits, summed
-over the ports, both builds and every top-level test. The rows of the points
-that ``rx_unsupported`` first reached add its hits with seed 1 on both
-builds, and the other rows leave it out. In the same way the rows of
-``c_ack_outside_window``, ``c_nak_outside_window``, ``c_bad_dllp_discarded``,
-``c_cpl_credits_exhausted`` and ``c_cpl_credits_refilled`` give the hits of
-``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
-with seed 1 on both builds, which first reached them, and no other row counts
-these three tests. The rows of the ``u_cov_port``
-points that the port walks, the prefixed TLPs and the peer writes with IDO
-first reached on every port add the hits that ``errors``, ``late_cpl``,
-``ecam_ep``, ``ecrc_gen``, ``link_loss``, ``dpc_rollover``,
-``dpc_crs_switch``, ``dma_malformed`` and ``p2p_wr`` gained, and those of
-``dma_prefix_td``, with seed 1 on both builds. Where a point was not hit, the last column names the ports
-without a hit (or all of them) and how ``dv/cover/exclusions.txt`` lists it:
-as a point that cannot be hit, or as a gap of the top-level tests.
+The table comes from the top-level suite of one CI run (``make ci``, seed 1,
+both builds) on this release's RTL, before three tests compared HDR_LOG3 of
+3 DW headers, which changes no stimulus. It gives every cover point with its
+hits, summed over the ports, both builds and every top-level test. Every
+point is hit on every port except four points that no stimulus can hit on
+any port, which ``dv/cover/exclusions.txt`` lists with their reason.
 
 ================  ======================================  ==========  ============================================
 Bind              Point                                         Hits  Not hit
@@ -1997,73 +1985,73 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_acs``     ``c_acs_translation_blocking``                   3
 ``u_cov_cfg``     ``c_hp_clear_dllsc``                           102
 ``u_cov_cfg``     ``c_hp_clear_pdc``                              95
-``u_cov_cfg``     ``c_hp_dl_down``                               112
-``u_cov_cfg``     ``c_hp_dl_up``                                 456
+``u_cov_cfg``     ``c_hp_dl_down``                               129
+``u_cov_cfg``     ``c_hp_dl_up``                                 501
 ``u_cov_cfg``     ``c_hp_insertion``                              25
 ``u_cov_cfg``     ``c_hp_interrupt``                              78
 ``u_cov_cfg``     ``c_hp_removal``                                27
 ``u_cov_cfg``     ``c_hp_surprise_removal``                       26
-``u_cov_cpl``     ``c_cpl_known_ca``                               2
-``u_cov_cpl``     ``c_cpl_known_crs``                             27
-``u_cov_cpl``     ``c_cpl_known_sc``                           53169
-``u_cov_cpl``     ``c_cpl_known_ur``                             190
-``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     37587
-``u_cov_cpl``     ``c_cpl_unexpected``                            22
+``u_cov_cpl``     ``c_cpl_known_ca``                               8
+``u_cov_cpl``     ``c_cpl_known_crs``                             62
+``u_cov_cpl``     ``c_cpl_known_sc``                           53635
+``u_cov_cpl``     ``c_cpl_known_ur``                             246
+``u_cov_cpl``     ``c_cpl_partial_at_rcb``                     37672
+``u_cov_cpl``     ``c_cpl_unexpected``                            42
 ``u_cov_dll_rx``  ``c_bad_dllp_discarded``                        32
-``u_cov_dll_rx``  ``c_bad_tlp``                                 1017
-``u_cov_dll_rx``  ``c_duplicate_tlp``                            889
+``u_cov_dll_rx``  ``c_bad_tlp``                                 1136
+``u_cov_dll_rx``  ``c_duplicate_tlp``                            899
 ``u_cov_dll_rx``  ``c_nak_sent``                                  91
-``u_cov_dll_rx``  ``c_nullified_tlp``                             62
+``u_cov_dll_rx``  ``c_nullified_tlp``                             68
 ``u_cov_dll_tx``  ``c_ack_outside_window``                        24
-``u_cov_dll_tx``  ``c_nak_during_replay``                          4
-``u_cov_dll_tx``  ``c_nak_in_window``                            175
+``u_cov_dll_tx``  ``c_nak_during_replay``                          2
+``u_cov_dll_tx``  ``c_nak_in_window``                            189
 ``u_cov_dll_tx``  ``c_nak_outside_window``                        24
-``u_cov_dll_tx``  ``c_nak_replay``                               175
-``u_cov_dll_tx``  ``c_replay_begin``                             254
-``u_cov_dll_tx``  ``c_replay_rollover``                           16
-``u_cov_dll_tx``  ``c_replay_timer_expired``                      79
-``u_cov_dpc``     ``c_release``                                   68
+``u_cov_dll_tx``  ``c_nak_replay``                               189
+``u_cov_dll_tx``  ``c_replay_begin``                             289
+``u_cov_dll_tx``  ``c_replay_rollover``                           22
+``u_cov_dll_tx``  ``c_replay_timer_expired``                     100
+``u_cov_dpc``     ``c_release``                                   80
 ``u_cov_dpc``     ``c_release_while_busy``                         2
-``u_cov_dpc``     ``c_trigger_err_fatal``                         14
+``u_cov_dpc``     ``c_trigger_err_fatal``                         20
 ``u_cov_dpc``     ``c_trigger_err_nonfatal``                       2
-``u_cov_dpc``     ``c_trigger_software``                          35
+``u_cov_dpc``     ``c_trigger_software``                          41
 ``u_cov_dpc``     ``c_trigger_surprise_down``                     11
 ``u_cov_dpc``     ``c_trigger_tx_stall``                           2
 ``u_cov_dpc``     ``c_trigger_unc_error``                          6
-``u_cov_dpc``     ``c_trigger_while_contained``                   22
-``u_cov_msg``     ``c_inta_assert``                                6
-``u_cov_msg``     ``c_inta_deassert``                              4
-``u_cov_msg``     ``c_inta_wire_fall``                            77
-``u_cov_msg``     ``c_inta_wire_rise``                            77
-``u_cov_msg``     ``c_intb_assert``                                6
-``u_cov_msg``     ``c_intb_deassert``                              2
-``u_cov_msg``     ``c_intc_assert``                                6
-``u_cov_msg``     ``c_intc_deassert``                              4
-``u_cov_msg``     ``c_intd_assert``                                4
-``u_cov_msg``     ``c_intd_deassert``                              2
-``u_cov_msg``     ``c_intd_wire_fall``                             4
-``u_cov_msg``     ``c_intd_wire_rise``                             4
+``u_cov_dpc``     ``c_trigger_while_contained``                   28
+``u_cov_msg``     ``c_inta_assert``                               14
+``u_cov_msg``     ``c_inta_deassert``                             12
+``u_cov_msg``     ``c_inta_wire_fall``                            85
+``u_cov_msg``     ``c_inta_wire_rise``                            85
+``u_cov_msg``     ``c_intb_assert``                               14
+``u_cov_msg``     ``c_intb_deassert``                             10
+``u_cov_msg``     ``c_intc_assert``                               14
+``u_cov_msg``     ``c_intc_deassert``                             12
+``u_cov_msg``     ``c_intd_assert``                               12
+``u_cov_msg``     ``c_intd_deassert``                             10
+``u_cov_msg``     ``c_intd_wire_fall``                            12
+``u_cov_msg``     ``c_intd_wire_rise``                            12
 ``u_cov_msg``     ``c_pm_l1_request``                              8
 ``u_cov_msg``     ``c_pm_pme_dropped``                             2
 ``u_cov_msg``     ``c_pm_pme_to_pending``                          2
-``u_cov_msg``     ``c_pm_pme_to_status``                          10
-``u_cov_msg``     ``c_pme_to_ack``                                 2
+``u_cov_msg``     ``c_pm_pme_to_status``                          18
+``u_cov_msg``     ``c_pme_to_ack``                                10
 ``u_cov_msg``     ``c_pme_turn_off_timeout``                       2
 ``u_cov_ord_rx``  ``c_ido_cpl_passes_writes``                     96
 ``u_cov_ord_rx``  ``c_ido_np_passes_writes``                     134
-``u_cov_ord_rx``  ``c_msi_behind_4k_of_writes``                   64
+``u_cov_ord_rx``  ``c_msi_behind_4k_of_writes``                   88
 ``u_cov_ord_rx``  ``c_ro_cpl_passes_writes``                      40
-``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 196
+``u_cov_ord_rx``  ``c_ro_write_passes_held_msi``                 506
 ``u_cov_ord_tx``  ``c_cpl_credits_exhausted``                  36337
 ``u_cov_ord_tx``  ``c_cpl_credits_refilled``                     184
 ``u_cov_ord_tx``  ``c_np_credits_exhausted``                   25120
 ``u_cov_ord_tx``  ``c_np_credits_refilled``                       66
-``u_cov_ord_tx``  ``c_p_credits_exhausted``                    49643
-``u_cov_ord_tx``  ``c_p_credits_refilled``                        59
+``u_cov_ord_tx``  ``c_p_credits_exhausted``                    58792
+``u_cov_ord_tx``  ``c_p_credits_refilled``                        75
 ``u_cov_ord_tx``  ``c_ro_cpl_passes_posted``                      14
 ``u_cov_ord_tx``  ``c_tx_stall``                                  72
 ``u_cov_port``    ``c_contained_in_replay``                       10
-``u_cov_port``    ``c_cpl_timeout``                              730
+``u_cov_port``    ``c_cpl_timeout``                              538
 ``u_cov_port``    ``c_err_fatal_below_switch``                     8
 ``u_cov_port``    ``c_err_fatal_below_switch_after_crs``           8
 ``u_cov_port``    ``c_link_loss_mid_rx_tlp``                      16
@@ -2073,23 +2061,23 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_rx_cfgrd1``                                  8
 ``u_cov_port``    ``c_rx_cfgwr0``                                  8
 ``u_cov_port``    ``c_rx_cfgwr1``                                  8
-``u_cov_port``    ``c_rx_cpl``                                  2691
+``u_cov_port``    ``c_rx_cpl``                                  2942
 ``u_cov_port``    ``c_rx_cpl_ca``                                  9
 ``u_cov_port``    ``c_rx_cpl_crs``                                62
-``u_cov_port``    ``c_rx_cpl_sc``                              54705
-``u_cov_port``    ``c_rx_cpl_ur``                                283
-``u_cov_port``    ``c_rx_cpld``                                52325
-``u_cov_port``    ``c_rx_cpld_not_last``                       38247
+``u_cov_port``    ``c_rx_cpl_sc``                              55193
+``u_cov_port``    ``c_rx_cpl_ur``                                339
+``u_cov_port``    ``c_rx_cpld``                                52651
+``u_cov_port``    ``c_rx_cpld_not_last``                       38332
 ``u_cov_port``    ``c_rx_cpld_rcb_split``                        216
 ``u_cov_port``    ``c_rx_cpllk``                                  10
 ``u_cov_port``    ``c_rx_fetchadd``                               32
-``u_cov_port``    ``c_rx_ido``                                  2157
-``u_cov_port``    ``c_rx_iord``                                   34
+``u_cov_port``    ``c_rx_ido``                                  2480
+``u_cov_port``    ``c_rx_iord``                                   42
 ``u_cov_port``    ``c_rx_iowr``                                    8
-``u_cov_port``    ``c_rx_mrd32``                                2508
-``u_cov_port``    ``c_rx_mrd64``                               23487
+``u_cov_port``    ``c_rx_mrd32``                                2516
+``u_cov_port``    ``c_rx_mrd64``                               23703
 ``u_cov_port``    ``c_rx_mrdlk``                                  16
-``u_cov_port``    ``c_rx_msg``                                    72
+``u_cov_port``    ``c_rx_msg``                                   222
 ``u_cov_port``    ``c_rx_msg_assert_inta``                        14
 ``u_cov_port``    ``c_rx_msg_assert_intb``                        14
 ``u_cov_port``    ``c_rx_msg_assert_intc``                        14
@@ -2099,60 +2087,60 @@ Bind              Point                                         Hits  Not hit
 ``u_cov_port``    ``c_rx_msg_deassert_intc``                      12
 ``u_cov_port``    ``c_rx_msg_deassert_intd``                      10
 ``u_cov_port``    ``c_rx_msg_err_cor``                            14
-``u_cov_port``    ``c_rx_msg_err_fatal``                          22
+``u_cov_port``    ``c_rx_msg_err_fatal``                          28
 ``u_cov_port``    ``c_rx_msg_err_nonfatal``                       10
 ``u_cov_port``    ``c_rx_msg_pm_as_nak``                           8
 ``u_cov_port``    ``c_rx_msg_pm_pme``                             22
 ``u_cov_port``    ``c_rx_msg_pme_to_ack``                         10
 ``u_cov_port``    ``c_rx_msg_vendor``                             16
 ``u_cov_port``    ``c_rx_msgd``                                   16
-``u_cov_port``    ``c_rx_mwr32``                               31425
-``u_cov_port``    ``c_rx_mwr64``                               27893
+``u_cov_port``    ``c_rx_mwr32``                               31493
+``u_cov_port``    ``c_rx_mwr64``                               29015
 ``u_cov_port``    ``c_rx_prefix``                                 24
-``u_cov_port``    ``c_rx_req_tag10``                           10543
-``u_cov_port``    ``c_rx_req_tag5``                             2815
-``u_cov_port``    ``c_rx_req_tag8``                            12671
-``u_cov_port``    ``c_rx_ro``                                   5852
+``u_cov_port``    ``c_rx_req_tag10``                           10542
+``u_cov_port``    ``c_rx_req_tag5``                             3215
+``u_cov_port``    ``c_rx_req_tag8``                            12656
+``u_cov_port``    ``c_rx_ro``                                   6405
 ``u_cov_port``    ``c_rx_swap``                                   32
 ``u_cov_port``    ``c_tx_cas``                                     0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_tx_cfgrd0``                                345
-``u_cov_port``    ``c_tx_cfgrd1``                                768
-``u_cov_port``    ``c_tx_cfgwr0``                               1796
+``u_cov_port``    ``c_tx_cfgrd0``                                388
+``u_cov_port``    ``c_tx_cfgrd1``                                804
+``u_cov_port``    ``c_tx_cfgwr0``                               1938
 ``u_cov_port``    ``c_tx_cfgwr1``                                604
-``u_cov_port``    ``c_tx_cpl``                                  2681
+``u_cov_port``    ``c_tx_cpl``                                  2833
 ``u_cov_port``    ``c_tx_cpl_ca``                                 70
 ``u_cov_port``    ``c_tx_cpl_crs``                                 0  ports 0, 1, 2, 3, cannot be hit
-``u_cov_port``    ``c_tx_cpl_sc``                              46855
-``u_cov_port``    ``c_tx_cpl_ur``                               2611
-``u_cov_port``    ``c_tx_cpld``                                46855
-``u_cov_port``    ``c_tx_cpld_not_last``                       23739
-``u_cov_port``    ``c_tx_cpld_rcb_split``                       1727
+``u_cov_port``    ``c_tx_cpl_sc``                              47603
+``u_cov_port``    ``c_tx_cpl_ur``                               2779
+``u_cov_port``    ``c_tx_cpld``                                47603
+``u_cov_port``    ``c_tx_cpld_not_last``                       24276
+``u_cov_port``    ``c_tx_cpld_rcb_split``                       1690
 ``u_cov_port``    ``c_tx_fetchadd``                                0  ports 0, 1, 2, 3, cannot be hit
 ``u_cov_port``    ``c_tx_ido``                                   167
 ``u_cov_port``    ``c_tx_iord``                                   32
 ``u_cov_port``    ``c_tx_iowr``                                   32
-``u_cov_port``    ``c_tx_mrd32``                               14895
+``u_cov_port``    ``c_tx_mrd32``                               15060
 ``u_cov_port``    ``c_tx_mrd64``                                  93
-``u_cov_port``    ``c_tx_msg``                                    36
+``u_cov_port``    ``c_tx_msg``                                    44
 ``u_cov_port``    ``c_tx_msg_pm_as_nak``                           8
 ``u_cov_port``    ``c_tx_msg_pme_turn_off``                       36
-``u_cov_port``    ``c_tx_msg_set_slot_power``                    476
-``u_cov_port``    ``c_tx_msgd``                                  476
-``u_cov_port``    ``c_tx_mwr32``                              130536
+``u_cov_port``    ``c_tx_msg_set_slot_power``                    521
+``u_cov_port``    ``c_tx_msgd``                                  521
+``u_cov_port``    ``c_tx_mwr32``                              130149
 ``u_cov_port``    ``c_tx_mwr64``                                 180
 ``u_cov_port``    ``c_tx_req_tag10``                              28
-``u_cov_port``    ``c_tx_req_tag5``                             3540
-``u_cov_port``    ``c_tx_req_tag8``                            14941
-``u_cov_port``    ``c_tx_ro``                                   5471
+``u_cov_port``    ``c_tx_req_tag5``                             3543
+``u_cov_port``    ``c_tx_req_tag8``                            15380
+``u_cov_port``    ``c_tx_ro``                                   5498
 ``u_cov_port``    ``c_tx_swap``                                    0  ports 0, 1, 2, 3, cannot be hit
 ``u_cov_port``    ``c_unexpected_cpl_after_timeout``              26
-``u_cov_tag``     ``c_cpl_timeout``                              718
+``u_cov_tag``     ``c_cpl_timeout``                              538
 ``u_cov_tag``     ``c_crs_limit_reached``                          2
-``u_cov_tag``     ``c_crs_retry_sent``                            19
-``u_cov_tag``     ``c_crs_retry_wait``                            25
+``u_cov_tag``     ``c_crs_retry_sent``                            48
+``u_cov_tag``     ``c_crs_retry_wait``                            60
 ``u_cov_tag``     ``c_crs_visible_answer``                         2
-``u_cov_tag``     ``c_flush_answer``                             892
-``u_cov_tag``     ``c_quarantine_expired``                       470
+``u_cov_tag``     ``c_flush_answer``                            1065
+``u_cov_tag``     ``c_quarantine_expired``                       354
 ================  ======================================  ==========  ============================================
 
 Not covered yet
