@@ -504,8 +504,11 @@ def run(args):
         print(f"{len(waivers)} waivers ({','.join(waivers)}), at most 2 allowed")
         failed = True
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    # A waived survivor is reported as skipped, every other survivor as failed
     passed = counts.get("killed", 0) + counts.get("equivalent", 0)
-    print(f"{passed} passed, {len(results) - passed} failed")
+    skipped = sum(1 for row, verdict in results
+                  if verdict == "survived" and row["waiver"] and not equivalence_file(row))
+    print(f"{passed} passed, {len(results) - passed - skipped} failed, {skipped} skipped")
     return 1 if failed else 0
 
 
