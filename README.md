@@ -149,24 +149,24 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | none, with 64 one-line reads and with 64 reads of 512 bytes outstanding | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_long`, `dpc_linkdown_long`) |
-| Containment: outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64 with one-line reads; 64 of 64 SLVERR with 512-byte reads and R backpressure on 30 % of cycles, the last 719 to 783 cycles after the trigger | as above, seeds 1 to 5, both builds |
-| Containment: throughput of the other three ports against the same workload without the failure, started from the same state | at least 95 % | 99.2 to 100.9 % (4,500 cycles), 97.6 to 101.6 % (2,200 cycles), 96.9 to 103.3 % (512-byte reads); the baseline against itself gives 100.000 % | `make tb-test` (`dpc_*`, `dpc_short_self`, `dpc_long_self`), seeds 1 to 5, both builds |
+| Containment: outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64 with one-line reads; 64 of 64 SLVERR with 512-byte reads and R backpressure on 30 % of cycles, the last 717 to 779 cycles after the trigger | as above, seeds 1 and 5 to 8, both builds |
+| Containment: throughput of the other three ports against the same workload without the failure, started from the same state | at least 95 % | 99.1 to 103.0 % (4,500 cycles), 96.7 to 100.5 % (2,200 cycles), 96.9 to 105.6 % (512-byte reads); the baseline against itself gives 100.000 % | `make tb-test` (`dpc_*`, `dpc_short_self`, `dpc_long_self`), seeds 1 and 5 to 8 (`make regress SEED_FIRST=5 SEEDS=8`), both builds |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in every containment test | `make tb-test` (`dpc_*`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % | `make tb-test` (`dma_wr_tput`) |
 | Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
-| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 93.8 % (reduced build 94.3 %) | `make tb-test` (`dma_link_err`) |
-| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 95.8 % (reduced build 93.7 %) | `make tb-test` (`link_err`) |
+| Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 96.3 % (reduced build 96.3 %) | `make tb-test` (`dma_link_err`) |
+| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 94.0 % (reduced build 96.4 %) | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`link_err`, `dma_link_err`, `dma_rx_full`), `make unit-dll` |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
-| Inbound reads outstanding on one port, one AXI burst per MemRd (64 and 512 bytes), 6,000-cycle read latency | 128 | 128 and 128, data and order as the reference model | `make tb-test` (`dma_rd_depth`), seeds 1 to 5, both builds |
-| Outbound reads of the other ports while port 1 stops answering and 352 reads to it are refused or held, containment off | at least 95 % of their baseline | 98.1 to 101.2 % | `make tb-test` (`rd_tracker_share`), seeds 1 to 5, both builds |
-| Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 to 5 |
-| Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (11 to 13 by the device, 5 to 7 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 to 5, both builds |
+| Inbound reads outstanding on one port, one AXI burst per MemRd (64 and 512 bytes), 6,000-cycle read latency | 128 | 128 and 128, data and order as the reference model | `make tb-test` (`dma_rd_depth`), seeds 1 and 5 to 8, both builds |
+| Outbound reads of the other ports while port 1 stops answering and 352 reads to it are refused or held, containment off | at least 95 % of their baseline | 98.2 to 101.3 % | `make tb-test` (`rd_tracker_share`), seeds 1 and 5 to 8, both builds |
+| Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
+| Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,624 lines and 98.6 % of 2,399 branches in all; 3 exclusions; 350 of 413 cover points hit, 16 unreachable and 47 listed as not yet reached | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (9 more retired as not building): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived; every row run in one CI dry run on 6 cores, where row 6 still survived; its sby proof then passed in a run of that row alone (616 s on the shared machine) | `make mutants` (the CI step), `scripts/mutants.py run --ids 6` |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL before the refusal queue change, met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); the rebuilt `tdy_axi_out_refq` alone met at +698 ps (45,480 cells, 7,545 flops, 4 macros, 6 minutes); the whole block was not synthesized again | `make synth`, `make synth SYNTH_TOP=tdy_axi_out_refq` |
