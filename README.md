@@ -184,12 +184,11 @@ targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
 - `make regress SEEDS=20`: only seeds 5 to 8 (and seed 1 in CI) have run on this release's RTL and tests. Seeds 1 to 4 and 9 to 20 passed on the RTL before its refusal queue, header log, peer read record and prefix changes, with fewer tests.
-- Layout: only `tdy_dpc`, `tdy_axi_out_lcfg`, `tdy_cfg` and `tdy_err` are laid out. Detailed routing took up to 80 minutes and 6 GB per unit on the shared machine, and `tdy_err`'s first attempt was killed for memory, so most units of `syn/pnr_units.txt` have not started.
-- Layout: seven units are past 40,000 cells after synthesis and are listed by their parts, but `tdy_inb_rd`'s only listed part is its completion generator and `tdy_axi_out_wr`'s only part (`tdy_axi_out_wpack`, 63,716 cells) is itself past 40,000, so these two need a further RTL split before all their logic can be laid out.
+- Layout: six units are laid out (`tdy_dpc`, `tdy_axi_out_lcfg`, `tdy_cfg`, `tdy_err`, `tdy_axi_out_bord`, `tdy_dll_peer`), and two more were in progress when these figures were taken; most units of `syn/pnr_units.txt` have not started, because a unit of a few thousand cells takes 20 to 60 minutes on two cores, most of it in detailed routing.
+- Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and have not run. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`) are laid out through their children, and their own logic (about 25,000 cells in `tdy_axi_out_wr`, a few gates in the others) is in no laid out unit until it moves into a child of its own.
 - Gate level: the smoke test has not run with the whole netlist at gate level, because Verilator needs about 12 GB for it and the shared machine did not have that free; it passes with the 33 units that have modules of their own (615,351 of 1,341,088 cells) at gate level.
 - `make synth` has not run on this release's RTL. Its last run, on the RTL before the refusal queue change, took 157 minutes under a load of 25 to 45 on 8 cores, 136 of them for `tdy_axi_out_refq` in ABC; the rebuilt unit takes 6 minutes alone, so an hour on 8 cores is expected but not measured.
 - Toggle coverage is not in CI and its cost is not measured.
-- 5 cover points are listed as gaps that the top-level tests do not reach yet (an Ack or a Nak outside the replay window, a corrupted DLLP, and completion credits run out and refilled), and 16 cannot be hit; the coverage step passes only because they are listed with their reasons. The coverage row of the results table predates the port walks that retired 42 gaps, and `make coverage` has not been run since.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
