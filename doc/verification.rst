@@ -82,6 +82,25 @@ Trace checks (174 runs)                             1.3
 That is 75 CPU minutes, or about 38 minutes on two cores, before the mutant
 step. The mutant step and the coverage merge are not in the table.
 
+A whole ``bash .ci/run`` from a fresh clone, with an empty HOME and on two
+cores (``taskset -c 0,1``, so ``nproc`` gives 2), took 81 minutes on the
+tree after these cuts and after the tests of this release were added. The
+other six cores ran layout and regression jobs at the time. Its steps ended
+at these times from the start:
+
+=================================================  ==========
+Step                                               Ended at
+=================================================  ==========
+Unit testbenches and top-level models              31 min
+Formal (14 runs)                                   31.5 min
+Top-level tests, trace checks and coverage         32 min
+Mutant rows (123, two at a time)                   81.5 min
+=================================================  ==========
+
+The 123 mutant rows took 5,984 row-seconds in all. The six top-level rows
+took 70 to 257 seconds each, and the longest row was the sby proof of row 6
+(296 seconds).
+
 Top-level tests that fail for a known reason are listed in ``TB_KNOWN_FAIL``
 of ``dv/tb.mk``. They run in every CI run and are reported as known failures,
 and each has a line in the README's known issues.
