@@ -101,6 +101,11 @@ The 123 mutant rows took 5,984 row-seconds in all. The six top-level rows
 took 70 to 257 seconds each, and the longest row was the sby proof of row 6
 (296 seconds).
 
+The same run on eight otherwise idle cores, on the tree of this release a
+few commits later (three tests compare one more header log word), took 15.4
+minutes: formal ended at 3.8 minutes, the top-level tests and the coverage
+step at 6.1, and the mutant step at 15.4.
+
 Top-level tests that fail for a known reason are listed in ``TB_KNOWN_FAIL``
 of ``dv/tb.mk``. They run in every CI run and are reported as known failures,
 and each has a line in the README's known issues.

@@ -175,7 +175,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
-| Whole CI run from a fresh clone | 30 minutes on 8 cores, 120 minutes on 2 | not shown. On 6 cores (`taskset -c 2-7`, nproc 6) this tree's run took 42 minutes, and passed: 20 minutes to the end of the top-level tests, then the mutant step (a unit or eqy row 3 to 274 seconds, a top-level row 5 to 10 minutes). 8 cores and 2 cores were not measured on this tree; the last landing took 49 minutes on 8 cores with the old mutant step, and a 2-core run of an earlier tree reached the mutant step after about 50 minutes | `bash .ci/run` under `taskset -c 2-7` |
+| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
 
 ## Known issues
 
@@ -192,7 +192,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time: not shown within the targets. The 6-core run took 42 minutes; 8 cores are expected near 32 and 2 cores near the 120-minute limit, and neither was measured on this tree. The mutant step costs most: six top-level rows recompile the whole model (about 7 core-minutes each at `-O0`), because a one-line change reorders the model's root class that nearly every C++ file includes. Early-stopped unit rows also lose jobserver tokens when a later model of their unit is still compiling, which the run reported as 3 of 6 tokens missing at its end. Row 6 now runs an sby proof that took 616 s alone on the shared machine, longer than any unit or eqy row of that run, and no CI run has included it yet.
+- CI time on 2 cores was measured beside layout and regression jobs on the other cores, on a tree a few commits before this release; the mutant step is 50 of its 82 minutes, so a slower 2-core machine would overrun 100 minutes in that step first.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
