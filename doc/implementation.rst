@@ -646,17 +646,14 @@ until it moves into a child of its own.
 Results
 ~~~~~~~
 
-The figures below come from one ``make pnr-all`` run on the RTL of this
-release, started at 08:18 UTC with two runs of two cores each and a budget
-of 9 GB, and read with ``make pnr-report`` at 11:07 UTC while the run went
-on. The third run was added at 08:28 (``PNR_RUNS=3``), when 15 GB were free
-beside the synthesis jobs. The runner was restarted twice more before
-09:00 to take up changes to ``syn/pnr_all.py``, and every unit went on from
-the flow step where it had stopped. The last change, which stops a waiting
-unit from subtracting its own reserve, was made at 10:55 and takes effect
-at the runner's next start. The runs shared cores
-2 to 7 with synthesis, gate-level and simulation runs at a load of 25 to 35,
-so a unit had about one core.
+The figures below come from ``make pnr-all`` runs on this release's RTL,
+read with ``make pnr-report`` at 21:10 UTC on 2026-12-21 while the list went
+on. The runner ran two units at a time on two cores each, beside CI and
+regression runs on the other cores, and was paused for half an hour for an
+eight-core CI run. ``tdy_dpc``, ``tdy_axi_out_lcfg``, ``tdy_cfg`` and
+``tdy_axi_out_bord`` were laid out before this release's changes to other
+units and are unchanged since. ``tdy_err`` and ``tdy_dll_peer`` were laid out
+again on this release's RTL.
 
 Times are WC and BC worst slack after routing, with extracted parasitics,
 in ps. Cells and area are those of the routed unit, buffers and tie cells
@@ -694,16 +691,16 @@ violation.
      - met
    * - ``g_port[0].u_port.u_ctl.u_err``
      - ``tdy_err``
-     - 2
-     - 5,657
-     - 618.3
-     - 23.0 %
-     - +894.5
-     - +60.6
-     - +1,573.1
-     - +45.9
+     - 1
+     - 6,756
+     - 664.3
+     - 6.3 %
+     - +806.2
+     - +76.0
+     - +1,453.7
+     - +46.3
      - 0
-     - 0.576
+     - 0.624
      - met
    * - ``u_axi_out.u_lcfg``
      - ``tdy_axi_out_lcfg``
@@ -718,6 +715,19 @@ violation.
      - 0
      - 0.145
      - met
+   * - ``u_axi_out.u_bord``
+     - ``tdy_axi_out_bord``
+     - 1
+     - 14,435
+     - 1,916.8
+     - 40.6 %
+     - +758.8
+     - +94.7
+     - +1,489.1
+     - +48.0
+     - 0
+     - 2.425
+     - met
    * - ``g_port[0].u_port.u_ctl.u_cfg``
      - ``tdy_cfg``
      - 1
@@ -731,49 +741,68 @@ violation.
      - 0
      - 0.334
      - met
+   * - ``g_port[0].u_port.u_dll.u_peer``
+     - ``tdy_dll_peer``
+     - 1
+     - 7,555
+     - 1,023.6
+     - 41.3 %
+     - +1,035.6
+     - +81.0
+     - +1,254.2
+     - +52.0
+     - 0
+     - 2.087
+     - met
+   * - ``g_port[0].u_port.u_dll.u_rx``
+     - ``tdy_dll_rx``
+     - 1
+     - 11,454
+     - 1,721.5
+     - 40.9 %
+     - +842.3
+     - +49.2
+     - +1,099.5
+     - +21.4
+     - 0
+     - 10.312
+     - met
+   * - ``g_port[0].u_port.u_room``
+     - ``tdy_rxq_room``
+     - 1
+     - 6,501
+     - 873.2
+     - 41.7 %
+     - +347.8
+     - +79.3
+     - +860.4
+     - +52.2
+     - 0
+     - 1.316
+     - met
+   * - ``g_port[0].u_port.u_tx.u_txn_merge``
+     - ``tdy_tx_merge``
+     - 1
+     - 4,334
+     - 344.3
+     - 20.6 %
+     - +616.8
+     - +106.6
+     - +931.7
+     - +62.8
+     - 0
+     - 0.428
+     - met
 
-``tdy_err`` has the figures of its second attempt, with pins on M4 to M7
-on a 56 um die. Its first attempt, with pins on M4 and M5 on a 107 um die,
-was killed by the kernel for memory in its first detailed routing
-iteration at 5.6 GB (estimate 6.7 GB), when two Icarus compiles of another
-run held 7.5 GB of the machine.
+The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
+clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
+step at the SDC (STA-0130), which took its port delays from a flip-flop the
+unit does not have. The SDC now times such a unit from a virtual clock of the
+same period, and the unit is laid out again by the next ``make pnr-all``.
 
-The detailed router's peak memory was close to the estimates: 1.2 GB for
-``tdy_dpc`` and ``tdy_axi_out_lcfg`` (estimate 1.2 GB), 1.8 GB for
-``tdy_cfg`` (1.7 GB) and 2.9 GB for the second attempt of ``tdy_err``
-(2.6 GB). Detailed routing took 2 to 58 minutes per unit.
-
-Units not finished at 11:07 UTC, with their state:
-
-- ``g_port[0].u_port.u_dll.u_peer`` (``tdy_dll_peer``, 14,004 cells after
-  synthesis, 73 um die) was in detailed routing after 57 minutes, with
-  2,460 violations in its second optimization iteration, at 4.9 GB.
-- ``g_port[0].u_port.u_dll.u_rx`` (``tdy_dll_rx``, 10,371 cells) had just
-  started detailed routing. Its router was held there until that of
-  ``u_peer`` ends, because the two together would have left the machine
-  with about 1 GB free beside the other runs.
-- ``u_axi_out.u_bord`` (``tdy_axi_out_bord``, 14,648 cells, estimate
-  5.9 GB) was waiting for memory beside the two units above.
-- The units past 40,000 cells had been synthesized but not yet recorded by
-  the runner, which reaches them after ``u_room`` and ``u_dllp_crc``. None
-  of them is laid out. ``make pnr-report`` shows them as stopped, with
-  their cells after synthesis.
-- These units had been synthesized ahead and wait for their turn (shown
-  as stopped as well), with
-  their cells after synthesis: ``tdy_tx_merge`` (``u_txn_merge`` and
-  ``u_txc_merge`` 2,192, ``u_txp_merge`` 3,015), ``tdy_dll_tx`` (24,790),
-  ``tdy_axi_out_dec`` (``u_aw_dec`` 7,302, ``u_ar_dec`` 7,619),
-  ``tdy_regs`` (13,118), ``tdy_axi_mst`` (4,342), ``tdy_inb_chk``
-  (17,424), ``tdy_axi_out_rret`` (18,919), ``tdy_ord_rx`` (15,764) and
-  ``tdy_inb_wr`` (29,525).
-- Every other unit of the list had not started: ``u_room``,
-  ``u_dllp_crc``, ``u_ecrc_gen``, ``u_msg``, ``u_axi_out.u_rd``,
-  ``u_rxq``, ``u_cplgen``, the parts of ``tdy_ord_tx`` and ``tdy_p2p``,
-  ``tdy_tag``, ``tdy_cpl`` and the parents.
-
-The runner was left going, so later units may finish after these figures
-were taken. Every unit that finished met its targets, so no miss has a
-best figure to record yet.
+Every other unit of the list was running, waiting or not started when the
+figures were taken. Every unit that finished met its targets, so no miss has
+a best figure to record yet.
 
 Known limits
 ~~~~~~~~~~~~

@@ -170,10 +170,10 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL before the refusal queue change, met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); the rebuilt `tdy_axi_out_refq` alone met at +698 ps (45,480 cells, 7,545 flops, 4 macros, 6 minutes); the whole block was not synthesized again | `make synth`, `make synth SYNTH_TOP=tdy_axi_out_refq` |
-| Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
-| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
-| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 73 of 73 cell types equal | `make gate-cells` |
-| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 4 units met: `tdy_dpc` (234 cells, +1,911 / +73.8 ps at WC), `tdy_axi_out_lcfg` (847 cells, +1,019 / +76.9 ps), `tdy_cfg` (2,692 cells, +792.6 / +78.8 ps) and `tdy_err` (5,657 cells, second attempt with pins on four layers, +894.5 / +60.6 ps; the first was killed for memory); every other unit unfinished or not started, and 7 units past 40,000 cells after synthesis (`tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wr`, `tdy_p2p`, `tdy_port_req`, `tdy_axi_out_wpack`, `tdy_dll`) | `make pnr-all`, `make pnr-report` |
+| Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | on the RTL before this release's changes: holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
+| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | on the RTL before this release's changes: passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
+| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL before this release's changes: 73 of 73 cell types equal | `make gate-cells` |
+| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 units met, each on this release's RTL: `tdy_dpc` (234 cells, setup +1,911 / hold +73.8 ps at WC), `tdy_axi_out_lcfg` (847, +1,019 / +76.9), `tdy_cfg` (2,692, +792.6 / +78.8), `tdy_err` (6,756, +806.2 / +76.0), `tdy_axi_out_bord` (14,435, +758.8 / +94.7), `tdy_dll_peer` (7,555, +1,035.6 / +81.0), `tdy_dll_rx` (11,454, +842.3 / +49.2), `tdy_rxq_room` (6,501, +347.8 / +79.3) and `tdy_tx_merge` (`u_txn_merge`, 4,334, +616.8 / +106.6), every one with no DRC and all nets routed, and BC slack positive; `tdy_crc16` (the DLLP CRC, no flip-flops) failed both attempts at the SDC's reference pin before the SDC took a virtual clock for such a unit; every other unit unfinished or not started (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
 
