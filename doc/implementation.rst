@@ -798,7 +798,10 @@ The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
 step at the SDC (STA-0130), which took its port delays from a flip-flop the
 unit does not have. The SDC now times such a unit from a virtual clock of the
-same period, and the unit is laid out again by the next ``make pnr-all``.
+same period. With it the unit met in a run of its own (``make pnr
+PNR_UNIT=g_port[0].u_port.u_dll.u_dllp_crc PNR_PIN_LAYERS=2``): 243 cells,
+27.7 um2, setup +962.0 ps and hold +211.4 ps at WC, +1,152.2 and +154.3 ps
+at BC, no DRC. The list takes the unit up again from its first attempt.
 
 Every other unit of the list was running, waiting or not started when the
 figures were taken. Every unit that finished met its targets, so no miss has
