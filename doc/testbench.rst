@@ -1402,7 +1402,9 @@ build and passed before the memory model drew a random stream per port;
 since then seeds 1 to 5 were run on both builds for the containment
 acceptance tests (``dpc_fatal`` to ``dpc_long_self``) and for the tests
 added with them (``dma_rd_depth``, ``p2p_cpl_region`` and
-``p2p_cpl_ack_loss``) only.
+``p2p_cpl_ack_loss``) only. On the RTL of this release every test passed
+with seed 1 in CI and with seeds 5 to 8 (``make regress SEED_FIRST=5
+SEEDS=8``) on both builds.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
@@ -1438,8 +1440,9 @@ Test                        State      Notes
 ``tb_dma_selftest``         passes
 ``dma_split``               passes     2,711 bursts and 1,347 completions checked
 ``dma_malformed``           passes     80 TLPs sent, the 40 malformed ones dropped and logged
-``dma_prefix_td``           fails      full build: UNC_ECRC logged instead of UNC_MALFORMED on every
-                                       port (the reduced build, without the ECRC check, passes)
+``dma_prefix_td``           passes     UNC_MALFORMED alone on every port; before the check stage left
+                                       prefixed TLPs out of the ECRC check, the full build logged
+                                       UNC_ECRC
 ``dma_ur_ca``               passes     10 bursts and 12 completions checked
 ``dma_wr_tput``             passes     99.9 to 100.2 % of link capacity on every port (the link rate,
                                        counted in whole bursts)
@@ -1571,9 +1574,8 @@ Test                        State      Notes
 ``p2p_rd_linkdown``         passes     176 reads queued, 80 sent without an Ack and 24 acknowledged
                                        at the 14 events; 256 answered by the root complex, 4 by the
                                        target
-``rd_tracker_share``        fails      port 1 alone holds 64 reads; reads past its share are refused,
-                                       but the refused ones keep their entries behind held reads of
-                                       the same IDs, and the other ports keep 9.4 % (known failure)
+``rd_tracker_share``        passes     the other ports keep 98.5 to 100.6 % of their read throughput
+                                       while port 1 holds its reads and refuses the rest
 ``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
 ``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
