@@ -177,6 +177,43 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
 
+### Coverage by unit
+
+Lines and branches of each unit, from the unit tests and the top-level tests of one CI run on this release's RTL merged (`make coverage`). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
+
+| Unit | Lines | Lines hit | Branches | Branches hit |
+|---|---|---|---|---|
+| macro models | 18 | 100.0% | 12 | 100.0% |
+| `tdy_axi_mst` | 50 | 100.0% | 21 | 100.0% |
+| `tdy_axi_out` | 1,149 | 99.3% | 461 | 99.3% |
+| `tdy_cfg` | 236 | 100.0% | 82 | 100.0% |
+| `tdy_cpl` | 217 | 100.0% | 79 | 100.0% |
+| `tdy_crc16` | 3 | 100.0% | 0 | none |
+| `tdy_crc32` | 35 | 100.0% | 15 | 100.0% |
+| `tdy_dll` | 524 | 99.6% | 217 | 98.6% |
+| `tdy_dpc` | 58 | 100.0% | 22 | 100.0% |
+| `tdy_ecrc_gen` | 82 | 100.0% | 43 | 100.0% |
+| `tdy_err` | 140 | 100.0% | 51 | 100.0% |
+| `tdy_fifo` | 17 | 100.0% | 15 | 100.0% |
+| `tdy_fifo_ram` | 21 | 100.0% | 16 | 100.0% |
+| `tdy_id_list` | 24 | 100.0% | 15 | 100.0% |
+| `tdy_inb` | 628 | 98.1% | 270 | 97.4% |
+| `tdy_inb_chk` | 318 | 98.7% | 149 | 96.6% |
+| `tdy_msg` | 253 | 100.0% | 112 | 100.0% |
+| `tdy_ord_rx` | 189 | 99.5% | 101 | 99.0% |
+| `tdy_ord_tx` | 348 | 100.0% | 152 | 99.3% |
+| `tdy_p2p` | 307 | 99.7% | 97 | 97.9% |
+| `tdy_port` | 2 | 100.0% | 4 | 100.0% |
+| `tdy_ram_1p` | 5 | 100.0% | 4 | 100.0% |
+| `tdy_ram_1r1w` | 8 | 100.0% | 6 | 100.0% |
+| `tdy_rc` | 1 | 100.0% | 0 | none |
+| `tdy_regs` | 229 | 96.5% | 126 | 97.6% |
+| `tdy_rxq` | 294 | 100.0% | 144 | 97.9% |
+| `tdy_rxq_room` | 100 | 99.0% | 46 | 95.7% |
+| `tdy_tag` | 388 | 99.5% | 140 | 98.6% |
+| `tdy_tx_merge` | 33 | 100.0% | 15 | 100.0% |
+| all | 5,677 | 99.3% | 2,415 | 98.7% |
+
 ## Known issues
 
 One line and its reason each: missing or unrun steps, missed or unmeasured
