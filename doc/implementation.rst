@@ -647,10 +647,10 @@ Results
 ~~~~~~~
 
 The figures below come from ``make pnr-all`` runs on this release's RTL,
-read with ``make pnr-report`` at 21:10 UTC on 2026-12-21 while the list went
+read with ``make pnr-report`` at 21:31 UTC on 2026-12-21 while the list went
 on. The runner ran two units at a time on two cores each, beside CI and
-regression runs on the other cores, and was paused for half an hour for an
-eight-core CI run. ``tdy_dpc``, ``tdy_axi_out_lcfg``, ``tdy_cfg`` and
+regression runs on the other cores, was paused for half an hour for an
+eight-core CI run, and ran four units at a time from 21:10. ``tdy_dpc``, ``tdy_axi_out_lcfg``, ``tdy_cfg`` and
 ``tdy_axi_out_bord`` were laid out before this release's changes to other
 units and are unchanged since. ``tdy_err`` and ``tdy_dll_peer`` were laid out
 again on this release's RTL.
@@ -780,6 +780,19 @@ violation.
      - 0
      - 1.316
      - met
+   * - ``g_port[0].u_port.u_dll.u_dllp_crc``
+     - ``tdy_crc16``
+     - 1
+     - 243
+     - 27.7
+     - 44.6 %
+     - +962.8
+     - +211.8
+     - +1,152.6
+     - +154.5
+     - 0
+     - 0.000
+     - met
    * - ``g_port[0].u_port.u_tx.u_txn_merge``
      - ``tdy_tx_merge``
      - 1
@@ -793,15 +806,53 @@ violation.
      - 0
      - 0.428
      - met
+   * - ``g_port[0].u_port.u_tx.u_txc_merge``
+     - ``tdy_tx_merge``
+     - 1
+     - 4,334
+     - 344.3
+     - 20.6 %
+     - +616.8
+     - +106.6
+     - +931.7
+     - +62.8
+     - 0
+     - 0.428
+     - met
+   * - ``u_axi_out.u_aw_dec``
+     - ``tdy_axi_out_dec``
+     - 1
+     - 9,165
+     - 1,020.5
+     - 36.6 %
+     - +1,062.9
+     - +89.6
+     - +1,676.9
+     - +51.1
+     - 0
+     - 1.253
+     - met
+   * - ``u_axi_out.u_ar_dec``
+     - ``tdy_axi_out_dec``
+     - 1
+     - 9,784
+     - 1,107.9
+     - 38.2 %
+     - +1,160.4
+     - +95.2
+     - +1,705.0
+     - +51.0
+     - 0
+     - 1.457
+     - met
 
 The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
 step at the SDC (STA-0130), which took its port delays from a flip-flop the
 unit does not have. The SDC now times such a unit from a virtual clock of the
-same period. With it the unit met in a run of its own (``make pnr
-PNR_UNIT=g_port[0].u_port.u_dll.u_dllp_crc PNR_PIN_LAYERS=2``): 243 cells,
-27.7 um2, setup +962.0 ps and hold +211.4 ps at WC, +1,152.2 and +154.3 ps
-at BC, no DRC. The list takes the unit up again from its first attempt.
+same period. With it the unit met, first in a run of its own with pins on
+four layers and then in the list's first attempt, whose figures the table
+gives.
 
 Every other unit of the list was running, waiting or not started when the
 figures were taken. Every unit that finished met its targets, so no miss has

@@ -173,7 +173,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Reset X check in Icarus of the layout build's netlist (1,341,088 cells, 215,786 flops, 168 RAM macros), started from X | every control output known after reset | on the RTL before this release's changes: holds in one run of the whole netlist (the 17 control outputs of the top, known for 512 cycles after reset, 15 minutes), and in one run per unit instance (both ports, `u_axi_out` with every part, `u_regs`, both managers, `g_p2p.u_p2p`) | `make gate-x`, `make gate-x GATE_X_UNIT=...` |
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build with 33 units at gate level (615,351 cells, both ports, every unit that has its own module) | passes | on the RTL before this release's changes: passes, cycle count and transfer counts equal to the RTL model; the whole netlist at gate level did not run (about 12 GB in Verilator) | `make gate-test GATE_UNITS=...` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL before this release's changes: 73 of 73 cell types equal | `make gate-cells` |
-| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 9 units met, each on this release's RTL: `tdy_dpc` (234 cells, setup +1,911 / hold +73.8 ps at WC), `tdy_axi_out_lcfg` (847, +1,019 / +76.9), `tdy_cfg` (2,692, +792.6 / +78.8), `tdy_err` (6,756, +806.2 / +76.0), `tdy_axi_out_bord` (14,435, +758.8 / +94.7), `tdy_dll_peer` (7,555, +1,035.6 / +81.0), `tdy_dll_rx` (11,454, +842.3 / +49.2), `tdy_rxq_room` (6,501, +347.8 / +79.3) and `tdy_tx_merge` (`u_txn_merge`, 4,334, +616.8 / +106.6), every one with no DRC and all nets routed, and BC slack positive; `tdy_crc16` (the DLLP CRC, no flip-flops) failed both list attempts at the SDC's reference pin, and met in a run of its own once the SDC took a virtual clock for such a unit (243 cells, +962.0 / +211.4); every other unit unfinished or not started (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
+| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 13 units met, each on this release's RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC: `tdy_dpc` (234 cells, setup +1,911 / hold +73.8 ps at WC), `tdy_err` (6,756, +806.2 / +76.0), `tdy_axi_out_lcfg` (847, +1,019 / +76.9), `tdy_axi_out_bord` (14,435, +758.8 / +94.7), `tdy_cfg` (2,692, +792.6 / +78.8), `tdy_dll_peer` (7,555, +1,035.6 / +81.0), `tdy_dll_rx` (11,454, +842.3 / +49.2), `tdy_rxq_room` (6,501, +347.8 / +79.3), `tdy_crc16` (the DLLP CRC, 243, +962.8 / +211.8, once the SDC took a virtual clock for a unit without flip-flops), `tdy_tx_merge` (`u_txn_merge` and `u_txc_merge`, 4,334 each, +616.8 / +106.6) and `tdy_axi_out_dec` (`u_aw_dec` 9,165, +1,062.9 / +89.6; `u_ar_dec` 9,784, +1,160.4 / +95.2); every other unit unfinished or not started (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
 
@@ -221,7 +221,7 @@ targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
 - `make regress SEEDS=20`: only seeds 5 to 8 (and seed 1 in CI) have run on this release's RTL and tests. Seeds 1 to 4 and 9 to 20 passed on the RTL before its refusal queue, header log, peer read record and prefix changes, with fewer tests.
-- Layout: ten units are laid out (see the results table), and most units of `syn/pnr_units.txt` have not started, because a unit of a few thousand cells takes 20 to 60 minutes on two cores, most of it in detailed routing.
+- Layout: 13 units are laid out (see the results table), and most units of `syn/pnr_units.txt` have not started, because a unit of a few thousand cells takes 20 to 60 minutes on two cores, most of it in detailed routing.
 - Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and have not run. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`) are laid out through their children, and their own logic (about 25,000 cells in `tdy_axi_out_wr`, a few gates in the others) is in no laid out unit until it moves into a child of its own.
 - Gate level: the smoke test has not run with the whole netlist at gate level, because Verilator needs about 12 GB for it and the shared machine did not have that free; it passes with the 33 units that have modules of their own (615,351 of 1,341,088 cells) at gate level.
 - `make synth` has not run on this release's RTL. Its last run, on the RTL before the refusal queue change, took 157 minutes under a load of 25 to 45 on 8 cores, 136 of them for `tdy_axi_out_refq` in ABC; the rebuilt unit takes 6 minutes alone, so an hour on 8 cores is expected but not measured.
