@@ -31,6 +31,15 @@ static int random_read(Sim &sim, int port, int max_bytes, const DmaAttr &attr = 
   return sim.eps[port]->dma_read(host_pcie(port, offset), bytes, attr);
 }
 
+// Every endpoint has put its queued TLPs on the link
+static void wait_endpoints_sent(Sim &sim, const char *what) {
+  sim.run_until([&] {
+    for (auto &ep : sim.eps)
+      if (!ep->tl_out.empty()) return false;
+    return true;
+  }, 20000, what);
+}
+
 static void set_mps_all(Sim &sim, int bytes) {
   for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, bytes);
 }
@@ -162,11 +171,7 @@ static void dma_malformed(Sim &sim) {
   }
 
   // the check stage logs before any AXI traffic is needed
-  sim.run_until([&] {
-    for (auto &ep : sim.eps)
-      if (!ep->tl_out.empty()) return false;
-    return true;
-  }, 20000, "endpoints to send");
+  wait_endpoints_sent(sim, "endpoints to send");
   sim.step(500);
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
   finish(sim);
@@ -203,11 +208,7 @@ static void dma_malformed(Sim &sim) {
     ep.dma_raw(read);
     ep.dma_read(host_pcie(p, READ_AREA + 0x3040), 64);
   }
-  sim.run_until([&] {
-    for (auto &ep : sim.eps)
-      if (!ep->tl_out.empty()) return false;
-    return true;
-  }, 20000, "endpoints to send the prefixed TLPs");
+  wait_endpoints_sent(sim, "endpoints to send the prefixed TLPs");
   sim.step(500);
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
   finish(sim);
@@ -243,11 +244,7 @@ static void dma_prefix_td(Sim &sim) {
     ep.dma_write(host_pcie(p, 0x20040), random_bytes(sim, 64));
     ep.dma_read(host_pcie(p, READ_AREA + 0x3040), 64);
   }
-  sim.run_until([&] {
-    for (auto &ep : sim.eps)
-      if (!ep->tl_out.empty()) return false;
-    return true;
-  }, 20000, "endpoints to send");
+  wait_endpoints_sent(sim, "endpoints to send");
   sim.step(500);
   finish(sim);
   for (int p = 0; p < NUM_PORTS; p++)

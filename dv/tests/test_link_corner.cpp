@@ -45,6 +45,14 @@ static uint16_t send_unacked(Sim &sim, int port, uint16_t ackd, uint64_t region)
   return sent;
 }
 
+// No error logged on any port
+static void check_no_errors(Sim &sim, const char *when) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t unc = regs_unc_status(sim, p), cor = regs_cor_status(sim, p);
+    sim.check(unc == 0 && cor == 0, strf("port %d: UNC_STATUS %08x, COR_STATUS %08x %s", p, unc, cor, when));
+  }
+}
+
 static void send_dllps(Sim &sim, int port, const std::vector<Packet> &dllps) {
   Endpoint &ep = *sim.eps[port];
   for (const Packet &d : dllps) ep.dllp_out.push_back(d);
@@ -124,10 +132,7 @@ static void acknak_outside_window(Sim &sim) {
       axi_read(sim, uint8_t(0x38 + p), port_mem_base(p) + 0xC000 + 0x100 * i, 4, 6);
     }
   wait_idle(sim, 40000);
-  for (int p = 0; p < NUM_PORTS; p++) {
-    uint32_t unc = regs_unc_status(sim, p), cor = regs_cor_status(sim, p);
-    sim.check(unc == 0 && cor == 0, strf("port %d: UNC_STATUS %08x, COR_STATUS %08x after normal traffic", p, unc, cor));
-  }
+  check_no_errors(sim, "after normal traffic");
 }
 
 static RegisterTest reg_acknak_outside_window("acknak_outside_window", acknak_outside_window);
@@ -202,10 +207,7 @@ static void bad_dllp_dropped(Sim &sim) {
     sim.run_until([&] { return sim.ref->writes_drained(); }, 40000, "posted writes to reach the endpoints");
     regs_clear_status(sim, p);
   }
-  for (int p = 0; p < NUM_PORTS; p++) {
-    uint32_t unc = regs_unc_status(sim, p), cor = regs_cor_status(sim, p);
-    sim.check(unc == 0 && cor == 0, strf("port %d: UNC_STATUS %08x, COR_STATUS %08x at the end", p, unc, cor));
-  }
+  check_no_errors(sim, "at the end");
 }
 
 static RegisterTest reg_bad_dllp_dropped("bad_dllp_dropped", bad_dllp_dropped);
