@@ -1297,6 +1297,8 @@ Two ports on one AXI manager                           ``dma_wr_tput``, ``dma_ra
 A DPC trigger during a replay                          ``dpc_rollover``
 A write and a read to one address                      ``meet_cpu_wr_rd``
 A configuration write and reads holding every tag      ``stall``
+Reads to a port that stops answering and reads to the  ``rd_tracker_share``, ``imm_behind_held``
+other ports
 An inbound write, then a read of one address           ``meet_inb_wr_rd``
 Inbound writes of two ports to one address             ``meet_inb_two_ports``
 A peer write and a host write to one target            ``meet_peer_cpu``
@@ -1356,6 +1358,24 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
        every response from the reference model, the held reads SLVERR at
        their timeout
      - read tracker shared between ports
+   * - ``imm_behind_held``
+     - containment off; the endpoint of port 1 answers no memory read,
+       completion timeout 20 us; four IDs with two to five reads of one to
+       four lines each to port 1, then with the same ID a DECERR read, a
+       configuration read of 64 bytes (bad shape), a master abort and a read
+       to port 0 or 2; 48 reads of other IDs to ports 0, 2 and 3 at once and
+       48 more 10 us later; then 16 reads to port 3 each followed by a DECERR
+       read of its ID, 16 more to port 3, 64 to port 2 and 96 to port 0
+       (every read entry but the 32 kept for port 1), all held 16 us by
+       their endpoints, stall limit 3 us
+     - responses of each ID in AR order; every held read SLVERR, between
+       19 and 20 us plus 400 cycles after its AR; every immediate answer after
+       the held reads of its ID and within 200 cycles of the response before
+       it; every read of another ID done before the first held read ends;
+       each held read reaches the endpoint once; the 208 reads of the last
+       part answered with data (a split short of an entry is refused at the
+       stall limit), no TX_STALL logged
+     - immediate answers behind held reads, read entries after them
    * - ``dma_rd_tag10``
      - every endpoint draws its own tags from 100h to 3FFh; 1,000 reads per
        port of up to 256 or 1,024 bytes with random RO, IDO and No Snoop,
@@ -1576,6 +1596,9 @@ Test                        State      Notes
                                        target
 ``rd_tracker_share``        passes     the other ports keep 98.5 to 100.6 % of their read throughput
                                        while port 1 holds its reads and refuses the rest
+``imm_behind_held``         fails      known failure: 47 to 61 of the 96 reads of other IDs end after
+                                       the held reads, because the read of a held ID to port 0 or 2
+                                       keeps its completion-buffer lines (README known issues)
 ``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
 ``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
@@ -1640,6 +1663,28 @@ holds exactly 64 reads in every run. With reads past a port's share refused
 at once it still fails at 9.4 %, because the refused reads share IDs with
 the held ones and keep their entries until those time out (README known
 issues).
+
+``imm_behind_held`` was run with seeds 1 to 4 on both builds as ``Vtb
++test=imm_behind_held +seed=N +verilator+rand+reset+2 +verilator+seed+N``,
+3 to 5 s each, and fails with every seed on one check only. The held reads
+end 6,306 to 6,395 cycles after they were queued, in AR order with the
+DECERR, bad-shape and master-abort answers of their IDs right behind them,
+and the 208 reads of the last part all complete with data. With a local
+change, not kept, that added one read to port 2 there, the last read to
+port 0 was refused with SLVERR, so that part finds a single missing entry.
+The packet traces of the eight runs pass the trace re-check.
+
+The failing check is the one on the reads of other IDs. Those issued at once
+complete, but in the seed 1 trace, of the 48 issued 10 us later only those
+to port 3 reach their endpoint, and the reads to ports 0 and 2 leave 80
+cycles after the first held read ends. Reads to port 3 that follow one of
+them in their ID wait on R as well. The read of each held ID to port 0 or 2
+has had its data in the completion buffer since the start, and keeps its
+lines until the reads ahead of it on R have ended. The completions
+specification frees lines from the tail of the buffer only, so once the
+first wave has taken the lines round to that read, no later read of the
+port gets lines. With a local change, not kept, that left out the reads of
+the held IDs to ports 0 and 2, seed 1 passed.
 
 ``dma_cpl_ro_pass`` passes with every seed: the 24 completions with RO reach
 the CPU 141 to 147 cycles after the read at the latest, long before the B of

@@ -10,7 +10,7 @@ TB_SEED ?= 1
 TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall enum_model enum_link enum dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch dpc_isolation dpc_fatal_short dpc_linkdown_short msi_4k msi_multi intx pme root_irq ecrc_rx ecrc_gen ecrc_replay hp_events hp_surprise hp_edges hp_reinsert hp_w1c_race hp_switch_insert
 # Known failing tests, as test (both builds) or config/test: run and reported,
 # listed in the README, counted as known failures, not failing the run
-TB_KNOWN_FAIL ?=
+TB_KNOWN_FAIL ?= imm_behind_held
 # Known failing trace checks, as config/test: listed in the README, not failing trace-check
 TB_TRACE_KNOWN_FAIL ?=
 # Peer-to-peer and ACS
@@ -18,8 +18,9 @@ TB_TESTS += p2p_model_selftest p2p_wr p2p_wr64 p2p_rd p2p_mix p2p_tput p2p_acs p
 # Meeting points of the interface specification
 TB_TESTS += meet_cpu_wr_rd meet_inb_wr_rd meet_inb_two_ports meet_peer_cpu meet_dpc_out_burst meet_release meet_peer_ack
 # Link epochs of inbound reads, peer reads at a target going down, read tracker
-# sharing, 10-bit tags of inbound reads, RO completions
-TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
+# sharing and immediate answers behind held reads, 10-bit tags of inbound
+# reads, RO completions
+TB_TESTS += dma_rd_epoch p2p_rd_linkdown rd_tracker_share imm_behind_held dma_rd_tag10 dma_rd_tput_tag10 dma_random_tag10 dma_cpl_ro_pass
 # Containment with 512-byte reads held and R backpressure, and the throughput
 # measure against itself
 TB_TESTS += dpc_fatal_long dpc_linkdown_long dpc_short_self dpc_long_self
