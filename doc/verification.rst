@@ -202,7 +202,7 @@ on six cores.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the four harnesses under ``formal/``, every
+``make formal`` runs SymbiYosys on the five harnesses under ``formal/``, every
 task as a make target of its own. The tag and fence proofs are k-induction
 (smtbmc with yices), so a pass holds for every trace from reset and not only
 up to the induction depth. The invariants that close the induction are
@@ -235,7 +235,64 @@ head output behind a closed fence, overflow trigger, fence
 opening
 A CRS retry leaves only for a request that is still open    ``tdy_tag``, ``tag/retry``  2 entries                       smtbmc yices, bounded          holds to depth 16
                                                                                                                         depth 16                       (bounded)
+The read splitter and R engine meet the input timing        ``tdy_axi_out_rd``,         1 port, 1-bit IDs, 48 read      abc bmc3, bounded depth 36     holds to depth 36
+rules of the refusal queue: push spacing, query ID held,    ``tdy_axi_out_rret``,       entries, 256 records                                           (bounded), 3.1 min
+split stage idle after a pop, no second last beat within    ``refq/bmc``
+two cycles of a pop
+Reachability: refusal queued, second refusal, pop, pop      ``refq/cover``              as the refusal queue proof      smtbmc yices, cover depth 28   all reached by
+while a refusal waits at the splitter, advance to a later                                                                                              step 23
+record, re-released entry, second pop behind one entry
 ==========================================================  ==========================  ==============================  =============================  ===================
+
+The refusal queue proof (``formal/refq``) wires the AR decoder, the read
+splitter and the R engine as ``tdy_axi_out`` does, with ``tdy_axi_out_refq``
+inside the splitter. Every timing rule that the queue takes from the splitter
+around it is an assertion of ``tdy_axi_out_refq``, but those assertions sit in
+its simulation section, which ``read_slang`` leaves out because it defines
+``SYNTHESIS``, and they use the implication form that it does not take. The
+harness therefore restates them as single expressions on the queue's own
+signals:
+
+* pushes are at least two cycles apart (``a_push_gap``), and a push follows its
+  record's take by one cycle at a valid anchor (``a_push_after_take``,
+  ``a_take_avail``, ``a_push_anchor``)
+* the query ID read in the cycle before a take, an append or a push is that
+  one's ID (``a_query_take``, ``a_query_append``, ``a_query_push``)
+* the split stage is idle in the cycle after a pop, so a push never writes a
+  queue head in the cycle of an advance (``a_head_write_once``)
+* no entry has a second last beat in the cycle of its pop or the cycle after
+  (``a_redo_once``)
+
+The harness assumes reset in the first cycle only, an AR whose valid and
+payload are held until it is taken, answers of ``tdy_tag`` only for read
+entries whose request it has taken and not yet answered, and local read
+answers likewise for ``tdy_axi_out_lcfg``. Everything else is free: R ready,
+the configuration (windows, bridges, link and containment state, wait limits),
+the microsecond tick in any cycle, the posted-write marks, non-posted writes,
+tag readiness, and the status and lines of every answer.
+
+The sizes are the smallest the units take: one port, 1-bit IDs (two queues)
+and 64 tracker entries (48 read entries, the least that covers the reserved
+shares of ``tdy_axi_out_share``). ``REFUSALS`` is a package constant, so the
+queue keeps its 256 records. Induction at depth 8 failed from an unreachable
+state in the first step, because the queue's reference invariants are not
+readable in sby either, so the proof is bounded. Its depth of 36 is 13 cycles
+past the deepest cover (step 23): the first push of a refusal is reached at
+step 16, its pop at 17, the re-released entry at 20, a second push at 21, a
+second pop behind the same entry at 22 and an advance to a later record at
+23, and every rule looks at most two cycles back.
+
+Two paths are not within reach at this size. A burst refused at once at its
+port's share limit needs more than 64 entries of one port in use (the limit is
+96), so every refusal in the proof comes from the wait limit, which takes two
+cycles longer from the load. A refusal with no free record needs all 256
+records in use.
+
+On the shared machine (load about 15 on 8 cores) ``refq/bmc`` took 3.1
+minutes (2.1 CPU minutes) and ``refq/cover`` 2.6 minutes (1.7 CPU minutes),
+both through ``make formal``'s own result targets. A copy of
+``tdy_axi_out_rd`` whose splitter ignores the queue's hold fails the split
+stage rule at step 18.
 
 The tag harness numbers requests in order and, like ``tdy_axi_out``, does not
 reuse a number while its request is open. It takes flush statuses UR and

@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 36
 cover: mode cover
 cover: depth 28
 

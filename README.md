@@ -123,7 +123,7 @@ runs the test command, `make ci`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench and every top-level test on both builds, fixed seeds, assertions and coverage counters on, and the Python re-check of every packet trace |
-| `make formal` | SymbiYosys proofs of tag exclusivity, the containment fence and the ordering rules |
+| `make formal` | SymbiYosys proofs of tag exclusivity, the containment fence, the ordering rules and the refusal queue's input timing (bounded) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) against their tests |
 | `make coverage` | merges the counters of the test runs and checks lines, branches and cover points per unit against `dv/cover/exclusions.txt` |
 | `make regress SEEDS=N` | every top-level test on seeds 1 to N (or `SEED_FIRST` to N) on both builds, with a command that repeats each failing run (outside CI) |
@@ -165,6 +165,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
+| Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
@@ -243,7 +244,7 @@ Weaknesses:
 - At most 256 refused reads wait outside the tracker; past that they take entries of the class of reads without a TLP, and once those are full AR waits until the earliest held read of their IDs ends, at the latest at that port's completion timeout.
 - Immediate answers (DECERR, UR, SLVERR for a contained port or a bad shape) still take a tracker entry each, and one that shares an ID with reads held at a port that stopped answering keeps it until those reads end; no test covers this.
 - Refused reads behind one tracker entry are streamed one at a time, about 5 to 6 cycles each, and the splitter pauses a cycle for each; neither cost is measured.
-- The refusal queue relies on the timing of the read splitter around it (pushes at least two cycles apart, the query ID held from the load cycle, the split stage idle in the cycle after a pop, no second last beat of an entry within two cycles of its pop). Each rule is an assertion of `tdy_axi_out_refq` and none has a fallback in logic.
+- The refusal queue relies on the timing of the read splitter around it (pushes at least two cycles apart, the query ID held from the load cycle, the split stage idle in the cycle after a pop, no second last beat of an entry within two cycles of its pop), and none of these rules has a fallback in logic. The read splitter and R engine meet them in a bounded proof only (`make formal`, `refq/bmc`, depth 36, one port, 2 IDs, 48 read entries), and there every refusal comes from the wait limit: a refusal at a port's share limit and one with no free record (`REFUSALS` is a package constant, 256) are out of reach at that size. The rules' assertions in `tdy_axi_out_refq` sit in its simulation section, which sby does not read (`read_slang` defines `SYNTHESIS`), so the harness restates them.
 - The per-ID newest-entry and queue-tail tables and the free-record FIFO of the refusal queue (2,048 bits each) stay in flip-flops, because the RAM wrappers keep every array of 4,096 bits or less in flip-flops.
 - The read-return buffer is 64 KB per port (64 `fakeregfile_128x64` macros each), because 128 outstanding reads of one 512-byte burst need it; the layout build keeps 4 KB, which bounds the outstanding bursts by its lines.
 - Own reads and peer reads reserve the worst case of their completions (two lines per 64-byte block) from one pool of 129 completion-region lines per port, with at most 16 peer reads per target; a 512-byte peer read holds 16 to 18 lines however its device splits it, and no peer read rate is specified or measured.
