@@ -622,6 +622,29 @@ static void p2p_cpl(Sim &sim) {
     sim.eps[from]->queue_tlp(c);
   };
 
+  // completions as they first leave the completer's endpoint
+  std::vector<Bytes> sent;
+  Endpoint &completer = *sim.eps[from];
+  auto prior_sent = completer.on_sent;
+  completer.on_sent = [&sent, prior_sent](int port, const Bytes &bytes) {
+    TlpKind kind = Tlp::unpack(bytes, false).kind();
+    if (kind == K_CPL || kind == K_CPLD) sent.push_back(bytes);
+    if (prior_sent) prior_sent(port, bytes);
+  };
+
+  // The log holds one error until its status bit is cleared, so every step
+  // below ends with check_errors, which compares and clears.
+  auto expect_logged = [&](const Bytes *tlp, uint32_t shift, const char *what) {
+    if (!tlp) {
+      sim.check(false, strf("port %d: no completion left the endpoint for %s", from, what));
+      return;
+    }
+    sim.dma->expect_error(from, 1u << shift, *tlp);
+    uint32_t first = sim.apb->read(port_reg_addr(from, TDY_RC_PORT_FIRST_ERR)) & TDY_RC_PORT_FIRST_ERR_PTR_MASK;
+    sim.check(first == shift, strf("port %d: FIRST_ERR %u after %s, expected %u", from, first, what, shift));
+  };
+  auto first_since = [&](size_t mark) -> const Bytes * { return sent.size() > mark ? &sent[mark] : nullptr; };
+
   // peer reads and their completions, one with Byte Count 51 (33h, the
   // code of ERR_FATAL where a message has it), then completions nobody asked
   // for: for port 0's range, for no port's range, for port 2's own range and
@@ -635,35 +658,38 @@ static void p2p_cpl(Sim &sim) {
   }
 
   // completions with CA and with EP from the completer go on unchanged; the
-  // poisoned one logs UNC_POISONED in the completer's port
+  // first poisoned one logs UNC_POISONED and its header in the completer's port
   uint64_t spare = b.area(b.targets[from], b.requesters[1]) + WRITE_AREA + BLOCK * (BLOCKS - SPARE_BLOCKS);
   uint64_t offset = spare - b.targets[from].bar;
+  size_t mark = sent.size();
   sim.eps[from]->regions = {{offset, offset + BLOCK, Behaviour::CA, 0}, {offset + BLOCK, offset + 2 * BLOCK, Behaviour::POISON, 0}};
   b.read(b.requesters[1], spare + 0x40, 128);
   b.read(b.requesters[1], spare + BLOCK + 0x40, 128);
   b.settle();
   sim.eps[from]->regions.clear();
-  uint32_t poisoned = regs_unc_status(sim, from);
-  uint32_t want = sim.full_build ? TDY_RC_UNC_POISONED : 0;
-  sim.check(poisoned == want, strf("port %d: UNC_STATUS %08x after a poisoned peer completion, expected %08x", from, poisoned, want));
-  regs_clear_status(sim, from);
-  for (int p = 0; p < NUM_PORTS; p++)
-    if (p != from) b.check_errors(p);
+  auto poisoned = std::find_if(sent.begin() + std::ptrdiff_t(mark), sent.end(), [](const Bytes &c) { return Tlp::unpack(c, false).ep; });
+  if (sim.full_build) {
+    expect_logged(poisoned == sent.end() ? nullptr : &*poisoned, TDY_RC_UNC_POISONED_SHIFT, "a poisoned peer completion");
+  } else {
+    sim.check(poisoned == sent.end(), "reduced build: the endpoint sent a poisoned completion for a read it never got");
+  }
+  for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
 
+  mark = sent.size();
   completion(uint16_t(sim.ref->bridge[0].sec << 8 | 0x08), 0x21);
   b.settle();
   sim.step(2000);
-  if (sim.full_build) {
-    for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
-  } else {
+  if (!sim.full_build) {
     // no peer route, so the completion for port 0's range is unexpected where it arrived
     uint32_t stray = regs_unc_status(sim, from);
     sim.check(stray == TDY_RC_UNC_UNEXPECTED_CPL,
               strf("port %d: UNC_STATUS %08x after a completion for port 0's range, expected UNEXPECTED_CPL only", from, stray));
-    regs_clear_status(sim, from);
-    for (int p = 0; p < NUM_PORTS; p++)
-      if (p != from) b.check_errors(p);
+    expect_logged(first_since(mark), TDY_RC_UNC_UNEXPECTED_CPL_SHIFT, "a completion for port 0's range");
   }
+  for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
+
+  // three unexpected ones back to back, the first of them logged
+  mark = sent.size();
   completion(0x7700, 0x22);
   completion(uint16_t(sim.ref->bridge[from].sec << 8 | 0x10), 0x23);
   completion(b.peer->root_id(from), 0x3F);
@@ -675,10 +701,29 @@ static void p2p_cpl(Sim &sim) {
                 (unsigned long long)b.peer->unexpected_sent[from]));
   sim.check(unc == TDY_RC_UNC_UNEXPECTED_CPL, strf("port %d: UNC_STATUS %08x, expected UNEXPECTED_CPL only", from, unc));
   sim.check(cor & TDY_RC_COR_ADVISORY_NF, strf("port %d: COR_STATUS %08x lacks ADVISORY_NF", from, cor));
-  regs_clear_status(sim, from);
-  for (int p = 0; p < NUM_PORTS; p++)
-    if (p != from) b.check_errors(p);
+  expect_logged(first_since(mark), TDY_RC_UNC_UNEXPECTED_CPL_SHIFT, "three unexpected completions");
+  for (int p = 0; p < NUM_PORTS; p++) b.check_errors(p);
+
+  // the same three alone, so that each logs its own header
+  const struct {
+    uint16_t requester;
+    uint16_t tag;
+    const char *what;
+  } lone[] = {{0x7700, 0x24, "a completion for bus 77h"},
+              {uint16_t(sim.ref->bridge[from].sec << 8 | 0x10), 0x25, "a completion for the completer's own range"},
+              {b.peer->root_id(from), 0x3E, "a completion for the root port with an unknown tag"}};
+  for (const auto &c : lone) {
+    mark = sent.size();
+    completion(c.requester, c.tag);
+    sim.step(2000);
+    b.settle();
+    cor = regs_cor_status(sim, from);
+    sim.check(cor & TDY_RC_COR_ADVISORY_NF, strf("port %d: COR_STATUS %08x lacks ADVISORY_NF after %s", from, cor, c.what));
+    expect_logged(first_since(mark), TDY_RC_UNC_UNEXPECTED_CPL_SHIFT, c.what);
+    b.check_errors(from);
+  }
   b.finish();
+  completer.on_sent = prior_sent;
   if (sim.full_build)
     sim.check(b.peer->strays_forwarded == 1, strf("%llu completions forwarded to port 0, expected 1",
                                                  (unsigned long long)b.peer->strays_forwarded));
