@@ -1133,9 +1133,13 @@ tick every 4 cycles instead of every 320, and the table says where.
        requester in port 0's range, for bus 77h, for its own range and for
        its root port with an unknown tag
      - no root error status after the normal reads; the CA and poisoned
-       completions forwarded unchanged, UNC_POISONED in port 2; the first unsolicited one forwarded unchanged to port 0, the
-       others dropped with UNC_UNEXPECTED_CPL and ADVISORY_NF in port 2; in
-       the reduced build all four unexpected, the first one checked alone
+       completions forwarded unchanged, UNC_POISONED in port 2 with FIRST_ERR
+       and the header log of the first poisoned completion; the first
+       unsolicited one forwarded unchanged to port 0, the others dropped with
+       UNC_UNEXPECTED_CPL, ADVISORY_NF and the header log of the first of
+       them in port 2, then each of the three sent alone and logged with its
+       own header; in the reduced build all four unexpected, the first one
+       checked alone
      - completion routing by ID
    * - ``p2p_source_dpc``
      - the switch on port 3; containment enabled on port 0; port 0 sends peer
@@ -1238,7 +1242,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        link of port 2 lost
      - with ``answer_unacked``: one UR completion from the block for each
        unacknowledged read, none for the acknowledged ones, only
-       SURPRISE_DOWN in port 2; in the reduced build UR from port 0
+       SURPRISE_DOWN in port 2 with FIRST_ERR 5 and a zero header log, no
+       status on the other ports; in the reduced build UR from port 0
      - meeting point: a peer read's completion and its target's link loss
    * - ``p2p_cpl_ack_loss``
      - 18 rounds: port 0 sends a 64-byte peer read to port 2, whose endpoint
@@ -1534,7 +1539,8 @@ Test                        State      Notes
 ``p2p_tput``                passes     99.3 to 99.9 % of link capacity at each target (figure
                                        only)
 ``p2p_acs``                 passes
-``p2p_cpl``                 passes
+``p2p_cpl``                 passes     FIRST_ERR and header log of five errors in port 2 compared on
+                                       each build (full build: one poisoned, four unexpected)
 ``p2p_source_dpc``          passes     port 0 contained, released and back in service with the
                                        same traffic
 ``p2p_s1``                  passes     peer writes without RO 67 cycles after the host write's B
@@ -1555,7 +1561,7 @@ Test                        State      Notes
 ``meet_dpc_out_burst``      passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
 ``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
 ``meet_peer_ack``           passes     full build: the four unacknowledged reads get one UR each, the
-                                       four acknowledged ones none
+                                       four acknowledged ones none; SURPRISE_DOWN alone in port 2
 ``p2p_cpl_ack_loss``        passes     full build, seeds 1 to 5: 11 to 13 of the 18 reads answered by
                                        the device (those lost from about 55 cycles after the completion
                                        left the endpoint), the others by one UR from the block, none
@@ -1611,8 +1617,27 @@ compare HDR_LOG3 of a 3 DW header against zero. They were run with seeds 1
 and 2 on both builds, built at ``TB_OPT=-O1`` without coverage, and pass. In
 the full build with these seeds a 3 DW header log is compared in ``ecrc_rx``
 (the first completion with a bad digest), ``p2p_acs`` (12 per run) and
-``p2p_ecrc`` (2 per run). The other tests log no header there, and
-``p2p_cpl`` checks UNC_STATUS of the completer's port without its header log.
+``p2p_ecrc`` (2 per run). The other tests logged no header there.
+
+``p2p_cpl`` now compares FIRST_ERR and the header log of the completer's
+port against the completion that its endpoint sent. In the full build these
+are the first poisoned completion, the first of the three unexpected ones
+sent back to back, and each of them sent alone. In the reduced build they are
+the completion for port 0's range, the first of the three, and each alone.
+Every one of them is a CplD with a 3 DW header, so HDR_LOG3 is compared
+against zero. ``meet_peer_cpu`` logs no error in the full build, because every
+peer write is routed, so there it checks that UNC_STATUS stays zero on every
+port. ``meet_peer_ack`` checks in the full build that port 2 holds
+SURPRISE_DOWN alone with FIRST_ERR 5 and a zero header log, and that the other
+ports hold no status. In the reduced build both tests compare the header log
+of the first UR of the source port, as before. The three tests were run with
+seeds 1 to 4 on both builds as ``Vtb +test=NAME +seed=N
++verilator+rand+reset+2 +verilator+seed+N``, once built at ``TB_OPT=-O1``
+without coverage and once with the default flags. Every run passes, and so
+does the trace check of every packet trace of the default-flag runs. To see
+that the comparisons run, one byte of the expected header was changed in a
+scratch build of ``p2p_cpl``, which then failed with seed 1 on both builds at
+all five of its header log comparisons.
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2

@@ -267,7 +267,7 @@ Weaknesses:
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
 - The register specification gives no header size for a TLP that starts with a prefix, so `dma_malformed` compares HDR_LOG0 to 2 of such a TLP only. The block logs four DWs there, the fourth being header DW 2 of the TLP behind the prefix.
-- `p2p_cpl` checks UNC_STATUS of the completer's port after the poisoned peer completion and the unexpected completions, but not its header log, and `meet_peer_cpu` and `meet_peer_ack` compare no header log in the full build with seeds 1 and 2.
+- The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_header_log`) compare UNC_STATUS and HDR_LOG0 to 3 but not FIRST_ERR. Among the top-level tests only `p2p_cpl`, `meet_peer_ack`, `acknak_outside_window` and `hp_surprise` (reduced build) compare the pointer, while the `ctl` unit test checks it in `tdy_err`.
 - The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The second port's layout units differ from the first only in `PORT`, which sets constants and the port's own index, so only port 0 is in the layout list.
