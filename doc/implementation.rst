@@ -177,217 +177,20 @@ reset never asserted, on ``tdy_msg``, to see it fail.
 Runs of this release
 --------------------
 
-Every run below was made on a machine shared with the layout, mutant and
-test runs of other branches, with a load average near 30 on 8 cores, so the
-wall times are several times the CPU times.
+The runs below were made on the release RTL, on a machine of 8 cores and
+24 GB shared with the layout runs and with test and proof runs of other
+branches (a load average of 10 to 15). The machine was given a 16 GB swap
+file for the whole-netlist model, and about 5 GB of it was in use while
+Verilator built that model.
 
-``make synth SYNTH_JOBS=3`` ran on the RTL at the start of this release's
-synthesis work, before the inbound read depth and receive queue split were
-merged. It found 103 distinct units for 255 unit instances. Elaborating and
-splitting took 36 seconds, the unit jobs 78 minutes, and the longest job was
-``tdy_axi_out_rd`` (21 minutes wall, 0.37 GB). No unit job needed more than
-0.37 GB. OpenSTA took 18 minutes and was seen at 6.7 GB on the linked
-netlist, and the whole run took 96 minutes from the split to the report.
+Full build
+~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - Cells, flip-flops, area
-     - 2,335,358 cells, 369,677 flip-flops, 398,531 um2
-   * - RAM macros
-     - 334 (16 ``fakeram7_256x256``, 42 ``fakeregfile_128x64``, 260
-       ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
-   * - Setup at the slow corner, reset net ideal
-     - met on all 395,158 endpoints, worst slack +1,082 ps
-       (``u_axi_out.u_rret``), WNS 0 ps, TNS 0 ps
-
-No data path fails 320 MHz, so no RTL change was needed.
-
-Reset X checks (``make gate-x``) on instances of that full-build run, every
-one passed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance (unit)
-     - Control outputs checked
-     - Run time
-   * - ``u_regs`` (``tdy_regs``)
-     - ``o_apb_pready``, ``o_ras_irq``
-     - 26 s
-   * - ``g_mgr[0].u_mst`` (``tdy_axi_mst``)
-     - the five valid and ready outputs of each side
-     - 7 s
-   * - ``g_port[0].u_port.u_ctl`` (``tdy_port_ctl``)
-     - link retrain, hot reset and disable, INTx, the port interrupt, the
-       fences and nine others
-     - 13 s
-   * - ``g_port[0].u_port.u_dll`` (``tdy_dll``)
-     - ``o_mac_tx_valid`` and five others
-     - 1.5 min
-   * - ``u_axi_out`` (``tdy_axi_out``, 285,165 cells)
-     - the five AXI subordinate valid and ready outputs and four others
-     - 6.8 min
-   * - ``g_port[0].u_port`` (``tdy_port``, 45 units, 449,536 cells)
-     - 25, among them MAC transmit valid, the link requests, INTx, the port
-       interrupt, the fence and the AXI manager and peer valid and ready
-       outputs
-     - 7.6 min
-   * - ``g_p2p.u_p2p`` (``tdy_p2p``)
-     - its three transmit valid and three peer ready outputs
-     - 1.3 min
-
-Together these cover the units behind every control output of the block,
-for one port of four. The top itself holds no logic of its own (it has no
-cells), but the whole block was not checked in one run, and ports 1 to 3
-were not checked.
-
-``make gate-test GATE_UNITS="tdy_ord_rx tdy_inb_wr tdy_inb_wr_ret"`` ran on
-the netlists of those three units from the layout build, in both ports,
-with the RTL of every other unit and with the cell models, before the Liberty
-functions replaced them. They are the receive ordering and the
-inbound write path, about 45,000 cells per port (15,846, 26,034 and about
-3,600), and all of them lie on the path of the inbound DMA writes and of the
-completions of outbound reads. Netlists and RTL were those before the merge
-of the inbound read depth. Verilator took 73 minutes wall time for the
-model (3.5 minutes of CPU to verilate, 1.7 GB), and ``gate_smoke`` passed
-with seeds 1, 2 and 3 at the same cycle counts as the RTL model of the
-layout build, with 175 to 239 read beats, 20 write responses and 82 to 119
-TLPs checked (and 37 DMA bursts with seed 1).
-
-Layout netlist
-~~~~~~~~~~~~~~
-
-``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
-units for 156 unit instances and shared its unit cache with a full-build
-synthesis running at the same time. 92 units were mapped by our own jobs in
-68 minutes, because the full-build run had not finished any unit that the
-two builds share when ours needed it. The 93rd, ``tdy_axi_out_refq``
-(``u_axi_out.u_rd.u_refq``), has the same unit file in both builds. Its
-full-build job spent 20 minutes of CPU in ABC but over two hours of wall
-time on the loaded machine, so we stopped our copy of that job and took the
-unit from the cache when it came, 2 hours 15 minutes after the start.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part of the layout netlist
-     - Standard cells
-     - Flip-flops
-     - RAM macros
-   * - ``g_port[0].u_port``
-     - 441,763
-     - 69,935
-     - 79
-   * - ``g_port[1].u_port``
-     - 441,589
-     - 69,935
-     - 79
-   * - ``u_axi_out``
-     - 348,005
-     - 53,121
-     - 10
-   * - ``u_axi_out.u_rd.u_refq`` (part of ``u_axi_out``)
-     - 102,858
-     - 15,307
-     - 0
-   * - ``g_p2p.u_p2p``
-     - 88,830
-     - 17,886
-     - 0
-   * - ``u_regs``
-     - 13,454
-     - 2,247
-     - 0
-   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst``
-     - 3,723 each
-     - 1,331 each
-     - 0
-   * - Whole netlist (the top adds one tie cell)
-     - 1,341,088
-     - 215,786
-     - 168
-
-The whole-netlist ``stat.txt`` agrees with the sums of the unit reports over
-the unit instances: 1,341,256 cells, of which 168 are RAM macros (6
-``fakeram7_256x256``, 16 ``fakeregfile_128x64``, 122 ``fakeregfile_32x46``,
-24 ``fakeregfile_64x64``). Yosys took 3.2 minutes and 7.9 GB to read the
-118 MB netlist for it. ``make gate-cells`` passed on the linked netlist:
-its 73 cell types match their Liberty functions.
-
-Reset X checks (``make gate-x``) on instances of the layout netlist, every
-one passed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance (unit)
-     - Control outputs checked
-     - Run time, memory
-   * - ``g_port[0].u_port`` (``tdy_port_bd3807``, 52 unit netlists)
-     - 25, among them MAC transmit valid, the link requests, INTx, the port
-       interrupt, link up, fence, containment, free tags and the AXI manager
-       and peer valid and ready outputs
-     - 7.0 min, 4.3 GB
-   * - ``g_port[1].u_port`` (``tdy_port_24ef8c``, 52 unit netlists)
-     - the same 25
-     - 7.2 min, 4.3 GB
-   * - ``g_p2p.u_p2p`` (``tdy_p2p``)
-     - transmit valid and the peer ready outputs, 6 in all
-     - 71 s, 0.8 GB
-   * - ``u_regs`` (``tdy_regs``)
-     - ``o_apb_pready``, ``o_ras_irq``
-     - 9 s
-   * - ``g_mgr[0].u_mst``, ``g_mgr[1].u_mst`` (``tdy_axi_mst``)
-     - the 10 valid and ready outputs of each
-     - 3 s each
-   * - ``u_axi_out`` (``tdy_axi_out``, 17 unit netlists)
-     - the five AXI subordinate valid and ready outputs, ``o_txp_valid``,
-       ``o_np_valid``, ``o_line_free_valid``, ``o_lcfg_valid``
-     - 2.9 min, 3.3 GB
-   * - ``u_axi_out.u_wr``, ``u_rret``, ``u_ar_dec``, ``u_aw_dec``,
-       ``u_lcfg``, ``u_bord``, ``u_rd.u_issue``
-     - 13 in all, among them ``o_s_wready`` and ``o_rvalid``
-     - 73 s or less each
-
-``u_axi_out.u_rd.u_share`` and ``u_axi_out.u_rd.u_list`` have no control
-outputs, so the check refuses them. The top has one tie cell and no logic of
-its own, so these runs cover every unit instance of the layout netlist and
-both ports.
-
-``make gate-x`` on the whole netlist (``GATE_X_UNIT`` empty, 93 unit
-netlists) then passed in one run of 15 minutes: the 17 control outputs of
-the top (AXI valid and ready of every port, ``o_apb_pready``,
-``o_mac_tx_valid``, the link-control outputs, ``o_ras_irq`` and ``o_intx``)
-are known for the 512 cycles after reset.
-
-``make gate-test GATE_UNITS=all`` did not run either. Before the last unit
-came, we built the whole model with a stand-in for it, with every unit as a
-hierarchical block, to see its memory. The first Verilator run had reached
-7.4 GB when the machine ran out of memory and it was killed.
-
-Instead, ``make gate-test`` ran with the largest list of units that can be
-at gate level while the rest stays RTL: the 33 units that are the only unit
-of their module, with every unit below them. They hold 615,351 cells and
-105,736 flip-flops of the layout netlist in both ports, among them
-``tdy_axi_out_wpack`` and ``tdy_axi_out_wr`` (outbound writes), ``tdy_tag``,
-``tdy_rxq``, ``tdy_ord_rx``, ``tdy_cpl`` and the ``tdy_inb_wr`` units
-(outbound read completions and inbound DMA writes), ``tdy_regs`` and
-``tdy_axi_mst``. The model took
-32.5 minutes to build (8 minutes of CPU to verilate, 5.6 GB), and
-``gate_smoke`` with seed 1 passed in 8 seconds at cycle 2324, with 175 read
-beats, 20 write responses, 84 TLPs and 37 DMA bursts checked. These are the
-figures of the RTL model of the layout build in the same shell
-(``make gate-test GATE_UNITS=``), and the run with ``tdy_ord_rx`` alone at
-gate level gave them too.
-
-``make synth SYNTH_JOBS=3`` on the final RTL found 113 distinct units for
-286 unit instances and took 157 minutes from the split to the report. 81
-units were taken from the cache, which the layout build's netlist run had
-filled with the units the two builds share. The longest and largest job was
-``tdy_axi_out_refq`` (136 minutes wall, nearly all of it in ABC, 0.34 GB).
+``make synth SYNTH_JOBS=2`` found 113 distinct units for 286 unit
+instances. 37 units came from the cache that the layout netlist run had
+filled just before, and the run took 20 minutes from the split to the
+report. The longest unit job was ``tdy_axi_out_rd`` (2.5 minutes), and no
+job needed more than 0.30 GB.
 
 .. list-table::
    :header-rows: 1
@@ -395,12 +198,12 @@ filled with the units the two builds share. The longest and largest job was
    * - Figure
      - Result
    * - Cells, flip-flops, area
-     - 2,511,023 cells, 387,493 flip-flops, 483,042 um2
+     - 2,428,235 cells, 374,995 flip-flops, 473,028 um2
    * - RAM macros
-     - 554 (16 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 244
+     - 558 (16 ``fakeram7_256x256``, 282 ``fakeregfile_128x64``, 244
        ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
    * - Setup at the slow corner, reset net ideal
-     - met on all 430,636 endpoints, worst slack +867 ps
+     - met on all 418,286 endpoints, worst slack +875 ps
        (``u_axi_out.u_rd.u_refq``), WNS 0 ps, TNS 0 ps
 
 No data path fails 320 MHz, so no RTL change was needed. The worst
@@ -413,24 +216,24 @@ instances of the report are these, with the same figures in every port:
      - Worst slack
      - Start point and end point
    * - ``u_axi_out.u_rd.u_refq``
-     - +867 ps
-     - a flip-flop of ``u_rd`` that the netlist leaves unnamed to
-       ``u_free_fifo.rptr_r[7]`` (anchor lookup, split start, record taken)
+     - +875 ps
+     - ``u_rd.u_share`` ``class_used_r[4][5]`` to
+       ``u_free_fifo.rptr_r[7]`` (share check, split start, record taken)
    * - ``g_port[p].u_port.u_req.u_tag.u_req``
-     - +889 ps
+     - +899 ps
      - ``g_p2p.u_p2p`` ``g_merge[p].u_np`` ``out_r[637]`` to ``skid_r[9]``
        (peer read through the room check of ``u_room`` and the NP merge)
    * - ``g_port[p].u_port.u_req.u_tag.u_fwd``
-     - +890 ps
+     - +903 ps
      - the same start point to ``txn_hdr_r[126]``
    * - ``u_axi_out.u_rd``
-     - +896 ps
+     - +903 ps
      - the same start point as ``u_refq`` to ``u_free_fifo.count_r[7]``
    * - ``u_axi_out.u_rd.u_share``
-     - +914 ps
-     - the same start point as ``u_refq`` to ``class_used_r[0][7]``
+     - +922 ps
+     - the same start point to ``class_used_r[0][7]``
    * - ``g_port[p].u_port.u_req.u_tag``
-     - +936 ps
+     - +935 ps
      - the peer read to ``span_r[6]``
    * - ``u_axi_out.u_rret``
      - +1,037 ps
@@ -442,25 +245,44 @@ instances of the report are these, with the same figures in every port:
      - +1,162 ps
      - to the write address of the read-return buffer macros
 
-Before the report was ready, we timed the changed units from the same unit
-files, mapped with the same script in a folder of our own, two or three
-jobs at a time. We linked ``u_axi_out`` with the run's own netlist of
-``tdy_axi_out_refq`` (the SDC's 900 ps on the ports of ``u_axi_out``), and
-the block with port 0 alone, ports 1 to 3 taken out of a copy of the top
-netlist because the whole block needs about 6.7 GB in OpenSTA. These links
-gave the same worst slacks as the report for the rows from ``u_refq`` to
-``u_rret``, and the release of an entry through the record counts of
-``u_refq`` at +1,801 ps.
+Layout netlist
+~~~~~~~~~~~~~~
 
-The figures above are those of the RTL before the refusal queue kept its
-tables and links in RAM wrappers. The whole block has not been synthesized
-since. The rebuilt unit alone (``make synth SYNTH_TOP=tdy_axi_out_refq``)
-took 6 minutes and gave 45,480 cells, 7,545 flip-flops and 4
-``fakeregfile_128x64`` macros, with setup met at +698 ps from
-``i_query_id`` to ``o_anchor_entry`` through the port delays of the SDC.
-In the layout build (``make pnr-synth PNR_UNIT=u_axi_out.u_rd.u_refq``) it
-has 47,003 cells and 7,545 flip-flops, against 102,858 and 15,307 before,
-and its synthesis took 6.5 minutes.
+``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
+units for 156 unit instances and linked them in 10 minutes. The netlist has
+1,270,854 cells, among them 205,656 flip-flops and 172 RAM macros (6
+``fakeram7_256x256``, 20 ``fakeregfile_128x64``, 122 ``fakeregfile_32x46``,
+24 ``fakeregfile_64x64``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run
+   * - Cell functions against the ASAP7 cell models
+     - the 71 cell types of the netlist match
+     - ``make gate-cells``
+   * - Reset from X in Icarus, whole netlist (93 unit netlists)
+     - passed: the 17 control outputs of the top (AXI valid and ready of
+       every port, ``o_apb_pready``, ``o_mac_tx_valid``, the link-control
+       outputs, ``o_ras_irq`` and ``o_intx``) are known for the 512 cycles
+       after reset; 9.1 minutes, 11.2 GB
+     - ``make gate-x``
+   * - ``gate_smoke`` with seed 1 on the whole netlist at gate level
+     - passed at cycle 2324 with 175 read beats, 20 write responses, 84
+       TLPs and 37 DMA bursts checked; the model took 35 minutes to build
+       and 13.0 GB at its peak
+     - ``make gate-test`` (``GATE_UNITS=all``)
+   * - ``gate_smoke`` with seed 1 on the RTL of the layout build
+     - passed with the same cycle and counts
+     - ``make gate-test GATE_UNITS=``
+
+Earlier runs, on the RTL before this release's last changes, also checked
+reset from X on each unit instance of both ports, ``u_axi_out`` and its
+parts, ``u_regs``, both managers and ``g_p2p.u_p2p`` one at a time, with
+the control outputs inside the block as well. These per-instance runs were
+not repeated on the release RTL.
 
 Layout
 ------
