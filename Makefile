@@ -323,7 +323,8 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_LIMIT = timeout 900
 FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover \
-  ord_rx/np ord_rx/cpl ord_rx/msi ord_rx/p ord_rx/cover ord_tx/np ord_tx/cpl ord_tx/p ord_tx/cover
+  ord_rx/np ord_rx/cpl ord_rx/msi ord_rx/p ord_rx/cover ord_tx/np ord_tx/cpl ord_tx/p ord_tx/cover \
+  msi/msg msi/wr msi/wr_cover
 
 $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS))): $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(dir $@)
