@@ -5,14 +5,14 @@ wr_cover wr_files
 
 [options]
 msg: mode prove
-wr: mode bmc
-wr: depth 20
+wr: mode prove
+wr: depth 2
 wr_cover: mode cover
 wr_cover: depth 20
 
 [engines]
 msg: abc pdr
-wr: abc bmc3
+wr: smtbmc bitwuzla
 wr_cover: smtbmc yices
 
 [script]

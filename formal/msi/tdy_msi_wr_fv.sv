@@ -129,6 +129,145 @@ module tdy_msi_wr_fv
     end
   end
 
+  // INDUCTION INVARIANTS
+  // The interrupt write in flight is followed through the AW register, the W
+  // order FIFO, the read stage and the W skid FIFO, and its entry in the burst
+  // FIFO is placed against the writes whose last W beat has been taken.
+  // Skid beats carry no MSI flag, so the harness keeps one beside each entry.
+  logic [2:0] skid_msi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (u_wr.u_w.rd_valid_r && u_wr.u_w.u_skid.o_push_ready) begin
+      skid_msi_r[u_wr.u_w.u_skid.wptr_r] <= u_wr.u_w.rd_msi_r;
+    end
+  end
+
+  logic [2:0] wq_msi;
+  logic [1:0] wq_msi_pos;
+  logic [2:0] wq_host_slot[2];
+  logic [1:0] skid_last;
+  logic [1:0] skid_msi;
+  logic [1:0] skid_last_ahead;
+  logic       skid_msi_last;  // every MSI beat in the skid FIFO is a last beat
+  logic [6:0] ret_msi;
+  logic [5:0] ret_msi_pos;
+  logic       rd_last;
+  logic       rd_msi;
+  logic [3:0] beat_ahead;  // last beats to be taken ahead of the MSI's own
+
+  always_comb begin
+    logic [1:0] wq_index;
+    logic [1:0] skid_index;
+    logic [2:0] skid_sum;
+    logic [5:0] ret_index;
+    wq_msi = '0;
+    wq_msi_pos = '0;
+    wq_host_slot[0] = '0;
+    wq_host_slot[1] = '0;
+    for (int k = 0; k < 4; k++) begin
+      wq_index = u_wr.u_w.u_wq.rptr_r + 2'(k);
+      if (3'(k) < u_wr.u_w.u_wq.count_r) begin
+        if (u_wr.u_w.u_wq.mem_r[wq_index][4]) begin
+          wq_msi = wq_msi + 3'd1;
+          wq_msi_pos = 2'(k);
+        end else if (u_wr.u_w.u_wq.mem_r[wq_index][3]) begin
+          wq_host_slot[1] = wq_host_slot[1] + 3'd1;
+        end else begin
+          wq_host_slot[0] = wq_host_slot[0] + 3'd1;
+        end
+      end
+    end
+
+    skid_last = '0;
+    skid_msi = '0;
+    skid_last_ahead = '0;
+    skid_msi_last = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      skid_sum = 3'(u_wr.u_w.u_skid.rptr_r) + 3'(k);
+      skid_index = (skid_sum >= 3'd3) ? 2'(skid_sum - 3'd3) : 2'(skid_sum);
+      if (2'(k) < u_wr.u_w.u_skid.count_r) begin
+        if (skid_msi_r[skid_index]) begin
+          skid_msi = skid_msi + 2'd1;
+          skid_last_ahead = skid_last;
+          skid_msi_last = skid_msi_last && u_wr.u_w.u_skid.mem_r[skid_index][0];
+        end
+        if (u_wr.u_w.u_skid.mem_r[skid_index][0]) begin
+          skid_last = skid_last + 2'd1;
+        end
+      end
+    end
+
+    ret_msi = '0;
+    ret_msi_pos = '0;
+    for (int k = 0; k < 64; k++) begin
+      ret_index = u_wr.u_ret.u_bursts.rptr_r + 6'(k);
+      if (7'(k) < u_wr.u_ret.u_bursts.count_r && u_wr.u_ret.u_bursts.mem_r[ret_index][7]) begin
+        ret_msi = ret_msi + 7'd1;
+        ret_msi_pos = 6'(k);
+      end
+    end
+
+    rd_last = u_wr.u_w.rd_valid_r && u_wr.u_w.rd_last_r;
+    rd_msi = u_wr.u_w.rd_valid_r && u_wr.u_w.rd_msi_r;
+
+    if (skid_msi != '0) begin
+      beat_ahead = 4'(skid_last_ahead);
+    end else if (rd_msi) begin
+      beat_ahead = 4'(skid_last);
+    end else begin
+      beat_ahead = 4'(skid_last) + 4'(rd_last) + 4'(wq_msi_pos);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // FIFO pointers
+      assert (u_wr.u_w.u_wq.rptr_r + 2'(u_wr.u_w.u_wq.count_r) == u_wr.u_w.u_wq.wptr_r);
+      assert (u_wr.u_w.u_wq.count_r <= 3'd4);
+      assert (u_wr.u_w.u_skid.rptr_r < 2'd3 && u_wr.u_w.u_skid.wptr_r < 2'd3);
+      assert (u_wr.u_w.u_skid.count_r <= 2'd3);
+      assert ((3'(u_wr.u_w.u_skid.rptr_r) + 3'(u_wr.u_w.u_skid.count_r) == 3'(u_wr.u_w.u_skid.wptr_r))
+          || (3'(u_wr.u_w.u_skid.rptr_r) + 3'(u_wr.u_w.u_skid.count_r)
+          == 3'(u_wr.u_w.u_skid.wptr_r) + 3'd3));
+      assert (u_wr.u_ret.u_bursts.rptr_r + 6'(u_wr.u_ret.u_bursts.count_r)
+          == u_wr.u_ret.u_bursts.wptr_r);
+      assert (u_wr.u_ret.u_bursts.count_r <= 7'd64);
+
+      // writes open against the FIFOs
+      assert (aw_open_r == 8'(u_wr.u_ret.u_bursts.count_r));
+      assert (w_open_r <= aw_open_r);
+      assert (aw_open_r - w_open_r
+          == 8'(u_wr.u_w.u_wq.count_r) + 8'(rd_last) + 8'(skid_last));
+      assert (!u_wr.aw_valid_r || u_wr.u_ret.u_bursts.count_r != 7'd64);
+      assert (3'(u_wr.u_w.u_skid.count_r) + 3'(u_wr.u_w.rd_valid_r) <= 3'd3);
+
+      // host slots
+      for (int slot = 0; slot < 2; slot++) begin
+        assert (wq_host_slot[slot] == 3'(u_wr.issued_r[slot]));
+        assert (!u_wr.staged_r[slot] || !u_wr.issued_r[slot]);
+      end
+      if (u_wr.aw_valid_r && !u_wr.aw_msi_r) begin
+        assert (u_wr.staged_r[u_wr.aw_slot_r] && !u_wr.issued_r[u_wr.aw_slot_r]);
+      end
+
+      // the interrupt write in flight
+      assert (held_r <= 2'd1);
+      assert (7'(held_r) == 7'(u_wr.msi_valid_r) + ret_msi + 7'(msi_b_done));
+      assert (!(u_wr.aw_valid_r && u_wr.aw_msi_r) || u_wr.msi_valid_r);
+      assert (7'(wq_msi) + 7'(rd_msi) + 7'(skid_msi) <= ret_msi);
+      assert (u_wr.u_w.msi_pending_r == (wq_msi != '0 || rd_msi));
+      assert (skid_msi_last);
+      assert (!u_wr.u_w.rd_msi_r || u_wr.u_w.rd_last_r);
+      if (ret_msi != '0) begin
+        if (wq_msi != '0 || rd_msi || skid_msi != '0) begin
+          assert (8'(ret_msi_pos) == w_open_r + 8'(beat_ahead));
+        end else begin
+          assert (8'(ret_msi_pos) < w_open_r);
+        end
+      end
+    end
+  end
+
   // REACHABILITY
   // The bounded run must reach an interrupt write answered behind the B of a
   // host write, and a second one taken after the B of the first
