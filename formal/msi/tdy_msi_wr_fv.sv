@@ -269,7 +269,7 @@ module tdy_msi_wr_fv
   end
 
   // REACHABILITY
-  // The bounded run must reach an interrupt write answered behind the B of a
+  // The cover run must reach an interrupt write answered behind the B of a
   // host write, and a second one taken after the B of the first
   logic [1:0] msi_total_r;  // saturating
   logic [1:0] b_total_r;
