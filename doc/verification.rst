@@ -166,8 +166,8 @@ The table holds 123 rows, and 9 more are retired as not building.
 ==========  =====  ============================================================
 Verdict     Count  Rows
 ==========  =====  ============================================================
-killed      111    all others
-equivalent  11     59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
+killed      110    all others
+equivalent  12     41, 59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
 waived      1      80
 ==========  =====  ============================================================
 
@@ -196,13 +196,28 @@ a receiver sees it (valid, and offset and data while valid is high). Every
 register of the block drives an output, so these equalities are the whole
 induction invariant.
 
+Row 41 survives the top-level suite. The fault drops a write request of
+``tdy_msg`` when the write path is not ready in the cycle the request is
+raised, and ``formal/msi`` proves that in a port the write path is ready in
+every cycle the request is valid. ``dv/mutants/m41.eqy`` then proves the
+faulty ``tdy_msg`` equivalent to the original with its write ready forced high
+in every cycle its write valid is high (``tdy_eq_msg_ready.sv``), and free in
+the others. The row uses eqy rather than an sby harness, because much of the
+state of ``tdy_msg`` (queue contents, PME and interrupt state) reaches no
+output for many cycles, so equal outputs do not close an induction, and eqy
+matches the state of the two copies by name. The proof fails with ready left
+free. It passed in 23 seconds (``python3 scripts/mutants.py run --ids 41``).
+Like every equivalent row, row 41 runs its proof in place of its unit
+test, which kills it because the ``msg`` testbench holds ready low under a
+valid request.
+
 Every row was run for this state by ``make mutants`` in one dry run of the CI
 on six cores.
 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the four harnesses under ``formal/``, every
+``make formal`` runs SymbiYosys on the five harnesses under ``formal/``, every
 task as a make target of its own. The tag and fence proofs are k-induction
 (smtbmc with yices), so a pass holds for every trace from reset and not only
 up to the induction depth. The invariants that close the induction are
@@ -235,6 +250,14 @@ head output behind a closed fence, overflow trigger, fence
 opening
 A CRS retry leaves only for a request that is still open    ``tdy_tag``, ``tag/retry``  2 entries                       smtbmc yices, bounded          holds to depth 16
                                                                                                                         depth 16                       (bounded)
+``tdy_msg`` raises an interrupt write only while none is    ``tdy_msg``, ``msi/msg``    port parameters (16-bit         abc pdr                        proved
+held (handed over, without its B), holds at most one, and                               stamps, 4 entries)
+keeps a request valid and unchanged until it is taken
+``tdy_inb_wr`` is ready for an interrupt write in every     ``tdy_inb_wr``,             1 KB staging buffer, RAM        smtbmc bitwuzla, k-induction   proved
+cycle where none is held, and raises ``o_msi_b_done`` only  ``msi/wr``                  read data cut                   depth 2
+while one is held
+Reachability: an interrupt write answered behind the B of   ``msi/wr_cover``            as ``msi/wr``                   smtbmc yices, cover depth 20   all reached
+a host write, a second one taken after the B of the first
 ==========================================================  ==========================  ==============================  =============================  ===================
 
 The tag harness numbers requests in order and, like ``tdy_axi_out``, does not
@@ -283,6 +306,57 @@ back. The cover tasks (``ord_rx`` and ``ord_tx``, ``cover``) reach a head
 released on its latched judgement, an MSI passed by the pointer, a posted TLP
 taken while NP and CPL heads wait, a P TLP granted while NP and CPL TLPs are
 queued, and NP and CPL grants with P TLPs still queued behind them.
+
+Interrupt write handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/msi`` checks the handshake between ``tdy_msg`` and the write path of
+its port, which mutant row 41 depends on (see Mutants). ``tdy_port`` and
+``tdy_inb`` connect ``o_msi_wr_valid``, ``i_msi_wr_ready`` and
+``i_msi_b_done`` of ``tdy_msg`` straight to ``tdy_inb_wr``, so these two units
+decide it alone. The proof is split between them, assume-guarantee style. Both
+harnesses count the interrupt writes held, from the handshake to
+``msi_b_done``, in the same way.
+
+* The ``msg`` task builds ``tdy_msg`` with the port's parameters and leaves
+  every input free, except that a B comes only while a write is held. It
+  proves that the write valid is high only while no write is held, that at
+  most one is held, and that a request not taken stays valid and unchanged.
+* The ``wr`` task builds ``tdy_inb_wr`` with its 1 KB staging buffer and the
+  RAM read data cut. The host writes, the link and containment inputs, the
+  control registers, AWREADY, WREADY and the B fields are free. It checks that
+  the write path is ready in every cycle where no interrupt write is held, and
+  that it raises ``o_msi_b_done`` only while one is held.
+
+The ``wr`` task makes these assumptions, and no others:
+
+* a B comes only for a write whose AW has been taken and that has no B yet,
+  because every write of a port uses its one AWID, so B answers the writes in
+  AW order
+* a B comes only after the last W beat of the write it answers has been taken
+* the message unit raises a write only while none is held, which the ``msg``
+  task proves
+
+Each guarantee is a function of the state in its cycle, so the two tasks can
+use each other's guarantee. Together they give the premise of row 41: the
+write valid is high only in cycles where the write path is ready, so a request
+is taken in the cycle it rises and is never held longer.
+
+The ``msg`` task is proved with ``abc pdr``. The ``wr`` task is proved by
+k-induction, with invariants in the harness that place the interrupt write in
+flight. They tie the FIFO pointers and the harness counters to the contents of
+the W order FIFO, the W skid FIFO and the 64-entry burst FIFO, bound the host
+bursts in the W order FIFO by the issued staging slots, and give the position
+of the MSI entry in the burst FIFO as the writes whose last beat has been
+taken plus the last beats still ahead of its own. Skid beats carry no MSI
+flag, so the harness keeps one beside each skid entry. Without the second AXI
+assumption the invariants fail within 5 cycles. ``wr_cover`` reaches an
+interrupt write answered behind the B of a host write (step 13) and a second
+write taken after the B of the first (step 9).
+
+On one core of the shared machine the three tasks took 2.6, 52 and 5.0
+seconds (``make build/formal/msi/msg.result``, ``.../wr.result`` and
+``.../wr_cover.result``).
 
 The run times of each task are printed by ``make formal`` (the ``DONE`` line
 of each run). On the shared 8-core machine the whole target has taken 6 to
