@@ -166,8 +166,8 @@ The table holds 123 rows, and 9 more are retired as not building.
 ==========  =====  ============================================================
 Verdict     Count  Rows
 ==========  =====  ============================================================
-killed      110    all others
-equivalent  12     41, 59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
+killed      111    all others
+equivalent  11     59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
 waived      1      80
 ==========  =====  ============================================================
 
@@ -196,20 +196,13 @@ a receiver sees it (valid, and offset and data while valid is high). Every
 register of the block drives an output, so these equalities are the whole
 induction invariant.
 
-Row 41 survives the top-level suite. The fault drops a write request of
-``tdy_msg`` when the write path is not ready in the cycle the request is
-raised, and ``formal/msi`` proves that in a port the write path is ready in
-every cycle the request is valid. ``dv/mutants/m41.eqy`` then proves the
-faulty ``tdy_msg`` equivalent to the original with its write ready forced high
-in every cycle its write valid is high (``tdy_eq_msg_ready.sv``), and free in
-the others. The row uses eqy rather than an sby harness, because much of the
-state of ``tdy_msg`` (queue contents, PME and interrupt state) reaches no
-output for many cycles, so equal outputs do not close an induction, and eqy
-matches the state of the two copies by name. The proof fails with ready left
-free. It passed in 23 seconds (``python3 scripts/mutants.py run --ids 41``).
-Like every equivalent row, row 41 runs its proof in place of its unit
-test, which kills it because the ``msg`` testbench holds ready low under a
-valid request.
+Row 41 is killed by the ``msg`` unit test, whose testbench holds ready low
+under a valid request, but it survives the top-level suite. The fault drops a
+write request of ``tdy_msg`` when the write path is not ready in the cycle
+the request is raised, and ``formal/msi`` proves that in a port the write
+path is ready in every cycle the request is valid, so the fault cannot show at
+the ports. The row keeps its unit test as its verdict, because the fault is
+not equivalent in ``tdy_msg`` alone.
 
 Every row was run for this state by ``make mutants`` in one dry run of the CI
 on six cores.

@@ -168,7 +168,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80). Since then row 41 is proved equivalent with eqy under the proved write-ready premise, so 110 killed and 12 equivalent | `make mutants` (the CI step); row 41 by `python3 scripts/mutants.py run --ids 41` |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80). | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,286 endpoints failing; 2,428,235 cells, 374,995 flops, 473,028 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 20 minutes from split to report with 2 unit jobs, 37 of 113 units from the cache | `make synth SYNTH_JOBS=2` |
@@ -235,7 +235,7 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
-- Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) survives the whole top-level suite, `msi_4k_aw_held` included, because it is equivalent in the port. The fault drops a request only when the write path is not ready in the cycle it is raised. `formal/msi` proves without a depth bound that `tdy_msg` raises an interrupt write only while none is held (`msi/msg`) and that `tdy_inb_wr` is ready whenever none is held, under the AXI handshake rules and with every host input free (`msi/wr`). `dv/mutants/m41.eqy` proves the faulty `tdy_msg` equivalent under that premise, so the row is an equivalent row and no longer runs the `msg` unit test that kills it. The proof covers `tdy_inb_wr` as the port sees it. The rule that a B comes only after its write's AW and last W beat is assumed of `tdy_axi_mst` and the interconnect, not proved. `a_msi_taken_at_once` of `tdy_port` still checks the premise in every top-level run.
+- Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) is killed by its unit test but survives the whole top-level suite, `msi_4k_aw_held` included, because it cannot show at the ports. The fault drops a request only when the write path is not ready in the cycle it is raised. `formal/msi` proves without a depth bound that `tdy_msg` raises an interrupt write only while none is held (`msi/msg`) and that `tdy_inb_wr` is ready whenever none is held, under the AXI handshake rules and with every host input free (`msi/wr`). The row stays killed by the `msg` unit test in the table, because the fault is not equivalent in `tdy_msg` alone. The proof covers `tdy_inb_wr` as the port sees it. The rule that a B comes only after its write's AW and last W beat is assumed of `tdy_axi_mst` and the interconnect, not proved. `a_msi_taken_at_once` of `tdy_port` still checks the premise in every top-level run.
 - The inbound reference model classifies memory requests only and takes every message for malformed, so a top-level test that sends messages and checks error registers must set its own expectations (`rx_unsupported` does).
 - A TLP whose STP length is two DWs longer than the DWs received, with its end on a full beat, is checked against the ECRC digest left from the TLP before it, so it is logged as an ECRC error or as malformed depending on that TLP (mutant row 101 is proved equivalent only for beat streams whose length agrees).
 - Outbound reads are split at the smaller of MRRS and 512 bytes, and the read tracker has 240 read entries (16 indexes are non-posted write slots) instead of 256.
