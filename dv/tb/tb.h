@@ -614,7 +614,7 @@ class DmaModel {
   bool idle(int port) const;
   void check_end();
   void check_memory();         // host memory against the expected image
-  void check_errors(int port); // UNC_STATUS and the first header logged
+  void check_errors(int port); // UNC_STATUS, FIRST_ERR and the header log
   void expect_error(int port, uint32_t bit, const Bytes &tlp);  // for a TLP the model does not classify
   uint64_t expect_host(uint64_t pcie_addr, int port = 0) const;  // translated address, or ~0
   bool writes_retired(int port, uint64_t before_seq, int requester_id = -1) const;
@@ -628,6 +628,7 @@ class DmaModel {
   bool lenient[NUM_PORTS] = {};
   uint32_t unc_expected[NUM_PORTS] = {};
   Bytes first_header[NUM_PORTS];
+  uint32_t first_error[NUM_PORTS] = {};  // FIRST_ERR PTR that goes with first_header
   uint64_t bursts_checked = 0, completions_checked = 0, tlps_seen = 0;
   uint64_t completion_wire_bytes[NUM_PORTS] = {};  // token, header, data and LCRC of every completion received
   std::map<uint64_t, uint8_t> image;  // expected host memory, by AXI address
@@ -785,7 +786,7 @@ void regs_set_tx_stall(Sim &sim, int port, uint32_t microseconds);
 uint32_t regs_unc_status(Sim &sim, int port);
 uint32_t regs_cor_status(Sim &sim, int port);
 void regs_clear_status(Sim &sim, int port);
-void regs_check_header_log(Sim &sim, int port, const Bytes &header);  // HDR_LOG0 to 3 of the first error
+void regs_check_first_error(Sim &sim, int port, uint32_t pointer, const Bytes &header);  // FIRST_ERR and HDR_LOG0 to 3
 void regs_check_error_bit(Sim &sim, int port, uint32_t bit, const std::string &name);  // mask and severity writable
 uint32_t regs_id(Sim &sim);
 uint32_t regs_link_status(Sim &sim, int port);

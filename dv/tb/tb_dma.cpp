@@ -119,8 +119,15 @@ Route DmaModel::route_of(int port, const Tlp &t, uint32_t *error) const {
   return kind == K_MWR ? Route::HOST_WRITE : Route::HOST_READ;
 }
 
+// The tests leave every error unmasked and clear the whole status at once,
+// so the log is free exactly while the expected status is zero. Of several
+// bits in one event the pointer names the lowest.
 void DmaModel::log_error(int port, uint32_t bit, const Bytes &header) {
-  if (!unc_expected[port]) first_header[port] = header;
+  if (!bit) return;
+  if (!unc_expected[port]) {
+    first_header[port] = header;
+    first_error[port] = uint32_t(__builtin_ctz(bit));
+  }
   unc_expected[port] |= bit;
 }
 
@@ -545,7 +552,7 @@ void DmaModel::check_errors(int port) {
   uint32_t unc = regs_unc_status(sim_, port);
   sim_.check(unc == unc_expected[port], strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, unc_expected[port]));
   if (unc_expected[port] && !first_header[port].empty() && unc == unc_expected[port])
-    regs_check_header_log(sim_, port, first_header[port]);
+    regs_check_first_error(sim_, port, first_error[port], first_header[port]);
 }
 
 // REGISTERS AND SETUP

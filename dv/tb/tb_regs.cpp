@@ -65,7 +65,9 @@ void regs_clear_status(Sim &sim, int port) {
 // A 3 DW header (Fmt 000b or 010b) leaves HDR_LOG3 at zero. The check stage
 // takes a TLP prefix as header DW 0, and the register specification gives no
 // header size behind a prefix, so HDR_LOG3 is not compared there.
-void regs_check_header_log(Sim &sim, int port, const Bytes &header) {
+void regs_check_first_error(Sim &sim, int port, uint32_t pointer, const Bytes &header) {
+  uint32_t first = sim.apb->read(port_reg(port, TDY_RC_PORT_FIRST_ERR)) & TDY_RC_PORT_FIRST_ERR_PTR_MASK;
+  sim.check(first == pointer, strf("port %d: FIRST_ERR %u, expected %u", port, first, pointer));
   if (header.empty()) {
     sim.check(false, strf("port %d: no header to compare the header log with", port));
     return;

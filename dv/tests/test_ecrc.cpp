@@ -149,6 +149,14 @@ static void ecrc_rx(Sim &sim) {
   sim.apb->write(uint16_t(TDY_RC_PORT_REG(3, TDY_RC_PORT_ECRC_CTL)), GEN_EN);
   ep3.ecrc_expect = checked ? 1 : 0;
   ep3.regions = {{0x3000, 0x4000, Behaviour::POISON, 0}};
+  Bytes poisoned_cpl_header;
+  auto inbound3 = ep3.on_sent;
+  ep3.on_sent = [&](int port, const Bytes &tlp) {
+    Tlp t = Tlp::unpack(tlp, false);
+    if ((t.kind() == K_CPL || t.kind() == K_CPLD) && t.ep && poisoned_cpl_header.empty())
+      poisoned_cpl_header.assign(tlp.begin(), tlp.begin() + 12);
+    if (inbound3) inbound3(port, tlp);
+  };
   axi_read(sim, 6, port_mem_base(3) + 0x3000, 1, 6);
   wait_idle(sim, 20000);
   for (int i = 0; i < 24; i++) {
@@ -166,8 +174,11 @@ static void ecrc_rx(Sim &sim) {
   sim.dma->unc_expected[3] = TDY_RC_UNC_POISONED;
   for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
 
-  // header of the first bad completion, HDR_LOG3 zero
-  if (checked) regs_check_header_log(sim, 2, bad_cpl_header);
+  // pointer and header of the first bad and the first poisoned completion,
+  // HDR_LOG3 zero
+  if (checked) regs_check_first_error(sim, 2, TDY_RC_UNC_ECRC_SHIFT, bad_cpl_header);
+  regs_check_first_error(sim, 3, TDY_RC_UNC_POISONED_SHIFT, poisoned_cpl_header);
+  ep3.on_sent = inbound3;
   sim.check(sim.dma->unc_expected[0] == (unc2 | TDY_RC_UNC_POISONED) &&
                 sim.dma->unc_expected[1] == (unc2 | TDY_RC_UNC_MALFORMED),
             "reference model: expected error bits");

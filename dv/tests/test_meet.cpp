@@ -376,13 +376,13 @@ static RegisterTest reg_meet_release("meet_release", meet_release);
 
 // PEER BENCH WITHOUT A SWITCH
 
-// UNC_STATUS and the header log, against the inbound model
+// UNC_STATUS, FIRST_ERR and the header log, against the inbound model
 static void check_unc(Sim &sim, int port) {
   uint32_t unc = regs_unc_status(sim, port);
   uint32_t want = sim.dma->unc_expected[port];
   const Bytes &header = sim.dma->first_header[port];
   sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
-  if (unc == want && want && !header.empty()) regs_check_header_log(sim, port, header);
+  if (unc == want && want && !header.empty()) regs_check_first_error(sim, port, sim.dma->first_error[port], header);
 }
 
 static std::unique_ptr<PeerModel> peer_setup(Sim &sim) {

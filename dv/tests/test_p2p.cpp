@@ -189,8 +189,9 @@ void P2pBench::settle() {
   peer->wait_idle(SETTLE);
 }
 
-// UNC_STATUS and the header log against the inbound model, then cleared for
-// the next step. UNC_UR is left out where a request met a target going down.
+// UNC_STATUS, FIRST_ERR and the header log against the inbound model, then
+// cleared for the next step. UNC_UR is left out where a request met a target
+// going down, and the first error is then not compared.
 void P2pBench::check_errors(int port, bool ur_optional) {
   uint32_t unc = regs_unc_status(sim, port);
   peer->check_unrouted_ur(port, unc, ur_optional);
@@ -201,7 +202,7 @@ void P2pBench::check_errors(int port, bool ur_optional) {
               strf("port %d: UNC_STATUS %08x, expected %08x with UR optional", port, unc, want));
   } else {
     sim.check(unc == want, strf("port %d: UNC_STATUS %08x, expected %08x", port, unc, want));
-    if (unc == want && want && !header.empty()) regs_check_header_log(sim, port, header);
+    if (unc == want && want && !header.empty()) regs_check_first_error(sim, port, sim.dma->first_error[port], header);
   }
   regs_clear_status(sim, port);
   sim.dma->unc_expected[port] = 0;
