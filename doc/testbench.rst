@@ -323,11 +323,18 @@ for B. At the end every predicted burst and completion must have been seen,
 host memory must equal the image byte by byte, and no other byte may have
 changed.
 
-The header log of the first error is compared as HDR_LOG0 to 3 against the
-header DWs of its TLP, with HDR_LOG3 zero for a 3 DW header
-(``regs_check_header_log`` in ``dv/tb/tb_regs.cpp``). The inbound model, the
-peer tests, ``meet_peer_cpu``, ``meet_peer_ack`` and ``ecrc_rx`` all use it.
-Behind a TLP prefix only HDR_LOG0 to 2 are compared, because the register
+The first error is compared in FIRST_ERR and HDR_LOG0 to 3
+(``regs_check_first_error`` in ``dv/tb/tb_regs.cpp``). The pointer must name
+the bit of the first error that the model logged (the lowest bit if an event
+has several), and the header log must hold the header DWs of its TLP, with
+HDR_LOG3 zero for a 3 DW header. The model takes as first error the one
+logged while its expected UNC_STATUS is zero. This matches the register rule
+because these tests leave every error unmasked and clear the whole status at
+once. The inbound model, the peer tests, ``meet_peer_cpu``, ``meet_peer_ack``
+and ``ecrc_rx`` all use it whenever UNC_STATUS equals the expected value and
+the model holds a header. Where a peer test accepts UR as optional
+(``p2p_r8``, ``p2p_source_dpc``) the first error is not compared. Behind a
+TLP prefix only HDR_LOG0 to 2 are compared, because the register
 specification gives no header size there.
 
 Containment model
@@ -956,10 +963,12 @@ tick every 4 cycles instead of every 320, and the table says where.
        has GEN_EN set, sends every TLP with a good digest under inbound and
        CPU traffic and answers one CPU read with a poisoned completion
      - full build: UNC_ECRC for a bad digest and no other bit for that TLP,
-       with the header of the first bad TLP, bad writes never in memory, bad
-       reads answered with UR, SLVERR for a CPU read whose completion is bad;
+       with FIRST_ERR and the header of the first bad TLP, bad writes never
+       in memory, bad reads answered with UR, SLVERR for a CPU read whose
+       completion is bad;
        reduced build: every digest ignored; both builds: UNC_POISONED for the
-       poisoned TLPs with good digests, UNC_MALFORMED for the longer writes,
+       poisoned TLPs with good digests, with FIRST_ERR and the header of the
+       poisoned completion in port 3, UNC_MALFORMED for the longer writes,
        host memory byte by byte, the ECRC bit of UNC_MASK and UNC_SEVERITY
        read-write
      - ECRC check
@@ -1661,6 +1670,29 @@ does the trace check of every packet trace of the default-flag runs. To see
 that the comparisons run, one byte of the expected header was changed in a
 scratch build of ``p2p_cpl``, which then failed with seed 1 on both builds at
 all five of its header log comparisons.
+
+The shared error checks now compare FIRST_ERR wherever they compare the
+header log, and ``ecrc_rx`` also compares the pointer and header of the
+poisoned completion in port 3. Every top-level test was run with seed 1 on
+both builds (``make tb-test``), once built at ``TB_OPT=-O1`` without coverage
+and once with the default flags, and every test passes except the known
+failure ``imm_behind_held``. To see that the comparison runs, a scratch build
+recorded the neighbouring bit (bit number XOR 1) as the model's pointer and
+as the expected pointer of port 2 in ``ecrc_rx``. With seed 1 it failed 14
+tests on the full build and 23 on the reduced build, each at its FIRST_ERR
+comparisons only:
+
+* both builds: ``dma_split``, ``dma_malformed``, ``dma_ur_ca``,
+  ``dma_random``, ``ecrc_rx``, ``ecrc_replay``, ``p2p_acs``, ``p2p_cpl``,
+  ``p2p_ecrc``, ``dma_rd_tag10``, ``dma_random_tag10``, ``rx_unsupported``,
+  ``dma_prefix_td`` and ``msi_4k_aw_held``;
+* reduced build only: ``p2p_wr``, ``p2p_wr64``, ``p2p_rd``, ``p2p_mix``,
+  ``p2p_tput``, ``p2p_s1``, ``p2p_source_dpc``, ``meet_peer_cpu`` and
+  ``meet_peer_ack``, whose peer requests are refused with UR there. In the
+  full build these tests reach no FIRST_ERR comparison.
+
+A second scratch build with the wrong bit for port 3 of ``ecrc_rx`` failed
+that test on both builds at that comparison alone.
 
 The seven tests from ``dma_rd_epoch`` on were run with seeds 1 to 3 on both
 builds as ``Vtb +test=NAME +seed=N +verilator+rand+reset+2

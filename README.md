@@ -269,7 +269,7 @@ Weaknesses:
 - At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
 - The register specification gives no header size for a TLP that starts with a prefix, so `dma_malformed` compares HDR_LOG0 to 2 of such a TLP only. The block logs four DWs there, the fourth being header DW 2 of the TLP behind the prefix.
-- The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_header_log`) compare UNC_STATUS and HDR_LOG0 to 3 but not FIRST_ERR. Among the top-level tests only `p2p_cpl`, `meet_peer_ack`, `acknak_outside_window` and `hp_surprise` (reduced build) compare the pointer, while the `ctl` unit test checks it in `tdy_err`.
+- The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_first_error`) compare FIRST_ERR and HDR_LOG0 to 3 only while UNC_STATUS equals the expected value and the inbound model holds the first error's header, so neither is compared where a peer test accepts UR as optional (`p2p_r8`, `p2p_source_dpc`). The model takes the first error logged while its expected status is zero, which follows the register rule only because these tests leave every error unmasked and clear the whole status at once.
 - The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The second port's layout units differ from the first only in `PORT`, which sets constants and the port's own index, so only port 0 is in the layout list.
