@@ -74,6 +74,7 @@ tdy_rxq_room.sv
 tdy_rxq.sv
 tdy_tag.sv
 tdy_tag_fwd.sv
+tdy_tag_lines.sv
 tdy_tag_req.sv
 tdy_tag_scan.sv
 tdy_tag_upd.sv

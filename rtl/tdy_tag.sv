@@ -59,16 +59,15 @@ module tdy_tag
 
   localparam int unsigned ENTRY_W = TAG_ENTRY_W;
   localparam int unsigned GEN_W = TAG_GEN_W;
-  localparam int unsigned LINES = 64;  // completion buffer
   localparam int unsigned LINE_IDX_W = 6;
   localparam int unsigned LINE_CNT_W = 7;
-  localparam int unsigned TAIL_STEP_MAX = 4;  // freed lines reclaimed per cycle
   localparam int unsigned SHORT_TAG_ENTRIES = 32;
 
   // REQUEST INPUT
   logic                   head_valid_r;
   tdy_np_req_t            head_r;
   logic                   head_held_nxt;
+  logic        [     6:0] next_lines;
   logic                   req_read;
   logic                   req_mem;
   logic        [BCNT_W:0] req_bytes;
@@ -86,6 +85,7 @@ module tdy_tag
       .o_head_valid    (head_valid_r),
       .o_head          (head_r),
       .o_held_nxt      (head_held_nxt),
+      .o_next_lines    (next_lines),
       .o_req_read      (req_read),
       .o_req_mem       (req_mem),
       .o_req_bytes     (req_bytes),
@@ -193,56 +193,23 @@ module tdy_tag
   end
 
   // COMPLETION-BUFFER LINES
-  logic [     LINES-1:0] busy_r;
-  logic [LINE_IDX_W-1:0] line_head_r;
-  logic [LINE_IDX_W-1:0] line_tail_r;
-  logic [LINE_CNT_W-1:0] span_r;  // lines from tail to head
-  logic [     LINES-1:0] alloc_mask;
-  logic [     LINES-1:0] free_mask;
-  logic [LINE_CNT_W-1:0] tail_step;
   logic                  lines_ok;
+  logic [LINE_IDX_W-1:0] line_base;
 
-  function automatic logic [LINES-1:0] range_mask(input logic [LINE_IDX_W-1:0] base,
-                                                  input logic [LINE_CNT_W-1:0] count);
-    logic [LINES-1:0] ones;
-    ones = (count >= LINE_CNT_W'(LINES)) ? '1 : ((LINES'(1) << count) - LINES'(1));
-    return (ones << base) | (ones >> (LINES - 32'(base)));
-  endfunction
-
-  assign alloc_mask = range_mask(line_head_r, head_r.lines);
-  assign free_mask  = range_mask(i_line_free_base, LINE_CNT_W'(i_line_free_count));
-  assign lines_ok   = ({1'b0, span_r} + {1'b0, head_r.lines}) <= (LINE_CNT_W + 1)'(LINES);
-
-  always_comb begin
-    logic stop;
-    stop = 1'b0;
-    tail_step = '0;
-    for (int k = 0; k < TAIL_STEP_MAX; k++) begin
-      logic [LINE_IDX_W-1:0] line;
-      line = line_tail_r + LINE_IDX_W'(k);
-      if (!stop && (span_r > LINE_CNT_W'(k)) && !busy_r[line]) begin
-        tail_step = LINE_CNT_W'(k + 1);
-      end else begin
-        stop = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      line_head_r <= '0;
-      line_tail_r <= '0;
-      span_r <= '0;
-    end else begin
-      busy_r <= (busy_r & ~(i_line_free_valid ? free_mask : '0)) | (alloc ? alloc_mask : '0);
-      if (alloc) begin
-        line_head_r <= line_head_r + LINE_IDX_W'(head_r.lines);
-      end
-      line_tail_r <= line_tail_r + LINE_IDX_W'(tail_step);
-      span_r <= span_r + (alloc ? head_r.lines : '0) - tail_step;
-    end
-  end
+  tdy_tag_lines u_lines (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_head_valid(head_valid_r),
+      .i_head_lines(head_r.lines),
+      .i_next_lines(next_lines),
+      .i_take      (alloc || refuse),
+      .i_alloc     (alloc),
+      .o_lines_ok  (lines_ok),
+      .o_line_base (line_base),
+      .i_free_valid(i_line_free_valid),
+      .i_free_base (i_line_free_base),
+      .i_free_count(i_line_free_count)
+  );
 
   // FLUSH WALK
   // A flush request gets one walk, and further walks only while some entry
@@ -490,7 +457,7 @@ module tdy_tag
     end
     if (alloc) begin
       track_r[free_idx_r] <= head_r.track;
-      base_r[free_idx_r] <= line_head_r;
+      base_r[free_idx_r] <= line_base;
       lines_r[free_idx_r] <= head_r.lines;
       vid_read_r[free_idx_r] <= head_r.vid_read;
       single_r[free_idx_r] <= !(req_mem && req_read);
@@ -537,7 +504,7 @@ module tdy_tag
       o_alloc_bytes <= req_bytes;
       o_alloc_lower_addr <= req_lower_addr;
       o_alloc_lane <= head_r.lane;
-      o_alloc_line_base <= line_head_r;
+      o_alloc_line_base <= line_base;
       o_alloc_read <= req_read;
       o_alloc_cfg <= head_r.is_cfg;
     end
@@ -561,17 +528,11 @@ module tdy_tag
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [LINES-1:0] busy_in_span;
   logic [NUM_ENTRIES-1:0] open_vec;
   logic [NUM_ENTRIES-1:0] free_all;
   logic [NUM_ENTRIES-1:0] pend_vec;
 
   always_comb begin
-    for (int l = 0; l < LINES; l++) begin
-      logic [LINE_IDX_W-1:0] distance;
-      distance = LINE_IDX_W'(l) - line_tail_r;
-      busy_in_span[l] = {1'b0, distance} < span_r;
-    end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       open_vec[e] = (state_r[e] == ST_PEND) || (state_r[e] == ST_CRS_WAIT);
       free_all[e] = state_r[e] == ST_FREE;
@@ -583,19 +544,6 @@ module tdy_tag
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc |-> state_r[free_idx_r] == ST_FREE);
-
-  a_alloc_free_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> (busy_r & alloc_mask) == '0);
-
-  a_free_busy_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_line_free_valid |-> (busy_r & free_mask) == free_mask);
-
-  a_busy_inside_span :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & ~busy_in_span) == '0);
-
-  a_span_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) span_r <= LINE_CNT_W'(LINES));
 
   // Exactly one answer: only an open entry can be answered, and it closes
   a_answer_open :

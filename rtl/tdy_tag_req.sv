@@ -9,10 +9,11 @@ module tdy_tag_req
     input  tdy_np_req_t i_np,
     output logic        o_np_ready,
 
-    input  logic        i_take,        // the head leaves this cycle
-    output logic        o_head_valid,
-    output tdy_np_req_t o_head,
-    output logic        o_held_nxt,    // a request is held in the next cycle
+    input  logic              i_take,        // the head leaves this cycle
+    output logic              o_head_valid,
+    output tdy_np_req_t       o_head,
+    output logic              o_held_nxt,    // a request is held in the next cycle
+    output logic        [6:0] o_next_lines,  // lines of the request behind the head
 
     output logic            o_req_read,       // completions carry data
     output logic            o_req_mem,
@@ -79,6 +80,7 @@ module tdy_tag_req
   assign o_head_valid = head_valid_r;
   assign o_head = head_r;
   assign o_held_nxt = head_valid_nxt || skid_valid_nxt;
+  assign o_next_lines = skid_valid_r ? skid_r.lines : i_np.lines;
 
   // REQUEST DECODE
   tdy_tlp_hdr_t            req_hdr;

@@ -8,7 +8,7 @@ BUILD=${BUILD_DIR:-/tmp/build_cpl/tag_cpl}
 # JOBS empty: make's job server sets the compile parallelism
 JOBS=${JOBS-8}
 SOURCES="rtl/tdy_pkg.sv rtl/tdy_tag_pkg.sv rtl/tdy_ram_1r1w.sv rtl/tdy_tag_req.sv rtl/tdy_tag_scan.sv \
-  rtl/tdy_tag_upd.sv rtl/tdy_tag_fwd.sv rtl/tdy_tag.sv rtl/tdy_cpl.sv \
+  rtl/tdy_tag_upd.sv rtl/tdy_tag_fwd.sv rtl/tdy_tag_lines.sv rtl/tdy_tag.sv rtl/tdy_cpl.sv \
   dv/unit/tb_watchdog.sv dv/unit/tag_cpl/tb_tag_cpl.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do

@@ -6,7 +6,10 @@ module tb_tag_cpl;
   localparam logic [15:0] REQUESTER_ID = 16'h0010;
   localparam int CTO_LONG_US = 4000;
   localparam int CRS_INTERVAL_US = 3;
-  localparam int CRS_LIMIT_US = 40;
+  // A scan event that meets a completion event comes back one scan round
+  // (8 us here) later, so the limit leaves a P_CRS_OK request room for
+  // several lost rounds on top of its two retries.
+  localparam int CRS_LIMIT_US = 80;
   localparam int FOREVER_CYCLE = 32'h7fff_ffff;
 
   // PLANS OF THE COMPLETER
@@ -62,6 +65,8 @@ module tb_tag_cpl;
     bit flush_ok;  // the flush status is also a correct answer
     bit duplicate;  // repeat the completion that ends the request, back to back
     bit refused;  // answered by a flush before it got a tag
+    bit allocated;  // given a tag and its lines
+    int line_base;
     tdy_tlp_hdr_t last_hdr;
   endclass
 
@@ -216,6 +221,7 @@ module tb_tag_cpl;
   Req reqs[int];  // open requests by track
   Req pending_q[$];  // accepted, not yet seen on o_txn
   Req active_q[$];  // seen on o_txn, completer works on them
+  Req alloc_q[$];  // accepted, neither allocated nor refused
   int free_tracks[$];
   int entry_quarantine_start[TAG_ENTRIES];
   bit entry_quarantined[TAG_ENTRIES];
@@ -246,6 +252,8 @@ module tb_tag_cpl;
     int count;
   } free_item_t;
   free_item_t free_pool[$];
+  free_item_t free_sampled[$];  // frees the DUT took at the last clock edge
+  bit line_busy[64];  // reserved and not yet freed
   tdy_np_rsp_t rsp_q[$];
   bit responder_busy = 1'b0;
   int epoch = 0;  // counts resets, so that running tasks can give up
@@ -319,6 +327,39 @@ module tb_tag_cpl;
             r.ready_cycle = cycle + $urandom_range(60, 4);
             active_q.push_back(r);
           end
+        end
+      end
+
+      // Reservations against the model of busy lines. A free the DUT took at
+      // the last edge counts only after the allocation made at that edge.
+      if (alloc_valid) begin
+        check(alloc_q.size() != 0, "allocation without a waiting request");
+        if (alloc_q.size() != 0) begin
+          Req r;
+          r = alloc_q.pop_front();
+          r.allocated = 1'b1;
+          r.line_base = int'(alloc_line_base);
+          for (int l = 0; l < r.lines; l++) begin
+            int line;
+            line = (r.line_base + l) % 64;
+            check(!line_busy[line], $sformatf("track %0d reserves free line %0d", r.track, line));
+            line_busy[line] = 1'b1;
+          end
+        end
+      end
+      foreach (free_sampled[i]) begin
+        for (int l = 0; l < free_sampled[i].count; l++) begin
+          line_busy[(free_sampled[i].base+l)%64] = 1'b0;
+        end
+      end
+      free_sampled.delete();
+
+      if (rsp_valid && reqs.exists(int'(rsp.track)) && !reqs[int'(rsp.track)].allocated) begin
+        check(alloc_q.size() != 0 && alloc_q[0] == reqs[int'(rsp.track)],
+              $sformatf("track %0d refused in request order", rsp.track));
+        check(rsp.lines == '0, $sformatf("refused track %0d holds no lines", rsp.track));
+        if (alloc_q.size() != 0 && alloc_q[0] == reqs[int'(rsp.track)]) begin
+          void'(alloc_q.pop_front());
         end
       end
 
@@ -467,6 +508,7 @@ module tb_tag_cpl;
     end
     r.accept_cycle = cycle - 1;
     pending_q.push_back(r);
+    alloc_q.push_back(r);
     np_valid = 1'b0;
   endtask
 
@@ -748,6 +790,8 @@ module tb_tag_cpl;
     end
     check(32'(a.lines) == r.lines || (r.refused && r.flush_ok && a.status == flush_status),
           $sformatf("track %0d lines", r.track));
+    check(!r.allocated || a.lines == '0 || int'(a.line_base) == r.line_base, $sformatf(
+          "track %0d answer at line %0d, reserved at %0d", r.track, a.line_base, r.line_base));
     r.answered = 1'b1;
     entry_open[r.tag[5:0]] = 1'b0;
     if (quarantines(r, a.status)) begin
@@ -850,6 +894,18 @@ module tb_tag_cpl;
 
   always @(posedge clk) txn_ready <= rst_n && ($urandom_range(99, 0) < txn_ready_pct);
 
+  always @(posedge clk) begin
+    if (rst_n && line_free_valid) begin
+      free_item_t item;
+      item.base  = int'(line_free_base);
+      item.count = int'(line_free_count);
+      for (int l = 0; l < item.count; l++) begin
+        check(line_busy[(item.base+l)%64], "testbench frees only reserved lines");
+      end
+      free_sampled.push_back(item);
+    end
+  end
+
   // PHASE CONTROL
   function automatic int open_count();
     int n;
@@ -868,14 +924,15 @@ module tb_tag_cpl;
     repeat (20) @(negedge clk);
     check(open_count() == 0, $sformatf("%s: every request answered (%0d open)", name, open_count()
           ));
-    check(u_tag.span_r == '0, $sformatf(
-          "%s: all buffer lines returned (span %0d busy %h tail %0d head %0d)",
-          name,
-          u_tag.span_r,
-          u_tag.busy_r,
-          u_tag.line_tail_r,
-          u_tag.line_head_r
-          ));
+    check(alloc_q.size() == 0, $sformatf("%s: every request allocated or refused", name));
+    begin
+      int held_lines;
+      held_lines = 0;
+      foreach (line_busy[l]) if (line_busy[l]) held_lines++;
+      check(held_lines == 0, $sformatf("%s: every reserved line freed (%0d held)", name, held_lines));
+    end
+    check(u_tag.u_lines.busy_r == '0, $sformatf(
+          "%s: no line left busy in the DUT (%h)", name, u_tag.u_lines.busy_r));
   endtask
 
   task automatic check_errors(input string name);
@@ -1008,6 +1065,32 @@ module tb_tag_cpl;
     release_held();
     check(cbuf_writes == writes_before, "late splits write no buffer line");
     drain("late after poison", 20000);
+  endtask
+
+  // Reads that keep their lines while more reads than the buffer holds pass
+  // them. Completions of the held reads are sent only at the end.
+  task automatic lines_behind_held();
+    Req kept[$];
+    int start;
+    set_mode(10);
+    for (int i = 0; i < 3; i++) begin
+      Req x;
+      x = new_mem_read(P_GOOD, 200, 448);
+      x.hold = 1'b1;
+      issue(x);
+      kept.push_back(x);
+    end
+    for (int i = 0; i < 200; i++) issue(new_mem_read(P_GOOD, 1, 448));
+    start = cycle;
+    while (open_count() > kept.size() && cycle - start <= 20000) @(negedge clk);
+    check(open_count() == kept.size(), $sformatf(
+          "reads behind held lines: %0d open, %0d held", open_count(), kept.size()));
+    foreach (kept[i]) begin
+      check(!kept[i].answered, "held read still open");
+      kept[i].hold = 1'b0;
+      kept[i].ready_cycle = cycle;
+    end
+    drain("lines behind held reads", 20000);
   endtask
 
   function automatic Req with_duplicate(input Req r, input int rep);
@@ -1195,6 +1278,9 @@ module tb_tag_cpl;
         epoch++;
         reqs.delete();
         pending_q.delete();
+        alloc_q.delete();
+        free_sampled.delete();
+        foreach (line_busy[l]) line_busy[l] = 1'b0;
         active_q.delete();
         rsp_q.delete();
         free_pool.delete();
@@ -1296,6 +1382,9 @@ module tb_tag_cpl;
     check_errors("late after poison 8-bit");
     late_after_poison(10);
     check_errors("late after poison 10-bit");
+
+    lines_behind_held();
+    check_errors("lines behind held reads");
 
     set_mode(10);
     flush_during_traffic();
