@@ -90,7 +90,7 @@ writes from waiting for a tag outside their wait limit. The request at the
 head is allocated when all of the following hold:
 
 - a free entry exists in the current tag mode;
-- ``lines`` more completion-buffer lines are free;
+- a range of ``lines`` free completion-buffer lines has been picked for it;
 - the outgoing register towards ``tdy_ord_tx`` is empty or being emptied,
   and no CRS retry uses it in that cycle;
 - no flush is running and ``i_flush`` is low.
@@ -98,8 +98,9 @@ head is allocated when all of the following hold:
 The free entry with the lowest index is taken. The tag is written into the
 header, the entry records the tracker number, the line range, the timer start
 and what ``tdy_cpl`` must expect, and the TLP appears on ``o_txn`` two cycles
-after its handshake on ``i_np``. A request waits at the head while the table or
-the buffer is full and never overtakes an earlier one.
+after its handshake on ``i_np``. A request waits at the head while the table is
+full or the buffer has no free range of its size, and never overtakes an
+earlier one.
 
 ``tdy_axi_out`` must fill the request as follows:
 
@@ -112,14 +113,34 @@ the buffer is full and never overtakes an earlier one.
 Completion-buffer lines
 -----------------------
 
-The buffer has 64 lines of 64 bytes. Line ranges are allocated contiguously
-from a head pointer and may wrap from line 63 to line 0. Each line has a busy
-bit that is set at allocation and cleared when ``tdy_axi_out`` frees it with
-``i_line_free_valid``, ``i_line_free_base`` and ``i_line_free_count`` (up to 15
-lines per cycle, wrapping). Frees may come in any order. A tail pointer
-advances over up to four lines per cycle whose busy bits are clear, and the
-free space is the distance from the head back round to the tail. A request of
-64 lines therefore needs the whole buffer to drain.
+The buffer has 64 lines of 64 bytes. A read gets ``lines`` consecutive lines
+(modulo 64, so a range may wrap from line 63 to line 0), and its data is placed
+from ``line_base`` on. Each line has a busy bit that is set at allocation and
+cleared when ``tdy_axi_out`` frees it with ``i_line_free_valid``,
+``i_line_free_base`` and ``i_line_free_count`` (up to 15 lines per cycle,
+wrapping). Frees may come in any order, and a freed line can be allocated
+again two cycles later wherever it lies.
+
+The allocator (``tdy_tag_lines``) searches the busy bits for the first free
+range of the head request's size at or after a start pointer, which moves to
+the line after each range taken. A range is found whenever one exists
+anywhere in the buffer, so lines held by one request (for example a read of an
+ID whose earlier reads wait at another port) stop no other request while
+enough free lines lie elsewhere. A request still needs its lines in one piece,
+so a request of 64 lines waits for the whole buffer to drain.
+
+The search result is registered and is ready for the head in the cycle the head
+arrives, so one request can be allocated every cycle. Two searches run in each
+cycle:
+
+- for a head that stays, over the busy bits, for any size from 0 to 64;
+- for the request behind it (the skid register, or ``i_np`` when the skid is
+  empty), over the busy bits with the head's own range added, for every size
+  from 0 to 8 at once, so that the late size on ``i_np`` only selects a
+  result.
+
+A request of more than 8 lines that comes directly behind the head therefore
+waits one cycle longer. ``tdy_axi_out`` never sends more than 8 lines.
 
 ``tdy_axi_out`` must free every reserved line exactly once, whatever the
 answer's status, and only after the answer has arrived. Freeing a line that is
@@ -425,8 +446,11 @@ Structure
    * - Module
      - Contents
    * - ``tdy_tag``
-     - entry table, free-entry pick, generations, completion-buffer lines,
-       flush walk, allocation, entry update and answers
+     - entry table, free-entry pick, generations, flush walk, allocation,
+       entry update and answers
+   * - ``tdy_tag_lines``
+     - busy bits of the completion-buffer lines and the registered range
+       search
    * - ``tdy_tag_req``
      - head and skid registers on ``i_np``, Byte Count and Lower Address of
        the head request
@@ -468,12 +492,18 @@ order:
   which exercises the forwarding of request progress in ``tdy_cpl``;
 - every request type repeated once more right behind the completion that ended
   it, which must be unexpected;
+- three reads held without completions while 200 reads of up to 8 lines
+  pass them, which must all be answered before the held ones;
 - a reset of both units in mid-traffic, with a request and a stray completion
   presented in the first cycle after reset.
 
 The testbench keeps its own record of open and quarantined entries and fails
 if an entry is handed out while open, or while quarantined for less than
-``L - 1`` tick periods. Error events, fence pulses and buffer writes of dropped
+``L - 1`` tick periods. It also keeps its own busy bit per buffer line, set
+from ``o_alloc_line_base`` and the request's own line count and cleared at
+each free, and fails if a reservation takes a line that is still busy, an
+answer names another base than its reservation, or any line is left busy at
+the end of a phase. Error events, fence pulses and buffer writes of dropped
 completions are counted and checked.
 
 The SymbiYosys proof in ``formal/tag`` runs ``tdy_tag`` at four entries with
@@ -502,8 +532,8 @@ Results
      - Command
      - Result
    * - unit testbench, flop and macro RAM models, seeds 1 to 3
-     - ``sh dv/unit/tag_cpl/run.sh``
-     - about 12,000 checks per seed, 0 failed
+     - ``make unit-tag_cpl``
+     - about 41,000 checks per seed, 0 failed
    * - bounded proof, four entries
      - ``sby -f formal/tag/tag.sby bmc``
      - pass at depth 20

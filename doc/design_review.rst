@@ -5,7 +5,8 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, a review of the design added
 D1 to D8, a review of the later design added D9 to D11, and a review of
-the coverage and sign-off work added D12 to D15. Each finding
+the coverage and sign-off work added D12 to D15, and a top-level test of
+reads behind a port that stopped answering added D16. Each finding
 below was accepted, and the plan and this specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -420,3 +421,18 @@ covers the finding, or says that none does yet.
        and rebuilds the header from it, as the transmit queue already does.
      - ``dll`` and ``dll_self`` unit tests; top-level ``p2p_cpl_ack_loss``,
        ``p2p_cpl_held_loss``, ``p2p_rd_linkdown``, ``meet_peer_ack``
+   * - D16
+     - Port 1's endpoint drops every memory read. A read to port 0 with the
+       same AXI ID as reads held at port 1 has its data but waits on R behind
+       them, so it keeps its completion-buffer lines. The buffer freed lines
+       from its tail only, so once its head came round to those lines, port 0
+       allocated nothing for any ID until port 1's reads timed out, and with
+       completion timeout disabled it hung.
+     - high
+     - ``tdy_tag_lines`` keeps the busy bit of every line and picks the first
+       free range of the request's size at or after a start pointer, wherever
+       the busy lines are. The pick is registered and made one cycle ahead,
+       so one request can still be allocated every cycle.
+     - top-level ``imm_behind_held``; ``tag_cpl`` unit test (three reads held
+       while 200 pass them, against the testbench's own busy bits); assertion
+       ``a_pick_when_room``

@@ -161,12 +161,13 @@ model per row. It runs outside CI.
 State of the table
 ~~~~~~~~~~~~~~~~~~
 
-The table holds 123 rows, and 9 more are retired as not building.
+The table holds 122 rows, and 12 more are retired, 9 that do not build and 3
+whose line is gone.
 
 ==========  =====  ============================================================
 Verdict     Count  Rows
 ==========  =====  ============================================================
-killed      111    all others
+killed      110    all others
 equivalent  11     59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
 waived      1      80
 ==========  =====  ============================================================

@@ -166,7 +166,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL before the refusal queue change, met: worst +867 ps (`u_axi_out.u_rd.u_refq`, anchor lookup to the record FIFO), 0 of 430,636 endpoints failing; 2,511,023 cells, 387,493 flops, 483,042 um2, 554 RAM macros (16 `fakeram7_256x256`, 278 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); the rebuilt `tdy_axi_out_refq` alone met at +698 ps (45,480 cells, 7,545 flops, 4 macros, 6 minutes); the whole block was not synthesized again | `make synth`, `make synth SYNTH_TOP=tdy_axi_out_refq` |
