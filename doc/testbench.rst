@@ -1596,9 +1596,9 @@ Test                        State      Notes
                                        target
 ``rd_tracker_share``        passes     the other ports keep 98.5 to 100.6 % of their read throughput
                                        while port 1 holds its reads and refuses the rest
-``imm_behind_held``         fails      known failure: 47 to 61 of the 96 reads of other IDs end after
-                                       the held reads, because the read of a held ID to port 0 or 2
-                                       keeps its completion-buffer lines (README known issues)
+``imm_behind_held``         passes     seeds 1 and 2, both builds: from the start of the workload, the
+                                       last read of another ID ends after 3,569 to 3,628 cycles, the
+                                       held reads after 6,307 to 6,394
 ``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
 ``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
 ``dma_random_tag10``        passes     758 bursts and 477 completions checked
@@ -1685,6 +1685,12 @@ specification frees lines from the tail of the buffer only, so once the
 first wave has taken the lines round to that read, no later read of the
 port gets lines. With a local change, not kept, that left out the reads of
 the held IDs to ports 0 and 2, seed 1 passed.
+
+The line allocator now takes the first free range of a request's size
+anywhere in the buffer (D16), and the test passes with seeds 1 and 2 on both
+builds. Counted from the start of the workload, the last read of another ID
+ends after 3,569 to 3,628 cycles and the held reads after 6,307 to 6,394.
+The packet traces of these runs were not re-checked.
 
 ``dma_cpl_ro_pass`` passes with every seed: the 24 completions with RO reach
 the CPU 141 to 147 cycles after the read at the latest, long before the B of
