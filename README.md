@@ -168,7 +168,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 123 rows, half on control lines (11 more retired: 9 not building, 2 whose line is gone): 111 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80). | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,286 endpoints failing; 2,428,235 cells, 374,995 flops, 473,028 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 20 minutes from split to report with 2 unit jobs, 37 of 113 units from the cache | `make synth SYNTH_JOBS=2` |
@@ -242,7 +242,7 @@ Weaknesses:
 - A read burst within its port's share that lacks shared tracker entries waits at the splitter, and AR waits behind it for every port for up to the port's transmit stall limit (then SLVERR); with the limit at 0 it waits for entries.
 - At most 256 refused reads wait outside the tracker; past that they take entries of the class of reads without a TLP, and once those are full AR waits until the earliest held read of their IDs ends, at the latest at that port's completion timeout.
 - Immediate answers (DECERR, UR, SLVERR for a contained port or a bad shape) still take a tracker entry each, and one that shares an ID with reads held at a port that stopped answering keeps it until those reads end. `imm_behind_held` covers a DECERR, a bad shape and a master abort behind reads held to their completion timeout, and every read entry but the 32 kept for the stopped port taken after them; the SLVERR of a contained port is not covered there.
-- `imm_behind_held` fails on both builds (in `TB_KNOWN_FAIL`): a read to a healthy port that shares its ID with reads held at a port that stopped answering keeps its completion-buffer lines until those reads end, and the buffer frees lines from its tail only, so once its lines come round to that read, every later read of the healthy port, whatever its ID, waits until those held reads end (at the stopped port's completion timeout in the test). The 95 % target of the other ports is measured by `rd_tracker_share`, whose reads share no ID between the ports.
+- A read to a healthy port that shares its ID with reads held at a port that stopped answering keeps its completion-buffer lines (up to 8) until those reads end. Other reads of the healthy port take the remaining lines wherever they lie (`imm_behind_held` passes), but eight such reads of 8 lines would fill its buffer, and its reads would then wait until the held reads end; this is found by reading the design, and no test holds that many. The 95 % target of the other ports is measured by `rd_tracker_share`, whose reads share no ID between the ports.
 - Refused reads behind one tracker entry are streamed one at a time, about 5 to 6 cycles each, and the splitter pauses a cycle for each; neither cost is measured.
 - The refusal queue relies on the timing of the read splitter around it (pushes at least two cycles apart, the query ID held from the load cycle, the split stage idle in the cycle after a pop, no second last beat of an entry within two cycles of its pop), and none of these rules has a fallback in logic. The read splitter and R engine meet them in a bounded proof only (`make formal`, `refq/bmc`, depth 36, one port, 2 IDs, 48 read entries), and there every refusal comes from the wait limit: a refusal at a port's share limit and one with no free record (`REFUSALS` is a package constant, 256) are out of reach at that size. The rules' assertions in `tdy_axi_out_refq` sit in its simulation section, which sby does not read (`read_slang` defines `SYNTHESIS`), so the harness restates them.
 - The per-ID newest-entry and queue-tail tables and the free-record FIFO of the refusal queue (2,048 bits each) stay in flip-flops, because the RAM wrappers keep every array of 4,096 bits or less in flip-flops.
