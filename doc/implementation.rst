@@ -186,11 +186,12 @@ Verilator built that model.
 Full build
 ~~~~~~~~~~
 
-``make synth SYNTH_JOBS=2`` found 113 distinct units for 286 unit
-instances. 37 units came from the cache that the layout netlist run had
-filled just before, and the run took 20 minutes from the split to the
-report. The longest unit job was ``tdy_axi_out_rd`` (2.5 minutes), and no
-job needed more than 0.30 GB.
+``make synth SYNTH_JOBS=2`` found 114 distinct units for 290 unit
+instances. 108 units came from the cache of an earlier run of the same
+day, whose RTL differed only in the line allocator of ``tdy_tag``, and the
+run took 4 minutes from the split to the report. That earlier run had
+mapped 76 units itself in 20 minutes, and its longest unit job was
+``tdy_axi_out_rd`` (2.5 minutes, 0.30 GB at most in any job).
 
 .. list-table::
    :header-rows: 1
@@ -198,12 +199,12 @@ job needed more than 0.30 GB.
    * - Figure
      - Result
    * - Cells, flip-flops, area
-     - 2,428,235 cells, 374,995 flip-flops, 473,028 um2
+     - 2,466,731 cells, 374,971 flip-flops, 477,193 um2
    * - RAM macros
      - 558 (16 ``fakeram7_256x256``, 282 ``fakeregfile_128x64``, 244
        ``fakeregfile_32x46``, 16 ``fakeregfile_64x64``)
    * - Setup at the slow corner, reset net ideal
-     - met on all 418,286 endpoints, worst slack +875 ps
+     - met on all 418,262 endpoints, worst slack +875 ps
        (``u_axi_out.u_rd.u_refq``), WNS 0 ps, TNS 0 ps
 
 No data path fails 320 MHz, so no RTL change was needed. The worst
@@ -219,25 +220,29 @@ instances of the report are these, with the same figures in every port:
      - +875 ps
      - ``u_rd.u_share`` ``class_used_r[4][5]`` to
        ``u_free_fifo.rptr_r[7]`` (share check, split start, record taken)
-   * - ``g_port[p].u_port.u_req.u_tag.u_req``
-     - +899 ps
-     - ``g_p2p.u_p2p`` ``g_merge[p].u_np`` ``out_r[637]`` to ``skid_r[9]``
-       (peer read through the room check of ``u_room`` and the NP merge)
-   * - ``g_port[p].u_port.u_req.u_tag.u_fwd``
-     - +903 ps
-     - the same start point to ``txn_hdr_r[126]``
    * - ``u_axi_out.u_rd``
      - +903 ps
-     - the same start point as ``u_refq`` to ``u_free_fifo.count_r[7]``
+     - the same start point to ``u_free_fifo.count_r[7]``
    * - ``u_axi_out.u_rd.u_share``
      - +922 ps
      - the same start point to ``class_used_r[0][7]``
-   * - ``g_port[p].u_port.u_req.u_tag``
-     - +935 ps
-     - the peer read to ``span_r[6]``
+   * - ``g_port[p].u_port.u_req.u_tag.u_req``
+     - +1,025 ps
+     - ``g_p2p.u_p2p`` ``g_merge[p].u_np`` ``out_r[637]`` to ``skid_r[9]``
+       (peer read through the room check of ``u_room`` and the NP merge)
    * - ``u_axi_out.u_rret``
      - +1,037 ps
      - ``next_valid_r`` to ``desc_lines_r[2]``
+   * - ``g_port[p].u_port.u_req.u_tag.u_lines``
+     - +1,058 ps
+     - the peer read to ``pick_base_r[5]`` (range pick for the request
+       behind the head)
+   * - ``g_port[p].u_port.u_req.u_tag``
+     - +1,060 ps
+     - the peer read to ``tag_free_r``
+   * - ``g_p2p.u_p2p.g_conv[p].u_np``
+     - +1,127 ps
+     - a peer read of another port's NP merge to ``out_target_r[1]``
    * - ``g_port[p].u_port.u_room``
      - +1,146 ps
      - the peer read to ``peer_r[8]``
@@ -245,12 +250,17 @@ instances of the report are these, with the same figures in every port:
      - +1,162 ps
      - to the write address of the read-return buffer macros
 
+The line allocator of ``tdy_tag`` (``tdy_tag_lines``) has 12,357 cells and
+77 flip-flops in each port, most of them in the nine range searches that are
+made ahead for the request behind the head.
+
 Layout netlist
 ~~~~~~~~~~~~~~
 
-``make gate-netlist SYNTH_JOBS=2`` split the layout build into 93 distinct
-units for 156 unit instances and linked them in 10 minutes. The netlist has
-1,270,854 cells, among them 205,656 flip-flops and 172 RAM macros (6
+``make gate-netlist SYNTH_JOBS=3`` split the layout build into 94 distinct
+units for 158 unit instances and linked them in 2 minutes, most units from
+the cache. The netlist has 1,290,356 cells, among them 205,644 flip-flops and
+172 RAM macros (6
 ``fakeram7_256x256``, 20 ``fakeregfile_128x64``, 122 ``fakeregfile_32x46``,
 24 ``fakeregfile_64x64``).
 
@@ -261,18 +271,18 @@ units for 156 unit instances and linked them in 10 minutes. The netlist has
      - Result
      - Run
    * - Cell functions against the ASAP7 cell models
-     - the 71 cell types of the netlist match
+     - the 72 cell types of the netlist match
      - ``make gate-cells``
    * - Reset from X in Icarus, whole netlist (93 unit netlists)
      - passed: the 17 control outputs of the top (AXI valid and ready of
        every port, ``o_apb_pready``, ``o_mac_tx_valid``, the link-control
        outputs, ``o_ras_irq`` and ``o_intx``) are known for the 512 cycles
-       after reset; 9.1 minutes, 11.2 GB
+       after reset; 6.2 minutes, 11.8 GB
      - ``make gate-x``
    * - ``gate_smoke`` with seed 1 on the whole netlist at gate level
      - passed at cycle 2324 with 175 read beats, 20 write responses, 84
-       TLPs and 37 DMA bursts checked; the model took 35 minutes to build
-       and 13.0 GB at its peak
+       TLPs and 37 DMA bursts checked; the model took 30 minutes to build
+       and 13.3 GB at its peak
      - ``make gate-test`` (``GATE_UNITS=all``)
    * - ``gate_smoke`` with seed 1 on the RTL of the layout build
      - passed with the same cycle and counts

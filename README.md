@@ -7,6 +7,16 @@ registers. The block runs on one clock (320 MHz in the ASAP7 reference flow)
 and ends at each port's MAC. A failed port is fenced and flushed by hardware
 containment while the other three keep running.
 
+## Release
+
+This is release 1.0: the RTL of commit f2b1287, the last commit that
+changes `rtl/`, with the tests and documents of the commit that carries this
+section. Every feature of the specification is built and runs at the top
+level on both builds. The measured results below give each figure with the
+make target and the RTL that measured it, and the known issues list every
+missed or unmeasured target, the units of the layout list that were not laid
+out among them.
+
 ## Block diagram
 
 ```
@@ -171,10 +181,10 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
-| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,286 endpoints failing; 2,428,235 cells, 374,995 flops, 473,028 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 20 minutes from split to report with 2 unit jobs, 37 of 113 units from the cache | `make synth SYNTH_JOBS=2` |
-| Reset X check in Icarus of the layout build's netlist (1,270,854 cells, 205,656 flops, 172 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (9.1 minutes, 11.2 GB) | `make gate-x` |
-| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 35 minutes, 13.0 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
-| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 71 of 71 cell types of the layout netlist equal | `make gate-cells` |
+| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
+| Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
+| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
+| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 13 units met, each on this release's RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC: `tdy_dpc` (234 cells, setup +1,911 / hold +73.8 ps at WC), `tdy_err` (6,756, +806.2 / +76.0), `tdy_axi_out_lcfg` (847, +1,019 / +76.9), `tdy_axi_out_bord` (14,435, +758.8 / +94.7), `tdy_cfg` (2,692, +792.6 / +78.8), `tdy_dll_peer` (7,555, +1,035.6 / +81.0), `tdy_dll_rx` (11,454, +842.3 / +49.2), `tdy_rxq_room` (6,501, +347.8 / +79.3), `tdy_crc16` (the DLLP CRC, 243, +962.8 / +211.8, once the SDC took a virtual clock for a unit without flip-flops), `tdy_tx_merge` (`u_txn_merge` and `u_txc_merge`, 4,334 each, +616.8 / +106.6) and `tdy_axi_out_dec` (`u_aw_dec` 9,165, +1,062.9 / +89.6; `u_ar_dec` 9,784, +1,160.4 / +95.2); every other unit unfinished or not started (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
