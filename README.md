@@ -160,16 +160,16 @@ figure names the run that measured it. Top-level figures are seed 1 of
 |---|---|---|---|
 | Containment after ERR_FATAL and after link loss: inbound TLPs sent after the trigger that reach AXI | none | none, with 64 one-line reads and with 64 reads of 512 bytes outstanding | `make tb-test` (`dpc_fatal`, `dpc_linkdown`, `dpc_fatal_long`, `dpc_linkdown_long`) |
 | Containment: outstanding outbound reads of the failing port answered | exactly one AXI error response each within 4,000 cycles | 64 of 64 with one-line reads; 64 of 64 SLVERR with 512-byte reads and R backpressure on 30 % of cycles, the last 717 to 779 cycles after the trigger | as above, seeds 1 and 5 to 8, both builds |
-| Containment: throughput of the other three ports against the same workload without the failure, started from the same state | at least 95 % | 99.1 to 103.0 % (4,500 cycles), 96.7 to 100.5 % (2,200 cycles), 96.9 to 105.6 % (512-byte reads); the baseline against itself gives 100.000 % | `make tb-test` (`dpc_*`, `dpc_short_self`, `dpc_long_self`), seeds 1 and 5 to 8 (`make regress SEED_FIRST=5 SEEDS=8`), both builds |
+| Containment: throughput of the other three ports against the same workload without the failure, started from the same state | at least 95 % | 99.1 to 101.5 % (4,500 cycles), 95.3 to 101.6 % (2,200 cycles), 98.0 to 103.7 % (512-byte reads); the baseline against itself gives 100.000 % | `make tb-test` (`dpc_*`, `dpc_short_self`, `dpc_long_self`), seeds 1 and 5 to 8 (`make regress SEEDS=8`), both builds |
 | Containment: configuration reads of the endpoint after release and retrain | succeed | 4 of 4 in every containment test | `make tb-test` (`dpc_*`) |
 | Inbound 256-byte MemWr on all four ports, 200-cycle AXI write latency | at least 90 % of link TLP capacity per port | 99.9 to 100.2 % | `make tb-test` (`dma_wr_tput`) |
-| Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 to 98.2 % | `make tb-test` (`dma_rd_tput`) |
+| Inbound 512-byte MemRd (MRRS 512) on all four ports, MPS 256, 300-cycle AXI read latency | at least 85 % of link TLP capacity per port | 97.9 % (reduced build 97.9 to 98.2 %) | `make tb-test` (`dma_rd_tput`) |
 | Goodput with 1 TLP in 500 corrupted each way and DLLPs dropped, inbound writes and reads on all four ports | at least 85 % of the error-free rate | 96.3 % (reduced build 96.3 %) | `make tb-test` (`dma_link_err`) |
-| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 94.0 % (reduced build 96.4 %) | `make tb-test` (`link_err`) |
+| Goodput with the same errors, outbound traffic on ports 0 and 1 | at least 85 % of the error-free rate | 96.4 % (reduced build 95.7 %) | `make tb-test` (`link_err`) |
 | Every TLP delivered once and in order under link errors and under replays into full receive regions | exactly once, in order, no error logged | holds | `make tb-test` (`link_err`, `dma_link_err`, `dma_rx_full`), `make unit-dll` |
 | Enumeration of a switch with three endpoints | same bus numbers and BARs as cocotbext-pcie | identical | `make tb-test` (`enum`) |
 | Inbound reads outstanding on one port, one AXI burst per MemRd (64 and 512 bytes), 6,000-cycle read latency | 128 | 128 and 128, data and order as the reference model | `make tb-test` (`dma_rd_depth`), seeds 1 and 5 to 8, both builds |
-| Outbound reads of the other ports while port 1 stops answering and 352 reads to it are refused or held, containment off | at least 95 % of their baseline | 98.2 to 101.3 % | `make tb-test` (`rd_tracker_share`), seeds 1 and 5 to 8, both builds |
+| Outbound reads of the other ports while port 1 stops answering and 352 reads to it are refused or held, containment off | at least 95 % of their baseline | 98.1 to 100.6 % | `make tb-test` (`rd_tracker_share`), seeds 1 and 5 to 8, both builds |
 | Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
 | Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
@@ -180,7 +180,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
-| Seeded regression, every top-level test on both builds | every run passes | seeds 5 to 8 on this release's RTL and tests (99 tests a build): 792 runs, all passed; seeds 1 to 4 and 9 to 20 on the RTL before the refusal queue, header log, peer read record and prefix changes, with the tests before `rx_unsupported`, the reduced-build peer checks, the port walks and the link corner tests: 2,966 runs, all passed | `make regress SEED_FIRST=5 SEEDS=8`; earlier `make regress SEED_FIRST=14 SEEDS=20`, `make regress SEEDS=8` (stopped in seed 5), `make regress SEED_FIRST=9 SEEDS=13` |
+| Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
 | Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
@@ -232,7 +232,7 @@ One line and its reason each: missing or unrun steps, missed or unmeasured
 targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
-- `make regress SEEDS=20`: only seeds 5 to 8 (and seed 1 in CI) have run on this release's RTL and tests. Seeds 1 to 4 and 9 to 20 passed on the RTL before its refusal queue, header log, peer read record and prefix changes, with fewer tests.
+- `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
 - Layout: 13 units are laid out (see the results table), and most units of `syn/pnr_units.txt` have not started, because a unit of a few thousand cells takes 20 to 60 minutes on two cores, most of it in detailed routing.
 - Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and have not run. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`) are laid out through their children, and their own logic (about 25,000 cells in `tdy_axi_out_wr`, a few gates in the others) is in no laid out unit until it moves into a child of its own.
 - Toggle coverage is not in CI and its cost is not measured.
@@ -241,7 +241,7 @@ Not done or not run:
 Missed or unmeasured targets:
 - CI time on 2 cores was measured beside layout and regression jobs on the other cores, on a tree a few commits before this release; the mutant step is 50 of its 82 minutes, so a slower 2-core machine would overrun 100 minutes in that step first.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
-- The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (96.9 % is the lowest seen).
+- The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (95.3 % is the lowest seen, in `dpc_fatal_short` on the reduced build).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
