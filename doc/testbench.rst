@@ -1427,18 +1427,13 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
 Results
 -------
 
-The table gives the state of each test with seed 1 on the RTL of this
-release, run with ``make tb-test`` from random initial state with assertions
-on. Both builds give the same result, except where a note says otherwise.
-The peer-to-peer tests are described after the table. Seeds 2 to 6 of every
-test except ``stall`` and the enumeration tests were also run on the full
-build and passed before the memory model drew a random stream per port;
-since then seeds 1 to 5 were run on both builds for the containment
-acceptance tests (``dpc_fatal`` to ``dpc_long_self``) and for the tests
-added with them (``dma_rd_depth``, ``p2p_cpl_region`` and
-``p2p_cpl_ack_loss``) only. On the RTL of this release every test passed
-with seed 1 in CI and with seeds 5 to 8 (``make regress SEED_FIRST=5
-SEEDS=8``) on both builds.
+On the RTL of this release every test in the table passes with seeds 1 to 8
+on both builds (``make regress SEEDS=8``, 1,600 runs), from random initial
+state with assertions on. The notes give figures of seed 1 as they were
+first recorded for each test, some of them on earlier RTL, so a figure can
+differ slightly from that of the release run. The README gives the figures
+of the acceptance targets from the release runs. The peer-to-peer tests are
+described after the table.
 
 ==========================  =========  ================================================================
 Test                        State      Notes
