@@ -177,7 +177,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,677 lines and 98.7 % of 2,415 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | 19 of 19 rows run: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, also with `msi_4k_aw_held` in the suite. Rows 89, 97, 119 and 124 ran on this release's RTL and tests, the other 15 on the RTL before this release's changes (row 41 with `msi_4k_aw_held` in the suite) | `make mutants-top MUTANTS_TOP_IDS=89,97,119,124`, `make mutants-top MUTANTS_TOP_IDS=41`, earlier `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
@@ -187,7 +187,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 13 units met, each on this release's RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC: `tdy_dpc` (234 cells, setup +1,911 / hold +73.8 ps at WC), `tdy_err` (6,756, +806.2 / +76.0), `tdy_axi_out_lcfg` (847, +1,019 / +76.9), `tdy_axi_out_bord` (14,435, +758.8 / +94.7), `tdy_cfg` (2,692, +792.6 / +78.8), `tdy_dll_peer` (7,555, +1,035.6 / +81.0), `tdy_dll_rx` (11,454, +842.3 / +49.2), `tdy_rxq_room` (6,501, +347.8 / +79.3), `tdy_crc16` (the DLLP CRC, 243, +962.8 / +211.8, once the SDC took a virtual clock for a unit without flip-flops), `tdy_tx_merge` (`u_txn_merge` and `u_txc_merge`, 4,334 each, +616.8 / +106.6) and `tdy_axi_out_dec` (`u_aw_dec` 9,165, +1,062.9 / +89.6; `u_ar_dec` 9,784, +1,160.4 / +95.2); every other unit unfinished or not started (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
-| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 15.4 minutes on 8 otherwise idle cores (tree of 2026-12-21, commit 00390d0); 81.7 minutes on 2 cores (`taskset -c 0,1`, nproc 2) while layout and regression jobs ran on the other six (tree of 2026-12-21, commit ce9dd41, which differs only in three tests' HDR_LOG3 comparisons, documents and the mutant step's closing line); both passed | `bash .ci/run` |
+| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; all passed | `bash .ci/run` |
 
 ### Coverage by unit
 
@@ -222,9 +222,9 @@ Lines and branches of each unit, from the unit tests and the top-level tests of 
 | `tdy_regs` | 229 | 96.5% | 126 | 97.6% |
 | `tdy_rxq` | 294 | 100.0% | 144 | 97.9% |
 | `tdy_rxq_room` | 100 | 99.0% | 46 | 95.7% |
-| `tdy_tag` | 388 | 99.5% | 140 | 98.6% |
+| `tdy_tag` | 437 | 99.5% | 162 | 98.8% |
 | `tdy_tx_merge` | 33 | 100.0% | 15 | 100.0% |
-| all | 5,677 | 99.3% | 2,415 | 98.7% |
+| all | 5,726 | 99.3% | 2,437 | 98.7% |
 
 ## Known issues
 
@@ -239,7 +239,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time on 2 cores was measured beside layout and regression jobs on the other cores, on a tree a few commits before this release; the mutant step is 50 of its 82 minutes, so a slower 2-core machine would overrun 100 minutes in that step first.
+- CI time on 8 cores was not measured on the release tree; its last measurement (15.4 minutes) is of a tree before the last formal runs and the line allocator were added. The 2-core figure was taken with two cores to the run but the machine's memory shared with layout and gate-level runs, part of the time in swap.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (95.3 % is the lowest seen, in `dpc_fatal_short` on the reduced build).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
