@@ -466,26 +466,28 @@ The list is therefore ordered to finish the most units, in these groups:
 - The parents, whole where they stay within 65,000 cells.
 
 A parent past 65,000 cells is laid out through its children. These parents
-are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p`` and ``tdy_axi_out_wr`` (and,
+are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p``, ``tdy_axi_out_wr``,
+``tdy_axi_out_rd`` (145,682 cells) and ``tdy_rxq`` (87,388) (and,
 where they pass the limit when they are reached, ``tdy_port_ctl``,
 ``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). None of
 them is only instances and wires. Their own logic (the glue of
 ``tdy_port_req`` and ``tdy_inb`` is one or two gates, while
 ``tdy_axi_out_wr`` has its command, write data and non-posted queues and
 their control beside ``u_wpack``, about 25,000 cells) is in no laid out unit
-until it moves into a child of its own.
+until it moves into a child of its own. The own logic of ``tdy_rxq`` (67,065
+cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
+past the limit by itself, so these two need a split in the RTL first.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-all`` runs on this release's RTL,
-read with ``make pnr-report`` at 21:31 UTC on 2026-12-21 while the list went
-on. The runner ran two units at a time on two cores each, beside CI and
-regression runs on the other cores, was paused for half an hour for an
-eight-core CI run, and ran four units at a time from 21:10. ``tdy_dpc``, ``tdy_axi_out_lcfg``, ``tdy_cfg`` and
-``tdy_axi_out_bord`` were laid out before this release's changes to other
-units and are unchanged since. ``tdy_err`` and ``tdy_dll_peer`` were laid out
-again on this release's RTL.
+The figures below come from ``make pnr-all`` runs, read with
+``make pnr-report`` at 00:30 UTC on 2026-12-22 while the list went on. The runner
+ran two to four units at a time on two cores each, beside CI, synthesis,
+gate-level and regression runs on the other cores. No unit in the table has
+changed since its run, so every figure is of the release RTL. ``tdy_dpc``,
+``tdy_axi_out_lcfg``, ``tdy_cfg`` and ``tdy_axi_out_bord`` were laid out
+before the changes of this release to other units.
 
 Times are WC and BC worst slack after routing, with extracted parasitics,
 in ps. Cells and area are those of the routed unit, buffers and tie cells
@@ -625,6 +627,19 @@ violation.
      - 0
      - 0.000
      - met
+   * - ``g_port[0].u_port.u_tx.g_ecrc_gen.u_ecrc_gen``
+     - ``tdy_ecrc_gen``
+     - 1
+     - 20,087
+     - 2,842.9
+     - 40.5 %
+     - +1,291.2
+     - +103.1
+     - +1,762.8
+     - +50.2
+     - 0
+     - 9.598
+     - met
    * - ``g_port[0].u_port.u_tx.u_txn_merge``
      - ``tdy_tx_merge``
      - 1
@@ -650,6 +665,19 @@ violation.
      - +62.8
      - 0
      - 0.428
+     - met
+   * - ``g_port[0].u_port.u_dll.u_tx``
+     - ``tdy_dll_tx``
+     - 1
+     - 26,427
+     - 6,515.6
+     - 41.1 %
+     - +668.0
+     - +45.5
+     - +1,460.9
+     - +8.0
+     - 0
+     - 6.970
      - met
    * - ``u_axi_out.u_aw_dec``
      - ``tdy_axi_out_dec``
@@ -677,6 +705,97 @@ violation.
      - 0
      - 1.457
      - met
+   * - ``g_port[0].u_port.u_tx.u_txp_merge``
+     - ``tdy_tx_merge``
+     - 1
+     - 5,901
+     - 476.1
+     - 16.4 %
+     - +457.6
+     - +99.3
+     - +828.0
+     - +68.7
+     - 0
+     - 0.598
+     - met
+   * - ``u_regs``
+     - ``tdy_regs``
+     - 1
+     - 16,118
+     - 2,053.4
+     - 44.6 %
+     - +861.8
+     - +95.1
+     - +1,534.6
+     - +48.1
+     - 0
+     - 2.345
+     - met
+   * - ``g_mgr[0].u_mst``
+     - ``tdy_axi_mst``
+     - 1
+     - 8,363
+     - 1,092.1
+     - 21.1 %
+     - +1,004.0
+     - +58.4
+     - +1,163.6
+     - +45.5
+     - 0
+     - 3.171
+     - met
+   * - ``u_axi_out.u_rret``
+     - ``tdy_axi_out_rret``
+     - 1
+     - 21,643
+     - 3,762.5
+     - 42.8 %
+     - +51.1
+     - +68.5
+     - +707.2
+     - +17.8
+     - 0
+     - 12.647
+     - met
+   * - ``g_port[0].u_port.u_ctl.u_msg``
+     - ``tdy_msg``
+     - 1
+     - 8,347
+     - 1,032.5
+     - 15.8 %
+     - +1,185.9
+     - +87.6
+     - +1,258.1
+     - +49.7
+     - 0
+     - 2.888
+     - met
+   * - ``u_axi_out.u_rd.u_share``
+     - ``tdy_axi_out_share``
+     - 1
+     - 1,594
+     - 176.5
+     - 40.6 %
+     - +721.0
+     - +80.7
+     - +1,024.5
+     - +54.6
+     - 0
+     - 0.820
+     - met
+   * - ``g_port[0].u_port.u_tx.u_ord_tx.u_np_drop``
+     - ``tdy_ord_tx_drop``
+     - 1
+     - 10,688
+     - 1,346.5
+     - 40.2 %
+     - +978.8
+     - +87.2
+     - +1,163.9
+     - +50.4
+     - 0
+     - 2.752
+     - met
 
 The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
@@ -686,9 +805,12 @@ same period. With it the unit met, first in a run of its own with pins on
 four layers and then in the list's first attempt, whose figures the table
 gives.
 
-Every other unit of the list was running, waiting or not started when the
-figures were taken. Every unit that finished met its targets, so no miss has
-a best figure to record yet.
+Every other unit of the list was running, waiting for memory or not started
+when the figures were taken (4 running or waiting, 32 not started).
+Every unit that finished met its targets, so no miss has a best figure to record.
+``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
+passed 65,000 cells in synthesis and were recorded at once in both attempts,
+and their parts were added to the list.
 
 Known limits
 ~~~~~~~~~~~~
