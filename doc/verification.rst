@@ -84,7 +84,7 @@ step. The mutant step and the coverage merge are not in the table.
 
 A whole ``bash .ci/run`` from a fresh clone, with an empty HOME and on two
 cores (``taskset -c 0,1``, so ``nproc`` gives 2), took 81 minutes on the
-tree after these cuts and after the tests of this release were added. The
+tree after these cuts and after the tests of that time were added. The
 other six cores ran layout and regression jobs at the time. Its steps ended
 at these times from the start:
 
@@ -101,10 +101,16 @@ The 123 mutant rows took 5,984 row-seconds in all. The six top-level rows
 took 70 to 257 seconds each, and the longest row was the sby proof of row 6
 (296 seconds).
 
-The same run on eight otherwise idle cores, on the tree of this release a
-few commits later (three tests compare one more header log word), took 15.4
+The same run on eight otherwise idle cores, on a tree a few commits
+later (three tests compare one more header log word), took 15.4
 minutes: formal ended at 3.8 minutes, the top-level tests and the coverage
 step at 6.1, and the mutant step at 15.4.
+
+On the release tree (commit 303a76b, 19 formal runs, 122 mutant rows and the
+line allocator of ``tdy_tag``), the two-core run took 59.0 minutes and
+passed. Every other process of the machine was moved to cores 2 to 7 for it,
+but shared its memory, part of the time in swap. Its step times were not
+recorded, and the eight-core run was not repeated on this tree.
 
 Top-level tests that fail for a known reason are listed in ``TB_KNOWN_FAIL``
 of ``dv/tb.mk``. They run in every CI run and are reported as known failures,
