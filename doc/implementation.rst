@@ -482,7 +482,7 @@ Results
 ~~~~~~~
 
 The figures below come from ``make pnr-all`` runs, read with
-``make pnr-report`` at 00:30 UTC on 2026-12-22 while the list went on. The runner
+``make pnr-report`` at 00:56 UTC on 2026-12-22 while the list went on. The runner
 ran two to four units at a time on two cores each, beside CI, synthesis,
 gate-level and regression runs on the other cores. No unit in the table has
 changed since its run, so every figure is of the release RTL. ``tdy_dpc``,
@@ -744,6 +744,19 @@ violation.
      - 0
      - 3.171
      - met
+   * - ``g_port[0].u_port.u_rx.u_chk``
+     - ``tdy_inb_chk``
+     - 1
+     - 19,941
+     - 2,724.2
+     - 41.7 %
+     - +872.8
+     - +61.3
+     - +1,543.6
+     - +46.4
+     - 0
+     - 11.198
+     - met
    * - ``u_axi_out.u_rret``
      - ``tdy_axi_out_rret``
      - 1
@@ -828,4 +841,9 @@ Known limits
   laid out unit (see Units above).
 - ``tdy_ord_rx`` and ``tdy_inb_wr`` need 11 and 16 GB for their dies even
   with four pin layers, and the parents are larger still. On this machine
-  they can run only alone, if at all.
+  they can run only alone, if at all.Every other unit of the list was running, waiting for memory or not started
+when the figures were taken (4 running or waiting, 31 not started).
+Every unit that finished met its targets, so no miss has a best figure to record.
+``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
+passed 65,000 cells in synthesis and were recorded at once in both attempts,
+and their parts were added to the list.
