@@ -819,7 +819,7 @@ four layers and then in the list's first attempt, whose figures the table
 gives.
 
 Every other unit of the list was running, waiting for memory or not started
-when the figures were taken (4 running or waiting, 32 not started).
+when the figures were taken (4 running or waiting, 31 not started).
 Every unit that finished met its targets, so no miss has a best figure to record.
 ``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
 passed 65,000 cells in synthesis and were recorded at once in both attempts,
@@ -841,9 +841,4 @@ Known limits
   laid out unit (see Units above).
 - ``tdy_ord_rx`` and ``tdy_inb_wr`` need 11 and 16 GB for their dies even
   with four pin layers, and the parents are larger still. On this machine
-  they can run only alone, if at all.Every other unit of the list was running, waiting for memory or not started
-when the figures were taken (4 running or waiting, 31 not started).
-Every unit that finished met its targets, so no miss has a best figure to record.
-``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
-passed 65,000 cells in synthesis and were recorded at once in both attempts,
-and their parts were added to the list.
+  they can run only alone, if at all.
