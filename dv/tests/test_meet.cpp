@@ -516,16 +516,11 @@ static void meet_peer_ack(Sim &sim) {
   wait_dma_idle(sim, SETTLE);
 
   // The slot stays present, so the loss is a surprise down, which logs its
-  // pointer with a zero header. Nothing else is logged on any port.
+  // pointer with no header, so every log word reads zero. Nothing else is
+  // logged on any port.
   uint32_t unc = regs_unc_status(sim, target);
   sim.check(unc == TDY_RC_UNC_SURPRISE_DOWN, strf("port %d: UNC_STATUS %08x after the link loss, expected SURPRISE_DOWN only", target, unc));
-  uint32_t first = sim.apb->read(port_reg_addr(target, TDY_RC_PORT_FIRST_ERR)) & TDY_RC_PORT_FIRST_ERR_PTR_MASK;
-  sim.check(first == TDY_RC_UNC_SURPRISE_DOWN_SHIFT,
-            strf("port %d: FIRST_ERR %u after the link loss, expected %u", target, first, TDY_RC_UNC_SURPRISE_DOWN_SHIFT));
-  for (int i = 0; i < 4; i++) {
-    uint32_t log = sim.apb->read(port_reg_addr(target, TDY_RC_PORT_HDR_LOG(i)));
-    sim.check(log == 0, strf("port %d: HDR_LOG%d %08x after a surprise down", target, i, log));
-  }
+  regs_check_first_error(sim, target, TDY_RC_UNC_SURPRISE_DOWN_SHIFT, Bytes(16, 0));
   for (int p = 0; p < NUM_PORTS; p++)
     if (p != target) check_unc(sim, p);
   peer->check_end();

@@ -634,15 +634,14 @@ static void p2p_cpl(Sim &sim) {
   };
 
   // The log holds one error until its status bit is cleared, so every step
-  // below ends with check_errors, which compares and clears.
+  // below ends with check_errors, which compares FIRST_ERR and the header log
+  // and clears.
   auto expect_logged = [&](const Bytes *tlp, uint32_t shift, const char *what) {
     if (!tlp) {
       sim.check(false, strf("port %d: no completion left the endpoint for %s", from, what));
       return;
     }
     sim.dma->expect_error(from, 1u << shift, *tlp);
-    uint32_t first = sim.apb->read(port_reg_addr(from, TDY_RC_PORT_FIRST_ERR)) & TDY_RC_PORT_FIRST_ERR_PTR_MASK;
-    sim.check(first == shift, strf("port %d: FIRST_ERR %u after %s, expected %u", from, first, what, shift));
   };
   auto first_since = [&](size_t mark) -> const Bytes * { return sent.size() > mark ? &sent[mark] : nullptr; };
 
