@@ -34,6 +34,6 @@ opt -fast
 ../../rtl/tdy_inb_wr_w.sv
 ../../rtl/tdy_inb_wr_ret.sv
 ../../rtl/tdy_inb_wr.sv
-fv_ram_1r1w.sv
+../tag/fv_ram_1r1w.sv
 tdy_msi_msg_fv.sv
 tdy_msi_wr_fv.sv
