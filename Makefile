@@ -152,11 +152,15 @@ pnr-resume: pnr-synth
 PNR_RUNS ?= 2
 PNR_RUN_CORES ?= 2
 PNR_MEMORY_GB ?= 12
+# Clock time (any form date -d reads) at which every step of the list stops
+# because the session ends; an attempt stopped there resumes at the next call.
+PNR_DEADLINE ?=
 pnr-all:
 	mkdir -p $(PNR_ROOT)
 	! ( test -f $(PNR_ROOT)/all.pid && kill -0 $$(cat $(PNR_ROOT)/all.pid) 2> /dev/null )
 	setsid nohup python3 syn/pnr_all.py --list $(PNR_LIST) --root $(PNR_ROOT) --runs $(PNR_RUNS) \
-	  --cores $(PNR_RUN_CORES) --memory $(PNR_MEMORY_GB) $(PNR_ALL_ARGS) >> $(PNR_ROOT)/all.log 2>&1 < /dev/null & \
+	  --cores $(PNR_RUN_CORES) --memory $(PNR_MEMORY_GB) \
+	  $(if $(PNR_DEADLINE),--deadline $$(date -d '$(PNR_DEADLINE)' +%s)) $(PNR_ALL_ARGS) >> $(PNR_ROOT)/all.log 2>&1 < /dev/null & \
 	  echo $$! > $(PNR_ROOT)/all.pid
 	@echo "layout list running, pid $$(cat $(PNR_ROOT)/all.pid), log $(PNR_ROOT)/all.log"
 

@@ -177,6 +177,10 @@ class Runner:
                 f"PNR_TAG={tag}", f"PNR_ROOT={self.args.root}", f"PNR_CORES={self.args.cores}",
                 f"PNR_SETTINGS={' '.join(flow)}"] + own
 
+    def left_seconds(self):
+        """Seconds until the deadline of the session, or None without one."""
+        return None if self.args.deadline is None else self.args.deadline - time.time()
+
     def run(self, tag, command, log_path, timeout):
         with open(log_path, "a") as out:
             process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
@@ -231,7 +235,15 @@ class Runner:
         start = time.time()
         log(f"start {unit} attempt {attempt} {' '.join(settings)}")
 
-        code = self.run(tag, self.command("pnr-synth", unit, attempt, settings), log_path, 3 * 3600)
+        # No step runs past the deadline of the session, which ends every
+        # process; an attempt stopped there is no attempt and resumes later.
+        left = self.left_seconds()
+        synth_limit = 3 * 3600 if left is None else min(3 * 3600, left)
+        code = self.run(tag, self.command("pnr-synth", unit, attempt, settings), log_path, synth_limit)
+        if code is None and left is not None and synth_limit == left:
+            write_state(work, "stopped at the deadline in synthesis, resumes")
+            log(f"stop {unit} attempt {attempt}: deadline reached in synthesis")
+            return
         if code == 0:
             try:
                 cells = synth_cells(work)
@@ -248,8 +260,15 @@ class Runner:
             if not self.wait_memory(tag, estimate):
                 return
             write_state(work, "running")
-            remaining = minutes_limit * 60 - (time.time() - start)
-            code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path, max(remaining, 60))
+            remaining = max(minutes_limit * 60 - (time.time() - start), 60)
+            left = self.left_seconds()
+            at_deadline = left is not None and left < remaining
+            code = self.run(tag, self.command("pnr-resume", unit, attempt, settings), log_path,
+                            max(left, 1) if at_deadline else remaining)
+            if code is None and at_deadline:
+                write_state(work, "stopped at the deadline, resumes")
+                log(f"stop {unit} attempt {attempt}: deadline reached")
+                return
         if self.stopping:
             return
         minutes = (time.time() - start) / 60
@@ -307,6 +326,12 @@ class Runner:
         log(f"list {self.args.list}: {len(self.units)} units, {self.args.runs} at a time, "
             f"{self.args.cores} cores each, {self.args.memory} GB")
         while True:
+            left = self.left_seconds()
+            if left is not None and left < self.args.min_start * 60:
+                if not self.running:
+                    break
+                time.sleep(POLL_SECONDS)
+                continue
             with self.lock:
                 work = self.next_attempt()
                 free = self.busy() < self.args.runs
@@ -318,7 +343,8 @@ class Runner:
                 if not work and not self.running:
                     break
             time.sleep(POLL_SECONDS)
-        log("list done")
+        log("list done" if self.left_seconds() is None or self.left_seconds() >= self.args.min_start * 60
+            else "deadline near: no attempt starts")
 
 
 def main():
@@ -329,6 +355,10 @@ def main():
     parser.add_argument("--cores", type=int, default=2)
     parser.add_argument("--memory", type=float, default=12.0, help="GB for every unit running at once")
     parser.add_argument("--timeout", type=int, default=180, help="minutes for one attempt")
+    parser.add_argument("--deadline", type=float, default=None,
+                        help="epoch seconds at which every step stops, because the session ends then")
+    parser.add_argument("--min-start", type=int, default=20,
+                        help="minutes before the deadline after which no attempt starts")
     parser.add_argument("--external", type=int, action="append", default=[],
                         help="pid of a layout started outside the list, which takes a run and its memory")
     Runner(parser.parse_args()).main()
