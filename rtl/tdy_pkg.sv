@@ -5,9 +5,16 @@ package tdy_pkg;
   localparam int unsigned MAX_PORTS = 4;
   localparam int unsigned PORT_W = 2;
 
-  localparam int unsigned MAC_W = 256;  // receive and transmit beat
+  localparam int unsigned MAC_W = 256;  // MAC interface of one port
   localparam int unsigned MAC_DWORDS = MAC_W / 32;
   localparam int unsigned MAC_END_W = $clog2(MAC_DWORDS);
+
+  // Link datapath beat: LINK_W on the even ports, MAC_W on the odd ports.
+  // Link-datapath types are LINK_W wide; a unit built for MAC_W reads only
+  // the low MAC_W bits and drives the rest to zero.
+  localparam int unsigned LINK_W = 512;
+  localparam int unsigned LINK_DWORDS = LINK_W / 32;
+  localparam int unsigned LINK_END_W = $clog2(LINK_DWORDS);
 
   localparam int unsigned LINE_W = 512;  // AXI beat and buffer line
   localparam int unsigned LINE_BYTES = LINE_W / 8;
@@ -36,6 +43,11 @@ package tdy_pkg;
   localparam int unsigned DATA_FC_W = 12;
   localparam int unsigned TIMER_US_W = 24;  // programmable intervals in microseconds
   localparam int unsigned CTO_DEFAULT_US = 50_000;  // completion timeout while CTO_US reads 0
+
+  // Link datapath width of a root port
+  function automatic int unsigned tdy_port_beat_w(input int unsigned port);
+    return (port % 2 == 0) ? LINK_W : MAC_W;
+  endfunction
 
   // TLP HEADER FIELDS
   typedef enum logic [2:0] {
@@ -234,26 +246,36 @@ package tdy_pkg;
     logic [MAC_W-1:0]     data;
   } tdy_mac_beat_t;
 
+  // The same packet format on the link datapath of a port
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic                  dllp;
+    logic                  err;
+    logic [LINK_END_W-1:0] end_dw;
+    logic [LINK_W-1:0]     data;
+  } tdy_link_beat_t;
+
   // TRANSACTION LAYER STREAMS
   // Receive stream from tdy_dll: the MAC beats of one accepted-sequence TLP,
   // STP token still in DW0 and LCRC in the last DW, with the LCRC verdict on
   // the end beat.
   typedef struct packed {
-    logic                 sop;
-    logic                 eop;
-    logic                 ok;      // with eop, LCRC good and sequence expected
-    logic [MAC_END_W-1:0] end_dw;
-    logic [MAC_W-1:0]     data;
+    logic                  sop;
+    logic                  eop;
+    logic                  ok;      // with eop, LCRC good and sequence expected
+    logic [LINK_END_W-1:0] end_dw;
+    logic [LINK_W-1:0]     data;
   } tdy_rx_beat_t;
 
   // Transmit stream into tdy_dll: TLP bytes (header, payload, digest) from
   // DW0 of the first beat, no STP token and no LCRC
   typedef struct packed {
-    logic                 sop;
-    logic                 eop;
-    logic [MAC_END_W-1:0] end_dw;
-    logic [10:0]          len_dw;  // with sop, TLP length without token and LCRC
-    logic [MAC_W-1:0]     data;
+    logic                  sop;
+    logic                  eop;
+    logic [LINK_END_W-1:0] end_dw;
+    logic [10:0]           len_dw;  // with sop, TLP length without token and LCRC
+    logic [LINK_W-1:0]     data;
   } tdy_tx_beat_t;
 
   // Request or completion handed to a transmit queue: the header travels with
