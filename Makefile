@@ -94,7 +94,7 @@ synth-sta:
 # The flow runs its steps one after another (-j1), because two of its
 # floorplan rules race under a parallel make.
 PNR_UNIT ?= g_port[0].u_port.u_ctl.u_dpc
-PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 RDBUF_BYTES=4096
+PNR_PARAMS ?= NUM_PORTS=2 REPLAY_BYTES=4096 REPLAY_WIDE_BYTES=4096 RDBUF_BYTES=4096
 PNR_CORES ?= $(JOBS)
 PNR_UTIL ?= 0.40
 PNR_PIN_LAYERS ?= 1

@@ -4,6 +4,7 @@ module tdy_port
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned PORT = 0,
+    parameter int unsigned BEAT_W = MAC_W,  // link datapath, MAC_W or LINK_W
     parameter bit P2P_EN = 1'b1,
     parameter bit ECRC_EN = 1'b1,
     parameter bit HOTPLUG_EN = 1'b1,
@@ -109,18 +110,19 @@ module tdy_port
     input  logic         i_p2p_busy
 );
 
-  localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (MAC_W / 8);
   localparam int unsigned RXQ_LINES = RXQ_BYTES / LINE_BYTES;
   localparam int unsigned PFIFO_LINES = PFIFO_BYTES / LINE_BYTES;
   localparam int unsigned STAMP_W = 16;
 
   // Advertised receive credits, sized to the receive buffer regions. The
   // posted credits cover one UpdateFC period plus the credit round trip at
-  // 90 % of the link, which leaves the completion region its 132 lines.
-  localparam int unsigned ADV_P_HDR = 22;
-  localparam int unsigned ADV_P_DATA = 336;
-  localparam int unsigned ADV_NP_HDR = 12;
-  localparam int unsigned ADV_NP_DATA = 12;
+  // 90 % of the link, which leaves the completion region its 132 lines. A
+  // 512-bit port advertises credits for a x8 link in either mode.
+  localparam bit WIDE = (BEAT_W == LINK_W);
+  localparam int unsigned ADV_P_HDR = WIDE ? 44 : 22;
+  localparam int unsigned ADV_P_DATA = WIDE ? 672 : 336;
+  localparam int unsigned ADV_NP_HDR = WIDE ? 24 : 12;
+  localparam int unsigned ADV_NP_DATA = WIDE ? 24 : 12;
   localparam int unsigned ADV_CPL_HDR = 0;
   localparam int unsigned ADV_CPL_DATA = 0;
 
@@ -170,8 +172,61 @@ module tdy_port
   logic                                    cpl_taken;
   tdy_tlp_hdr_t                            cpl_taken_hdr;
 
+  // LINK BEATS
+  // An even port takes its x4 MAC's beats two at a time, so that its 512-bit
+  // datapath runs at half its beat rate.
+  logic           link_rx_valid;
+  tdy_link_beat_t link_rx;
+  logic           link_tx_valid;
+  tdy_link_beat_t link_tx;
+  logic           link_tx_ready;
+
+  if (WIDE) begin : g_wide
+    tdy_mac_pack u_pack (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_link_up(dll_link_up),
+        .i_valid  (i_mac_rx_valid),
+        .i_beat   (i_mac_rx),
+        .o_valid  (link_rx_valid),
+        .o_beat   (link_rx)
+    );
+
+    tdy_mac_unpack u_unpack (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(link_tx_valid),
+        .i_beat (link_tx),
+        .o_ready(link_tx_ready),
+        .o_valid(o_mac_tx_valid),
+        .o_beat (o_mac_tx),
+        .i_ready(i_mac_tx_ready)
+    );
+  end else begin : g_narrow
+    always_comb begin
+      link_rx                    = '0;
+      link_rx.sop                = i_mac_rx.sop;
+      link_rx.eop                = i_mac_rx.eop;
+      link_rx.dllp               = i_mac_rx.dllp;
+      link_rx.err                = i_mac_rx.err;
+      link_rx.end_dw             = LINK_END_W'(i_mac_rx.end_dw);
+      link_rx.data[MAC_W-1:0]    = i_mac_rx.data;
+    end
+
+    assign link_rx_valid   = i_mac_rx_valid;
+    assign o_mac_tx_valid  = link_tx_valid;
+    assign o_mac_tx.sop    = link_tx.sop;
+    assign o_mac_tx.eop    = link_tx.eop;
+    assign o_mac_tx.dllp   = link_tx.dllp;
+    assign o_mac_tx.err    = link_tx.err;
+    assign o_mac_tx.end_dw = MAC_END_W'(link_tx.end_dw);
+    assign o_mac_tx.data   = link_tx.data[MAC_W-1:0];
+    assign link_tx_ready   = i_mac_tx_ready;
+  end
+
   tdy_dll #(
-      .REPLAY_LINES(REPLAY_LINES),
+      .BEAT_W      (BEAT_W),
+      .REPLAY_BYTES(REPLAY_BYTES),
       .ADV_P_HDR   (ADV_P_HDR),
       .ADV_P_DATA  (ADV_P_DATA),
       .ADV_NP_HDR  (ADV_NP_HDR),
@@ -182,11 +237,11 @@ module tdy_port
   ) u_dll (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_mac_rx_valid         (i_mac_rx_valid),
-      .i_mac_rx               (i_mac_rx),
-      .o_mac_tx_valid         (o_mac_tx_valid),
-      .o_mac_tx               (o_mac_tx),
-      .i_mac_tx_ready         (i_mac_tx_ready),
+      .i_mac_rx_valid         (link_rx_valid),
+      .i_mac_rx               (link_rx),
+      .o_mac_tx_valid         (link_tx_valid),
+      .o_mac_tx               (link_tx),
+      .i_mac_tx_ready         (link_tx_ready),
       .i_link_up              (dll_link_up),
       .i_link_down_expected   (link_down_expected),
       .o_retrain_req          (dll_retrain),
@@ -255,6 +310,7 @@ module tdy_port
       .PORT        (PORT),
       .P2P_EN      (P2P_EN),
       .ECRC_EN     (ECRC_EN),
+      .BEAT_W      (BEAT_W),
       .RXQ_LINES   (RXQ_LINES),
       .ADV_P_HDR   (ADV_P_HDR),
       .ADV_P_DATA  (ADV_P_DATA),
@@ -399,6 +455,7 @@ module tdy_port
 
   tdy_port_tx #(
       .ECRC_EN    (ECRC_EN),
+      .BEAT_W     (BEAT_W),
       .PFIFO_LINES(PFIFO_LINES),
       .LINK_READS (PEER_READS)
   ) u_tx (

@@ -6,6 +6,7 @@ module tdy_port_rx
     parameter int unsigned PORT = 0,
     parameter bit P2P_EN = 1'b1,
     parameter bit ECRC_EN = 1'b1,
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned RXQ_LINES = 256,
     parameter int unsigned ADV_P_HDR = 22,
     parameter int unsigned ADV_P_DATA = 336,
@@ -100,7 +101,8 @@ module tdy_port_rx
       .NUM_PORTS(NUM_PORTS),
       .PORT     (PORT),
       .P2P_EN   (P2P_EN),
-      .ECRC_EN  (ECRC_EN)
+      .ECRC_EN  (ECRC_EN),
+      .BEAT_W   (BEAT_W)
   ) u_chk (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -153,6 +155,7 @@ module tdy_port_rx
   // verilator lint_on UNUSEDSIGNAL
 
   tdy_rxq #(
+      .BEAT_W      (BEAT_W),
       .LINES       (RXQ_LINES),
       .ADV_P_HDR   (ADV_P_HDR),
       .ADV_P_DATA  (ADV_P_DATA),

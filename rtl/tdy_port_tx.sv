@@ -3,6 +3,7 @@ module tdy_port_tx
   import tdy_pkg::*;
 #(
     parameter bit ECRC_EN = 1'b1,
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned PFIFO_LINES = 32,
     parameter int unsigned LINK_READS = 16
 ) (
@@ -181,6 +182,7 @@ module tdy_port_tx
   // verilator lint_on UNUSEDSIGNAL
 
   tdy_ord_tx #(
+      .BEAT_W     (BEAT_W),
       .PFIFO_LINES(PFIFO_LINES),
       .LINK_READS (LINK_READS)
   ) u_ord_tx (
@@ -219,7 +221,9 @@ module tdy_port_tx
 
   // TRANSMIT DIGEST
   if (ECRC_EN) begin : g_ecrc_gen
-    tdy_ecrc_gen u_ecrc_gen (
+    tdy_ecrc_gen #(
+        .BEAT_W(BEAT_W)
+    ) u_ecrc_gen (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_flush   (tx_flush),

@@ -7,8 +7,10 @@ module tdy_rc
     parameter bit P2P_EN = 1'b1,
     parameter bit ECRC_EN = 1'b1,
     parameter bit HOTPLUG_EN = 1'b1,
-    parameter int unsigned REPLAY_BYTES = 16384,
+    parameter int unsigned REPLAY_BYTES = 16384,  // odd ports, 256-bit datapath
     parameter int unsigned RXQ_BYTES = 16384,
+    parameter int unsigned REPLAY_WIDE_BYTES = 32768,  // even ports, 512-bit datapath
+    parameter int unsigned RXQ_WIDE_BYTES = 32768,
     parameter int unsigned RDBUF_BYTES = 65536,
     // verilator lint_off UNUSEDPARAM
     // The completion buffer is fixed at 64 lines.
@@ -348,11 +350,12 @@ module tdy_rc
     tdy_port #(
         .NUM_PORTS   (NUM_PORTS),
         .PORT        (p),
+        .BEAT_W      (tdy_port_beat_w(p)),
         .P2P_EN      (P2P_EN),
         .ECRC_EN     (ECRC_EN),
         .HOTPLUG_EN  (HOTPLUG_EN),
-        .REPLAY_BYTES(REPLAY_BYTES),
-        .RXQ_BYTES   (RXQ_BYTES),
+        .REPLAY_BYTES((p % 2 == 0) ? REPLAY_WIDE_BYTES : REPLAY_BYTES),
+        .RXQ_BYTES   ((p % 2 == 0) ? RXQ_WIDE_BYTES : RXQ_BYTES),
         .PFIFO_BYTES (PFIFO_BYTES),
         .RDBUF_BYTES (RDBUF_BYTES),
         .STAGE_BYTES (STAGE_BYTES)
