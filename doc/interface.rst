@@ -10,24 +10,34 @@ outside it.
 Parameters
 ----------
 
-================  =======  ==========================================================
-Parameter         Default  Meaning
-================  =======  ==========================================================
-``NUM_PORTS``     4        Root ports (2 in the layout build)
-``S_ID_W``        8        AXI ID width of the subordinate
-``P2P_EN``        1        Peer-to-peer routing and ACS
-``ECRC_EN``       1        ECRC checking and generation
-``HOTPLUG_EN``    1        Slot registers with presence and link-state change
-``REPLAY_BYTES``  16384    Replay buffer per port
-``RXQ_BYTES``     16384    Receive buffer per port
-``RDBUF_BYTES``   65536    Inbound read-return buffer per port
-``CBUF_BYTES``    4096     Completion buffer per port
-``PFIFO_BYTES``   2048     Transmit posted FIFO per port
-``STAGE_BYTES``   1024     Inbound write staging buffer per port
-================  =======  ==========================================================
+=====================  =======  ==================================================
+Parameter              Default  Meaning
+=====================  =======  ==================================================
+``NUM_PORTS``          4        Root ports (2 in the layout build)
+``S_ID_W``             8        AXI ID width of the subordinate
+``P2P_EN``             1        Peer-to-peer routing and ACS
+``ECRC_EN``            1        ECRC checking and generation
+``HOTPLUG_EN``         1        Slot registers with presence and link-state change
+``REPLAY_BYTES``       16384    Replay buffer of each odd port
+``RXQ_BYTES``          16384    Receive buffer of each odd port
+``REPLAY_WIDE_BYTES``  32768    Replay buffer of each even port
+``RXQ_WIDE_BYTES``     32768    Receive buffer of each even port
+``RDBUF_BYTES``        65536    Inbound read-return buffer per port
+``CBUF_BYTES``         4096     Completion buffer per port
+``PFIFO_BYTES``        2048     Transmit posted FIFO per port
+``STAGE_BYTES``        1024     Inbound write staging buffer per port
+=====================  =======  ==================================================
 
 The reduced build sets ``P2P_EN``, ``ECRC_EN`` and ``HOTPLUG_EN`` to 0. The
-ports are the same in every build.
+ports are the same in every build. The layout build sets ``NUM_PORTS`` to 2,
+and both replay buffers and the read-return buffer to 4 KB.
+
+The even ports (0 and 2) have a 512-bit link datapath behind their 256-bit
+MAC interfaces, sized for a x8 link, and the odd ports a 256-bit one. An even
+port joins two MAC beats of a packet into one beat on receive and splits each
+beat in two on transmit, which adds one cycle of latency in each direction.
+The even ports advertise larger receive credits (see the link layer
+specification). The MAC interface and its rules are the same for every port.
 
 Ports
 -----
