@@ -49,7 +49,11 @@ module tdy_crc32 #(
   function automatic data_matrix_t data_matrix();
     data_matrix_t rows;
     logic [31:0] column;
-    rows   = '0;
+    // Cleared row by row, because one fill of the whole matrix at 16 DWs is
+    // past the replication limit of the lint.
+    for (int j = 0; j < 32; j++) begin
+      rows[j] = '0;
+    end
     column = POLY;
     for (int i = DATA_W - 1; i >= 0; i--) begin
       for (int j = 0; j < 32; j++) begin

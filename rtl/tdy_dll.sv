@@ -2,7 +2,8 @@
 module tdy_dll
   import tdy_pkg::*;
 #(
-    parameter int unsigned REPLAY_LINES = 512,  // 256-bit lines, 16 KB
+    parameter int unsigned BEAT_W = MAC_W,  // link datapath, 256 or 512
+    parameter int unsigned REPLAY_BYTES = 16384,  // replay buffer, BEAT_W / 8 bytes a line
     parameter int unsigned ADV_P_HDR = 64,  // advertised credits, 0 is infinite
     parameter int unsigned ADV_P_DATA = 512,
     parameter int unsigned ADV_NP_HDR = 32,
@@ -15,14 +16,14 @@ module tdy_dll
     input logic i_rst_n,
 
     // MAC
-    input  logic          i_mac_rx_valid,
-    input  tdy_mac_beat_t i_mac_rx,
-    output logic          o_mac_tx_valid,
-    output tdy_mac_beat_t o_mac_tx,
-    input  logic          i_mac_tx_ready,
-    input  logic          i_link_up,
-    input  logic          i_link_down_expected,  // disable or hot reset requested
-    output logic          o_retrain_req,         // one-cycle pulse on replay rollover
+    input  logic           i_mac_rx_valid,
+    input  tdy_link_beat_t i_mac_rx,
+    output logic           o_mac_tx_valid,
+    output tdy_link_beat_t o_mac_tx,
+    input  logic           i_mac_tx_ready,
+    input  logic           i_link_up,
+    input  logic           i_link_down_expected,  // disable or hot reset requested
+    output logic           o_retrain_req,         // one-cycle pulse on replay rollover
 
     // TRANSACTION LAYER
     output logic                              o_rx_valid,
@@ -63,6 +64,11 @@ module tdy_dll
   localparam logic [NUM_FC_TYPES-1:0][DATA_FC_W-1:0] ADV_DATA = {
     DATA_FC_W'(ADV_CPL_DATA), DATA_FC_W'(ADV_NP_DATA), DATA_FC_W'(ADV_P_DATA)
   };
+
+  if (BEAT_W != 256 && BEAT_W != 512) begin : g_width_err
+    $fatal(1, "tdy_dll: BEAT_W is %0d, only 256 and 512 are built", BEAT_W);
+    tdy_dll_beat_width_unsupported u_beat_width_unsupported ();
+  end
 
   // DL STATE
   tdy_dl_state_e                    dl_state_r;
@@ -117,7 +123,9 @@ module tdy_dll
   logic                         nak_due;
   logic         [    SEQ_W-1:0] acknak_seq;
 
-  tdy_dll_rx u_rx (
+  tdy_dll_rx #(
+      .BEAT_W(BEAT_W)
+  ) u_rx (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_link_up            (i_link_up),
@@ -381,17 +389,18 @@ module tdy_dll
   end
 
   // TRANSMIT SIDE
-  logic                      tx_beat_valid;
-  tdy_mac_beat_t             tx_beat;
-  logic                      tx_beat_pop;
-  logic                      replay_timeout;
-  logic                      replay_rollover;
-  logic                      dl_protocol;
-  logic          [SEQ_W-1:0] next_seq;
-  logic          [SEQ_W-1:0] ackd_seq;
+  logic                       tx_beat_valid;
+  tdy_link_beat_t             tx_beat;
+  logic                       tx_beat_pop;
+  logic                       replay_timeout;
+  logic                       replay_rollover;
+  logic                       dl_protocol;
+  logic           [SEQ_W-1:0] next_seq;
+  logic           [SEQ_W-1:0] ackd_seq;
 
   tdy_dll_tx #(
-      .REPLAY_LINES(REPLAY_LINES)
+      .BEAT_W      (BEAT_W),
+      .REPLAY_BYTES(REPLAY_BYTES)
   ) u_tx (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -441,12 +450,12 @@ module tdy_dll
   // MAC OUTPUT
   // Inside a TLP the next FIFO beat always follows; at a packet boundary a
   // staged DLLP goes ahead of the next TLP.
-  logic          mac_valid_r;
-  tdy_mac_beat_t mac_beat_r;
-  logic          out_in_tlp_r;
-  logic          out_load;
-  logic          load_dllp;
-  logic          load_tlp;
+  logic           mac_valid_r;
+  tdy_link_beat_t mac_beat_r;
+  logic           out_in_tlp_r;
+  logic           out_load;
+  logic           load_dllp;
+  logic           load_tlp;
 
   assign out_load = !mac_valid_r || i_mac_tx_ready;
   assign load_dllp = out_load && !out_in_tlp_r && staged_r;
@@ -472,7 +481,7 @@ module tdy_dll
       mac_beat_r.sop <= 1'b1;
       mac_beat_r.eop <= 1'b1;
       mac_beat_r.dllp <= 1'b1;
-      mac_beat_r.end_dw <= MAC_END_W'(1);
+      mac_beat_r.end_dw <= LINK_END_W'(1);
       mac_beat_r.data[47:0] <= {staged_crc_r, staged_content_r};
     end else if (load_tlp) begin
       mac_beat_r <= tx_beat;
@@ -534,6 +543,18 @@ module tdy_dll
 
   a_one_staging :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage |-> !staged_r);
+
+  a_mac_tx_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_tx_valid |-> (o_mac_tx.data >> BEAT_W) == '0 && 32'(o_mac_tx.end_dw) < BEAT_W / 32);
+
+  a_rx_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_valid |-> (o_rx.data >> BEAT_W) == '0 && 32'(o_rx.end_dw) < BEAT_W / 32);
+
+  a_dllp_between_tlps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+      load_dllp |-> !out_in_tlp_r && !load_tlp);
 `endif
 
 endmodule

@@ -1,17 +1,19 @@
 // Receive side of the link layer: LCRC and sequence checks, DLLP checks, ACK and NAK scheduling.
 module tdy_dll_rx
   import tdy_pkg::*;
-(
+#(
+    parameter int unsigned BEAT_W = MAC_W  // 256 or 512
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,  // low clears the pipeline and NEXT_RCV_SEQ
     input logic i_active,   // DL_Active: TLPs are forwarded and acknowledged
 
     // MAC and check stage
-    input  logic          i_mac_rx_valid,
-    input  tdy_mac_beat_t i_mac_rx,
-    output logic          o_rx_valid,
-    output tdy_rx_beat_t  o_rx,
+    input  logic           i_mac_rx_valid,
+    input  tdy_link_beat_t i_mac_rx,
+    output logic           o_rx_valid,
+    output tdy_rx_beat_t   o_rx,
 
     // Decoded traffic
     output logic                         o_tlp_start,     // first beat of a TLP, any state
@@ -33,25 +35,42 @@ module tdy_dll_rx
     output logic [SEQ_W-1:0] o_acknak_seq
 );
 
+  localparam int unsigned DWORDS = BEAT_W / 32;
+  localparam int unsigned END_W = $clog2(DWORDS);
+  localparam int unsigned DW_COUNT_W = $clog2(DWORDS + 1);
   localparam logic [31:0] LCRC_GOOD = 32'hDEBB_20E3;  // remainder of a good TLP
   localparam logic [31:0] LCRC_INVERTED = 32'h0000_0000;  // remainder with the LCRC inverted
   localparam logic [SEQ_W-1:0] HALF_SEQ = SEQ_W'(2048);
-  localparam int unsigned DW_COUNT_W = $clog2(MAC_DWORDS + 1);
+
+  if (BEAT_W != 256 && BEAT_W != 512) begin : g_width_err
+    $fatal(1, "tdy_dll_rx: BEAT_W is %0d, only 256 and 512 are built", BEAT_W);
+    tdy_dll_rx_beat_width_unsupported u_beat_width_unsupported ();
+  end
+
+  // MAC beat cut to the width of this instance
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic              dllp;
+    logic              err;
+    logic [END_W-1:0]  end_dw;
+    logic [BEAT_W-1:0] data;
+  } beat_t;
 
   typedef struct packed {
     logic                 valid;
     logic [SEQ_W-1:0]     seq;      // from the token, first beat only
     tdy_fc_type_e         fc_type;
     logic [DATA_FC_W-1:0] credits;
-    tdy_mac_beat_t        beat;
+    beat_t                beat;
   } stage_t;
 
   logic clear;
   assign clear = !i_rst_n || !i_link_up;
 
   // R0: INPUT REGISTER
-  logic          r0_valid_r;
-  tdy_mac_beat_t r0_r;
+  logic  r0_valid_r;
+  beat_t r0_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -63,7 +82,12 @@ module tdy_dll_rx
 
   always_ff @(posedge i_clk) begin
     if (i_mac_rx_valid) begin
-      r0_r <= i_mac_rx;
+      r0_r.sop    <= i_mac_rx.sop;
+      r0_r.eop    <= i_mac_rx.eop;
+      r0_r.dllp   <= i_mac_rx.dllp;
+      r0_r.err    <= i_mac_rx.err;
+      r0_r.end_dw <= i_mac_rx.end_dw[END_W-1:0];
+      r0_r.data   <= i_mac_rx.data[BEAT_W-1:0];
     end
   end
 
@@ -114,7 +138,7 @@ module tdy_dll_rx
 
   // R0: LCRC ENGINE
   // The frame CRC nibble of the token is not covered by the LCRC.
-  logic [     MAC_W-1:0] crc_data;
+  logic [    BEAT_W-1:0] crc_data;
   logic [DW_COUNT_W-1:0] crc_dwords;
   logic [          31:0] lcrc_state;
 
@@ -123,11 +147,11 @@ module tdy_dll_rx
     if (r0_r.sop) begin
       crc_data[23:20] = 4'h0;
     end
-    crc_dwords = r0_r.eop ? DW_COUNT_W'(r0_r.end_dw) + DW_COUNT_W'(1) : DW_COUNT_W'(MAC_DWORDS);
+    crc_dwords = r0_r.eop ? DW_COUNT_W'(r0_r.end_dw) + DW_COUNT_W'(1) : DW_COUNT_W'(DWORDS);
   end
 
   tdy_crc32 #(
-      .DWORDS    (MAC_DWORDS),
+      .DWORDS    (DWORDS),
       .SKIP_BYTES(2)
   ) u_lcrc (
       .i_clk   (i_clk),
@@ -166,7 +190,8 @@ module tdy_dll_rx
 
   // R2: SEQUENCE AND VERDICT
   // The sequence number is compared here, not on arrival, so the verdict
-  // of the TLP just ahead has already moved NEXT_RCV_SEQ.
+  // of the TLP just ahead has already moved NEXT_RCV_SEQ. A TLP that sits
+  // whole in one beat gets its compare and its verdict in the same cycle.
   logic [SEQ_W-1:0] next_rcv_seq_r;  // NEXT_RCV_SEQ
   logic [SEQ_W-1:0] seq_distance;
   logic             expected_r;
@@ -211,8 +236,12 @@ module tdy_dll_rx
   end
 
   // OUTPUTS TO THE CHECK STAGE
-  logic         rx_valid_r;
-  tdy_rx_beat_t rx_r;
+  logic              rx_valid_r;
+  logic              rx_sop_r;
+  logic              rx_eop_r;
+  logic              rx_ok_r;
+  logic [ END_W-1:0] rx_end_dw_r;
+  logic [BEAT_W-1:0] rx_data_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -224,16 +253,25 @@ module tdy_dll_rx
 
   always_ff @(posedge i_clk) begin
     if (forward) begin
-      rx_r.sop <= r2_r.beat.sop;
-      rx_r.eop <= r2_r.beat.eop;
-      rx_r.ok <= accept;
-      rx_r.end_dw <= r2_r.beat.end_dw;
-      rx_r.data <= r2_r.beat.data;
+      rx_sop_r <= r2_r.beat.sop;
+      rx_eop_r <= r2_r.beat.eop;
+      rx_ok_r <= accept;
+      rx_end_dw_r <= r2_r.beat.end_dw;
+      rx_data_r <= r2_r.beat.data;
     end
   end
 
+  // Bits above the beat of this instance are driven to zero.
+  always_comb begin
+    o_rx = '0;
+    o_rx.sop = rx_sop_r;
+    o_rx.eop = rx_eop_r;
+    o_rx.ok = rx_ok_r;
+    o_rx.end_dw = LINK_END_W'(rx_end_dw_r);
+    o_rx.data[BEAT_W-1:0] = rx_data_r;
+  end
+
   assign o_rx_valid = rx_valid_r;
-  assign o_rx = rx_r;
 
   // ACK AND NAK SCHEDULING
   logic        nak_scheduled_r;  // NAK_SCHEDULED
@@ -333,21 +371,39 @@ module tdy_dll_rx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  // The upper end_dw bit of a 256-bit instance is read only here.
+  logic [LINK_END_W-1:0] mac_end_dw;
+  // verilator lint_on UNUSEDSIGNAL
+  assign mac_end_dw = i_mac_rx.end_dw;
+
+  a_mac_end_in_beat :
+  assert property (@(posedge i_clk) disable iff (clear)
+      i_mac_rx_valid && i_mac_rx.eop |-> 32'(mac_end_dw) < DWORDS);
+
   a_forward_expected_only :
   assert property (@(posedge i_clk) disable iff (clear)
       forward && r2_r.beat.sop |-> r2_r.seq == next_rcv_seq_r);
 
   a_ok_on_end_only :
-  assert property (@(posedge i_clk) disable iff (clear) rx_valid_r && rx_r.ok |-> rx_r.eop);
+  assert property (@(posedge i_clk) disable iff (clear) rx_valid_r && rx_ok_r |-> rx_eop_r);
 
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (clear) $onehot0({accept, duplicate_end, bad_end}));
+
+  a_nullified_silent :
+  assert property (@(posedge i_clk) disable iff (clear) r2_end && nullified |-> !accept && !bad_end);
 
   a_nak_needs_scheduled :
   assert property (@(posedge i_clk) disable iff (clear) nak_owed_r |-> nak_scheduled_r);
 
   a_dllp_one_beat :
   assert property (@(posedge i_clk) disable iff (clear) r0_valid_r && r0_dllp |-> r0_r.eop);
+
+  a_rx_sequence_advances_once :
+  assert property (@(posedge i_clk) disable iff (clear) accept |=> next_rcv_seq_r == SEQ_W'($past(
+      next_rcv_seq_r
+  ) + SEQ_W'(1)));
 `endif
 
 endmodule

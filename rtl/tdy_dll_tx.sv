@@ -2,7 +2,8 @@
 module tdy_dll_tx
   import tdy_pkg::*;
 #(
-    parameter int unsigned REPLAY_LINES = 512
+    parameter int unsigned BEAT_W = MAC_W,  // 256 or 512
+    parameter int unsigned REPLAY_BYTES = 16384  // replay buffer, BEAT_W / 8 bytes a line
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,10 +21,10 @@ module tdy_dll_tx
     input logic [     15:0] i_replay_timer_cycles,
 
     // Output FIFO head
-    output logic          o_beat_valid,
-    output tdy_mac_beat_t o_beat,
-    input  logic          i_beat_pop,
-    input  logic          i_mac_taken,   // the MAC takes the beat of the output register
+    output logic           o_beat_valid,
+    output tdy_link_beat_t o_beat,
+    input  logic           i_beat_pop,
+    input  logic           i_mac_taken,   // the MAC takes the beat of the output register
 
     // Sequence state for the record of peer reads
     output logic [SEQ_W-1:0] o_next_seq,
@@ -36,39 +37,66 @@ module tdy_dll_tx
     output logic o_dl_protocol
 );
 
+  localparam int unsigned DWORDS = BEAT_W / 32;
+  localparam int unsigned END_W = $clog2(DWORDS);
+  localparam int unsigned DW_COUNT_W = $clog2(DWORDS + 1);
+  localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (BEAT_W / 8);
   localparam int unsigned LINE_AW = $clog2(REPLAY_LINES);
   localparam int unsigned PTR_W = LINE_AW + 1;  // line pointer with wrap bit
-  localparam int unsigned SLOTS = REPLAY_LINES / 2;  // start table entries
+  localparam int unsigned SLOTS = REPLAY_LINES;  // start table, a TLP takes one line or more
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = (BEAT_W == 512) ? 7 : 8;  // 7 keeps the FIFO in flops
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROOM_W = 13;  // line arithmetic without wrap
-  localparam int unsigned MAX_TLP_LINES = 129;  // 1029 DWs plus token and LCRC
-  localparam int unsigned DW_COUNT_W = $clog2(MAC_DWORDS + 1);
-  localparam int unsigned LEFT_W = 9;
+  localparam int unsigned MAX_TLP_DW = 1031;  // 1029 DWs plus token and LCRC
+  localparam int unsigned MAX_TLP_LINES = (MAX_TLP_DW + DWORDS - 1) / DWORDS;
+  localparam int unsigned LEFT_W = $clog2(MAX_TLP_LINES + 1);
   localparam logic [SEQ_W-1:0] SEQ_ONE = SEQ_W'(1);
 
   typedef struct packed {
-    logic                 valid;
-    logic                 sop;
-    logic                 eop;
-    logic [MAC_END_W-1:0] end_dw;  // LCRC position on the end beat
-    logic [LINE_AW-1:0]   addr;
-    logic [MAC_W-1:0]     data;
+    logic               valid;
+    logic               sop;
+    logic               eop;
+    logic [END_W-1:0]   end_dw;  // LCRC position on the end beat
+    logic [LINE_AW-1:0] addr;
+    logic [BEAT_W-1:0]  data;
   } stage_t;
+
+  // Beat as kept in the output FIFO and the replay buffer
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic [END_W-1:0]  end_dw;
+    logic [BEAT_W-1:0] data;
+  } beat_t;
 
   function automatic logic [ROOM_W-1:0] tlp_lines(input logic [10:0] len_dw);
     logic [ROOM_W-1:0] total;
-    total = ROOM_W'(len_dw) + ROOM_W'(2 + 7);
-    return total >> 3;
+    total = ROOM_W'(len_dw) + ROOM_W'(2 + DWORDS - 1);
+    return total >> END_W;
   endfunction
 
-  if ((REPLAY_LINES & (REPLAY_LINES - 1)) != 0 || REPLAY_LINES < 8) begin : g_lines_check
-    $error("REPLAY_LINES must be a power of 2 and at least 8");
+  if (BEAT_W != 256 && BEAT_W != 512) begin : g_width_err
+    $fatal(1, "tdy_dll_tx: BEAT_W is %0d, only 256 and 512 are built", BEAT_W);
+    tdy_dll_tx_beat_width_unsupported u_beat_width_unsupported ();
+  end
+
+  // The window of unacknowledged TLPs must stay below half the sequence space.
+  if ((REPLAY_LINES & (REPLAY_LINES - 1)) != 0 || REPLAY_LINES < 8 || REPLAY_LINES > 2048)
+  begin : g_lines_err
+    $fatal(1, "tdy_dll_tx: %0d replay lines, a power of 2 from 8 to 2048 is needed", REPLAY_LINES);
+    tdy_dll_tx_replay_lines_unsupported u_replay_lines_unsupported ();
   end
 
   logic clear;
   assign clear = !i_rst_n || !i_active;
+
+  // INPUT BEAT AT THE WIDTH OF THIS INSTANCE
+  logic [BEAT_W-1:0] in_data;
+  logic [ END_W-1:0] in_end_dw;
+
+  assign in_data   = i_tx.data[BEAT_W-1:0];
+  assign in_end_dw = i_tx.end_dw[END_W-1:0];
 
   // SEQUENCE AND ACK STATE
   // An Ack or Nak is judged against the TLPs sent, not those accepted, so a
@@ -93,6 +121,8 @@ module tdy_dll_tx
   assign ackd_seq_nxt = (i_acknak_valid && ack_in_window) ? i_acknak_seq : ackd_seq_r;
 
   // INPUT ACCEPTANCE
+  // The token shifts the TLP by one DW, so an end in one of the last two DWs
+  // of a beat leaves the LCRC, and perhaps the last DW, for one more beat.
   logic               ready_r;
   logic               accept;
   logic               accept_sop;
@@ -109,7 +139,7 @@ module tdy_dll_tx
 
   assign accept = i_tx_valid && ready_r;
   assign accept_sop = accept && i_tx.sop;
-  assign extra_next = accept && i_tx.eop && (i_tx.end_dw >= MAC_END_W'(6));
+  assign extra_next = accept && i_tx.eop && (in_end_dw >= END_W'(DWORDS - 2));
   assign total_dw = i_tx.len_dw + 11'd2;
   assign token = {
     next_seq_r[7:0], 4'h0, next_seq_r[11:8], 1'b0, total_dw[10:4], total_dw[3:0], 4'hF
@@ -129,7 +159,7 @@ module tdy_dll_tx
         in_tlp_r <= !i_tx.eop;
       end
       extra_r <= extra_next;
-      extra_carry_r <= extra_next && (i_tx.end_dw == MAC_END_W'(7));
+      extra_carry_r <= extra_next && (in_end_dw == END_W'(DWORDS - 1));
       if (accept_sop) begin
         next_seq_r <= next_seq_r + SEQ_ONE;
         alloc_r <= alloc_r + PTR_W'(head_lines);
@@ -142,7 +172,7 @@ module tdy_dll_tx
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      carry_r <= i_tx.data[MAC_W-1-:32];
+      carry_r <= in_data[BEAT_W-1-:32];
     end
   end
 
@@ -161,20 +191,20 @@ module tdy_dll_tx
       s1_nxt.valid = 1'b1;
       s1_nxt.eop = 1'b1;
       s1_nxt.addr = beat_addr_r;
-      s1_nxt.data = {{(MAC_W - 32) {1'b0}}, extra_carry_r ? carry_r : 32'h0};
-      s1_nxt.end_dw = extra_carry_r ? MAC_END_W'(1) : MAC_END_W'(0);
+      s1_nxt.data = {{(BEAT_W - 32) {1'b0}}, extra_carry_r ? carry_r : 32'h0};
+      s1_nxt.end_dw = extra_carry_r ? END_W'(1) : END_W'(0);
       s1_dwords_nxt = extra_carry_r ? DW_COUNT_W'(1) : DW_COUNT_W'(0);
     end else if (accept) begin
       s1_nxt.valid = 1'b1;
       s1_nxt.sop   = i_tx.sop;
       s1_nxt.addr  = i_tx.sop ? alloc_r[LINE_AW-1:0] : beat_addr_r;
-      s1_nxt.data  = {i_tx.data[MAC_W-33:0], i_tx.sop ? token : carry_r};
+      s1_nxt.data  = {in_data[BEAT_W-33:0], i_tx.sop ? token : carry_r};
       if (i_tx.eop && !extra_next) begin
         s1_nxt.eop = 1'b1;
-        s1_nxt.end_dw = i_tx.end_dw + MAC_END_W'(2);
-        s1_dwords_nxt = DW_COUNT_W'(i_tx.end_dw) + DW_COUNT_W'(2);
+        s1_nxt.end_dw = in_end_dw + END_W'(2);
+        s1_dwords_nxt = DW_COUNT_W'(in_end_dw) + DW_COUNT_W'(2);
       end else begin
-        s1_dwords_nxt = DW_COUNT_W'(MAC_DWORDS);
+        s1_dwords_nxt = DW_COUNT_W'(DWORDS);
       end
     end
   end
@@ -214,7 +244,7 @@ module tdy_dll_tx
   end
 
   tdy_crc32 #(
-      .DWORDS    (MAC_DWORDS),
+      .DWORDS    (DWORDS),
       .SKIP_BYTES(2)
   ) u_lcrc (
       .i_clk   (i_clk),
@@ -226,13 +256,12 @@ module tdy_dll_tx
       .o_state (lcrc_state)
   );
 
-  tdy_mac_beat_t new_beat;
+  beat_t new_beat;
 
   always_comb begin
-    new_beat = '0;
     new_beat.sop = s3_r.sop;
     new_beat.eop = s3_r.eop;
-    new_beat.end_dw = s3_r.eop ? s3_r.end_dw : MAC_END_W'(MAC_DWORDS - 1);
+    new_beat.end_dw = s3_r.eop ? s3_r.end_dw : END_W'(DWORDS - 1);
     new_beat.data = s3_r.data;
     if (s3_r.eop) begin
       new_beat.data[32*s3_r.end_dw+:32] = ~lcrc_state;
@@ -283,8 +312,8 @@ module tdy_dll_tx
   logic [      PTR_W-1:0] read_end_r;
   logic                   read_valid_r;
   logic [     LEFT_W-1:0] read_left_r;  // lines left in the TLP being read
-  logic [  MAC_END_W-1:0] read_end_dw_r;
-  logic [      MAC_W-1:0] ram_rdata;
+  logic [      END_W-1:0] read_end_dw_r;
+  logic [     BEAT_W-1:0] ram_rdata;
   logic                   pipe_empty;
   logic                   replay_start;
   logic                   replay_begin;
@@ -310,23 +339,22 @@ module tdy_dll_tx
   assign rollover = replay_begin && (replay_num_base == 2'd3);
 
   // Read data side: boundaries come from the token length in each first line
-  tdy_mac_beat_t              replay_beat;
-  logic                       read_first;
-  logic          [      10:0] read_len;
-  logic          [LEFT_W-1:0] read_lines;
-  logic          [LEFT_W-1:0] read_left_nxt;
+  beat_t              replay_beat;
+  logic               read_first;
+  logic  [      10:0] read_len;
+  logic  [LEFT_W-1:0] read_lines;
+  logic  [LEFT_W-1:0] read_left_nxt;
 
   assign read_first = (read_left_r == '0);
   assign read_len   = {ram_rdata[14:8], ram_rdata[7:4]};
-  assign read_lines = LEFT_W'((ROOM_W'(read_len) + ROOM_W'(7)) >> 3);
+  assign read_lines = LEFT_W'((ROOM_W'(read_len) + ROOM_W'(DWORDS - 1)) >> END_W);
 
   always_comb begin
-    replay_beat = '0;
     replay_beat.data = ram_rdata;
-    replay_beat.sop = read_first;
+    replay_beat.sop  = read_first;
     if (read_first) begin
       replay_beat.eop = (read_lines == LEFT_W'(1));
-      replay_beat.end_dw = MAC_END_W'(read_len - 11'd1);
+      replay_beat.end_dw = END_W'(read_len - 11'd1);
       read_left_nxt = read_lines - LEFT_W'(1);
     end else begin
       replay_beat.eop = (read_left_r == LEFT_W'(1));
@@ -334,7 +362,7 @@ module tdy_dll_tx
       read_left_nxt = read_left_r - LEFT_W'(1);
     end
     if (!replay_beat.eop) begin
-      replay_beat.end_dw = MAC_END_W'(MAC_DWORDS - 1);
+      replay_beat.end_dw = END_W'(DWORDS - 1);
     end
   end
 
@@ -394,7 +422,7 @@ module tdy_dll_tx
       if (read_valid_r) begin
         read_left_r <= read_left_nxt;
         if (read_first) begin
-          read_end_dw_r <= MAC_END_W'(read_len - 11'd1);
+          read_end_dw_r <= END_W'(read_len - 11'd1);
         end
       end
 
@@ -418,7 +446,7 @@ module tdy_dll_tx
   assign ram_write = s3_r.valid;
 
   tdy_ram_1p #(
-      .WIDTH(MAC_W),
+      .WIDTH(BEAT_W),
       .DEPTH(REPLAY_LINES)
   ) u_replay_ram (
       .i_clk  (i_clk),
@@ -431,8 +459,8 @@ module tdy_dll_tx
 
   // OUTPUT FIFO
   typedef struct packed {
-    logic          fresh;  // first transmission, not a replay
-    tdy_mac_beat_t beat;
+    logic  fresh;  // first transmission, not a replay
+    beat_t beat;
   } out_entry_t;
 
   logic       out_push;
@@ -461,7 +489,14 @@ module tdy_dll_tx
       .o_count     (out_count)
   );
 
-  assign o_beat = out_pop_entry.beat;
+  // Bits above the beat of this instance are driven to zero.
+  always_comb begin
+    o_beat = '0;
+    o_beat.sop = out_pop_entry.beat.sop;
+    o_beat.eop = out_pop_entry.beat.eop;
+    o_beat.end_dw = LINK_END_W'(out_pop_entry.beat.end_dw);
+    o_beat.data[BEAT_W-1:0] = out_pop_entry.beat.data;
+  end
 
   // New TLPs leave in sequence order, so counting their end beats as the MAC
   // takes them gives the sequence number of the last one sent. The MAC output
@@ -510,7 +545,7 @@ module tdy_dll_tx
   assign fifo_ok = pending_beats + (OUT_COUNT_W + 2)'(2) <= (OUT_COUNT_W + 2)'(OUT_DEPTH);
   assign in_tlp_nxt = accept ? !i_tx.eop : in_tlp_r;
   assign held_after = held + SEQ_W'(accept_sop);
-  assign held_ok = held_after < SEQ_W'(SLOTS - 1);
+  assign held_ok = held_after < SEQ_W'(SLOTS);
   // One adder serves both tests: the head just accepted, or the head waiting.
   assign used_now = ROOM_W'(PTR_W'(alloc_r - oldest));
   assign used_with_head = used_now + head_lines;
@@ -561,6 +596,20 @@ module tdy_dll_tx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  // The upper end_dw bit of a 256-bit instance is read only here.
+  logic [LINK_END_W-1:0] tx_end_dw;
+  // verilator lint_on UNUSEDSIGNAL
+  assign tx_end_dw = i_tx.end_dw;
+
+  a_input_end_in_beat :
+  assert property (@(posedge i_clk) disable iff (clear)
+      accept && i_tx.eop |-> 32'(tx_end_dw) < DWORDS);
+
+  a_input_length :
+  assert property (@(posedge i_clk) disable iff (clear)
+      accept_sop |-> i_tx.len_dw != '0 && 32'(i_tx.len_dw) <= MAX_TLP_DW - 2);
+
   a_no_write_in_replay :
   assert property (@(posedge i_clk) disable iff (clear) ram_write |-> !replay_run_r && !read_valid_r);
 
@@ -576,6 +625,9 @@ module tdy_dll_tx
   a_no_accept_on_extra :
   assert property (@(posedge i_clk) disable iff (clear) extra_r |-> !accept);
 
+  a_extra_follows_end :
+  assert property (@(posedge i_clk) disable iff (clear) extra_r |-> !in_tlp_r);
+
   a_input_no_gap :
   assert property (@(posedge i_clk) disable iff (clear) in_tlp_r |-> i_tx_valid);
 
@@ -590,13 +642,17 @@ module tdy_dll_tx
   assert property (@(posedge i_clk) disable iff (clear) sent <= held);
 
   a_held_bound :
-  assert property (@(posedge i_clk) disable iff (clear) held < SEQ_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (clear) held <= SEQ_W'(SLOTS));
 
   a_used_bound :
   assert property (@(posedge i_clk) disable iff (clear) used_now <= ROOM_W'(REPLAY_LINES));
 
   a_no_new_tlp_in_replay :
   assert property (@(posedge i_clk) disable iff (clear) replay_run_r |-> !accept_sop);
+
+  a_replay_line_count :
+  assert property (@(posedge i_clk) disable iff (clear)
+      read_valid_r && read_first |-> read_lines != '0 && 32'(read_lines) <= MAX_TLP_LINES);
 `endif
 
 endmodule

@@ -21,11 +21,15 @@ build_tb() {
 }
 
 build_tb tb_crc tb_crc "${common[@]}" "$here/tb_crc.sv"
+build_tb tb_crc_w16 tb_crc -GDWORDS=16 "${common[@]}" "$here/tb_crc.sv"
 build_tb tb_loop tb_loop "${common[@]}" "${dll[@]}" "$here/tb_loop.sv"
-build_tb tb_loop_4k tb_loop -GREPLAY_LINES=128 "${common[@]}" "${dll[@]}" "$here/tb_loop.sv"
+build_tb tb_loop_4k tb_loop -GREPLAY_BYTES=4096 "${common[@]}" "${dll[@]}" "$here/tb_loop.sv"
+build_tb tb_loop_w512 tb_loop -GBEAT_W=512 -GREPLAY_BYTES=32768 "${common[@]}" "${dll[@]}" "$here/tb_loop.sv"
+build_tb tb_loop_w512_4k tb_loop -GBEAT_W=512 -GREPLAY_BYTES=4096 "${common[@]}" "${dll[@]}" "$here/tb_loop.sv"
 
 runs=(
   "tb_crc"
+  "tb_crc_w16"
   "tb_loop +seed=1"
   "tb_loop +seed=2 +ready_pct=60"
   "tb_loop +seed=3 +throughput"
@@ -35,8 +39,23 @@ runs=(
   "tb_loop +seed=7 +drop_tlp=40 +drop_dllp=5"
   "tb_loop +seed=8 +corrupt=20 +nullify=20 +drop_tlp=30 +drop_dllp=4 +ready_pct=80"
   "tb_loop +seed=9 +drop_tlp=3 +drop_dllp=2 +tlps=500"
+  "tb_loop +seed=12 +blackout=4000"
   "tb_loop_4k +seed=10 +max_payload=256 +ready_pct=90"
   "tb_loop_4k +seed=11 +corrupt=30 +drop_dllp=5 +max_payload=128"
+  "tb_loop_w512 +seed=21"
+  "tb_loop_w512 +seed=22 +ready_pct=60"
+  "tb_loop_w512 +seed=23 +throughput"
+  "tb_loop_w512 +seed=24 +throughput +ready_pct=45"
+  "tb_loop_w512 +seed=25 +corrupt=50 +ready_pct=70"
+  "tb_loop_w512 +seed=26 +nullify=30"
+  "tb_loop_w512 +seed=27 +drop_tlp=40 +drop_dllp=5"
+  "tb_loop_w512 +seed=28 +corrupt=20 +nullify=20 +drop_tlp=30 +drop_dllp=4 +ready_pct=80"
+  "tb_loop_w512 +seed=29 +drop_tlp=3 +drop_dllp=2 +tlps=500"
+  "tb_loop_w512 +seed=30 +blackout=4000"
+  "tb_loop_w512 +seed=31 +tlps=4500 +max_payload=16"
+  "tb_loop_w512_4k +seed=32 +max_payload=256 +ready_pct=90"
+  "tb_loop_w512_4k +seed=33 +corrupt=30 +drop_dllp=5 +max_payload=128"
+  "tb_loop_w512_4k +seed=34 +blackout=3000 +max_payload=32"
 )
 
 passed=0
@@ -45,8 +64,12 @@ index=0
 for run in "${runs[@]}"; do
   read -r tb args <<<"$run"
   index=$((index + 1))
+  case "$tb" in
+    tb_crc*) model=Vtb_crc ;;
+    *) model=Vtb_loop ;;
+  esac
   # shellcheck disable=SC2086
-  if "$build/$tb/V${tb%_4k}" ${UNIT_COV:+"+verilator+coverage+file+$build/$tb.$index.dat"} $args >"$build/run.log" 2>&1; then
+  if "$build/$tb/$model" ${UNIT_COV:+"+verilator+coverage+file+$build/$tb.$index.dat"} $args >"$build/run.log" 2>&1; then
     passed=$((passed + 1))
     echo "pass  $run"
   else

@@ -1,7 +1,10 @@
 // CRC engines against a bit-serial reference in the non-reflected form.
-module tb_crc;
+module tb_crc #(
+    parameter int unsigned DWORDS = 8
+);
 
   localparam int unsigned PACKETS = 400;
+  localparam int unsigned COUNT_W = $clog2(DWORDS + 1);
   localparam int unsigned MAX_DWORDS = 300;
 
   logic clk = 1'b0;
@@ -57,16 +60,16 @@ module tb_crc;
   endtask
 
   // DUT
-  logic         valid;
-  logic         start;
-  logic [255:0] data;
-  logic [  3:0] dwords;
-  logic [ 31:0] state;
-  logic [ 31:0] dllp_content;
-  logic [ 15:0] dllp_crc;
+  logic                 valid;
+  logic                 start;
+  logic [DWORDS*32-1:0] data;
+  logic [  COUNT_W-1:0] dwords;
+  logic [         31:0] state;
+  logic [         31:0] dllp_content;
+  logic [         15:0] dllp_crc;
 
   tdy_crc32 #(
-      .DWORDS    (8),
+      .DWORDS    (DWORDS),
       .SKIP_BYTES(2)
   ) u_crc32 (
       .i_clk   (clk),
@@ -87,28 +90,30 @@ module tb_crc;
   // under the CRC, the rest of a beat carries noise.
   task automatic feed(input logic [31:0] dws[$], input int covered, input bit empty_tail);
     int beats;
-    beats = (dws.size() + 7) / 8;
+    int left;
+    beats = (dws.size() + DWORDS - 1) / DWORDS;
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(
           3
       ) == 0) begin
         valid <= 1'b0;
-        data  <= {8{$urandom()}};
+        data  <= {DWORDS{$urandom()}};
         @(posedge clk);
       end
       valid <= 1'b1;
       start <= (b == 0);
-      for (int d = 0; d < 8; d++) begin
-        data[d*32+:32] <= (b * 8 + d < dws.size()) ? dws[b*8+d] : $urandom();
+      for (int d = 0; d < int'(DWORDS); d++) begin
+        data[d*32+:32] <= (b * DWORDS + d < dws.size()) ? dws[b*DWORDS+d] : $urandom();
       end
-      dwords <= 4'((covered - b * 8 > 8) ? 8 : ((covered - b * 8 < 0) ? 0 : covered - b * 8));
+      left = covered - b * int'(DWORDS);
+      dwords <= COUNT_W'((left > int'(DWORDS)) ? DWORDS : ((left < 0) ? 0 : left));
       @(posedge clk);
     end
     if (empty_tail) begin
       valid  <= 1'b1;
       start  <= 1'b0;
-      data   <= {8{$urandom()}};
-      dwords <= 4'd0;
+      data   <= {DWORDS{$urandom()}};
+      dwords <= '0;
       @(posedge clk);
     end
     valid <= 1'b0;
@@ -150,7 +155,7 @@ module tb_crc;
 
     // LCRC over random TLPs
     for (int p = 0; p < PACKETS; p++) begin
-      length = (p < 16) ? 3 + p : $urandom_range(3, MAX_DWORDS);
+      length = (p < int'(2 * DWORDS)) ? 3 + p : $urandom_range(3, MAX_DWORDS);
       dws.delete();
       bytes.delete();
       dws.push_back({8'($urandom_range(255)), 4'h0, 4'($urandom()), 16'($urandom())});

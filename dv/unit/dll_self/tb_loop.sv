@@ -1,8 +1,12 @@
 // Two link layers connected MAC to MAC, each sending a TLP stream to the other.
 module tb_loop #(
-    parameter int unsigned REPLAY_LINES = 512
+    parameter int unsigned BEAT_W = 256,
+    parameter int unsigned REPLAY_BYTES = 16384
 );
   import tdy_pkg::*;
+
+  localparam int unsigned DWORDS = BEAT_W / 32;
+  localparam int unsigned REPLAY_LINES = REPLAY_BYTES / (BEAT_W / 8);
 
   localparam int unsigned SIDES = 2;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
@@ -25,6 +29,7 @@ module tb_loop #(
   int unsigned drop_dllp_every = 0;
   int unsigned max_payload = 64;
   bit          throughput = 1'b0;  // side 0 sends 256-byte writes only, side 1 nothing
+  int unsigned blackout = 0;  // cycles without Ack or Nak from side 1, once
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -39,9 +44,9 @@ module tb_loop #(
 
   // DUTS
   logic                              mac_rx_valid[SIDES];
-  tdy_mac_beat_t                     mac_rx      [SIDES];
+  tdy_link_beat_t                    mac_rx      [SIDES];
   logic                              mac_tx_valid[SIDES];
-  tdy_mac_beat_t                     mac_tx      [SIDES];
+  tdy_link_beat_t                    mac_tx      [SIDES];
   logic                              mac_tx_ready[SIDES];
   logic                              retrain     [SIDES];
   logic                              rx_valid    [SIDES];
@@ -58,7 +63,8 @@ module tb_loop #(
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     tdy_dll #(
-        .REPLAY_LINES(REPLAY_LINES)
+        .BEAT_W      (BEAT_W),
+        .REPLAY_BYTES(REPLAY_BYTES)
     ) u_dll (
         .i_clk                  (clk),
         .i_rst_n                (rst_n),
@@ -164,7 +170,7 @@ module tb_loop #(
       wait (rst_n);
       while (sent[s] < int'(tlps) && !(throughput && s == 1)) begin
         make_tlp(s, sent[s], dws, kind, data_credits);
-        beats = (dws.size() + 7) / 8;
+        beats = (dws.size() + DWORDS - 1) / DWORDS;
         for (int b = 0; b < beats; b++) begin
           @(negedge clk);
           if (b == 0) begin
@@ -181,10 +187,12 @@ module tb_loop #(
           tx_valid[s] = 1'b1;
           tx[s].sop = (b == 0);
           tx[s].eop = (b == beats - 1);
-          tx[s].end_dw = MAC_END_W'((dws.size() - 1) % 8);
+          tx[s].end_dw = LINK_END_W'((dws.size() - 1) % DWORDS);
           tx[s].len_dw = 11'(dws.size());
-          for (int d = 0; d < 8; d++) begin
-            tx[s].data[d*32+:32] = (b * 8 + d < dws.size()) ? dws[b*8+d] : 32'hDEAD_BEEF;
+          for (int d = 0; d < int'(LINK_DWORDS); d++) begin
+            if (d >= int'(DWORDS)) tx[s].data[d*32+:32] = $urandom();
+            else if (b * DWORDS + d < dws.size()) tx[s].data[d*32+:32] = dws[b*DWORDS+d];
+            else tx[s].data[d*32+:32] = 32'hDEAD_BEEF;
           end
           while (!tx_ready[s]) @(negedge clk);
         end
@@ -218,7 +226,9 @@ module tb_loop #(
         check(rx[s].sop == !in_packet, $sformatf("side %0d: sop marks the first beat", s));
         if (rx[s].sop) got.delete();
         in_packet = !rx[s].eop;
-        for (int d = 0; d < 8; d++) begin
+        check((rx[s].data >> BEAT_W) == '0 && int'(rx[s].end_dw) < int'(DWORDS), $sformatf(
+              "side %0d: o_rx zero above the beat", s));
+        for (int d = 0; d < int'(DWORDS); d++) begin
           if (!rx[s].eop || d <= int'(rx[s].end_dw)) got.push_back(rx[s].data[d*32+:32]);
         end
         if (rx[s].eop && rx[s].ok) begin
@@ -252,35 +262,63 @@ module tb_loop #(
 
   // CHANNELS
   // Beats cross with one cycle of delay. Injection decisions are made per
-  // packet on its first beat.
+  // packet on its first beat. During the blackout every Ack and Nak from
+  // side 1 is lost, so side 0 fills its replay buffer and replays it whole.
+  bit          blackout_on = 1'b0;
+  int unsigned replay_run_lines   [SIDES];  // lines of the replayed TLPs in a row
+  int unsigned replay_most_lines  [SIDES];
+  int unsigned new_tlps           [SIDES];
+
   for (genvar s = 0; s < SIDES; s++) begin : g_channel
-    bit drop_packet = 1'b0;
-    bit corrupt_packet = 1'b0;
-    bit nullify_packet = 1'b0;
-    bit in_tlp = 1'b0;
+    bit          drop_packet = 1'b0;
+    bit          corrupt_packet = 1'b0;
+    bit          nullify_packet = 1'b0;
+    bit          in_tlp = 1'b0;
+    logic [11:0] next_new_seq = '0;
 
     always @(posedge clk) begin
-      tdy_mac_beat_t beat;
-      bit            take;
-      int            flip;
+      tdy_link_beat_t        beat;
+      bit                    take;
+      int                    flip;
+      logic           [11:0] seq;
       mac_tx_ready[s] <= ($urandom_range(99) < ready_pct);
       take = mac_tx_valid[s] && mac_tx_ready[s];
       mac_rx_valid[1-s] <= 1'b0;
+      if (!link_up) begin
+        next_new_seq = '0;
+        replay_run_lines[s] = 0;
+      end
       if (in_tlp && link_up) begin
         check(mac_tx_valid[s], $sformatf("side %0d: transmit valid held inside a packet", s));
       end
       if (take) begin
         beat = mac_tx[s];
+        check((beat.data >> BEAT_W) == '0 && int'(beat.end_dw) < int'(DWORDS), $sformatf(
+              "side %0d: MAC beat zero above the beat", s));
         if (beat.sop) begin
           check(!in_tlp, $sformatf("side %0d: first beat outside a packet", s));
           if (beat.dllp) begin
-            check(beat.eop, $sformatf("side %0d: DLLP is one beat", s));
+            check(beat.eop && beat.end_dw == 1, $sformatf("side %0d: DLLP is one beat", s));
             drop_packet = (drop_dllp_every != 0) && ($urandom_range(drop_dllp_every - 1) == 0);
+            if (blackout_on && s == 1 && (beat.data[7:0] == 8'h00 || beat.data[7:0] == 8'h10)) begin
+              drop_packet = 1'b1;
+            end
             corrupt_packet = (corrupt_every != 0) && ($urandom_range(corrupt_every - 1) == 0);
             nullify_packet = 1'b0;
             flip = $urandom_range(47);
             if (corrupt_packet) beat.data[flip] ^= 1'b1;
           end else begin
+            seq = {beat.data[19:16], beat.data[31:24]};
+            if (seq == next_new_seq) begin
+              next_new_seq = next_new_seq + 12'd1;
+              new_tlps[s]++;
+              replay_run_lines[s] = 0;
+            end else begin
+              replay_run_lines[s] += (int'({beat.data[14:8], beat.data[7:4]}) + DWORDS - 1) / DWORDS;
+              if (replay_run_lines[s] > replay_most_lines[s]) begin
+                replay_most_lines[s] = replay_run_lines[s];
+              end
+            end
             drop_packet = (drop_tlp_every != 0) && ($urandom_range(drop_tlp_every - 1) == 0);
             corrupt_packet = (corrupt_every != 0) && ($urandom_range(corrupt_every - 1) == 0);
             nullify_packet = (nullify_every != 0) && ($urandom_range(nullify_every - 1) == 0);
@@ -295,6 +333,7 @@ module tb_loop #(
           beat.err = 1'b1;
           beat.data[32*beat.end_dw+:32] = ~beat.data[32*beat.end_dw+:32];
         end
+        for (int d = DWORDS; d < int'(LINK_DWORDS); d++) beat.data[d*32+:32] = $urandom();
         mac_rx_valid[1-s] <= !drop_packet;
         mac_rx[1-s] <= beat;
       end
@@ -337,10 +376,14 @@ module tb_loop #(
     void'($value$plusargs("drop_tlp=%d", drop_tlp_every));
     void'($value$plusargs("drop_dllp=%d", drop_dllp_every));
     void'($value$plusargs("max_payload=%d", max_payload));
+    void'($value$plusargs("blackout=%d", blackout));
     throughput = $test$plusargs("throughput");
     void'($urandom(seed));
-    injected = corrupt_every + nullify_every + drop_tlp_every + drop_dllp_every;
+    injected = corrupt_every + nullify_every + drop_tlp_every + drop_dllp_every + blackout;
     for (int s = 0; s < SIDES; s++) begin
+      replay_run_lines[s] = 0;
+      replay_most_lines[s] = 0;
+      new_tlps[s] = 0;
       delivered[s] = 0;
       cor_seen[s] = 0;
       unc_seen[s] = 0;
@@ -395,6 +438,16 @@ module tb_loop #(
       check(tlp_beats * 100 >= window_cycles * 95, $sformatf(
             "TLP beats in %0d of %0d MAC-ready cycles", tlp_beats, window_cycles));
     end
+    for (int s = 0; s < SIDES; s++) begin
+      $display("side %0d: %0d TLPs sent new, longest replay %0d of %0d lines", s, new_tlps[s],
+               replay_most_lines[s], REPLAY_LINES);
+      check(new_tlps[s] == sent[s], $sformatf("side %0d: every TLP on the wire once as new", s));
+    end
+    // A full buffer leaves less room than the largest TLP of the run
+    if (blackout != 0) begin
+      check(replay_most_lines[0] + (max_payload + 5 + DWORDS - 1) / DWORDS > REPLAY_LINES,
+            $sformatf("side 0 replayed a full buffer (%0d lines)", replay_most_lines[0]));
+    end
 
     // Link loss, first unexpected, then requested
     for (int flap = 0; flap < 2; flap++) begin
@@ -423,6 +476,17 @@ module tb_loop #(
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_loop failed");
     $finish;
+  end
+
+  // Blackout, once a quarter of the TLPs have arrived
+  initial begin
+    wait (rst_n);
+    if (blackout != 0) begin
+      wait (delivered[1] >= int'(tlps) / 4);
+      blackout_on = 1'b1;
+      repeat (blackout) @(posedge clk);
+      blackout_on = 1'b0;
+    end
   end
 
   // Throughput: TLP beats that side 0 sends while its source is busy
