@@ -20,8 +20,15 @@ The unit has four parts:
   (``tdy_dll``).
 
 The CRC engines are separate modules. ``tdy_crc32`` computes the LCRC (and
-can serve ECRC) in two stages over a 256-bit beat, and ``tdy_crc16`` computes
-the DLLP CRC in one combinational step.
+can serve ECRC) in two stages over a beat of 8 or 16 DWs, and ``tdy_crc16``
+computes the DLLP CRC in one combinational step.
+
+One RTL serves both link datapath widths. The odd ports build the unit with
+``BEAT_W`` = 256 and the even ports with 512. Beats on every port of the unit
+are LINK_W wide, and an instance reads only ``data[BEAT_W-1:0]`` and
+``end_dw`` values below ``BEAT_W / 32`` of ``i_mac_rx`` and ``i_tx``. It
+drives the bits above ``BEAT_W`` of ``o_mac_tx`` and ``o_rx`` to zero. In
+what follows ``N`` is the number of DWs in a beat (``BEAT_W / 32``, 8 or 16).
 
 Parameters
 ----------
@@ -29,7 +36,8 @@ Parameters
 ================  =======  ====================================================
 Parameter         Default  Meaning
 ================  =======  ====================================================
-``REPLAY_LINES``  512      replay buffer lines of 256 bits (16 KB), power of 2
+``BEAT_W``        256      link datapath beat, 256 or 512 bits
+``REPLAY_BYTES``  16384    replay buffer size, ``BEAT_W / 8`` bytes a line
 ``ADV_P_HDR``     64       advertised posted header credits, 0 is infinite
 ``ADV_P_DATA``    512      advertised posted data credits, 0 is infinite
 ``ADV_NP_HDR``    32       advertised non-posted header credits
@@ -42,11 +50,22 @@ Parameter         Default  Meaning
 Advertised values must fit the field (at most 127 header and 2047 data
 credits). A header and data field are infinite independently.
 
-Derived sizes:
+The replay buffer has ``REPLAY_LINES = REPLAY_BYTES / (BEAT_W / 8)`` lines,
+which must be a power of 2 from 8 to 2048. The start table has one entry per
+line, because the shortest TLP (a 3 DW header with token and LCRC) takes one
+line at either width. At most ``REPLAY_LINES - 1`` TLPs are unacknowledged at
+once. The even ports use a 32 KB buffer, so both builds have 512 lines:
 
-* At most ``REPLAY_LINES / 2 - 1`` TLPs (255 by default) are unacknowledged
-  at once, because the start table has ``REPLAY_LINES / 2`` entries.
-* The output FIFO in front of the MAC holds 8 beats.
+==========  ================  ============  ===========  =============  ===========
+``BEAT_W``  ``REPLAY_BYTES``  Replay lines  Start table  TLPs held      Output FIFO
+==========  ================  ============  ===========  =============  ===========
+256         16384             512 x 256     512          511            8 beats
+512         32768             512 x 512     512          511            7 beats
+==========  ================  ============  ===========  =============  ===========
+
+The output FIFO is one beat shorter at 512 bits so that it stays within the
+flip-flop limit of ``tdy_fifo``. It still covers the refill latency (see
+below).
 
 Ports
 -----
@@ -55,9 +74,9 @@ Ports
 Port                           Dir    Use
 =============================  =====  ===============================================
 ``i_mac_rx_valid``             in     received beat present
-``i_mac_rx``                   in     received beat (``tdy_mac_beat_t``)
+``i_mac_rx``                   in     received beat (``tdy_link_beat_t``)
 ``o_mac_tx_valid``             out    transmit beat present
-``o_mac_tx``                   out    transmit beat (``tdy_mac_beat_t``)
+``o_mac_tx``                   out    transmit beat (``tdy_link_beat_t``)
 ``i_mac_tx_ready``             in     the MAC takes the transmit beat
 ``i_link_up``                  in     physical link up
 ``i_link_down_expected``       in     disable or hot reset requested, so a link loss is
@@ -142,7 +161,7 @@ The content is the 32-bit word ``{type, field[23:0]}`` sent most significant
 byte first, so the type is in beat bits 7:0. The CRC is the CRC-16 of
 polynomial 100Bh in reflected form (D008h), preset to FFFFh, over the four
 content bytes, each from bit 0 up. Its complement is placed in bytes 4 and 5,
-low byte first. Bytes 6 to 31 of the beat are sent as zero and ignored on
+low byte first. The bytes after byte 5 are sent as zero and ignored on
 receive.
 
 ==================  =========  ==============================================
@@ -205,43 +224,50 @@ at 0 when the link comes up, and ACKD_SEQ starts at 4095.
 
 The pipeline shifts the TLP by one DW to make room for the token:
 
-#. Accept. Output beat = ``{i_tx DWs 0 to 6, carry}``, where carry is the
-   token on the first beat and DW7 of the previous beat otherwise.
+#. Accept. Output beat = ``{i_tx DWs 0 to N - 2, carry}``, where carry is
+   the token on the first beat and DW ``N - 1`` of the previous beat
+   otherwise.
 #. LCRC stage 1 (data term of the beat).
 #. LCRC stage 2 (running remainder). The LCRC is inserted in the DW after the
    last TLP DW, and the beat is written to the replay buffer and the output
    FIFO in the same cycle.
 
-When the last input beat has ``end_dw`` of 6 or 7, the TLP needs one more
-output beat than input beats. The pipeline makes that beat in the following
-cycle and takes no input in it.
+When the last input beat has ``end_dw`` of ``N - 2`` or ``N - 1`` (6 or 7 at
+256 bits, 14 or 15 at 512), the TLP needs one more output beat than input
+beats. The pipeline makes that beat in the following cycle and takes no input
+in it. A TLP of up to ``N - 2`` DWs has a single output beat, so at 512 bits
+every TLP without data, and a 3 DW write of up to 44 bytes, leaves in one beat.
 
 The output FIFO decouples the pipeline from ``i_mac_tx_ready``. The first
 beat of a TLP reaches ``o_mac_tx`` 5 cycles after it is accepted on ``i_tx``
-when the FIFO is empty and no DLLP is waiting.
+when the FIFO is empty and no DLLP is waiting. The latency is the same at
+both widths.
 
 When ``o_tx_ready`` is high
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_tx_ready`` is a register. It is high only in DL_Active, and only when the
 output FIFO has room for every beat already in the pipeline, the beat that
-may be accepted and one more (count + beats in flight + 2 at most 8). The
-spare place is for the extra end beat, which follows an accepted end beat
-whatever ``o_tx_ready`` says. Inside a TLP nothing else lowers it, apart from
-the single cycle of the extra end beat. Because ``tdy_ord_tx`` never drops
-valid inside a TLP and the FIFO covers the 4-cycle refill latency, the MAC
-side never sees a gap inside a TLP.
+may be accepted and one more (count + beats in flight + 2 at most the FIFO
+depth, 8 at 256 bits and 7 at 512). The spare place is for the extra end
+beat, which follows an accepted end beat whatever ``o_tx_ready`` says. Inside
+a TLP nothing else lowers it, apart from the single cycle of the extra end
+beat. Because ``tdy_ord_tx`` never drops valid inside a TLP and the FIFO
+covers the 4-cycle refill latency, the MAC side never sees a gap inside a
+TLP. When the rule lowers ``o_tx_ready``, at least ``depth - 1`` beats are
+held, and once it rises again at least ``depth - 2`` are. Five beats cover
+the five cycles until the next accepted beat can leave the FIFO, so a depth
+of 7 is the least that keeps the MAC side free of gaps.
 
 Between TLPs ``o_tx_ready`` is also low while:
 
 * a replay is requested or running, from the cycle after the Nak or timer
   expiry that requests it,
-* ``REPLAY_LINES / 2 - 1`` TLPs are unacknowledged (the start table is
-  full),
-* the replay buffer has fewer than 129 free lines, the size of the largest
-  TLP (1029 DWs plus token and LCRC). When a TLP head is waiting on ``i_tx``,
-  the test uses its own ``len_dw`` instead, at the cost of a one-cycle
-  bubble.
+* ``REPLAY_LINES - 1`` TLPs are unacknowledged (the start table is full),
+* the replay buffer has fewer free lines than the largest TLP (1029 DWs plus
+  token and LCRC) needs, 129 lines at 256 bits and 65 at 512. When a TLP head
+  is waiting on ``i_tx``, the test uses its own ``len_dw`` instead, at the
+  cost of a one-cycle bubble.
 
 Output arbitration
 ~~~~~~~~~~~~~~~~~~
@@ -262,10 +288,10 @@ section. Each DLLP costs exactly one beat between two TLPs.
 Replay buffer
 -------------
 
-The replay buffer is one ``tdy_ram_1p`` of ``REPLAY_LINES`` lines of 256 bits.
-Every line holds one beat exactly as sent to the MAC, token and LCRC
-included, so a replay reads lines and sends them unchanged. A TLP occupies
-``ceil(L / 8)`` consecutive lines, wrapping at the end of the RAM. The RAM is
+The replay buffer is one ``tdy_ram_1p`` of ``REPLAY_LINES`` lines of
+``BEAT_W`` bits. Every line holds one beat exactly as sent to the MAC, token
+and LCRC included, so a replay reads lines and sends them unchanged. A TLP
+occupies ``ceil(L / N)`` consecutive lines, wrapping at the end of the RAM. The RAM is
 written only while new TLPs leave the pipeline and read only while a replay
 runs. The two never overlap, because new TLPs are held during a replay and a
 replay starts only when the pipeline is empty.
@@ -275,7 +301,7 @@ State               Meaning
 ==================  ============================================================
 allocation pointer  line after the last line reserved, with a wrap bit
 start table         first line of each TLP, indexed by its sequence number
-                    modulo ``REPLAY_LINES / 2`` (``tdy_ram_1r1w``)
+                    modulo ``REPLAY_LINES`` (``tdy_ram_1r1w``)
 oldest pointer      first line of TLP ACKD_SEQ + 1, or the allocation pointer
                     when nothing is unacknowledged
 ==================  ============================================================
@@ -352,7 +378,12 @@ Received beats run through three register stages (R0 to R2) into ``o_rx``,
 so the forwarded beat of a packet leaves 4 cycles after it is presented on
 ``i_mac_rx``. The delay matches the LCRC engine, so the verdict is known when
 the end beat reaches R2. ``o_rx`` carries the beats unchanged: STP token in
-DW0, LCRC in the last DW.
+DW0, LCRC in the last DW. The latency is the same at both widths, and a beat
+is taken in every cycle.
+
+The end DW can be anywhere in a beat, so a whole TLP from token to LCRC can
+sit in one beat (up to 16 DWs at 512 bits). Its first beat is then its end
+beat, and the sequence compare and the verdict below fall in the same cycle.
 
 TLPs
 ~~~~
@@ -565,12 +596,14 @@ Bit                        Cause
 Throughput
 ----------
 
-Both directions move one beat per cycle. On transmit the only bubbles the
-link layer adds are the extra end beat of a TLP whose last input beat has
-``end_dw`` of 6 or 7 (which costs an input cycle, not an output cycle), one
-beat per DLLP, and one input cycle per TLP while the replay buffer has fewer
-than 129 free lines. A 256-byte MemWr with a 3-DW header is 67 DWs, 9 input
-beats and 9 output beats. The receive side takes a beat in every cycle.
+Both directions move one beat per cycle at either width. On transmit the
+only bubbles the link layer adds are the extra end beat of a TLP whose last
+input beat has ``end_dw`` of ``N - 2`` or ``N - 1`` (which costs an input
+cycle, not an output cycle), one beat per DLLP, and one input cycle per TLP
+while the replay buffer has less room than the largest TLP. A 256-byte MemWr
+with a 3-DW header is 67 DWs, 9 input beats and 9 output beats at 256 bits,
+and 5 input and 5 output beats at 512. The receive side takes a beat in every
+cycle.
 
 CRC engines
 -----------
@@ -593,6 +626,12 @@ is how the link layer skips bytes 0 and 1 of the STP token. A beat with
 ``~o_state``. ``tdy_crc16`` maps the four DLLP content bytes to the two CRC
 bytes as sent, in one combinational step.
 
+The first stage reduces the masked beat to a 32-bit data term, and the second
+moves the running remainder over the covered DWs and adds the data term
+walked back over the uncovered ones. At ``DWORDS`` = 16 the first stage is the
+longer one, and both stages close at 320 MHz at the slow corner with more
+than half the period to spare, so the engine has two stages at both widths.
+
 Relation to the replay models
 -----------------------------
 
@@ -601,9 +640,9 @@ message model and the pipeline model, described in the replay protocol
 models note). Every receive and transmit rule there is implemented as
 stated, with these points of detail:
 
-* The start table has ``REPLAY_LINES / 2`` entries (256), so at most 255
-  TLPs are unacknowledged, not 511 as in the size table of the models. The
-  window stays far below half of the sequence space either way, which is the
+* The start table has ``REPLAY_LINES`` entries (512), so at most 511 TLPs
+  are unacknowledged, one fewer than the table has entries as in the models.
+  The window stays far below half of the sequence space, which is the
   condition the models rely on.
 * The valid range of an Ack or Nak ends at SENT_SEQ, the last new TLP the
   MAC has taken, rather than at NEXT_TRANSMIT_SEQ - 1. In the models a TLP
@@ -640,6 +679,11 @@ The RTL checks:
   NEXT_RCV_SEQ when its first beat was checked,
 * the output FIFO never overflows, and holds the next beat whenever a TLP is
   being sent,
+* an end beat on ``i_mac_rx`` and ``i_tx`` has ``end_dw`` below ``N``, and
+  the bits above the beat on ``o_mac_tx`` and ``o_rx`` are zero,
+* a DLLP is loaded only at a packet boundary, and a nullified TLP neither
+  is accepted nor counts as bad,
+* a replayed TLP reads back a line count of 1 to 129 (65 at 512 bits),
 * the peer read ring never overflows, takes a read only with room, only in
   DL_Active or the cycle after, and never during a walk,
 * ``i_cpl_taken`` is raised only in DL_Active, and no entry is reported whose
@@ -650,7 +694,9 @@ Self-check
 ----------
 
 ``dv/unit/dll_self`` holds two small testbenches of our own. The full
-``tdy_dll`` testbench is written separately from this specification.
+``tdy_dll`` testbench is written separately from this specification. Both
+are built at each width (``DWORDS`` 8 and 16, ``BEAT_W`` 256 and 512), and
+``tb_loop`` also with a 4 KB replay buffer.
 
 * ``tb_crc`` compares ``tdy_crc32`` and ``tdy_crc16`` with bit-serial
   references in the non-reflected form, for random TLPs of 3 to 300 DWs fed
@@ -658,8 +704,14 @@ Self-check
   as receiver (remainders DEBB20E3h and 0).
 * ``tb_loop`` connects two ``tdy_dll`` instances MAC to MAC and sends a
   random stream of MWr, MRd and CplD TLPs each way under the partner's
-  credits. Every TLP must arrive exactly once and in order. Plusargs set the
-  MAC ready rate and inject corrupted TLPs and DLLPs, nullified TLPs and
-  lost TLPs and DLLPs. A run ends with two link losses, one unexpected and
-  one requested.
+  credits. Every TLP must arrive exactly once and in order, and every TLP
+  must go on the wire once as a new TLP. Plusargs set the MAC ready rate and
+  inject corrupted TLPs and DLLPs, nullified TLPs and lost TLPs and DLLPs.
+  The DWs above the beat on ``i_tx`` and ``i_mac_rx`` carry random data, and
+  the bits above the beat on ``o_mac_tx`` and ``o_rx`` must be zero.
+* ``+blackout`` drops every Ack and Nak from one side for that many cycles,
+  so the other side fills its replay buffer and its timer replays it. The
+  longest run of replayed TLPs on the wire must leave less room than the
+  largest TLP of the run. ``+tlps=4500`` runs the sequence numbers past 4095.
+* A run ends with two link losses, one unexpected and one requested.
 

@@ -20,9 +20,14 @@ RAMs of one port
      - Wrapper
    * - Replay buffer
      - ``tdy_dll``
-     - 16 KB
-     - 512 x 256 bit
+     - 16 KB (32 KB on even ports)
+     - 512 x 256 bit (512 x 512 bit)
      - ``tdy_ram_1p``
+   * - Replay start table
+     - ``tdy_dll``
+     - 5,120 bit
+     - 512 x 10 bit
+     - ``tdy_ram_1r1w``
    * - Receive buffer
      - ``tdy_rxq``
      - 16 KB
@@ -141,7 +146,7 @@ output.
      - ceil(W/64) x ceil(D/128)
 
 This gives the following macros per port. The layout build sets every buffer
-to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
+to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer of an odd port).
 
 .. list-table::
    :header-rows: 1
@@ -150,8 +155,13 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
      - Full size
      - Layout build
    * - Replay buffer
-     - 2 x ``fakeram7_256x256`` (two rows)
-     - 1 x ``fakeram7_256x256`` (half the words used)
+     - 2 x ``fakeram7_256x256`` (two rows), 4 on even ports (two columns,
+       two rows)
+     - 1 x ``fakeram7_256x256`` (half the words used), 2 x
+       ``fakeram7_64x256`` on even ports
+   * - Replay start table
+     - 4 x ``fakeregfile_128x64`` (four rows, 54 bits unused)
+     - flip-flops
    * - Receive buffer
      - 2 x ``fakeram7_256x256`` (two columns)
      - 2 x ``fakeram7_64x256``

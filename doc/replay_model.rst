@@ -146,16 +146,16 @@ and replay timer expiry.
      - 4096
    * - TLPs held
      - 3
-     - 255
+     - 511
    * - Start-address table
      - 4, indexed by sequence number
-     - 256, indexed by sequence number
+     - 512, indexed by sequence number
    * - Replay buffer lines
      - 4
      - 512
    * - Beats per TLP
      - 1 or 2
-     - 1 to 129
+     - 1 to 129 (1 to 65 at 512 bits)
 
 Buffer lines carry ghost tags (sequence number, beat, last) instead of
 data. The model checks that

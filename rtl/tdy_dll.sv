@@ -54,6 +54,7 @@ module tdy_dll
     output tdy_err_evt_t        o_err_evt
 );
 
+  localparam int unsigned END_W = $clog2(BEAT_W / 32);
   localparam int unsigned INIT_PERIOD = 32;  // cycles between InitFC rounds, power of 2
   localparam int unsigned INIT_TIMER_W = $clog2(INIT_PERIOD);
   localparam int unsigned STARVED_DATA = 16;  // data credits of one 256-byte payload
@@ -390,7 +391,10 @@ module tdy_dll
 
   // TRANSMIT SIDE
   logic                       tx_beat_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The unit drives the bits above its beat to zero, and dllp and err are never set.
   tdy_link_beat_t             tx_beat;
+  // verilator lint_on UNUSEDSIGNAL
   logic                       tx_beat_pop;
   logic                       replay_timeout;
   logic                       replay_rollover;
@@ -450,12 +454,16 @@ module tdy_dll
   // MAC OUTPUT
   // Inside a TLP the next FIFO beat always follows; at a packet boundary a
   // staged DLLP goes ahead of the next TLP.
-  logic           mac_valid_r;
-  tdy_link_beat_t mac_beat_r;
-  logic           out_in_tlp_r;
-  logic           out_load;
-  logic           load_dllp;
-  logic           load_tlp;
+  logic              mac_valid_r;
+  logic              mac_sop_r;
+  logic              mac_eop_r;
+  logic              mac_dllp_r;
+  logic [ END_W-1:0] mac_end_dw_r;
+  logic [BEAT_W-1:0] mac_data_r;
+  logic              out_in_tlp_r;
+  logic              out_load;
+  logic              load_dllp;
+  logic              load_tlp;
 
   assign out_load = !mac_valid_r || i_mac_tx_ready;
   assign load_dllp = out_load && !out_in_tlp_r && staged_r;
@@ -477,19 +485,31 @@ module tdy_dll
 
   always_ff @(posedge i_clk) begin
     if (load_dllp) begin
-      mac_beat_r <= '0;
-      mac_beat_r.sop <= 1'b1;
-      mac_beat_r.eop <= 1'b1;
-      mac_beat_r.dllp <= 1'b1;
-      mac_beat_r.end_dw <= LINK_END_W'(1);
-      mac_beat_r.data[47:0] <= {staged_crc_r, staged_content_r};
+      mac_sop_r <= 1'b1;
+      mac_eop_r <= 1'b1;
+      mac_dllp_r <= 1'b1;
+      mac_end_dw_r <= END_W'(1);
+      mac_data_r <= BEAT_W'({staged_crc_r, staged_content_r});
     end else if (load_tlp) begin
-      mac_beat_r <= tx_beat;
+      mac_sop_r <= tx_beat.sop;
+      mac_eop_r <= tx_beat.eop;
+      mac_dllp_r <= 1'b0;
+      mac_end_dw_r <= tx_beat.end_dw[END_W-1:0];
+      mac_data_r <= tx_beat.data[BEAT_W-1:0];
     end
   end
 
+  // Bits above the beat of this instance are driven to zero.
+  always_comb begin
+    o_mac_tx = '0;
+    o_mac_tx.sop = mac_sop_r;
+    o_mac_tx.eop = mac_eop_r;
+    o_mac_tx.dllp = mac_dllp_r;
+    o_mac_tx.end_dw = LINK_END_W'(mac_end_dw_r);
+    o_mac_tx.data[BEAT_W-1:0] = mac_data_r;
+  end
+
   assign o_mac_tx_valid = mac_valid_r;
-  assign o_mac_tx = mac_beat_r;
 
   // STATUS AND EVENTS
   logic         dl_up_r;

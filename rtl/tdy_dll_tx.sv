@@ -545,7 +545,7 @@ module tdy_dll_tx
   assign fifo_ok = pending_beats + (OUT_COUNT_W + 2)'(2) <= (OUT_COUNT_W + 2)'(OUT_DEPTH);
   assign in_tlp_nxt = accept ? !i_tx.eop : in_tlp_r;
   assign held_after = held + SEQ_W'(accept_sop);
-  assign held_ok = held_after < SEQ_W'(SLOTS);
+  assign held_ok = held_after < SEQ_W'(SLOTS - 1);
   // One adder serves both tests: the head just accepted, or the head waiting.
   assign used_now = ROOM_W'(PTR_W'(alloc_r - oldest));
   assign used_with_head = used_now + head_lines;
@@ -642,7 +642,7 @@ module tdy_dll_tx
   assert property (@(posedge i_clk) disable iff (clear) sent <= held);
 
   a_held_bound :
-  assert property (@(posedge i_clk) disable iff (clear) held <= SEQ_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (clear) held < SEQ_W'(SLOTS));
 
   a_used_bound :
   assert property (@(posedge i_clk) disable iff (clear) used_now <= ROOM_W'(REPLAY_LINES));

@@ -275,6 +275,7 @@ module tb_loop #(
     bit          nullify_packet = 1'b0;
     bit          in_tlp = 1'b0;
     logic [11:0] next_new_seq = '0;
+    logic [11:0] replay_last_seq = '0;
 
     always @(posedge clk) begin
       tdy_link_beat_t        beat;
@@ -314,6 +315,9 @@ module tb_loop #(
               new_tlps[s]++;
               replay_run_lines[s] = 0;
             end else begin
+              // A replay starts again from the oldest TLP
+              if (seq != replay_last_seq + 12'd1) replay_run_lines[s] = 0;
+              replay_last_seq = seq;
               replay_run_lines[s] += (int'({beat.data[14:8], beat.data[7:4]}) + DWORDS - 1) / DWORDS;
               if (replay_run_lines[s] > replay_most_lines[s]) begin
                 replay_most_lines[s] = replay_run_lines[s];
