@@ -64,8 +64,7 @@ once. The even ports use a 32 KB buffer, so both builds have 512 lines:
 ==========  ================  ============  ===========  =============  ===========
 
 The output FIFO is one beat shorter at 512 bits so that it stays within the
-flip-flop limit of ``tdy_fifo``. It still covers the refill latency (see
-below).
+flip-flop limit of ``tdy_fifo``. It still covers the refill latency.
 
 Ports
 -----
@@ -254,10 +253,10 @@ beat, which follows an accepted end beat whatever ``o_tx_ready`` says. Inside
 a TLP nothing else lowers it, apart from the single cycle of the extra end
 beat. Because ``tdy_ord_tx`` never drops valid inside a TLP and the FIFO
 covers the 4-cycle refill latency, the MAC side never sees a gap inside a
-TLP. When the rule lowers ``o_tx_ready``, at least ``depth - 1`` beats are
-held, and once it rises again at least ``depth - 2`` are. Five beats cover
-the five cycles until the next accepted beat can leave the FIFO, so a depth
-of 7 is the least that keeps the MAC side free of gaps.
+TLP. When the rule lets ``o_tx_ready`` rise again, at least ``depth - 2``
+beats are held or in flight, and five of them cover the five cycles until the
+next accepted beat can leave the FIFO. A depth of 7 is therefore the least
+that keeps the MAC side free of gaps.
 
 Between TLPs ``o_tx_ready`` is also low while:
 
