@@ -49,11 +49,7 @@ module tdy_crc32 #(
   function automatic data_matrix_t data_matrix();
     data_matrix_t rows;
     logic [31:0] column;
-    // Cleared row by row, because one fill of the whole matrix at 16 DWs is
-    // past the replication limit of the lint.
-    for (int j = 0; j < 32; j++) begin
-      rows[j] = '0;
-    end
+    // No clear, because the loop sets every bit and a fill of 16 DWs is past the lint limit.
     column = POLY;
     for (int i = DATA_W - 1; i >= 0; i--) begin
       for (int j = 0; j < 32; j++) begin
