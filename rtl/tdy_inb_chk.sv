@@ -2,6 +2,7 @@
 module tdy_inb_chk
   import tdy_pkg::*;
 #(
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned PORT = 0,
     parameter bit P2P_EN = 1'b1,
@@ -11,8 +12,11 @@ module tdy_inb_chk
     input logic i_rst_n,
     input logic i_dl_up,
 
-    input logic         i_rx_valid,
+    input logic i_rx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Data above BEAT_W and end values past the beat are not read.
     input tdy_rx_beat_t i_rx,
+    // verilator lint_on UNUSEDSIGNAL
 
     // TO tdy_rxq
     output logic o_beat_valid,
@@ -42,10 +46,25 @@ module tdy_inb_chk
     output tdy_err_msg_t o_err_msg
 );
 
+  localparam int unsigned BEAT_DWORDS = BEAT_W / 32;
+  localparam int unsigned END_W = $clog2(BEAT_DWORDS);
   localparam int unsigned DW_CNT_W = 12;
   localparam int unsigned STP_LEN_W = 11;
   localparam int unsigned LINES_W = $bits(o_desc.lines);
-  localparam logic [DW_CNT_W-1:0] DW_CNT_MAX = DW_CNT_W'(4088);
+  localparam logic [DW_CNT_W-1:0] DW_CNT_MAX = DW_CNT_W'(4096 - BEAT_DWORDS);
+
+  if (BEAT_W != MAC_W && BEAT_W != LINK_W) begin : g_beat_w_check
+    $fatal(1, "tdy_inb_chk: BEAT_W %0d is neither %0d nor %0d", BEAT_W, MAC_W, LINK_W);
+  end
+
+  // Receive beat at the width of this instance
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic              ok;
+    logic [END_W-1:0]  end_dw;
+    logic [BEAT_W-1:0] data;
+  } beat_t;
 
   typedef enum logic [2:0] {
     ERR_NONE,
@@ -58,10 +77,18 @@ module tdy_inb_chk
 
   // INPUT FILTER
   // Beats outside a TLP, and every beat while the link is down, are dropped.
-  logic in_pkt_r;
-  logic beat_in;
+  logic  in_pkt_r;
+  logic  beat_in;
+  beat_t rx;
 
   assign beat_in = i_rx_valid && i_dl_up && (i_rx.sop || in_pkt_r);
+  assign rx = '{
+          sop: i_rx.sop,
+          eop: i_rx.eop,
+          ok: i_rx.ok,
+          end_dw: i_rx.end_dw[END_W-1:0],
+          data: i_rx.data[BEAT_W-1:0]
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_dl_up) begin
@@ -77,18 +104,18 @@ module tdy_inb_chk
   logic [DW_CNT_W-1:0] rcv_dws;
 
   assign dws_base = i_rx.sop ? '0 : dws_r;
-  assign rcv_dws  = dws_base + DW_CNT_W'(i_rx.end_dw) + DW_CNT_W'(1);
+  assign rcv_dws  = dws_base + DW_CNT_W'(rx.end_dw) + DW_CNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dws_r <= '0;
     end else if (beat_in) begin
-      dws_r <= (dws_base >= DW_CNT_MAX) ? DW_CNT_MAX : dws_base + DW_CNT_W'(MAC_DWORDS);
+      dws_r <= (dws_base >= DW_CNT_MAX) ? DW_CNT_MAX : dws_base + DW_CNT_W'(BEAT_DWORDS);
     end
   end
 
   logic                         b1_valid_r;
-  tdy_rx_beat_t                 b1_r;
+  beat_t                        b1_r;
   logic         [ DW_CNT_W-1:0] b1_rcv_dws_r;
   tdy_tlp_hdr_t                 h1_hdr_r;
   logic         [STP_LEN_W-1:0] h1_stp_len_r;
@@ -113,7 +140,7 @@ module tdy_inb_chk
 
   always_ff @(posedge i_clk) begin
     if (beat_in) begin
-      b1_r <= i_rx;
+      b1_r <= rx;
       b1_rcv_dws_r <= rcv_dws;
     end
     if (beat_in && i_rx.sop) begin
@@ -127,6 +154,7 @@ module tdy_inb_chk
 
   if (ECRC_EN) begin : g_ecrc
     tdy_inb_chk_ecrc #(
+        .BEAT_W   (BEAT_W),
         .DW_CNT_W (DW_CNT_W),
         .STP_LEN_W(STP_LEN_W)
     ) u_ecrc (
@@ -134,7 +162,7 @@ module tdy_inb_chk
         .i_rst_n  (i_rst_n),
         .i_valid  (beat_in),
         .i_sop    (i_rx.sop),
-        .i_data   (i_rx.data),
+        .i_data   (rx.data),
         .i_stp_len(stp_len_in),
         .i_end    (b1_valid_r && b1_r.eop),
         .o_bad    (ecrc_bad)
@@ -190,7 +218,7 @@ module tdy_inb_chk
 
   // STAGE 1 REGISTERS
   logic                          b2_valid_r;
-  tdy_rx_beat_t                  b2_r;
+  beat_t                         b2_r;
   logic          [ DW_CNT_W-1:0] b2_rcv_dws_r;
   tdy_tlp_hdr_t                  h2_hdr_r;
   logic          [         63:0] h2_addr_r;
@@ -291,7 +319,7 @@ module tdy_inb_chk
 
   // STAGE 2 REGISTERS
   logic                               b3_valid_r;
-  tdy_rx_beat_t                       b3_r;
+  beat_t                              b3_r;
   logic                               b3_len_bad_r;
   logic                               b3_ecrc_bad_r;
   tdy_tlp_hdr_t                       h3_hdr_r;
@@ -506,6 +534,8 @@ module tdy_inb_chk
   );
 
   // OUTPUTS
+  beat_t out_beat_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_dl_up) begin
       o_beat_valid <= 1'b0;
@@ -516,7 +546,7 @@ module tdy_inb_chk
 
   always_ff @(posedge i_clk) begin
     if (b3_valid_r) begin
-      o_beat <= b3_r;
+      out_beat_r <= b3_r;
       o_desc.fc_type <= h3_fc_type_r;
       o_desc.route <= route_final;
       o_desc.poisoned <= poisoned;
@@ -525,8 +555,23 @@ module tdy_inb_chk
     end
   end
 
+  // Bits above the beat width stay zero.
+  assign o_beat = '{
+          sop: out_beat_r.sop,
+          eop: out_beat_r.eop,
+          ok: out_beat_r.ok,
+          end_dw: LINK_END_W'(out_beat_r.end_dw),
+          data: LINK_W'(out_beat_r.data)
+      };
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (BEAT_W < LINK_W) begin : g_end_check
+    a_end_in_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_dl_up)
+      i_rx_valid && i_rx.eop |-> int'(i_rx.end_dw) < BEAT_DWORDS);
+  end
+
   a_sop_outside_tlp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_dl_up)
     i_rx_valid && i_rx.sop |-> !in_pkt_r);

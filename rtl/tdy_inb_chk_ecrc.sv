@@ -2,6 +2,7 @@
 module tdy_inb_chk_ecrc
   import tdy_pkg::*;
 #(
+    parameter int unsigned BEAT_W    = MAC_W,
     parameter int unsigned DW_CNT_W  = 12,
     parameter int unsigned STP_LEN_W = 11
 ) (
@@ -10,34 +11,36 @@ module tdy_inb_chk_ecrc
 
     input logic                 i_valid,    // beat of a TLP
     input logic                 i_sop,
-    input logic [    MAC_W-1:0] i_data,
+    input logic [   BEAT_W-1:0] i_data,
     input logic [STP_LEN_W-1:0] i_stp_len,  // with sop
     input logic                 i_end,      // end beat one stage later
 
     output logic o_bad  // valid one stage after i_end
 );
 
+  localparam int unsigned BEAT_DWORDS = BEAT_W / 32;
+  localparam int unsigned END_W = $clog2(BEAT_DWORDS);
   localparam int unsigned COV_W = DW_CNT_W + 1;  // signed DWs left to cover
-  localparam int unsigned CRC_CNT_W = $clog2(MAC_DWORDS + 1);
+  localparam int unsigned CRC_CNT_W = $clog2(BEAT_DWORDS + 1);
 
   logic signed [    COV_W-1:0] cov_r;
   logic signed [    COV_W-1:0] cov_now;
   logic        [CRC_CNT_W-1:0] crc_dwords;
-  logic        [    MAC_W-1:0] crc_data;
+  logic        [   BEAT_W-1:0] crc_data;
   logic        [         31:0] crc_state;
   logic        [         31:0] digest1_r;
   logic        [         31:0] digest2_r;
   logic        [         31:0] ecrc_wire;
-  logic        [          2:0] digest_index;
+  logic        [    END_W-1:0] digest_index;
 
   assign cov_now = i_sop ? $signed(COV_W'(i_stp_len)) - COV_W'(2) : cov_r;
-  assign digest_index = cov_now[2:0];
+  assign digest_index = cov_now[END_W-1:0];
 
   always_comb begin
     if (cov_now <= 0) begin
       crc_dwords = '0;
-    end else if (cov_now >= COV_W'(MAC_DWORDS)) begin
-      crc_dwords = CRC_CNT_W'(MAC_DWORDS);
+    end else if (cov_now >= COV_W'(BEAT_DWORDS)) begin
+      crc_dwords = CRC_CNT_W'(BEAT_DWORDS);
     end else begin
       crc_dwords = CRC_CNT_W'(cov_now);
     end
@@ -56,12 +59,12 @@ module tdy_inb_chk_ecrc
     if (!i_rst_n) begin
       cov_r <= '0;
     end else if (i_valid) begin
-      cov_r <= cov_now - COV_W'(MAC_DWORDS);
+      cov_r <= cov_now - COV_W'(BEAT_DWORDS);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && cov_now >= 0 && cov_now < COV_W'(MAC_DWORDS)) begin
+    if (i_valid && cov_now >= 0 && cov_now < COV_W'(BEAT_DWORDS)) begin
       digest1_r <= i_data[32*digest_index+:32];
     end
     if (i_end) begin
@@ -70,7 +73,7 @@ module tdy_inb_chk_ecrc
   end
 
   tdy_crc32 #(
-      .DWORDS    (MAC_DWORDS),
+      .DWORDS    (BEAT_DWORDS),
       .SKIP_BYTES(4)
   ) u_ecrc (
       .i_clk   (i_clk),

@@ -44,6 +44,8 @@ tdy_inb_wr_w.sv
 tdy_inb_wr_xlat.sv
 tdy_inb_cplgen.sv
 tdy_inb_rd.sv
+tdy_mac_pack.sv
+tdy_mac_unpack.sv
 tdy_msg_irq.sv
 tdy_tx_merge.sv
 tdy_msg_tx.sv
