@@ -29,6 +29,12 @@ build tb_rx tb_rx "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_ram_1p.sv" "rtl/td
   "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk_ecrc.sv" "rtl/tdy_inb_chk_fence.sv" "rtl/tdy_inb_chk.sv" \
   "rtl/tdy_rxq_mark.sv" "rtl/tdy_rxq_fc.sv" "rtl/tdy_rxq.sv" "rtl/tdy_ord_rx.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_rx.sv"
+# The check stage alone at both beat widths
+for width in 256 512; do
+  build tb_chk_$width tb_chk -GBEAT_W=$width -o Vtb_chk_$width "rtl/tdy_pkg.sv" "rtl/tdy_crc32.sv" \
+    "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk_ecrc.sv" "rtl/tdy_inb_chk_fence.sv" "rtl/tdy_inb_chk.sv" \
+    "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_chk.sv"
+done
 build tb_room tb_room "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_rxq_room.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_room.sv"
 build tb_ord_rx tb_ord_rx "rtl/tdy_pkg.sv" "rtl/tdy_ord_rx.sv" "dv/unit/tb_watchdog.sv" \
