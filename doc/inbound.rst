@@ -53,6 +53,13 @@ The beats, the descriptor and the commit flag reach ``tdy_rxq`` four cycles
 after the beat entered. A one-beat TLP has its end beat in its first beat, so
 the header results and the end-beat result meet in cycle 3 in every case.
 
+The stage is built for the beat width ``BEAT_W`` of its port, 256 or 512 bits
+(``tdy_port_beat_w``). The header is always in the first beat, and at 512 bits
+a TLP of up to 16 DWs, token to LCRC, is one beat, so its decision, trigger and
+commit fall on that beat. A 512-bit instance reads all of ``tdy_rx_beat_t``, a
+256-bit one reads the low half and ``end`` values below 8 and drives the upper
+half of ``o_beat`` to zero. The pipeline is the same at both widths.
+
 ``tdy_inb_chk`` holds the pipeline registers, the window compares and the
 route. Three submodules carry the rest:
 
@@ -73,7 +80,7 @@ uncorrectable status.
 Header checks
 ~~~~~~~~~~~~~
 
-The received DW count of a TLP is ``8 x (beats - 1) + end + 1``. Its expected
+The received DW count of a TLP is ``BEAT_W / 32 x (beats - 1) + end + 1``. Its expected
 count is ``2 + header DWs + payload DWs + TD``, with Length 0 meaning 1024 DWs.
 A TLP is malformed when any of these holds:
 
@@ -109,7 +116,9 @@ TLP is committed, so a malformed TLP never reaches a target or AXI.
 A TLP with TD set carries a digest. With ``ECRC_EN`` the stage computes the
 ECRC over the TLP with Type bit 0 and EP taken as 1, and compares it with the
 digest, which is sent in the same form as the LCRC (the complemented
-reflected remainder, low byte first). Without ``ECRC_EN`` the digest is only
+reflected remainder, low byte first). The ECRC engine (``tdy_crc32``) takes a
+whole beat per cycle, 32 or 64 bytes, with the digest anywhere in the end beat
+or in the beat before it. Without ``ECRC_EN`` the digest is only
 counted.
 
 Route class

@@ -229,6 +229,47 @@ valid until the end beat. The MAC may lower ``i_mac_tx_ready`` in any cycle.
 The MAC paces the interface to the line rate (24.6 bytes of TLP capacity per
 cycle at x4 and 16 GT/s).
 
+Even ports in x4 mode
+~~~~~~~~~~~~~~~~~~~~~
+
+Ports 0 and 2 have a 512-bit link datapath (``tdy_link_beat_t``) behind the
+same 256-bit MAC interface. On receive ``tdy_mac_pack`` joins the beats of a
+packet in pairs, and on transmit ``tdy_mac_unpack`` splits each link beat
+again. The packet rules of the MAC beat format hold on both sides.
+
+Receive packer:
+
+* The first MAC beat of a packet fills DW0 to DW7 of a link beat and the next
+  beat of the same packet DW8 to DW15, so every packet starts in DW0. An end
+  in the upper half gives ``end_dw`` = 8 + ``end``.
+* A DLLP, and a packet whose last MAC beat falls in the lower half, leave a
+  link beat with the upper half zero and ``end_dw`` below 8.
+* ``sop`` and ``dllp`` come from the lower MAC beat, ``eop``, ``err`` and the
+  end from the last.
+* Valid may drop inside a packet, and a held lower half waits for its pair.
+* A start while a lower half is held (a packet cut without an end) sends the
+  held half on alone, without ``eop``.
+* While ``i_link_up`` is low the held half and any arriving beat are dropped.
+* A link beat leaves one cycle after the MAC beat that completes it, at most
+  one per cycle. After a cut, the held half takes that cycle, so a DLLP or
+  one-beat packet that caused the cut leaves one cycle later, and so does each
+  such beat right behind it until a cycle without a link beat.
+
+Transmit unpacker:
+
+* A link beat leaves as DW0 to DW7 and then DW8 to DW15, or as one MAC beat
+  when it is a DLLP or ends below DW8. The lower beat of a pair carries
+  ``sop`` and ``dllp`` with ``end`` = 7, and the upper one ``eop``, ``err``
+  and the end.
+* The first MAC beat of a link beat is valid one cycle after the link beat
+  was taken when no earlier MAC beat waits, and the unpacker takes a link
+  beat every two cycles while the MAC is ready.
+* ``o_ready`` is a register. A link beat is taken only while at most one MAC
+  beat waits, so three MAC beats of storage cover a MAC that stops in any
+  cycle.
+* The MAC beats of a packet follow without a gap, as long as ``tdy_dll`` offers
+  each beat of a started TLP whenever ``o_ready`` is high.
+
 AXI behaviour
 -------------
 
