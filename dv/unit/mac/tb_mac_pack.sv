@@ -141,11 +141,22 @@ module tb_mac_pack;
 
   // STIMULUS
   task automatic beat_out(input tdy_mac_beat_t beat, input int gap_pct);
-    while ($urandom_range(0, 99) < gap_pct) begin
+    while ($urandom_range(
+        0, 99
+    ) < gap_pct) begin
       @(negedge clk);
       in_valid = 1'b0;
-      in_beat  = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                  $urandom(), $urandom(), $urandom()};
+      in_beat = {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
     end
     @(negedge clk);
     in_valid = 1'b1;
@@ -154,12 +165,21 @@ module tb_mac_pack;
 
   function automatic tdy_mac_beat_t random_beat();
     tdy_mac_beat_t beat;
-    beat = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-            $urandom(), $urandom()};
-    beat.sop  = 1'b0;
-    beat.eop  = 1'b0;
+    beat = {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+    beat.sop = 1'b0;
+    beat.eop = 1'b0;
     beat.dllp = 1'b0;
-    beat.err  = 1'b0;
+    beat.err = 1'b0;
     return beat;
   endfunction
 
@@ -221,7 +241,7 @@ module tb_mac_pack;
         if ($urandom_range(0, 1) == 0) begin
           @(negedge clk);
           in_valid = 1'b1;
-          in_beat  = random_beat();
+          in_beat = random_beat();
           in_beat.sop = $urandom_range(0, 1);
           in_beat.eop = $urandom_range(0, 1);
         end
@@ -300,12 +320,10 @@ module tb_mac_pack;
     packet(2, 1'b0, 0);
     drain();
 
-    check(cuts_seen > 100 && full_seen > 10000 && lower_seen > 10000, $sformatf(
-          "coverage: %0d cuts, %0d full beats, %0d lower-half beats",
-          cuts_seen,
-          full_seen,
-          lower_seen
-          ));
+    check(
+        cuts_seen > 100 && full_seen > 10000 && lower_seen > 10000, $sformatf(
+        "coverage: %0d cuts, %0d full beats, %0d lower-half beats", cuts_seen, full_seen, lower_seen
+        ));
     $display("pack: %0d cuts, %0d full beats, %0d lower-half beats, %0d behind a cut", cuts_seen,
              full_seen, lower_seen, late_seen);
     $display("%0d passed, %0d failed", passed, failed);

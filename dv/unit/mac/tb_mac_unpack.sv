@@ -137,7 +137,9 @@ module tb_mac_unpack;
   // LINK LAYER
   // A beat is held until the unpacker takes it.
   task automatic offer(input tdy_link_beat_t beat, input int gap_pct);
-    while ($urandom_range(0, 99) < gap_pct) begin
+    while ($urandom_range(
+        0, 99
+    ) < gap_pct) begin
       @(negedge clk);
       in_valid = 1'b0;
       in_beat  = {16{$urandom()}};

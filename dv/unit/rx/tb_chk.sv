@@ -179,7 +179,7 @@ module tb_chk #(
         dw[3] = 32'h0;
       end
     endcase
-    dw[0] = {fmt, typ, 1'b0, 3'b000, 4'b0000, t.td, t.ep, 4'b0000, length};
+    dw[0]   = {fmt, typ, 1'b0, 3'b000, 4'b0000, t.td, t.ep, 4'b0000, length};
     t.bytes = {8'h00, 8'h00, 8'h00, 8'h00};
     for (int k = 0; k < hdr_dws; k++) put_dw(t, dw[k]);
     data_dws = fmt[1] ? t.len + t.len_adjust : 0;
@@ -301,8 +301,8 @@ module tb_chk #(
           check(1'b0, "beat without an input beat");
         end else begin
           check(beat == beat_q[0].beat, "beat differs from its input");
-          check(cycle == beat_q[0].due, $sformatf("beat in cycle %0d, due in %0d", cycle,
-                                                  beat_q[0].due));
+          check(cycle == beat_q[0].due, $sformatf(
+                "beat in cycle %0d, due in %0d", cycle, beat_q[0].due));
           void'(beat_q.pop_front());
         end
       end
@@ -312,12 +312,12 @@ module tb_chk #(
           check(1'b0, "end beat without a TLP");
         end else begin
           t = outcome_q.pop_front();
-          check(commit == t.commit, $sformatf("commit %0d, expected %0d (err %0d, ok %0d)", commit,
-                                              t.commit, t.err_bit, t.ok));
+          check(commit == t.commit, $sformatf(
+                "commit %0d, expected %0d (err %0d, ok %0d)", commit, t.commit, t.err_bit, t.ok));
           if (t.commit) begin
             check(desc.fc_type == t.fc, "descriptor type");
-            check(desc.route == t.route, $sformatf("route %s, expected %s", desc.route.name(),
-                                                   t.route.name()));
+            check(desc.route == t.route, $sformatf(
+                  "route %s, expected %s", desc.route.name(), t.route.name()));
             check(desc.poisoned == t.poisoned, "descriptor poisoned");
             check(32'(desc.lines) == (t.stp_len + 15) / 16, "descriptor lines");
             check(desc.hdr == {t.hdr_dw[0], t.hdr_dw[1], t.hdr_dw[2], t.hdr_dw[3]},
@@ -335,8 +335,8 @@ module tb_chk #(
             check(err_msg.severity == t.msg_sev && err_msg.source_id == 16'h0100,
                   "error message severity and source");
           end
-          check(dpc_trigger == t.trigger, $sformatf("trigger %0d, expected %0d", dpc_trigger,
-                                                    t.trigger));
+          check(dpc_trigger == t.trigger, $sformatf(
+                "trigger %0d, expected %0d", dpc_trigger, t.trigger));
           if (t.trigger) check(dpc_reason == t.reason, "trigger reason");
         end
       end else begin
@@ -373,7 +373,9 @@ module tb_chk #(
       end
       beat_q.push_back('{beat: in, due: cycle + LATENCY});
       if (in.eop) model_accept(t);
-      while (b != beats - 1 && $urandom_range(0, 99) < inner_gap_pct) begin
+      while (b != beats - 1 && $urandom_range(
+          0, 99
+      ) < inner_gap_pct) begin
         @(negedge clk);
         rx_valid = 1'b0;
         rx.data  = {16{$urandom()}};
@@ -405,7 +407,9 @@ module tb_chk #(
     if (t.kind == K_MRD) t.len = $urandom_range(1, 256);
     if (t.kind == K_CPL) t.len = $urandom_range(1, 4);
     if ($urandom_range(0, 99) < error_pct) begin
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0: t.ecrc_bad = t.td;
         1: if (t.kind inside {K_MWR, K_CPLD}) t.len_adjust = ($urandom_range(0, 1) == 0) ? -1 : 1;
         2: begin
@@ -443,7 +447,7 @@ module tb_chk #(
     fence_release = 1'b1;
     @(negedge clk);
     fence_release = 1'b0;
-    model_fence = 1'b0;
+    model_fence   = 1'b0;
     idle(1);
     check(!fence, "fence open after release");
   endtask
@@ -523,15 +527,17 @@ module tb_chk #(
     drain();
     if (model_fence) release_fence();
 
-    check(commits_seen > 10000 && triggers_seen > 100 && one_beat_seen > 4000
-          && fenced_seen > 1000 && ecrc_seen > 300, $sformatf(
-          "coverage: %0d commits, %0d triggers, %0d one-beat TLPs, %0d fenced, %0d ECRC errors",
-          commits_seen,
-          triggers_seen,
-          one_beat_seen,
-          fenced_seen,
-          ecrc_seen
-          ));
+    check(
+        commits_seen > 10000 && triggers_seen > 100 && one_beat_seen > 4000
+          && fenced_seen > 1000 && ecrc_seen > 300,
+        $sformatf(
+        "coverage: %0d commits, %0d triggers, %0d one-beat TLPs, %0d fenced, %0d ECRC errors",
+        commits_seen,
+        triggers_seen,
+        one_beat_seen,
+        fenced_seen,
+        ecrc_seen
+        ));
     $display("chk %0d bits: %0d commits, %0d triggers, %0d one-beat TLPs, %0d fenced, %0d ECRC",
              BEAT_W, commits_seen, triggers_seen, one_beat_seen, fenced_seen, ecrc_seen);
     $display("%0d passed, %0d failed", passed, failed);
