@@ -4,6 +4,7 @@ module tdy_ord_tx
   import tdy_ord_tx_pkg::*;
   import tdy_p2p_pkg::*;
 #(
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned PFIFO_LINES = 32,  // 2 KB posted data
     parameter int unsigned P_HDRS = 16,
     parameter int unsigned NP_HDRS = 8,
@@ -82,8 +83,9 @@ module tdy_ord_tx
   logic [LINE_PTR_W-1:0] release_ptr;
 
   tdy_ord_tx_queue #(
-      .LINES(PFIFO_LINES),
-      .HDRS (P_HDRS)
+      .BEAT_W(BEAT_W),
+      .LINES (PFIFO_LINES),
+      .HDRS  (P_HDRS)
   ) u_p_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -106,8 +108,9 @@ module tdy_ord_tx
   );
 
   tdy_ord_tx_queue #(
-      .LINES(0),
-      .HDRS (NP_HDRS)
+      .BEAT_W(BEAT_W),
+      .LINES (0),
+      .HDRS  (NP_HDRS)
   ) u_np_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -133,8 +136,9 @@ module tdy_ord_tx
   );
 
   tdy_ord_tx_queue #(
-      .LINES(CPL_LINES),
-      .HDRS (CPL_HDRS)
+      .BEAT_W(BEAT_W),
+      .LINES (CPL_LINES),
+      .HDRS  (CPL_HDRS)
   ) u_cpl_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -338,7 +342,9 @@ module tdy_ord_tx
   end
 
   // SERIALISER
-  tdy_ord_tx_ser u_ser (
+  tdy_ord_tx_ser #(
+      .BEAT_W(BEAT_W)
+  ) u_ser (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (hard_flush),

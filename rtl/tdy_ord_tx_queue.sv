@@ -3,8 +3,9 @@ module tdy_ord_tx_queue
   import tdy_pkg::*;
   import tdy_ord_tx_pkg::*;
 #(
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned LINES = 32,  // data lines, power of two, 0 keeps one DW in the entry
-    parameter int unsigned HDRS  = 16   // TLPs held, the partly received one included
+    parameter int unsigned HDRS = 16  // TLPs held, the partly received one included
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +33,7 @@ module tdy_ord_tx_queue
     // verilator lint_on UNUSEDSIGNAL
 );
 
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W / 32);
   localparam int unsigned RAM_LINES = (LINES > 0) ? LINES : 2;
   localparam int unsigned PTR_W = $clog2(RAM_LINES);
   localparam int unsigned COUNT_W = $clog2(HDRS + 1);
@@ -70,7 +72,7 @@ module tdy_ord_tx_queue
     in_entry.hdr_4dw = tdy_fmt_is_4dw(in_hdr.dw0.fmt);
     in_entry.peer = i_in.peer;
     in_entry.total_dw = in_data_dw + (in_entry.hdr_4dw ? TLP_DW_W'(4) : TLP_DW_W'(3));
-    in_entry.beats = BEATS_W'((in_entry.total_dw + TLP_DW_W'(7)) >> 3);
+    in_entry.beats = BEATS_W'((in_entry.total_dw + TLP_DW_W'(BEAT_W / 32 - 1)) >> BEAT_SHIFT);
     in_entry.data_credits = DATA_FC_W'((in_payload_dw + TLP_DW_W'(3)) >> 2);
     if (LINES > 0) begin
       in_entry.lines = TLP_LINES_W'((in_data_dw + TLP_DW_W'(15)) >> 4);
@@ -324,6 +326,12 @@ module tdy_ord_tx_queue
       keep_eop && (i_in.sop ? in_stored : stored_r) |->
         (i_in.sop ? TLP_LINES_W'(1) : lines_seen_r + 1'b1) ==
         (i_in.sop ? in_entry.lines : build_r.lines));
+  end
+
+  if (LINES > 0) begin : g_release_check
+    a_release_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release && !i_flush |-> i_release_ptr[PTR_W:0] == rptr_r + 1'b1);
   end
 
   a_ready_held :

@@ -1,8 +1,9 @@
-// Serialiser of granted TLPs into 256-bit transmit beats, header first.
+// Serialiser of granted TLPs into transmit beats of BEAT_W bits, header first.
 module tdy_ord_tx_ser
   import tdy_pkg::*;
   import tdy_ord_tx_pkg::*;
 #(
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned JOBS = 2,
     parameter int unsigned OUT_BEATS = 4
 ) (
@@ -29,9 +30,28 @@ module tdy_ord_tx_ser
     input  logic         i_tx_ready
 );
 
-  localparam int unsigned CHUNK_W = MAC_W;
+  localparam int unsigned BEAT_DWORDS = BEAT_W / 32;
+  localparam int unsigned BEAT_END_W = $clog2(BEAT_DWORDS);
+  localparam bit TWO_BEATS = (BEAT_W < LINE_W);  // a line spans two beats
+  localparam int unsigned NEW_W = BEAT_W - 96;  // newer chunk behind a 3 DW header
+  localparam int unsigned CARRY_LOW = TWO_BEATS ? 128 : LINE_W - 128;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_BEATS + 1);
   localparam logic [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_COUNT_W'(OUT_BEATS);
+
+  // One beat as it is held inside, BEAT_W bits of data
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic                  peer;
+    logic [BEAT_END_W-1:0] end_dw;
+    logic [10:0]           len_dw;
+    logic [BEAT_W-1:0]     data;
+  } ser_beat_t;
+
+  // WIDTH CHECK
+  if (BEAT_W != MAC_W && BEAT_W != LINK_W) begin : g_width_check
+    $fatal(1, "tdy_ord_tx_ser: BEAT_W %0d is neither %0d nor %0d", BEAT_W, MAC_W, LINK_W);
+  end
 
   // JOB FIFO
   logic job_valid;
@@ -56,6 +76,8 @@ module tdy_ord_tx_ser
   );
 
   // BEAT SEQUENCER
+  // A 512-bit beat takes a new line every beat. A 256-bit beat takes one on
+  // every other beat, and the beats between use the rest of that line.
   logic active_r;
   tdy_tx_job_t job_r;
   logic [BEATS_W-1:0] beats_left_r;
@@ -96,7 +118,7 @@ module tdy_ord_tx_ser
     end else if (advance) begin
       beats_left_r <= beats_left_r - 1'b1;
       first_r      <= 1'b0;
-      odd_r        <= !odd_r;
+      odd_r        <= TWO_BEATS && !odd_r;
       if (read_line) begin
         lines_left_r <= lines_left_r - 1'b1;
         rd_ptr_r     <= rd_ptr_r + 1'b1;
@@ -108,11 +130,12 @@ module tdy_ord_tx_ser
   assign o_cpl_rd_en = read_line && (job_r.source == Q_CPL);
   assign o_rd_addr = rd_ptr_r;
 
-  // Lines are handed back once the last read is issued, so a new line can
-  // be written there from the next cycle, after the read has been taken.
-  assign o_p_release = advance && last_beat && (job_r.source == Q_P);
-  assign o_cpl_release = advance && last_beat && (job_r.source == Q_CPL);
-  assign o_release_ptr = job_r.entry.stop;
+  // Each line is handed back as its read is issued, so a new line can be
+  // written there from the next cycle, after the read has been taken. Lines
+  // are read in queue order, because jobs of one queue are granted in order.
+  assign o_p_release = o_p_rd_en;
+  assign o_cpl_release = o_cpl_rd_en;
+  assign o_release_ptr = rd_ptr_r + 1'b1;
 
   // BEAT STAGE
   logic s1_first_r;
@@ -123,7 +146,7 @@ module tdy_ord_tx_ser
   logic s1_np_r;
   logic s1_4dw_r;
   logic s1_peer_r;
-  logic [MAC_END_W-1:0] s1_end_dw_r;
+  logic [BEAT_END_W-1:0] s1_end_dw_r;
   logic [TLP_DW_W-1:0] s1_total_dw_r;
   tdy_tlp_hdr_t s1_hdr_r;
   logic [31:0] s1_first_dw_r;
@@ -146,7 +169,7 @@ module tdy_ord_tx_ser
       s1_np_r       <= (job_r.source == Q_NP);
       s1_4dw_r      <= job_r.entry.hdr_4dw;
       s1_peer_r     <= job_r.entry.peer;
-      s1_end_dw_r   <= MAC_END_W'(job_r.entry.total_dw - 1'b1);
+      s1_end_dw_r   <= BEAT_END_W'(job_r.entry.total_dw - 1'b1);
       s1_total_dw_r <= job_r.entry.total_dw;
       s1_hdr_r      <= job_r.entry.hdr;
       s1_first_dw_r <= job_r.entry.first_dw;
@@ -155,23 +178,41 @@ module tdy_ord_tx_ser
 
   // Payload DWs follow the header, so every beat after the first joins the
   // top three or four DWs of one chunk to the bottom of the next.
-  logic [LINE_W-1:128] line_r;  // the low four DWs are never carried over
+  logic [LINE_W-1:CARRY_LOW] line_r;  // only these DWs are carried into a later beat
   logic [LINE_W-1:0] rd_data;
-  logic [159:0] cur_low;  // first five DWs of the newer chunk
+  logic [NEW_W-1:0] cur_low;  // low DWs of the newer chunk
   logic [127:0] prev_high;  // last four DWs of the older chunk
+  logic [NEW_W-1:0] new_low;  // cur_low at a beat that reads a line
   logic [127:0] hdr_dws;
   logic [127:0] tail_4dw;
   logic [95:0] tail_3dw;
-  logic [MAC_W-1:0] beat_data;
-  logic [MAC_W-1:0] beat_mask;
-  tdy_tx_beat_t beat;
+  logic [BEAT_W-1:0] beat_data;
+  logic [BEAT_W-1:0] beat_mask;
+  ser_beat_t beat;
 
   assign rd_data = s1_cpl_r ? i_cpl_rd_data : i_p_rd_data;
+  assign new_low = s1_np_r ? NEW_W'(s1_first_dw_r) : rd_data[NEW_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r && s1_read_r) begin
-      line_r <= rd_data[LINE_W-1:128];
+      line_r <= rd_data[LINE_W-1:CARRY_LOW];
     end
+  end
+
+  if (TWO_BEATS) begin : g_two_beats
+    // DWs 8 to 12 of the held line, behind DWs 4 to 7
+    always_comb begin
+      if (s1_odd_r) begin
+        cur_low   = line_r[BEAT_W+:NEW_W];
+        prev_high = line_r[BEAT_W-128+:128];
+      end else begin
+        cur_low   = new_low;
+        prev_high = line_r[LINE_W-128+:128];
+      end
+    end
+  end else begin : g_one_beat
+    assign cur_low   = new_low;
+    assign prev_high = line_r;
   end
 
   always_comb begin
@@ -182,30 +223,23 @@ module tdy_ord_tx_ser
       tdy_dw_swap(s1_hdr_r.dw0)
     };
 
-    if (s1_odd_r) begin
-      cur_low   = line_r[CHUNK_W+:160];
-      prev_high = line_r[CHUNK_W-128+:128];
-    end else begin
-      cur_low   = s1_np_r ? 160'(s1_first_dw_r) : rd_data[159:0];
-      prev_high = line_r[LINE_W-128+:128];
-    end
-
     tail_4dw = s1_first_r ? hdr_dws : prev_high;
     tail_3dw = s1_first_r ? hdr_dws[95:0] : prev_high[127:32];
 
     if (s1_4dw_r) begin
-      beat_data = {cur_low[127:0], tail_4dw};
+      beat_data = {cur_low[NEW_W-33:0], tail_4dw};
     end else begin
       beat_data = {cur_low, tail_3dw};
     end
 
-    for (int dw = 0; dw < MAC_DWORDS; dw++) begin
+    for (int dw = 0; dw < BEAT_DWORDS; dw++) begin
       beat_mask[dw*32+:32] = (!s1_last_r || dw <= int'(s1_end_dw_r)) ? '1 : '0;
     end
 
     beat = '0;
     beat.sop = s1_first_r;
     beat.eop = s1_last_r;
+    beat.peer = s1_peer_r;
     beat.end_dw = s1_last_r ? s1_end_dw_r : '1;
     beat.len_dw = s1_first_r ? s1_total_dw_r : '0;
     beat.data = beat_data & beat_mask;
@@ -213,28 +247,26 @@ module tdy_ord_tx_ser
 
   // OUTPUT FIFO AND REGISTER
   logic out_fifo_valid;
-  tdy_tx_beat_t out_fifo_beat;
-  logic out_fifo_peer;
+  ser_beat_t out_fifo_beat;
   logic out_fifo_ready;
   logic out_load;
   logic out_valid_r;
-  tdy_tx_beat_t out_r;
-  logic out_peer_r;
+  ser_beat_t out_r;
 
   assign out_load = !out_valid_r || i_tx_ready;
 
   tdy_fifo #(
-      .WIDTH($bits(tdy_tx_beat_t) + 1),
+      .WIDTH($bits(ser_beat_t)),
       .DEPTH(OUT_BEATS)
   ) u_beats (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_push_valid(s1_valid_r),
-      .i_push_data ({s1_peer_r, beat}),
+      .i_push_data (beat),
       .o_push_ready(out_fifo_ready),
       .o_pop_valid (out_fifo_valid),
-      .o_pop_data  ({out_fifo_peer, out_fifo_beat}),
+      .o_pop_data  (out_fifo_beat),
       .i_pop_ready (out_load),
       .o_count     (out_count)
   );
@@ -249,14 +281,22 @@ module tdy_ord_tx_ser
 
   always_ff @(posedge i_clk) begin
     if (out_load && out_fifo_valid) begin
-      out_r      <= out_fifo_beat;
-      out_peer_r <= out_fifo_peer;
+      out_r <= out_fifo_beat;
     end
   end
 
+  // Bits above BEAT_W and the end_dw values above the last DW stay zero.
+  always_comb begin
+    o_tx        = '0;
+    o_tx.sop    = out_r.sop;
+    o_tx.eop    = out_r.eop;
+    o_tx.end_dw = LINK_END_W'(out_r.end_dw);
+    o_tx.len_dw = out_r.len_dw;
+    o_tx.data   = LINK_W'(out_r.data);
+  end
+
   assign o_tx_valid = out_valid_r;
-  assign o_tx = out_r;
-  assign o_tx_peer = out_peer_r;
+  assign o_tx_peer  = out_r.peer;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

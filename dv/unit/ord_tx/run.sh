@@ -10,17 +10,25 @@ JOBS=${JOBS-8}
 SOURCES="rtl/tdy_pkg.sv rtl/tdy_ord_tx_pkg.sv rtl/tdy_p2p_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.sv \
   rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv dv/unit/tb_watchdog.sv dv/unit/ord_tx/tb_ord_tx.sv"
 status=0
-for variant in ${VARIANTS:-flops macros}; do
-  if [ "$variant" = macros ]; then
-    extra="-DTDY_RAM_MACROS rtl/macros/*.sv --x-assign unique --x-initial unique"
-    plus="+verilator+rand+reset+2"
-  else
-    extra=""
-    plus=""
-  fi
+# A variant ending in _512 builds the 512-bit link datapath of the even ports.
+for variant in ${VARIANTS:-flops macros flops_512 macros_512}; do
+  case "$variant" in
+    macros*)
+      extra="-DTDY_RAM_MACROS rtl/macros/*.sv --x-assign unique --x-initial unique"
+      plus="+verilator+rand+reset+2"
+      ;;
+    *)
+      extra=""
+      plus=""
+      ;;
+  esac
+  case "$variant" in
+    *_512) width=512 ;;
+    *) width=256 ;;
+  esac
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx --Mdir "$BUILD/$variant" \
-    $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ord_tx -GBEAT_W=$width \
+    --Mdir "$BUILD/$variant" $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "ord_tx $variant seed $seed:"
     "$BUILD/$variant/Vtb_ord_tx" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/$variant.$seed.dat"} +verilator+seed+$seed ${UNIT_PLUSARGS:-} $plus > "$BUILD/$variant.$seed.run" 2>&1 || status=1

@@ -167,9 +167,13 @@ package tb_ord_tx_pkg;
   endfunction
 endpackage
 
-module tb_ord_tx;
+module tb_ord_tx #(
+    parameter int unsigned BEAT_W = MAC_W
+);
   import tdy_pkg::*;
   import tb_ord_tx_pkg::*;
+
+  localparam int BEAT_DWORDS = BEAT_W / 32;
 
   localparam int TICK_CYCLES = 16;
   localparam int NUM_Q = 3;
@@ -210,7 +214,9 @@ module tb_ord_tx;
 
   always #5 clk = ~clk;
 
-  tdy_ord_tx u_dut (
+  tdy_ord_tx #(
+      .BEAT_W(BEAT_W)
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_tick_1us   (tick_1us),
@@ -357,6 +363,8 @@ module tb_ord_tx;
   longint unsigned last_eop_cycle;
   longint unsigned beats_seen = 0;
   int unsigned tlps_seen = 0;
+  bit one_beat_prev = 1'b0;  // a one-beat TLP was taken in the cycle before
+  int unsigned one_beat_next = 0;  // one-beat TLPs with the next TLP in the cycle after
 
   function automatic bit find_expected(input int q, input int unsigned id, output tlp_c t);
     while (expected[q].size() != 0) begin
@@ -371,6 +379,12 @@ module tb_ord_tx;
   endfunction
 
   task automatic monitor_output();
+    if (tx_valid) begin
+      check((tx.data >> BEAT_W) == '0, "data above the beat width");
+      check(32'(tx.end_dw) < BEAT_DWORDS, "end_dw beyond the beat");
+    end
+    if (one_beat_prev && tx_valid && tx_ready && tx.sop) one_beat_next++;
+    one_beat_prev = tx_valid && tx_ready && tx.sop && tx.eop;
     if (tx_valid && tx_ready) begin
       beats_seen++;
       if (tx.sop) begin
@@ -384,12 +398,12 @@ module tb_ord_tx;
       end
       if (out_in_tlp) begin
         check(tx_peer == out_peer, "peer flag changes inside a TLP");
-        for (int d = 0; d < MAC_DWORDS; d++) begin
+        for (int d = 0; d < BEAT_DWORDS; d++) begin
           if (out_dws.size() < out_len) out_dws.push_back(tx.data[d*32+:32]);
           else check(tx.data[d*32+:32] == 0, "DW after the end is not zero");
         end
         out_beats++;
-        check(tx.eop == (out_beats * 8 >= out_len), $sformatf(
+        check(tx.eop == (out_beats * BEAT_DWORDS >= out_len), $sformatf(
               "eop at beat %0d of %0d DWs", out_beats, out_len));
       end
       if (tx.eop && out_in_tlp) begin
@@ -400,7 +414,7 @@ module tb_ord_tx;
         out_in_tlp = 1'b0;
         tlps_seen++;
         last_eop_cycle = cycle;
-        check(int'(tx.end_dw) == (out_len - 1) % 8, "end_dw");
+        check(int'(tx.end_dw) == (out_len - 1) % BEAT_DWORDS, "end_dw");
         id = tdy_dw_swap(out_dws[1]) >> 16;
         q  = id >> 14;
         if (q >= NUM_Q || !find_expected(q, id, t)) begin
@@ -729,6 +743,15 @@ module tb_ord_tx;
         t.payload.delete();
         for (int d = 0; d < len; d++) t.payload.push_back($urandom);
         t.hdr.dw0.length = LEN_W'(len);
+      end else if (queue == Q_CPL) begin
+        t.hdr.dw0.typ = TYPE_CPL;
+        t.hdr.dw0.fmt = FMT_3DW_DATA;
+        t.hdr.dw0.ro = 1'b0;
+        t.hdr_4dw = 1'b0;
+        t.ro = 1'b0;
+        t.payload.delete();
+        for (int d = 0; d < len; d++) t.payload.push_back($urandom);
+        t.hdr.dw0.length = LEN_W'(len);
       end else begin
         t.hdr.dw0.typ = TYPE_MEM;
         t.hdr.dw0.fmt = FMT_3DW;
@@ -750,9 +773,71 @@ module tb_ord_tx;
       $display("%s: %0d TLPs, %0d beats in %0d cycles", name, tlps_seen, beats, cycles);
       check(tlps_seen == count, $sformatf("%s TLP count", name));
       check(cycles - beats <= 64'(max_gaps), $sformatf("%s idle cycles %0d", name, cycles - beats));
-      if (queue == Q_P && len == 64) check(beats == 9 * count, "256-byte MemWr takes 9 beats");
+      if (queue == Q_P && len == 64) begin
+        int unsigned per_tlp;
+        per_tlp = (68 + BEAT_DWORDS - 1) / BEAT_DWORDS;
+        check(beats == 64'(per_tlp * count), $sformatf("256-byte MemWr takes %0d beats", per_tlp));
+      end
     end
     in_pct[queue] = 60;
+  endtask
+
+  // TLPs of mixed sizes queued while the MAC is stopped, with infinite
+  // credits and every input kept busy. Once the MAC is ready it takes a beat
+  // in every cycle from the first beat to the last. The TLPs are queued
+  // first, because a NP or CPL TLP behind a P TLP still being received may
+  // not go. Peer reads are left out, because they wait for room in the link
+  // layer.
+  task automatic mixed_stream_phase(input string name, input int count, input int queued_cycles,
+                                    input int only_queue);
+    longint unsigned beats_before;
+    longint unsigned beats_expected;
+    longint unsigned cycles;
+    longint unsigned beats;
+    int unsigned dws[$];
+    tlp_c t;
+    int q;
+    int unsigned in_pct_before[NUM_Q];
+    int unsigned tlp_beats;
+    int unsigned one_beat_before;
+    in_pct_before = in_pct;
+    set_infinite(1);
+    ready_pct = 0;
+    beats_expected = 0;
+    for (int i = 0; i < count; i++) begin
+      q = (only_queue < 0) ? $urandom_range(NUM_Q - 1) : only_queue;
+      t = random_tlp(q, new_id(q), (i % 4 == 0) ? 128 : 16, ro_pct);
+      if (q == Q_NP) begin
+        t.peer = 1'b0;
+        t.td   = 1'b0;
+        t.make_lines();
+      end
+      t.wire_dws(dws);
+      tlp_beats = (dws.size() + BEAT_DWORDS - 1) / BEAT_DWORDS;
+      beats_expected += 64'(tlp_beats);
+      pending[q].push_back(t);
+    end
+    for (int i = 0; i < NUM_Q; i++) in_pct[i] = 100;
+    tlps_seen = 0;
+    beats_before = beats_seen;
+    one_beat_before = one_beat_next;
+    wait_cycles(queued_cycles);
+    ready_pct = 100;
+    drain(20000);
+    cycles = last_eop_cycle - first_sop_cycle + 1;
+    beats  = beats_seen - beats_before;
+    $display("%s at %0d bits: %0d TLPs, %0d beats in %0d cycles, %0d one-beat TLPs followed at once",
+             name, BEAT_W, tlps_seen, beats, cycles, one_beat_next - one_beat_before);
+    check(tlps_seen == count, $sformatf("%s TLP count", name));
+    check(beats == beats_expected, $sformatf("%s: %0d beats, expected %0d", name, beats,
+                                             beats_expected));
+    check(cycles == beats, $sformatf("%s: %0d idle cycles", name, cycles - beats));
+    check(one_beat_next - one_beat_before >= 20, $sformatf("%s: too few one-beat TLPs back to back",
+                                                           name));
+    in_pct = in_pct_before;
+    ready_pct = 70;
+    // Credits still on their way back would reach the next phase.
+    while (return_time.size() != 0) @(posedge clk);
   endtask
 
   // Stall of the NP head on frozen credits while P traffic flows
@@ -935,6 +1020,11 @@ module tb_ord_tx;
     stream_phase("256-byte MemWr stream", Q_P, 64, 24, 0);
     stream_phase("MemRd stream", Q_NP, 0, 24, 23);
     stream_phase("512-byte MemWr stream", Q_P, 128, 12, 0);
+    stream_phase("512-byte CplD stream", Q_CPL, 128, 12, 0);
+    in_pct[Q_CPL] = 30;
+    mixed_stream_phase("mixed stream", 400, 100, -1);
+    mixed_stream_phase("mixed P stream", 300, 100, Q_P);
+    mixed_stream_phase("mixed CPL stream", 300, 100, Q_CPL);
 
     stall_phase();
     stall_forbidden_id = 0;
