@@ -2,6 +2,7 @@
 module tdy_ecrc_gen
   import tdy_pkg::*;
 #(
+    parameter int unsigned BEAT_W = MAC_W,
     parameter int unsigned OUT_BEATS = 6
 ) (
     input logic i_clk,
@@ -10,7 +11,10 @@ module tdy_ecrc_gen
     input logic i_enable, // GEN_EN, sampled on each first beat
 
     input  logic         i_tx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // A 256-bit instance reads the low half of the data and of end_dw only.
     input  tdy_tx_beat_t i_tx,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic         i_tx_peer,   // forwarded TLP, sent unchanged
     output logic         o_tx_ready,
 
@@ -19,31 +23,54 @@ module tdy_ecrc_gen
     input  logic         i_tx_ready
 );
 
-  localparam int unsigned CRC_COUNT_W = $clog2(MAC_DWORDS + 1);
+  localparam int unsigned BEAT_DWORDS = BEAT_W / 32;
+  localparam int unsigned BEAT_END_W = $clog2(BEAT_DWORDS);
+  localparam int unsigned CRC_COUNT_W = $clog2(BEAT_DWORDS + 1);
   localparam int unsigned HELD_W = $clog2(OUT_BEATS + 3);
   localparam logic [HELD_W-1:0] HELD_LIMIT = HELD_W'(OUT_BEATS - 2);
-  localparam logic [MAC_END_W-1:0] LAST_DW = MAC_END_W'(MAC_DWORDS - 1);
+  localparam logic [BEAT_END_W-1:0] LAST_DW = BEAT_END_W'(BEAT_DWORDS - 1);
 
   // Header DW0 bits in a beat, first byte on the wire in bits 7:0
   localparam int unsigned TYPE0_BIT = 0;
   localparam int unsigned EP_BIT = 22;
   localparam int unsigned TD_BIT = 23;
 
+  // One beat as it is held inside, BEAT_W bits of data
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic [BEAT_END_W-1:0] end_dw;
+    logic [10:0]           len_dw;
+    logic [BEAT_W-1:0]     data;
+  } gen_beat_t;
+
+  // WIDTH CHECK
+  if (BEAT_W != MAC_W && BEAT_W != LINK_W) begin : g_width_check
+    $fatal(1, "tdy_ecrc_gen: BEAT_W %0d is neither %0d nor %0d", BEAT_W, MAC_W, LINK_W);
+  end
+
   // ACCEPT
-  logic         ready_r;
-  logic         accept;
-  logic         in_tlp_r;
-  logic         gen_r;  // the TLP being accepted gets a digest
-  logic         gen_now;
-  logic         extra_now;  // full end beat, the digest needs a beat of its own
-  tdy_tx_beat_t in_beat;
+  logic                       ready_r;
+  logic                       accept;
+  logic                       in_tlp_r;
+  logic                       gen_r;  // the TLP being accepted gets a digest
+  logic                       gen_now;
+  logic                       extra_now;  // full end beat, the digest needs a beat of its own
+  logic      [BEAT_END_W-1:0] in_end_dw;
+  gen_beat_t                  in_beat;
 
   assign accept    = i_tx_valid && ready_r;
   assign gen_now   = i_tx.sop ? (i_enable && !i_tx_peer && !i_tx.data[TD_BIT]) : gen_r;
-  assign extra_now = accept && gen_now && i_tx.eop && (i_tx.end_dw == LAST_DW);
+  assign in_end_dw = i_tx.end_dw[BEAT_END_W-1:0];
+  assign extra_now = accept && gen_now && i_tx.eop && (in_end_dw == LAST_DW);
 
   always_comb begin
-    in_beat = i_tx;
+    in_beat        = '0;
+    in_beat.sop    = i_tx.sop;
+    in_beat.eop    = i_tx.eop;
+    in_beat.end_dw = in_end_dw;
+    in_beat.len_dw = i_tx.len_dw;
+    in_beat.data   = i_tx.data[BEAT_W-1:0];
     if (i_tx.sop && gen_now) begin
       in_beat.data[TD_BIT] = 1'b1;
       in_beat.len_dw       = i_tx.len_dw + 11'd1;
@@ -62,7 +89,7 @@ module tdy_ecrc_gen
 
   // CRC ENGINE
   // Type bit 0 and EP are variant bits and enter the ECRC as ones.
-  logic [      MAC_W-1:0] crc_data;
+  logic [     BEAT_W-1:0] crc_data;
   logic [CRC_COUNT_W-1:0] crc_dwords;
   logic [           31:0] crc_state;
 
@@ -72,11 +99,11 @@ module tdy_ecrc_gen
       crc_data[TYPE0_BIT] = 1'b1;
       crc_data[EP_BIT]    = 1'b1;
     end
-    crc_dwords = i_tx.eop ? CRC_COUNT_W'(i_tx.end_dw) + 1'b1 : CRC_COUNT_W'(MAC_DWORDS);
+    crc_dwords = i_tx.eop ? CRC_COUNT_W'(in_end_dw) + 1'b1 : CRC_COUNT_W'(BEAT_DWORDS);
   end
 
   tdy_crc32 #(
-      .DWORDS    (MAC_DWORDS),
+      .DWORDS    (BEAT_DWORDS),
       .SKIP_BYTES(0)
   ) u_crc (
       .i_clk   (i_clk),
@@ -91,12 +118,12 @@ module tdy_ecrc_gen
   // STAGES 1 AND 2
   // The beats move in step with the engine and never stall, so the
   // remainder of an end beat is ready when that beat reaches stage 2.
-  logic         s1_valid_r;
-  logic         s1_gen_r;
-  tdy_tx_beat_t s1_r;
-  logic         s2_valid_r;
-  logic         s2_gen_r;
-  tdy_tx_beat_t s2_r;
+  logic      s1_valid_r;
+  logic      s1_gen_r;
+  gen_beat_t s1_r;
+  logic      s2_valid_r;
+  logic      s2_gen_r;
+  gen_beat_t s2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -120,15 +147,15 @@ module tdy_ecrc_gen
   end
 
   // DIGEST INSERTION
-  logic                s2_digest;
-  logic                s2_extra;
-  logic         [31:0] digest;
-  logic                extra_r;
-  logic         [31:0] extra_digest_r;
-  tdy_tx_beat_t        s2_beat;
-  tdy_tx_beat_t        extra_beat;
-  logic                push_valid;
-  tdy_tx_beat_t        push_beat;
+  logic             s2_digest;
+  logic             s2_extra;
+  logic      [31:0] digest;
+  logic             extra_r;
+  logic      [31:0] extra_digest_r;
+  gen_beat_t        s2_beat;
+  gen_beat_t        extra_beat;
+  logic             push_valid;
+  gen_beat_t        push_beat;
 
   assign digest    = ~crc_state;
   assign s2_digest = s2_valid_r && s2_gen_r && s2_r.eop;
@@ -141,8 +168,8 @@ module tdy_ecrc_gen
         s2_beat.eop = 1'b0;
       end else begin
         s2_beat.end_dw = s2_r.end_dw + 1'b1;
-        for (int dw = 1; dw < int'(MAC_DWORDS); dw++) begin
-          if (MAC_END_W'(dw) == s2_beat.end_dw) begin
+        for (int dw = 1; dw < int'(BEAT_DWORDS); dw++) begin
+          if (BEAT_END_W'(dw) == s2_beat.end_dw) begin
             s2_beat.data[dw*32+:32] = digest;
           end
         end
@@ -172,18 +199,18 @@ module tdy_ecrc_gen
   assign push_beat  = s2_valid_r ? s2_beat : extra_beat;
 
   // OUTPUT FIFO AND REGISTER
-  logic                                   fifo_push_ready;
-  logic                                   fifo_valid;
-  tdy_tx_beat_t                           fifo_beat;
-  logic         [$clog2(OUT_BEATS+1)-1:0] fifo_count;
-  logic                                   out_load;
-  logic                                   out_valid_r;
-  tdy_tx_beat_t                           out_r;
+  logic                                fifo_push_ready;
+  logic                                fifo_valid;
+  gen_beat_t                           fifo_beat;
+  logic      [$clog2(OUT_BEATS+1)-1:0] fifo_count;
+  logic                                out_load;
+  logic                                out_valid_r;
+  gen_beat_t                           out_r;
 
   assign out_load = !out_valid_r || i_tx_ready;
 
   tdy_fifo #(
-      .WIDTH($bits(tdy_tx_beat_t)),
+      .WIDTH($bits(gen_beat_t)),
       .DEPTH(OUT_BEATS)
   ) u_beats (
       .i_clk       (i_clk),
@@ -212,8 +239,17 @@ module tdy_ecrc_gen
     end
   end
 
+  // Bits above BEAT_W and the end_dw values above the last DW stay zero.
+  always_comb begin
+    o_tx        = '0;
+    o_tx.sop    = out_r.sop;
+    o_tx.eop    = out_r.eop;
+    o_tx.end_dw = LINK_END_W'(out_r.end_dw);
+    o_tx.len_dw = out_r.len_dw;
+    o_tx.data   = LINK_W'(out_r.data);
+  end
+
   assign o_tx_valid = out_valid_r;
-  assign o_tx       = out_r;
 
   // INPUT READY
   // Every accepted beat, and the digest beat it may owe, is counted from

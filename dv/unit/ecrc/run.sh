@@ -10,16 +10,26 @@ JOBS=${JOBS-8}
 SOURCES="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_crc32.sv rtl/tdy_ecrc_gen.sv \
   dv/unit/tb_watchdog.sv dv/unit/ecrc/tb_ecrc.sv"
 status=0
-for variant in ${VARIANTS:-plain xrand}; do
-  if [ "$variant" = xrand ]; then
-    extra="--x-assign unique --x-initial unique"
-    plus="+verilator+rand+reset+2"
-  else
-    extra=""
-    plus=""
-  fi
+# A variant ending in _512 builds the 512-bit link datapath of the even ports.
+# The CRC matrix of a 512-bit beat is a 16384-bit constant, above Verilator's
+# default replication limit.
+for variant in ${VARIANTS:-plain xrand plain_512 xrand_512}; do
+  case "$variant" in
+    xrand*)
+      extra="--x-assign unique --x-initial unique"
+      plus="+verilator+rand+reset+2"
+      ;;
+    *)
+      extra=""
+      plus=""
+      ;;
+  esac
+  case "$variant" in
+    *_512) width="-GBEAT_W=512 --replication-limit 16384" ;;
+    *) width="-GBEAT_W=256" ;;
+  esac
   mkdir -p "$BUILD"
-  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ecrc --Mdir "$BUILD/$variant" \
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert ${JOBS:+-j $JOBS} --top-module tb_ecrc $width --Mdir "$BUILD/$variant" \
     $extra $SOURCES > "$BUILD/$variant.log" 2>&1 || { tail -30 "$BUILD/$variant.log"; exit 2; }
   for seed in ${SEEDS:-1 2 3}; do
     echo "ecrc $variant seed $seed:"

@@ -4,6 +4,7 @@ package tb_ecrc_pkg;
 
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned beat_dw = 8;  // DWs of a beat, set by the testbench
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -45,7 +46,7 @@ package tb_ecrc_pkg;
     logic [31:0] out_dws[$];
 
     function automatic int unsigned beats();
-      return (dws.size() + 7) / 8;
+      return (dws.size() + beat_dw - 1) / beat_dw;
     endfunction
 
     function automatic tdy_tx_beat_t beat(input int unsigned index);
@@ -53,11 +54,21 @@ package tb_ecrc_pkg;
       b        = '0;
       b.sop    = (index == 0);
       b.eop    = (index == beats() - 1);
-      b.end_dw = b.eop ? MAC_END_W'((dws.size() - 1) % 8) : '1;
+      b.end_dw = LINK_END_W'(b.eop ? (dws.size() - 1) % beat_dw : beat_dw - 1);
       b.len_dw = b.sop ? 11'(dws.size()) : '0;
-      for (int d = 0; d < 8; d++) begin
-        if (index * 8 + d < dws.size()) b.data[d*32+:32] = dws[index*8+d];
+      for (int d = 0; d < beat_dw; d++) begin
+        if (index * beat_dw + d < dws.size()) b.data[d*32+:32] = dws[index*beat_dw+d];
       end
+      return b;
+    endfunction
+
+    // Data above the beat width and the end_dw bits above the last DW are
+    // filled with noise, which the stage must not read.
+    function automatic tdy_tx_beat_t beat_with_noise(input int unsigned index);
+      tdy_tx_beat_t b;
+      b = beat(index);
+      for (int d = beat_dw; d < LINK_DWORDS; d++) b.data[d*32+:32] = $urandom;
+      if (beat_dw < LINK_DWORDS) b.end_dw[LINK_END_W-1] = 1'($urandom);
       return b;
     endfunction
 
@@ -91,8 +102,8 @@ package tb_ecrc_pkg;
       1: payload = $urandom_range(16);
       2: payload = $urandom_range(max_payload);
       default: begin
-        // the last beat ends on DW 7
-        total = 8 * $urandom_range(1, (max_payload + 4) / 8);
+        // the last beat ends on its last DW
+        total = beat_dw * $urandom_range(1, (max_payload + 4) / beat_dw);
         payload = total - hdr_dws - 32'(td);
       end
     endcase
@@ -104,9 +115,13 @@ package tb_ecrc_pkg;
   endfunction
 endpackage
 
-module tb_ecrc;
+module tb_ecrc #(
+    parameter int unsigned BEAT_W = MAC_W
+);
   import tdy_pkg::*;
   import tb_ecrc_pkg::*;
+
+  localparam int unsigned BEAT_DWORDS = BEAT_W / 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -122,7 +137,9 @@ module tb_ecrc;
   tdy_tx_beat_t out_beat;
   logic         out_ready;
 
-  tdy_ecrc_gen u_dut (
+  tdy_ecrc_gen #(
+      .BEAT_W(BEAT_W)
+  ) u_dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_flush   (flush),
@@ -164,15 +181,15 @@ module tb_ecrc;
     end
     if (current != null) begin
       in_valid <= 1'b1;
-      in_beat  <= current.beat(beat_index);
+      in_beat  <= current.beat_with_noise(beat_index);
       in_peer  <= current.peer;
     end else begin
       tdy_tx_beat_t junk;
       junk = '0;
       junk.sop = 1'($urandom);
       junk.eop = 1'($urandom);
-      junk.end_dw = MAC_END_W'($urandom);
-      for (int d = 0; d < 8; d++) junk.data[d*32+:32] = $urandom;
+      junk.end_dw = LINK_END_W'($urandom);
+      for (int d = 0; d < LINK_DWORDS; d++) junk.data[d*32+:32] = $urandom;
       in_valid <= 1'b0;
       in_beat  <= junk;
       in_peer  <= 1'($urandom);
@@ -219,6 +236,7 @@ module tb_ecrc;
   longint unsigned done_tlps = 0;
   longint unsigned digests = 0;
   longint unsigned full_end = 0;
+  longint unsigned end_seen[BEAT_DWORDS];  // digests by the end DW of the TLP before it
   longint unsigned out_beats = 0;
   longint unsigned cycle = 0;
   longint unsigned first_cycle;
@@ -232,6 +250,10 @@ module tb_ecrc;
       expected.delete();
     end else begin
       check(!(in_tlp && !out_valid), "gap inside an output TLP");
+      if (out_valid) begin
+        check((out_beat.data >> BEAT_W) == '0, "data above the beat width");
+        check(32'(out_beat.end_dw) < BEAT_DWORDS, "end_dw beyond the beat");
+      end
       if (out_valid && out_ready) begin
         out_beats++;
         if (out_beats == 1) first_cycle = cycle;
@@ -242,8 +264,9 @@ module tb_ecrc;
           got.delete();
           got_len = 32'(out_beat.len_dw);
         end
-        check(out_beat.eop || out_beat.end_dw == 3'd7, "end_dw not 7 before the end beat");
-        for (int d = 0; d < 8; d++) begin
+        check(out_beat.eop || 32'(out_beat.end_dw) == BEAT_DWORDS - 1,
+              "end_dw not the last DW before the end beat");
+        for (int d = 0; d < BEAT_DWORDS; d++) begin
           if (!out_beat.eop || d <= int'(out_beat.end_dw)) begin
             got.push_back(out_beat.data[d*32+:32]);
           end else begin
@@ -267,8 +290,11 @@ module tb_ecrc;
                     "TLP %0d DW %0d of %0d: %h, expected %h (gen %0d)", done_tlps, i,
                     t.out_dws.size(), got[i], t.out_dws[i], t.gen));
             end
-            if (t.gen) digests++;
-            if (t.gen && t.dws.size() % 8 == 0) full_end++;
+            if (t.gen) begin
+              digests++;
+              end_seen[(t.dws.size()-1)%BEAT_DWORDS]++;
+            end
+            if (t.gen && t.dws.size() % BEAT_DWORDS == 0) full_end++;
           end
           done_tlps++;
         end
@@ -310,7 +336,7 @@ module tb_ecrc;
       t = random_tlp(0, max_payload);
       beats_in += 64'(t.beats());
       wire_dws = t.dws.size() + ((gen_on && !t.dws[0][23]) ? 1 : 0);
-      wire_dws = (wire_dws + 7) / 8;
+      wire_dws = (wire_dws + BEAT_DWORDS - 1) / BEAT_DWORDS;
       beats_out += 64'(wire_dws);
       stimulus.push_back(t);
     end
@@ -325,6 +351,8 @@ module tb_ecrc;
   endtask
 
   initial begin
+    beat_dw = BEAT_DWORDS;
+    foreach (end_seen[d]) end_seen[d] = 0;
     in_valid = 1'b0;
     enable = 1'b0;
     flush = 1'b0;
@@ -392,6 +420,7 @@ module tb_ecrc;
 
     check(digests > 1000, "too few TLPs with a digest");
     check(full_end > 100, "too few digests in a beat of their own");
+    foreach (end_seen[d]) check(end_seen[d] > 10, $sformatf("too few digests after DW %0d", d));
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ecrc failed");
     $finish;
