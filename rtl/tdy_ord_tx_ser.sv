@@ -140,7 +140,6 @@ module tdy_ord_tx_ser
   // BEAT STAGE
   logic s1_first_r;
   logic s1_last_r;
-  logic s1_odd_r;
   logic s1_read_r;
   logic s1_cpl_r;
   logic s1_np_r;
@@ -163,7 +162,6 @@ module tdy_ord_tx_ser
     if (advance) begin
       s1_first_r    <= first_r;
       s1_last_r     <= last_beat;
-      s1_odd_r      <= odd_r;
       s1_read_r     <= read_line;
       s1_cpl_r      <= (job_r.source == Q_CPL);
       s1_np_r       <= (job_r.source == Q_NP);
@@ -200,6 +198,14 @@ module tdy_ord_tx_ser
   end
 
   if (TWO_BEATS) begin : g_two_beats
+    logic s1_odd_r;
+
+    always_ff @(posedge i_clk) begin
+      if (advance) begin
+        s1_odd_r <= odd_r;
+      end
+    end
+
     // DWs 8 to 12 of the held line, behind DWs 4 to 7
     always_comb begin
       if (s1_odd_r) begin
