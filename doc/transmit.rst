@@ -4,8 +4,16 @@ Transmit queues and arbitration
 ``tdy_ord_tx`` sits between the units that build outbound TLPs and
 ``tdy_dll``. Each port has one instance. It holds three queues (posted,
 non-posted and completion), picks the next TLP under the ordering rules and the
-link partner's flow-control credits, and turns it into 256-bit beats, header
-first. A progress timer flushes the port when a queue stops draining.
+link partner's flow-control credits, and turns it into beats of ``BEAT_W``
+bits, header first. A progress timer flushes the port when a queue stops
+draining.
+
+``BEAT_W`` is 512 on the even ports and 256 on the odd ports
+(``tdy_port_beat_w``). ``tdy_ord_tx``, its serialiser and ``tdy_ecrc_gen``
+take it as a parameter, and any other value stops elaboration. Beats leave
+as ``tdy_tx_beat_t``, which is always 512 bits wide. A 256-bit instance keeps
+its registers and FIFOs at 256 bits and drives the upper half of the data and
+``end_dw`` values above 7 to zero.
 
 The unit is split into three files:
 
@@ -116,10 +124,16 @@ DW of data and is always a single line.
 
 A line is accepted while the data RAM has a free line. A first line also needs
 a free entry, counted from the first line to the grant, so the entry FIFO
-never overflows. Payload lines are written as they arrive. They are released
-to the writer when the serialiser starts the last beat of their TLP, after its
-last line read, and the write side sees the room from the next cycle on. Lines without
-payload (a MemRd, a Msg) take no data line.
+never overflows. Payload lines are written as they arrive. Each line is
+released to the writer when the serialiser issues its read, and the write side
+sees the room from the next cycle on. Lines are read in queue order, because
+the TLPs of one queue are granted in order. Lines without payload (a MemRd, a
+Msg) take no data line.
+
+Releasing a line at its read rather than at the end of its TLP matters at
+512 bits. A 16-line completion queue that held every line of a 512-byte
+completion until its last beat could not hold the next TLP in full as well,
+and a stream of such completions would leave about one idle cycle per TLP.
 
 The oldest entry of each queue waits in a head register, in front of the
 entry FIFO. The arbiter works only on the three head registers.
@@ -185,12 +199,20 @@ Serialisation
 -------------
 
 A TLP leaves as ``len_dw`` = header DWs + payload DWs on its first beat, plus
-one for the digest DW of a forwarded TLP with TD set. The header DWs are converted from the ``tdy_tlp_hdr_t`` bit order with
-``tdy_dw_swap``. Every beat after the first joins the top three or four DWs of
-one 8-DW payload chunk to the bottom five or four DWs of the next, so the
-serialiser selects between two fixed arrangements by header size and needs no
-shifter. Data lines are read one line per two beats. DWs after ``end_dw`` on
-the last beat are zero, and ``end_dw`` is 7 on every other beat.
+one for the digest DW of a forwarded TLP with TD set. The header DWs are
+converted from the ``tdy_tlp_hdr_t`` bit order with ``tdy_dw_swap``. Every
+beat after the first joins the top three or four DWs of one payload chunk to
+the bottom DWs of the next, so the serialiser selects between two fixed
+arrangements by header size and needs no shifter.
+
+- At 512 bits a chunk is a whole line. Every beat that still has a line to
+  read reads one, and only DWs 12 to 15 of a line are kept for the next beat.
+  A beat can therefore hold a whole short TLP, and the last beat of a longer
+  one may need no new line.
+- At 256 bits a chunk is half a line, and lines are read one per two beats.
+
+DWs after ``end_dw`` on the last beat are zero, and ``end_dw`` is the last DW
+of the beat (7 or 15) on every other beat.
 
 The beats pass through a FIFO of four beats and an output register. A beat is
 only started when the FIFO has room for it and for the beat in flight, so the
@@ -202,29 +224,59 @@ available.
 Throughput
 ----------
 
-With ``i_tx_ready`` held high the unit sends one beat per cycle and starts the
-next TLP in the cycle after an end beat, also for TLPs of the same queue. The
-testbench measures, with infinite credits and ``i_tx_ready`` always high:
+With ``i_tx_ready`` held high the unit sends one beat per cycle at both
+widths and starts the next TLP in the cycle after an end beat, also for TLPs
+of the same queue and after a TLP of one beat. The testbench measures, with
+infinite credits and ``i_tx_ready`` always high:
 
 .. list-table::
    :header-rows: 1
 
    * - Stream
      - TLPs
-     - Beats
-     - Cycles
-   * - 256-byte MemWr, 4 DW header (68 DWs, 9 beats each)
+     - Beats and cycles at 256 bits
+     - Beats and cycles at 512 bits
+   * - 256-byte MemWr, 4 DW header (68 DWs)
      - 24
-     - 216
-     - 216
-   * - 512-byte MemWr, 4 DW header (132 DWs, 17 beats each)
+     - 216, 216
+     - 120, 120
+   * - 512-byte MemWr, 4 DW header (132 DWs)
      - 12
-     - 204
-     - 204
+     - 204, 204
+     - 108, 108
+   * - 512-byte CplD, 3 DW header (131 DWs)
+     - 12
+     - 204, 204
+     - 108, 108
    * - MemRd, 3 DW header (one beat each)
      - 24
-     - 24
-     - 24
+     - 24, 24
+     - 24, 24
+
+The mixed streams (random sizes, a quarter of them up to 128 payload DWs and
+the rest up to 16) are queued while the MAC is stopped, with every input kept
+busy, and then sent with the MAC always ready. They must leave without an idle
+cycle from the first beat to the last. With seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - TLPs
+     - Beats and cycles at 256 bits
+     - Beats and cycles at 512 bits
+   * - P, NP and CPL mixed
+     - 400
+     - 1063, 1063
+     - 647, 647
+   * - P only
+     - 300
+     - 1173, 1173
+     - 692, 692
+   * - CPL only
+     - 300
+     - 849, 849
+     - 553, 553
 
 Stall timer
 -----------
@@ -248,7 +300,8 @@ TLPs already granted are not touched by a stall flush, because ``tdy_dll`` may
 have part of one already. They leave when ``tdy_dll`` takes them, and their
 data lines stay reserved until then. Note that a NP head behind a long run of
 P TLPs also counts as waiting, so the limit must cover the longest P backlog
-(16 TLPs of 512 bytes take about 270 cycles at full rate).
+(16 TLPs of 512 bytes take about 270 cycles at full rate at 256 bits and
+about 145 at 512 bits).
 
 Flush, link down and reset
 --------------------------
@@ -372,13 +425,15 @@ random ``i_tx_ready``. A quarter of the TLPs are peer lines, half of those
 with a digest DW (on the NP queue only without payload). A model of the link
 partner grants credits and returns them after a random delay. The phases run
 finite, infinite, mixed and scarce
-credits, short TLPs, flushes, link downs and resets in mid-traffic, the three
+credits, short TLPs, flushes, link downs and resets in mid-traffic, the
 streams above, a stall on frozen NP credits and a stall with the MAC stopped.
+Every phase runs at both widths.
 
 The reference model computes the wire DWs of every TLP from its header,
 payload and forwarded digest, and checks each TLP on ``o_tx`` byte for byte,
 together with ``len_dw``, ``end_dw``, the beat count, zero DWs after the end
-and ``o_tx_peer`` on every beat. It checks
+and ``o_tx_peer`` on every beat, and that nothing is driven above the beat
+width. It checks
 order within each queue, the P-before-NP and P-before-CPL rule against its own
 stamps, the credits against the partner's limits, the stall time and error
 event, and that a TLP flushed by the stall timer is never sent. It also counts
@@ -402,11 +457,11 @@ checks that peer reads then wait at the NP head, and takes the link down.
 
 .. code-block:: sh
 
-   verilator --binary --assert -j 8 --top-module tb_ord_tx -Mdir /tmp/build_tx/ordtx \
+   verilator --binary --assert -j 2 --top-module tb_ord_tx -GBEAT_W=512 -Mdir build/ordtx \
      rtl/tdy_pkg.sv rtl/tdy_ord_tx_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.sv \
      rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv \
      rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv \
-     dv/unit/ord_tx/tb_ord_tx.sv && /tmp/build_tx/ordtx/Vtb_ord_tx +verilator+seed+1
+     dv/unit/ord_tx/tb_ord_tx.sv && build/ordtx/Vtb_ord_tx +verilator+seed+1
 
 ``dv/unit/ord_tx/tb_tx_merge.sv`` drives ``tdy_tx_merge`` from three writers
 with random TLPs of one to four lines, random gaps, random ``i_ready`` and
@@ -414,7 +469,8 @@ random flushes, during which the writer marked in ``CUT`` drops the rest of
 its TLP. It checks that every line leaves unchanged and in order, that TLPs
 never interleave, that every cut TLP is ended by one bare end line, and that a
 boundary with every writer waiting goes to the writer after the last one
-served. ``make unit-ord_tx`` runs both testbenches.
+served. ``make unit-ord_tx`` runs both testbenches, the queue testbench with
+flip-flop and macro RAMs at 256 and at 512 bits.
 
 The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
 ``-DTDY_RAM_MACROS rtl/macros/*.sv`` runs the same test on the macro models,
@@ -488,7 +544,7 @@ Pipeline
 
 The stage takes ``tdy_tx_beat_t`` beats with valid and ready and gives the
 same stream to ``tdy_dll``. It uses ``tdy_crc32``, the two-stage engine of
-the check stage, and runs at one beat per cycle:
+the check stage, over ``BEAT_W`` / 32 DWs, and runs at one beat per cycle:
 
 #. Accept. TD is set in the header of a TLP that gets a digest, ``len_dw``
    grows by one, and the beat enters the CRC engine with the variant bits
@@ -497,8 +553,9 @@ the check stage, and runs at one beat per cycle:
 #. CRC stage 2 (remainder). The digest goes into the DW after ``end_dw`` of
    the end beat, and the beat enters the output FIFO.
 
-When the end beat is full (``end_dw`` = 7), the digest needs a beat of its
-own (``end_dw`` = 0). The stage takes no input in the cycle after that end
+The digest can follow the last DW anywhere in the end beat. When the end beat
+is full (``end_dw`` = 7 at 256 bits, 15 at 512 bits), the digest needs a beat
+of its own (``end_dw`` = 0). The stage takes no input in the cycle after that end
 beat and sends the digest beat in its place, so a TLP costs exactly the beats
 of its digest and no more. The first beat of a TLP leaves on ``o_tx`` 4
 cycles after it is accepted, with or without a digest.
@@ -520,12 +577,15 @@ Verification of the stage
 
 ``make unit-ecrc`` drives random TLPs (3 and 4 DW headers, 0 to 128 payload
 DWs, every ``end_dw``, random peer flag, TD on half the peer TLPs and on a
-few others, GEN_EN toggled
-between TLPs) with random gaps between TLPs and random ``i_ready``, and a
-flush in mid-traffic. The testbench has its own bit-serial CRC-32 and checks
-every output TLP DW for DW, ``len_dw``, ``end_dw`` and the framing, that
-peer TLPs are unchanged, that no gap occurs inside a TLP, and the throughput
-of back-to-back TLPs.
+few others, GEN_EN toggled between TLPs) with random gaps between TLPs and
+random ``i_ready``, and a flush in mid-traffic, at 256 and at 512 bits. The
+input beats carry noise above the beat width and in the unused ``end_dw``
+bit. The testbench has its own bit-serial CRC-32 and checks every output TLP
+DW for DW, ``len_dw``, ``end_dw`` and the framing, that peer TLPs are
+unchanged, that no gap occurs inside a TLP, that nothing is driven above the
+beat width, that digests followed every end DW of a beat, and the throughput
+of back-to-back TLPs. The 512-bit build needs ``--replication-limit 16384``
+for the CRC matrix of a 16-DW beat.
 
 Not covered
 -----------
