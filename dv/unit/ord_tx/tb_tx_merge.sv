@@ -76,6 +76,9 @@ module tb_tx_merge;
   endfunction
 
   bit [INPUTS-1:0] taken;
+  int unsigned valid_pct = 60;
+  int unsigned ready_pct = 80;
+  longint unsigned moved = 0;  // lines passed to the queue
 
   task automatic record();
     for (int w = 0; w < INPUTS; w++) begin
@@ -96,7 +99,7 @@ module tb_tx_merge;
         cuts++;
         in_valid[w] <= 1'b0;
       end else if (!in_valid[w] || taken[w]) begin
-        if ($urandom_range(99) < 60) begin
+        if ($urandom_range(99) < valid_pct) begin
           if (left[w] == 0) begin
             left[w] = $urandom_range(4, 1);
             in_line[w] <= make_line(w, 1'b1, left[w] == 1);
@@ -109,7 +112,7 @@ module tb_tx_merge;
         end
       end
     end
-    out_ready <= ($urandom_range(99) < 80);
+    out_ready <= ($urandom_range(99) < ready_pct);
   endtask
 
   // MONITOR
@@ -120,6 +123,14 @@ module tb_tx_merge;
   int unsigned closes = 0;
 
   task automatic monitor();
+    // One line per cycle: the line of the writer that may send leaves in
+    // every cycle the queue is ready, also at a TLP boundary.
+    if (out_ready && !expect_close) begin
+      if (in_tlp ? dut_valid[owner] : (dut_valid != '0)) begin
+        check(out_valid, $sformatf("line held back, %s", in_tlp ? "inside a TLP" : "at a boundary"));
+      end
+    end
+    if (out_valid && out_ready) moved++;
     if (out_valid && out_ready && expect_close) begin
       // The merge ends a cut TLP with an end line of its own
       tdy_tx_line_t close_line;
@@ -192,6 +203,20 @@ module tb_tx_merge;
     // Drain
     flush <= 1'b0;
     repeat (200) @(posedge clk);
+    // Every writer busy and the queue always ready: a line in every cycle
+    begin
+      longint unsigned moved_before;
+      valid_pct = 100;
+      ready_pct = 100;
+      repeat (10) @(posedge clk);
+      moved_before = moved;
+      repeat (2000) @(posedge clk);
+      $display("rate: %0d lines in 2000 cycles", moved - moved_before);
+      check(moved - moved_before == 2000, "merge below one line per cycle");
+      valid_pct = 60;
+      ready_pct = 80;
+      repeat (200) @(posedge clk);
+    end
     $display("TLPs out %0d %0d %0d, %0d cuts, %0d ended by the merge, %0d contended boundaries, %0d unfair",
              tlps_out[0], tlps_out[1], tlps_out[2], cuts, closes, contended, fair_fail);
     check(fair_fail == 0, "round robin order broken");
