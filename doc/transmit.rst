@@ -469,7 +469,10 @@ random flushes, during which the writer marked in ``CUT`` drops the rest of
 its TLP. It checks that every line leaves unchanged and in order, that TLPs
 never interleave, that every cut TLP is ended by one bare end line, and that a
 boundary with every writer waiting goes to the writer after the last one
-served. ``make unit-ord_tx`` runs both testbenches, the queue testbench with
+served. It also checks that the line of the writer that may send leaves in
+every cycle the queue is ready, inside a TLP and at a boundary, and that
+with every writer busy and the queue always ready 2000 lines pass in 2000
+cycles. ``make unit-ord_tx`` runs both testbenches, the queue testbench with
 flip-flop and macro RAMs at 256 and at 512 bits.
 
 The run prints ``N passed, N failed`` and exits non-zero on a failure. Adding
