@@ -407,6 +407,8 @@ Assertions
      - ``tdy_ord_tx_queue``, ``tdy_ord_tx_ser``, ``tdy_fifo``
    * - line framing on every input, line count equals the header Length
      - ``tdy_ord_tx_queue``
+   * - data lines are released one at a time, in queue order
+     - ``tdy_ord_tx_queue``
    * - discard records never overflow, a TLP taken by ``tdy_dll`` always
        has a grant, a peer read is granted only with room in ``tdy_dll``, one
        report per cycle
