@@ -48,6 +48,11 @@ tdy_msg_irq.sv
 tdy_tx_merge.sv
 tdy_msg_tx.sv
 tdy_msg.sv
+tdy_ord_rx_sb.sv
+tdy_ord_rx_p.sv
+tdy_ord_rx_judge.sv
+tdy_ord_rx_np.sv
+tdy_ord_rx_cpl.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_drop.sv

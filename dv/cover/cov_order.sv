@@ -74,21 +74,23 @@ bind tdy_ord_rx tdy_cov_ord_rx #(
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_dl_up       (i_dl_up),
-    .i_p_first     (p_take && p_start),
-    .i_p_ro        (p_ro),
-    .i_p_write     (p_write),
-    .i_p_msi       (p_msi),
+    .i_p_first     (p_first),
+    .i_p_ro        (i_p.desc.hdr.dw0.ro),
+    .i_p_write     (i_p.desc.route inside {ROUTE_HOST_WRITE, ROUTE_MSI, ROUTE_PEER0, ROUTE_PEER1,
+                                           ROUTE_PEER2, ROUTE_PEER3}),
+    .i_p_msi       (i_p.desc.route == ROUTE_MSI),
     .i_p_host_write(i_p.desc.route == ROUTE_HOST_WRITE),
     .i_p_length    (i_p.desc.hdr.dw0.length),
-    .i_p_seq       (p_seq),
-    .i_msi_held    (msi_held_r != '0),
-    .i_cpl_first   (cpl_take && cpl_start),
+    .i_p_seq       (issue_seq),
+    .i_msi_held    (msi_held),
+    .i_cpl_first   (cpl_first),
     .i_cpl_ro      (i_cpl.desc.hdr.dw0.ro),
     .i_cpl_ido     (i_cpl.desc.hdr.dw0.ido),
-    .i_np_ido_pass (np_take && np_start && i_np.desc.hdr.dw0.ido
-        && (np_route_tgt == TGT_A || np_route_tgt == TGT_B) && (retire_seq_r != issue_seq_r)),
-    .i_issue_seq   (issue_seq_r),
-    .i_retire_seq  (retire_seq_r)
+    .i_np_ido_pass (np_first && i_dl_up && i_np.desc.hdr.dw0.ido
+        && (i_np.desc.route inside {ROUTE_HOST_READ, ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2,
+                                    ROUTE_PEER3}) && (retire_seq != issue_seq)),
+    .i_issue_seq   (issue_seq),
+    .i_retire_seq  (retire_seq)
 );
 
 // Credits are judged on the head of each queue. A type is exhausted when its

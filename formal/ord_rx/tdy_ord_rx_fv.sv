@@ -262,7 +262,7 @@ module tdy_ord_rx_fv
 
   always_comb begin
     assume (!i_p_retire_valid || wait_b_r[i_p_retire_slot]);
-    assume (!i_msi_issued || u_dut.msi_held_r != '0);
+    assume (!i_msi_issued || u_dut.msi_held);
   end
 
   // REFERENCE COUNTS
@@ -402,9 +402,9 @@ module tdy_ord_rx_fv
   assign np_ordered = !i_np_ido && i_np_route inside {ROUTE_HOST_READ, ROUTE_PEER0, ROUTE_PEER1,
                                                       ROUTE_PEER2, ROUTE_PEER3};
   assign cpl_ordered = !i_cpl_ro && !i_cpl_ido;
-  assign np_waiting = i_np_valid && !np_busy_r && i_dl_up && u_dut.np_out_free;
+  assign np_waiting = i_np_valid && !np_busy_r && i_dl_up && u_dut.u_np.out_free;
   assign cpl_waiting = i_cpl_valid && !cpl_busy_r && i_dl_up
-      && (!u_dut.cpl_out_valid_r || i_cpl_ready);
+      && (!u_dut.u_cpl.out_valid_r || i_cpl_ready);
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
@@ -439,9 +439,8 @@ module tdy_ord_rx_fv
   // REACHABILITY
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      cover (np_first && np_ordered && u_dut.np_seen_r && u_dut.np_retired_r && !u_dut.reached(
-          retire_seq, np_stamp
-      ));
+      cover (np_first && np_ordered && u_dut.u_np.u_judge.seen_r && u_dut.u_np.u_judge.retired_r
+             && STAMP_W'(retire_seq - np_stamp) >= STAMP_W'(1 << (STAMP_W - 1)));
       cover (watch_passed);
       cover (i_p_valid && p_ready && !p_busy_r && i_np_valid && !np_ready && i_cpl_valid
              && !cpl_ready);

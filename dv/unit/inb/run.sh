@@ -28,7 +28,8 @@ done
 
 # IDO rules of the receive ordering with external retirement
 verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_ord_ido --Mdir "$BUILD/ord_ido" "$RTL/tdy_pkg.sv" "$RTL/tdy_ord_rx.sv" \
+  --top-module tb_ord_ido --Mdir "$BUILD/ord_ido" "$RTL/tdy_pkg.sv" "$RTL/tdy_ord_rx_sb.sv" "$RTL/tdy_ord_rx_p.sv" \
+  "$RTL/tdy_ord_rx_judge.sv" "$RTL/tdy_ord_rx_np.sv" "$RTL/tdy_ord_rx_cpl.sv" "$RTL/tdy_ord_rx.sv" \
   "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/inb/tb_ord_ido.sv" > "$BUILD/ord_ido.log" 2>&1 \
   || { tail -30 "$BUILD/ord_ido.log"; exit 2; }
 echo "inb tb_ord_ido:"

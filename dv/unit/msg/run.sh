@@ -17,7 +17,8 @@ build() {
 
 MSG="$RTL/tdy_pkg.sv $RTL/tdy_regs_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_msg_irq.sv $RTL/tdy_msg_tx.sv $RTL/tdy_msg.sv"
 build tb_msg $MSG "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/msg/tb_msg.sv"
-build tb_msg_ord $MSG "$RTL/tdy_ord_rx.sv" "$ROOT/dv/unit/tb_watchdog.sv" \
+build tb_msg_ord $MSG "$RTL/tdy_ord_rx_sb.sv" "$RTL/tdy_ord_rx_p.sv" "$RTL/tdy_ord_rx_judge.sv" \
+  "$RTL/tdy_ord_rx_np.sv" "$RTL/tdy_ord_rx_cpl.sv" "$RTL/tdy_ord_rx.sv" "$ROOT/dv/unit/tb_watchdog.sv" \
   "$ROOT/dv/unit/msg/tb_msg_ord.sv"
 
 for seed in ${SEEDS:-1 2 3}; do

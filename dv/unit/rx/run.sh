@@ -27,11 +27,14 @@ build() {
 
 build tb_rx tb_rx "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_ram_1p.sv" "rtl/tdy_crc32.sv" \
   "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk_ecrc.sv" "rtl/tdy_inb_chk_fence.sv" "rtl/tdy_inb_chk.sv" \
-  "rtl/tdy_rxq_mark.sv" "rtl/tdy_rxq_fc.sv" "rtl/tdy_rxq.sv" "rtl/tdy_ord_rx.sv" \
+  "rtl/tdy_rxq_mark.sv" "rtl/tdy_rxq_fc.sv" "rtl/tdy_rxq.sv" \
+  "rtl/tdy_ord_rx_sb.sv" "rtl/tdy_ord_rx_p.sv" "rtl/tdy_ord_rx_judge.sv" "rtl/tdy_ord_rx_np.sv" \
+  "rtl/tdy_ord_rx_cpl.sv" "rtl/tdy_ord_rx.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_rx.sv"
 build tb_room tb_room "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_rxq_room.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_room.sv"
-build tb_ord_rx tb_ord_rx "rtl/tdy_pkg.sv" "rtl/tdy_ord_rx.sv" "dv/unit/tb_watchdog.sv" \
+build tb_ord_rx tb_ord_rx "rtl/tdy_pkg.sv" "rtl/tdy_ord_rx_sb.sv" "rtl/tdy_ord_rx_p.sv" \
+  "rtl/tdy_ord_rx_judge.sv" "rtl/tdy_ord_rx_np.sv" "rtl/tdy_ord_rx_cpl.sv" "rtl/tdy_ord_rx.sv" "dv/unit/tb_watchdog.sv" \
   "dv/unit/rx/tb_ord_rx.sv"
 
 for tb in $built; do

@@ -43,6 +43,43 @@ module tb_ord_rx;
   logic out_valid[NUM_TARGETS];
   tdy_rx_line_t out_line[NUM_TARGETS];
 
+  // LINE-RATE STREAMS
+  // Each queue is offered a prepared stream of lines, valid in every cycle
+  // until the last line is taken, with every target ready.
+  localparam int Q_P = 0;
+  localparam int Q_NP = 1;
+  localparam int Q_CPL = 2;
+
+  typedef struct {
+    int target;  // -1 for a discarded TLP
+    tdy_rx_line_t line;
+  } tp_exp_t;
+
+  logic tp_on = 1'b0;
+  logic tp_marks = 1'b0;  // heads come with the retired marks of tdy_rxq
+  tdy_rx_line_t tp_lines[3][$];
+  tp_exp_t tp_exp[NUM_TARGETS][$];
+  int tp_index[3];
+  logic tp_valid[3];
+  tdy_rx_line_t tp_head[3];
+  longint tp_first[3];
+  longint tp_last[3];
+  int tp_taken[3];
+  int tp_out_lines;
+  int tp_bad_lines;
+  longint cycle = 0;
+  logic tp_retire_valid = 1'b0;
+  logic [5:0] tp_retire_slot = '0;
+  logic [5:0] tp_retire_q[$];
+  longint tp_retire_due[$];
+
+  always_comb begin
+    for (int q = 0; q < 3; q++) begin
+      tp_valid[q] = tp_on && (tp_index[q] < tp_lines[q].size());
+      tp_head[q]  = tp_valid[q] ? tp_lines[q][tp_index[q]] : '0;
+    end
+  end
+
   tdy_ord_rx #(
       .STAMP_W        (8),
       .HOST_RETIRE_EXT(1'b1),
@@ -51,19 +88,19 @@ module tb_ord_rx;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_dl_up         (dl_up),
-      .i_p_valid       (p_valid),
-      .i_p             (p_line),
+      .i_p_valid       (tp_on ? tp_valid[Q_P] : p_valid),
+      .i_p             (tp_on ? tp_head[Q_P] : p_line),
       .o_p_ready       (p_ready),
-      .i_np_valid      (np_valid),
-      .i_np            (np_line),
-      .i_np_stamp      (np_stamp),
-      .i_np_retired    (1'b0),
+      .i_np_valid      (tp_on ? tp_valid[Q_NP] : np_valid),
+      .i_np            (tp_on ? tp_head[Q_NP] : np_line),
+      .i_np_stamp      (tp_on ? 8'd0 : np_stamp),
+      .i_np_retired    (tp_marks),
       .i_np_issued     (1'b0),
       .o_np_ready      (np_ready),
-      .i_cpl_valid     (cpl_valid),
-      .i_cpl           (cpl_line),
-      .i_cpl_stamp     (cpl_stamp),
-      .i_cpl_retired   (1'b0),
+      .i_cpl_valid     (tp_on ? tp_valid[Q_CPL] : cpl_valid),
+      .i_cpl           (tp_on ? tp_head[Q_CPL] : cpl_line),
+      .i_cpl_stamp     (tp_on ? 8'd0 : cpl_stamp),
+      .i_cpl_retired   (tp_marks),
       .i_cpl_issued    (1'b0),
       .o_cpl_ready     (cpl_ready),
       .o_host_wr_valid (out_valid[T_HOST_WR]),
@@ -90,8 +127,8 @@ module tb_ord_rx;
       .o_cpl_valid     (out_valid[T_CPL]),
       .o_cpl           (out_line[T_CPL]),
       .i_cpl_ready     (cpl_out_ready),
-      .i_p_retire_valid(retire_valid),
-      .i_p_retire_slot (retire_slot),
+      .i_p_retire_valid(tp_on ? tp_retire_valid : retire_valid),
+      .i_p_retire_slot (tp_on ? tp_retire_slot : retire_slot),
       .i_msi_issued    (msi_issued),
       .o_retire_seq    (retire_seq),
       .o_issue_seq     ()
@@ -132,6 +169,144 @@ module tb_ord_rx;
       if (p_valid && p_ready) p_taken++;
     end
   end
+
+  // Line-rate bookkeeping: takes per queue, lines per output in order, and
+  // the B of each host write a few cycles after its last line left
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && tp_on) begin
+      for (int q = 0; q < 3; q++) begin
+        logic ready;
+        ready = (q == Q_P) ? p_ready : (q == Q_NP) ? np_ready : cpl_ready;
+        if (tp_valid[q] && ready) begin
+          if (tp_taken[q] == 0) tp_first[q] = cycle;
+          tp_last[q] = cycle;
+          tp_taken[q]++;
+          tp_index[q] <= tp_index[q] + 1;
+        end
+      end
+      for (int t = 0; t < NUM_TARGETS; t++) begin
+        if (out_valid[t]) begin
+          tp_out_lines++;
+          if (tp_exp[t].size() == 0 || tp_exp[t][0].line != out_line[t]) begin
+            tp_bad_lines++;
+          end
+          if (tp_exp[t].size() != 0) void'(tp_exp[t].pop_front());
+          if (t == T_HOST_WR && out_line[t].eop) begin
+            tp_retire_q.push_back(host_wr_seq[5:0]);
+            tp_retire_due.push_back(cycle + 4);
+          end
+        end
+      end
+      tp_retire_valid <= 1'b0;
+      if (tp_retire_q.size() != 0 && tp_retire_due[0] <= cycle) begin
+        tp_retire_valid <= 1'b1;
+        tp_retire_slot  <= tp_retire_q.pop_front();
+        void'(tp_retire_due.pop_front());
+      end
+    end
+  end
+
+  function automatic int route_target(input tdy_fc_type_e fc, input tdy_route_e route);
+    case (fc)
+      FC_P: begin
+        if (route == ROUTE_HOST_WRITE) return T_HOST_WR;
+        if (route == ROUTE_LOCAL_MSG || route == ROUTE_MSI) return T_MSG;
+        if (route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3}) return T_PEER_P;
+        return -1;
+      end
+      FC_NP: begin
+        if (route == ROUTE_HOST_READ) return T_HOST_RD;
+        if (route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3}) return T_PEER_NP;
+        if (route == ROUTE_UR) return T_UR;
+        return -1;
+      end
+      default: return T_CPL;
+    endcase
+  endfunction
+
+  // Appends one TLP of n lines to the stream of its queue
+  function automatic void tp_add(input int q, input tdy_fc_type_e fc, input tdy_route_e route,
+                                 input bit ro, input bit ido, input int n);
+    tdy_rx_line_t line;
+    int target;
+    target = route_target(fc, route);
+    line = make(fc, route, ro, ido, 16'($urandom));
+    line.desc.lines = 8'(n);
+    for (int l = 0; l < n; l++) begin
+      line.sop  = (l == 0);
+      line.eop  = (l == n - 1);
+      line.data = {16{32'($urandom)}};
+      tp_lines[q].push_back(line);
+      if (target >= 0) tp_exp[target].push_back('{target: target, line: line});
+    end
+  endfunction
+
+  // Offers the prepared streams and checks that each queue took one line per
+  // cycle from its first take to its last
+  task automatic line_rate(input string name, input int n_p, input int n_np, input int n_cpl,
+                           input bit marks);
+    tdy_route_e p_routes[4] = '{ROUTE_HOST_WRITE, ROUTE_LOCAL_MSG, ROUTE_PEER1, ROUTE_DROP};
+    tdy_route_e np_routes[3] = '{ROUTE_HOST_READ, ROUTE_PEER2, ROUTE_UR};
+    int expect_lines[3];
+    start(name);
+    for (int q = 0; q < 3; q++) begin
+      tp_lines[q].delete();
+      tp_index[q] = 0;
+      tp_taken[q] = 0;
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) tp_exp[t].delete();
+    tp_out_lines = 0;
+    tp_bad_lines = 0;
+    // Peer writes carry RO, because one without RO waits for every earlier
+    // B by rule, and no MSI is sent, because a held MSI stops later writes.
+    for (int i = 0; i < n_p; i++) begin
+      tdy_route_e route;
+      route = p_routes[$urandom % 4];
+      tp_add(Q_P, FC_P, route, (route == ROUTE_PEER1) || ($urandom % 2 == 0), 1'b0,
+             1 + ($urandom % 5));
+    end
+    for (int i = 0; i < n_np; i++) begin
+      tp_add(Q_NP, FC_NP, np_routes[$urandom % 3], 1'b0, ($urandom % 3 == 0), 1 + ($urandom % 2));
+    end
+    for (int i = 0; i < n_cpl; i++) begin
+      tp_add(Q_CPL, FC_CPL, ROUTE_CPL, ($urandom % 3 == 0), ($urandom % 3 == 0),
+             1 + ($urandom % 5));
+    end
+    for (int q = 0; q < 3; q++) expect_lines[q] = tp_lines[q].size();
+    @(negedge clk);
+    tp_marks = marks;
+    tp_on = 1'b1;
+    for (int c = 0; c < 4 * (expect_lines[Q_P] + expect_lines[Q_NP] + expect_lines[Q_CPL]); c++) begin
+      if (tp_taken[Q_P] == expect_lines[Q_P] && tp_taken[Q_NP] == expect_lines[Q_NP]
+          && tp_taken[Q_CPL] == expect_lines[Q_CPL]) begin
+        break;
+      end
+      @(negedge clk);
+    end
+    wait_cycles(20);
+    for (int q = 0; q < 3; q++) begin
+      if (expect_lines[q] != 0) begin
+        $display("  queue %0d: %0d lines in %0d cycles", q, expect_lines[q],
+                 tp_last[q] - tp_first[q] + 1);
+        check(tp_taken[q] == expect_lines[q], $sformatf("queue %0d took %0d of %0d lines", q,
+                                                        tp_taken[q], expect_lines[q]));
+        check(tp_last[q] - tp_first[q] + 1 == longint'(expect_lines[q]),
+              $sformatf("queue %0d took %0d lines in %0d cycles", q, expect_lines[q],
+                        tp_last[q] - tp_first[q] + 1));
+      end
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      check(tp_exp[t].size() == 0, $sformatf("%0d lines missing at output %0d", tp_exp[t].size(), t));
+    end
+    check(tp_bad_lines == 0, $sformatf("%0d lines out of order or wrong", tp_bad_lines));
+    check(retire_seq == 8'(n_p), $sformatf("retirement pointer %0d after %0d posted TLPs",
+                                            retire_seq, n_p));
+    @(negedge clk);
+    tp_on = 1'b0;
+    tp_marks = 1'b0;
+    finish(name);
+  endtask
 
   function automatic tdy_rx_line_t make(input tdy_fc_type_e fc, input tdy_route_e route,
                                         input bit ro, input bit ido, input logic [15:0] id);
@@ -511,6 +686,13 @@ module tb_ord_rx;
     check(lines[T_HOST_RD] == 2 && seen[T_HOST_RD] == 1, "read cut at the link loss");
     check(lines[T_CPL] == 2 && seen[T_CPL] == 1, "completion cut at the link loss");
     finish("link_down_mid_tlp");
+
+    // One line per cycle from each head, back-to-back TLPs of one to five
+    // lines and changing targets, alone and all three queues at once
+    line_rate("line_rate_p", 400, 0, 0, 1'b0);
+    line_rate("line_rate_np", 0, 400, 0, 1'b0);
+    line_rate("line_rate_cpl", 0, 0, 400, 1'b0);
+    line_rate("line_rate_all", 400, 400, 400, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ordering tests failed");
