@@ -332,16 +332,16 @@ module tb_inb;
 
   // STIMULUS
   // Builds the receive lines of one MemWr: STP token, header, payload, LCRC
-  task automatic send_tlp(input int port, input logic [63:0] addr, input int len_dw,
-                          input logic [3:0] fbe, input logic [3:0] lbe, input bit ro, input bit ns,
-                          input logic [15:0] rid, input bit strict, input int pace);
+  task automatic build_tlp(input int port, input logic [63:0] addr, input int len_dw,
+                           input logic [3:0] fbe, input logic [3:0] lbe, input bit ro, input bit ns,
+                           input logic [15:0] rid, input bit strict, output tdy_rx_line_t lines[$],
+                           output int seq);
     tlp_t t;
     byte stream[$];
     tdy_tlp_hdr_t hdr;
     bit is4dw;
     int nlines;
     int index;
-    int seq;
     logic [31:0] dws[4];
 
     is4dw = (addr[63:32] != 0);
@@ -398,7 +398,7 @@ module tb_inb;
     for (int i = 0; i < 4; i++) stream.push_back(byte'($urandom));
     nlines = (stream.size() + 63) / 64;
 
-    @(negedge clk);
+    lines.delete();
     for (int l = 0; l < nlines; l++) begin
       tdy_rx_line_t line;
       line = '0;
@@ -411,7 +411,19 @@ module tb_inb;
       for (int i = 0; i < 64; i++) begin
         line.data[8*i+:8] = (64 * l + i < stream.size()) ? stream[64*l+i] : byte'($urandom);
       end
-      hw_line[port] = line;
+      lines.push_back(line);
+    end
+  endtask
+
+  task automatic send_tlp(input int port, input logic [63:0] addr, input int len_dw,
+                          input logic [3:0] fbe, input logic [3:0] lbe, input bit ro, input bit ns,
+                          input logic [15:0] rid, input bit strict, input int pace);
+    tdy_rx_line_t lines[$];
+    int seq;
+    build_tlp(port, addr, len_dw, fbe, lbe, ro, ns, rid, strict, lines, seq);
+    @(negedge clk);
+    foreach (lines[l]) begin
+      hw_line[port] = lines[l];
       hw_seq[port] = 8'(seq);
       hw_valid[port] = 1'b1;
       do @(posedge clk); while (!hw_ready[port]);
@@ -423,6 +435,71 @@ module tb_inb;
     end
     hw_valid[port] = 1'b0;
   endtask
+
+  // Offers TLPs back to back, one line in every cycle, and counts the cycles
+  // from the first line offered to the last line taken. Shape 0 gives
+  // 256-byte writes aligned to 256 bytes, shape 1 the same at offset 50h,
+  // shape 2 at a random DW offset, shape 3 against a 4 KB boundary (ending
+  // at it or starting past it), and shape 4 random lengths of 256 to 512
+  // bytes at a random offset, each with a random 3DW or 4DW header. The
+  // stream needs its input lines in cycles, or its 64-byte lines at the AXI
+  // side when there are more of those, because W takes one line per cycle.
+  task automatic line_stream(input int port, input int shape, input int count, output int lines_sent,
+                             output int cycles, output int least_cycles);
+    tdy_rx_line_t lines[$];
+    int seq;
+    int out_sum;
+    lines_sent = 0;
+    cycles = 0;
+    least_cycles = 0;
+    out_sum = 0;
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      logic [63:0] a;
+      int len;
+      a = (($urandom % 2) == 0 ? 64'h0000_0001_0000_0000 : 64'h0000_0000_1000_0000)
+          + 64'(n) * 1024;
+      len = 64;
+      a = a + 64'(n) * 3072;
+      case (shape)
+        0: ;
+        1: a[9:0] = 10'h050;
+        2: a[9:0] = {$urandom_range(0, 191), 2'b00};
+        3: begin
+          a[11:0] = ($urandom % 2 == 0) ? 12'hF00 : 12'h000;
+          a[11:0] = a[11:0] + {$urandom_range(0, 15), 2'b00} - ((a[11:0] == 12'hF00) ? 12'd64 : 12'd0);
+        end
+        default: begin
+          len = $urandom_range(64, 128);
+          a[10:0] = {$urandom_range(0, 511 - len), 2'b00};
+        end
+      endcase
+      begin
+        int out_lines;
+        out_lines = int'(((a[11:0] + 12'(4 * len - 1)) >> 6) - (a[11:0] >> 6)) + 1;
+        out_lines_q.push_back(out_lines);
+      end
+      build_tlp(port, a, len, 4'hF, (len == 1) ? 4'h0 : 4'hF, 1'b0, 1'b0, 16'h0100, 1'b0, lines,
+                seq);
+      foreach (lines[l]) begin
+        hw_line[port] = lines[l];
+        hw_seq[port] = 8'(seq);
+        hw_valid[port] = 1'b1;
+        do begin
+          @(posedge clk);
+          cycles++;
+        end while (!hw_ready[port]);
+        @(negedge clk);
+      end
+      lines_sent += lines.size();
+      out_sum += out_lines_q[0];
+      void'(out_lines_q.pop_front());
+    end
+    hw_valid[port] = 1'b0;
+    least_cycles = (lines_sent > out_sum) ? lines_sent : out_sum;
+  endtask
+
+  int out_lines_q[$];
 
   task automatic send_msi(input int port, input logic [63:0] addr, input int lane_dw,
                           input logic [31:0] data, input logic [15:0] rid);
@@ -1077,6 +1154,31 @@ module tb_inb;
           check(tput[p] >= 0.90, $sformatf("port %0d reached %.3f of the link", p, tput[p]));
         end
         finish();
+      end
+    end
+
+    // Line rate: one port, AXI always ready, one line per cycle at the input
+    // for every shape and for MAX_BURST 256 and 512 bytes
+    for (int mb = 2; mb < 4; mb++) begin
+      for (int shape = 0; shape < 5; shape++) begin
+        if (start($sformatf("line_rate_burst%0d_shape%0d", 64 << mb, shape))) begin
+          int sent;
+          int cycles;
+          int least;
+          setup_windows(mb, 1'b0);
+          reset_all();
+          aw_ready_pct = 100;
+          w_ready_pct = 100;
+          lat_min = 20;
+          lat_max = 20;
+          slverr_pct = 0;
+          line_stream(0, shape, 200, sent, cycles, least);
+          wait_idle(50000);
+          final_checks(1'b1);
+          $display("  %0d lines in %0d cycles, bound %0d", sent, cycles, least);
+          check(cycles <= least, $sformatf("%0d lines took %0d cycles, above %0d", sent, cycles, least));
+          finish();
+        end
       end
     end
 
