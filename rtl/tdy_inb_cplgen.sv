@@ -48,7 +48,7 @@ module tdy_inb_cplgen
     output tdy_err_evt_t o_err_evt
 );
 
-  localparam int unsigned OUT_DEPTH = 3;  // a line per cycle over the read and data stages
+  localparam int unsigned OUT_DEPTH = 4;  // a line per cycle over the read and data stages, and a cut line
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned DW_W = 11;
@@ -281,6 +281,7 @@ module tdy_inb_cplgen
   logic            [LPTR_W-1:0] pb_last_r;  // last buffer line
   logic            [STEP_W-1:0] pb_reads_r;
   logic            [STEP_W-1:0] pb_steps_r;
+  logic                         pb_cut_r;  // last line cut from the last buffer line alone
   logic            [ ROT_W-1:0] pb_rot_r;
   tdy_tlp_hdr_t                 pb_hdr_r;  // CplD header
   logic            [ END_W-1:0] pb_bc_r;
@@ -327,7 +328,8 @@ module tdy_inb_cplgen
       pb_first_r <= pa_line0_r + LPTR_W'(b_rel_first);
       pb_last_r <= pa_line0_r + LPTR_W'(b_rel_last);
       pb_reads_r <= STEP_W'(b_rel_last - b_rel_first) + 1'b1;
-      pb_steps_r <= b_outs + STEP_W'(b_rot != '0);
+      pb_steps_r <= STEP_W'(b_rel_last - b_rel_first) + 1'b1;
+      pb_cut_r <= (b_rot != '0) && (STEP_W'(b_rel_last - b_rel_first) + 1'b1 == b_outs);
       pb_rot_r <= b_rot;
       pb_bc_r <= pa_bc_r;
       pb_la_r <= pa_start_r[6:0];
@@ -355,10 +357,14 @@ module tdy_inb_cplgen
   logic         [OUT_COUNT_W-1:0] out_count;
   logic                           d_valid_r;
   logic                           d_emit_r;
+  logic                           d_cut_r;
+  logic         [            2:0] d_lines;
   logic                           out_room;
+  logic                           out_room_two;
 
   logic                           step_go;
   logic                           step_emit;
+  logic                           step_cut;
   logic                           step_read;
   logic                           step_final;
   logic                           pb_done;
@@ -375,8 +381,9 @@ module tdy_inb_cplgen
   // A completion that has started finishes, whatever the link does.
   assign discard = (step_r == '0) && (pb_dead_r || i_down
       || (failed_r && (failed_tog_r == pb_tog_r)));
-  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(d_valid_r && d_emit_r)
-      < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign d_lines = 3'(d_valid_r && d_emit_r) + 3'(d_valid_r && d_cut_r);
+  assign out_room = 3'(out_count) + d_lines < 3'(OUT_DEPTH);
+  assign out_room_two = 3'(out_count) + d_lines + 3'd1 < 3'(OUT_DEPTH);
 
   assign one_hdr = pb_req_r.ur ? cpl_hdr(
       pb_req_r.hdr, completer_id, CPL_UR, 1'b0, 1'b0, '0, pb_bc_r, pb_la_r
@@ -392,6 +399,7 @@ module tdy_inb_cplgen
     step_final = (step_r == pb_steps_r - 1'b1);
     step_read  = (step_r < pb_reads_r);
     step_emit  = (pb_rot_r == '0) || (step_r != '0);
+    step_cut   = pb_cut_r && step_final;
 
     if (ur_valid && out_room && step_r == '0
         && (ur_turn_r || !pb_valid_r || discard || (has_lines && !data_ready && !err_hit))) begin
@@ -409,7 +417,7 @@ module tdy_inb_cplgen
     end else if (pb_valid_r && step_r == '0 && err_hit) begin
       ca_go = out_room;
     end else if (pb_valid_r && (data_ready || step_r != '0)) begin
-      step_go = out_room || !step_emit;
+      step_go = (step_emit && step_cut) ? out_room_two : (out_room || !(step_emit || step_cut));
     end
 
     if (step_go && step_final) begin
@@ -462,6 +470,7 @@ module tdy_inb_cplgen
   logic                      d_eop_r;
   logic                      d_const_r;  // line without buffer data
   logic         [ ROT_W-1:0] d_rot_r;
+  logic                      d_cut_sop_r;  // the cut line is the only line
   tdy_tlp_hdr_t              d_hdr_r;
   logic         [LINE_W-1:0] prev_r;
   logic         [LINE_W-1:0] d_data;
@@ -471,16 +480,19 @@ module tdy_inb_cplgen
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
       d_emit_r  <= 1'b0;
+      d_cut_r   <= 1'b0;
     end else begin
       d_valid_r <= step_go || ca_go || one_go || ur_go;
       d_emit_r  <= (step_go && step_emit) || ca_go || one_go || ur_go;
+      d_cut_r   <= step_go && step_cut;
     end
   end
 
   always_ff @(posedge i_clk) begin
     d_read_r  <= step_go && step_read;
     d_sop_r   <= ca_go || one_go || ur_go || (step_go && (step_r == STEP_W'(pb_rot_r != '0)));
-    d_eop_r   <= ca_go || one_go || ur_go || (step_go && step_final);
+    d_eop_r   <= ca_go || one_go || ur_go || (step_go && step_final && !step_cut);
+    d_cut_sop_r <= step_r == '0;
     d_const_r <= ca_go || one_go || ur_go;
     d_rot_r   <= pb_rot_r;
     if (ur_go) begin
@@ -512,24 +524,62 @@ module tdy_inb_cplgen
     d_line.data = d_data;
   end
 
-  // OUTPUT QUEUE
-  logic out_push_ready;
+  // A rotated completion whose last line starts in its last buffer line
+  // takes that line in the same cycle as the line before it, so it costs no
+  // read cycle of its own.
+  tdy_tx_line_t d_cut_line;
 
-  tdy_fifo #(
-      .WIDTH($bits(tdy_tx_line_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(d_valid_r && d_emit_r),
-      .i_push_data (d_line),
-      .o_push_ready(out_push_ready),
-      .o_pop_valid (o_txc_valid),
-      .o_pop_data  (o_txc),
-      .i_pop_ready (i_txc_ready),
-      .o_count     (out_count)
-  );
+  always_comb begin
+    d_cut_line      = '0;
+    d_cut_line.sop  = d_cut_sop_r;
+    d_cut_line.eop  = 1'b1;
+    d_cut_line.peer = 1'b0;
+    d_cut_line.hdr  = d_cut_sop_r ? d_hdr_r : '0;
+    d_cut_line.data = i_rd_data >> (32 * d_rot_r);
+  end
+
+  // OUTPUT QUEUE
+  // Two lines can enter in one cycle, one leaves.
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+
+  tdy_tx_line_t                   out_r        [OUT_DEPTH];
+  logic         [  OUT_PTR_W-1:0] out_wptr_r;
+  logic         [  OUT_PTR_W-1:0] out_rptr_r;
+  logic         [OUT_COUNT_W-1:0] out_count_r;
+  logic                           out_push_one;
+  logic                           out_push_cut;
+  logic                           out_pop;
+  logic         [            1:0] out_pushes;
+
+  assign out_push_one = d_valid_r && d_emit_r;
+  assign out_push_cut = d_valid_r && d_cut_r;
+  assign out_pushes = 2'(out_push_one) + 2'(out_push_cut);
+  assign out_pop = o_txc_valid && i_txc_ready;
+  assign out_count = out_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_wptr_r  <= '0;
+      out_rptr_r  <= '0;
+      out_count_r <= '0;
+    end else begin
+      out_wptr_r  <= out_wptr_r + OUT_PTR_W'(out_pushes);
+      out_rptr_r  <= out_rptr_r + OUT_PTR_W'(out_pop);
+      out_count_r <= out_count_r + OUT_COUNT_W'(out_pushes) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_push_one) begin
+      out_r[out_wptr_r] <= d_line;
+    end
+    if (out_push_cut) begin
+      out_r[out_wptr_r+OUT_PTR_W'(out_push_one)] <= d_cut_line;
+    end
+  end
+
+  assign o_txc_valid = out_count_r != '0;
+  assign o_txc = out_r[out_rptr_r];
 
   // ERROR EVENTS
   tdy_err_evt_t err_evt_r;
@@ -563,7 +613,11 @@ module tdy_inb_cplgen
 
   a_out_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d_valid_r && d_emit_r |-> out_push_ready);
+    32'(out_count_r) + 32'(out_pushes) <= OUT_DEPTH);
+
+  a_cut_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_go && step_cut |-> step_read && (step_r == pb_reads_r - 1'b1));
 
   a_txc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

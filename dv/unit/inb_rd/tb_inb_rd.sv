@@ -889,6 +889,77 @@ module tb_inb_rd;
     $display("phase throughput: %0d failures", failed - start_fail);
   endtask
 
+  // Completions at line rate: the reads and their R data are all in before
+  // i_txc opens, and from then on the builder must spend one cycle on each
+  // completion line, or on each buffer line it reads when a completion
+  // touches more buffer lines than it has lines of its own. Both counts come
+  // from the completion model.
+  task automatic line_rate_phase(input int mps, input int burst, input int count, input int ur_pct);
+    longint first_cycle, last_cycle;
+    int lines, steps, seen, urs, start_fail;
+    start_fail = failed;
+    urs = 0;
+    set_modes(mps, burst);
+    lat_min = 1;
+    lat_max = 20;
+    interleave = 0;
+    ar_ready_pct = 100;
+    txc_ready_pct = 0;
+    in_valid_pct = 100;
+    err_permille = 0;
+    for (int i = 0; i < count; i++) begin
+      // the UR queue holds four, and nothing leaves before i_txc opens
+      if (urs < 3 && $urandom_range(0, 99) < ur_pct) begin
+        gen_ur();
+        urs++;
+      end else begin
+        gen_read(128, 0);
+      end
+    end
+    while (rd_queue.size() != 0 || ur_queue.size() != 0 || bursts.size() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    lines = 0;
+    steps = 0;
+    foreach (outstanding[k]) begin
+      foreach (outstanding[k].cpls[c]) begin
+        exp_cpl_t e;
+        int own, touched;
+        e = outstanding[k].cpls[c];
+        own = e.with_data ? (e.len_dw + 15) / 16 : 1;
+        touched = (e.with_data && !e.zero_data)
+            ? int'(((e.first_byte + 64'(e.bytes) - 1) >> 6) - (e.first_byte >> 6)) + 1 : 0;
+        lines += own;
+        steps += (touched > own) ? touched : own;
+      end
+    end
+    seen = 0;
+    first_cycle = 0;
+    last_cycle = 0;
+    txc_ready_pct = 100;
+    while (outstanding.size() != 0 && seen < 4 * lines + 100) begin
+      @(negedge clk);
+      if (txc_valid && txc_ready) begin
+        if (seen == 0) first_cycle = cycle;
+        last_cycle = cycle;
+        seen++;
+      end
+    end
+    $display("completions at line rate (MPS %0d, burst %0d): %0d lines in %0d cycles, bound %0d",
+             128 << mps, 64 << burst, lines, last_cycle - first_cycle + 1, steps);
+    if (seen != lines) fail($sformatf("%0d completion lines seen, %0d expected", seen, lines));
+    if (last_cycle - first_cycle + 1 > longint'(steps))
+      fail($sformatf("%0d completion lines took %0d cycles, above %0d", lines,
+                     last_cycle - first_cycle + 1, steps));
+    wait_idle(200000);
+    lat_min = 1;
+    lat_max = 40;
+    interleave = 1;
+    ar_ready_pct = 80;
+    txc_ready_pct = 80;
+    in_valid_pct = 70;
+    $display("phase line rate: %0d failures", failed - start_fail);
+  endtask
+
   task automatic directed_phase();
     tdy_tlp_hdr_t h;
     int start_fail;
@@ -982,6 +1053,9 @@ module tb_inb_rd;
     outstanding_phase("512-byte reads outstanding", 128, 3);
     outstanding_phase("512-byte reads in 64-byte bursts outstanding", 128, 0);
     throughput_phase();
+    line_rate_phase(1, 3, 60, 10);
+    line_rate_phase(0, 0, 60, 10);
+    line_rate_phase(2, 2, 60, 0);
 
     $display("reads %0d, refused requests %0d, most bursts outstanding %0d", n_reads, n_urs,
              most_outstanding);
