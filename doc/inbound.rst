@@ -492,6 +492,30 @@ gets a peer route then). ``o_cpl`` carries every completion, and a split in
 ``tdy_port`` sends those with a peer route to ``tdy_p2p`` and the rest to
 ``tdy_cpl``.
 
+Units
+~~~~~
+
+``tdy_ord_rx`` is wiring around five units:
+
+=========================  ==================================================
+Module                     Work
+=========================  ==================================================
+``tdy_ord_rx_sb``          posted scoreboard, retirement pointer, held MSIs,
+                           IDO matches of the NP and CPL heads
+``tdy_ord_rx_p``           P head: route, ordering gate, output register,
+                           scoreboard events
+``tdy_ord_rx_np``          NP head: route, ordering gate, output register
+``tdy_ord_rx_cpl``         CPL head: ordering gate, output register
+``tdy_ord_rx_judge``       judgement of a NP or CPL head against the
+                           pointers, one instance in each of the two heads
+=========================  ==================================================
+
+Each head takes one line per cycle while its gate is open and its output
+register is free or emptied in the same cycle, also across TLP boundaries and
+between targets. The ``rx`` unit test ``tb_ord_rx`` offers each queue, and all
+three at once, a stream of 400 TLPs of one to five lines with changing targets,
+and checks that every line is taken in the cycle after the one before.
+
 Posted scoreboard
 ~~~~~~~~~~~~~~~~~
 
@@ -526,8 +550,10 @@ Rules
   way by ``tdy_msg``.
 * An NP request goes when the retirement pointer has reached its stamp. With
   IDO it goes once the issue pointer has reached its stamp and no slot before
-  the stamp still holds a host write with its requester ID. NP requests with
-  UR do not wait.
+  the stamp still holds a host write with its requester ID. The ID match is
+  registered, so an IDO request or completion waits one cycle at the head
+  unless the retirement pointer has already reached its stamp. NP requests
+  with UR do not wait.
 * A completion goes when the retirement pointer has reached its stamp. With
   RO it does not wait. With IDO it goes once the issue pointer has reached its
   stamp and no slot before the stamp still holds a host write whose requester

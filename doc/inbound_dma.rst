@@ -10,9 +10,10 @@ and builds the completions. ``tdy_axi_mst`` has one instance per manager
 two ports onto the AXI channels. ``tdy_inb`` is a thin top over the write path
 and the read path:
 
-* ``tdy_inb_wr`` takes the lines, rotates them into the staging buffer and
-  offers AW. ``tdy_inb_wr_xlat`` looks up and translates the window of each
-  TLP, ``tdy_inb_wr_w`` reads the staged lines onto W in AW order, and
+* ``tdy_inb_wr`` takes the lines and offers AW. ``tdy_inb_wr_stage`` rotates
+  the lines into the staging ring, ``tdy_inb_wr_xlat`` looks up and
+  translates the window of each TLP, ``tdy_inb_wr_w`` reads the staged lines
+  onto W in AW order, and
   ``tdy_inb_wr_ret`` handles B responses, retirement and the error log.
 * ``tdy_inb_rd`` splits the reads, issues AR and writes R into the
   read-return buffer, and its completion builder ``tdy_inb_cplgen`` builds
@@ -88,23 +89,29 @@ Staging buffer
 
 Each burst is assembled whole in the staging buffer (``STAGE_BYTES``, 1 KB,
 16 lines of one ``tdy_ram_1r1w``, data and strobes) before it is offered for
-AW. The buffer has two burst slots of 8 lines each, whatever ``B`` is, used
-in turn. One slot fills from ``o_host_wr`` while the other drains onto W. A
-burst is offered to ``tdy_axi_mst`` only once its last line is written, and
-it keeps its slot until its last line has been read towards W. ``tdy_inb``
-stops taking ``o_host_wr`` while the slot that the next line needs is in use.
-This is the fix of design review R10.
+AW. The buffer is a ring of lines kept by ``tdy_inb_wr_stage``. Lines are
+written in ring order and freed in the same order, as W reads them or as a
+discarded burst gives them up, so the next burst fills while earlier ones
+drain, whatever ``B`` is. A burst is offered to ``tdy_axi_mst`` only once its
+last line is written, and its lines stay taken until they have been read
+towards W. ``tdy_inb`` stops taking ``o_host_wr`` while the ring is full, so
+no line is written over one that W has not read (the fix of design review
+R10). Up to four staged bursts wait for AW, in order.
 
 Each output line is cut from two consecutive input lines. When the last
-output line of a TLP starts inside its last input line, it is written one
-cycle after that line, and ``o_host_wr_ready`` is low for that cycle.
+output line of a TLP starts inside its last input line, it is cut from that
+line alone in the same cycle as the line before it. A queue of four lines
+between the rotation and the ring takes both, and the ring writes one line
+per cycle. The write path therefore takes one input line per cycle across
+TLP boundaries and burst cuts. A stream with more 64-byte lines at the AXI
+side than input lines is held back by W, which takes one line per cycle.
 
 A port offers at most one AW every two cycles and prefetches up to three W
 beats, so a staged burst leaves on W without a gap once ``tdy_axi_mst``
 starts it.
 
-With ``B`` of 64 or 128 bytes each slot holds a short burst, and posted-write
-throughput falls below the target. The posted-write throughput target
+With ``B`` of 64 or 128 bytes every burst is short and needs its own AW, and
+posted-write throughput falls below the target. The posted-write throughput target
 assumes MAX_BURST 2 or 3.
 
 Write order and retirement
@@ -246,10 +253,17 @@ Payload                from the DW that holds the first byte
 The builder plans each completion in two register stages (MPS cut and Byte
 Count, then DW count and buffer lines) and then reads one buffer line per
 cycle. The first completion of a request that does not start on a 64-byte
-boundary is rotated by the DW offset, which costs one extra read cycle.
-Completions leave through an output queue of 3 lines towards ``i_txc``, whose
-lines are held stable until taken. A line is counted from its buffer read, one
-cycle before it enters the queue, so three lines keep one line per cycle.
+boundary is rotated by the DW offset, so output line k takes DWs from buffer
+lines k and k + 1 and the first read gives no line. When the last output
+line starts in the last buffer line, it is cut from that line in the same
+cycle as the line before it. A completion therefore takes one cycle for each
+buffer line it reads, or for each of its own lines when it has more of
+those, and completions follow each other without a gap.
+
+Completions leave through an output queue of 4 lines towards ``i_txc``, whose
+lines are held stable until taken. The queue takes two lines in the cycle of
+a cut line. A line is counted from its buffer read, one cycle before it
+enters the queue, so the queue keeps one line per cycle.
 
 The completions of one request go out in address order. The builder in this
 release serves read requests in the order they arrived, but the order between
@@ -493,6 +507,11 @@ Reads in flight, MRRS 512 at 300 cycles        about 6.6 KB of the 64 KB buffer
 Read completion payload, one port, MRRS 512,   target 19.4 B/cycle (85 % of the link);
 MPS 256, 300-cycle R latency, ``i_txc``        62.7 to 62.9 B/cycle measured by
 always ready                                   ``make unit-inb_rd`` (seeds 1 to 4)
+Completion builder, data in the buffer,        one cycle per completion line, or per
+``i_txc`` always ready                         buffer line read when a completion has
+                                               more of those (``make unit-inb_rd``)
+Write path, 256-byte writes at any offset,     one input line per cycle, measured by
+MAX_BURST 2 or 3, AXI always ready             ``make unit-inb``
 ARs outstanding with 64-byte bursts            about 100 of 128 slots
 ARs outstanding, 64-byte and 512-byte reads    target 128; 128 measured by
 of one burst and 512-byte reads in 64-byte     ``make unit-inb_rd`` (seeds 1 to 4)

@@ -489,12 +489,12 @@ module tdy_inb_cplgen
   end
 
   always_ff @(posedge i_clk) begin
-    d_read_r  <= step_go && step_read;
-    d_sop_r   <= ca_go || one_go || ur_go || (step_go && (step_r == STEP_W'(pb_rot_r != '0)));
-    d_eop_r   <= ca_go || one_go || ur_go || (step_go && step_final && !step_cut);
+    d_read_r <= step_go && step_read;
+    d_sop_r <= ca_go || one_go || ur_go || (step_go && (step_r == STEP_W'(pb_rot_r != '0)));
+    d_eop_r <= ca_go || one_go || ur_go || (step_go && step_final && !step_cut);
     d_cut_sop_r <= step_r == '0;
     d_const_r <= ca_go || one_go || ur_go;
-    d_rot_r   <= pb_rot_r;
+    d_rot_r <= pb_rot_r;
     if (ur_go) begin
       d_hdr_r <= ur_head;
     end else if (ca_go) begin
@@ -539,47 +539,22 @@ module tdy_inb_cplgen
   end
 
   // OUTPUT QUEUE
-  // Two lines can enter in one cycle, one leaves.
-  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
-
-  tdy_tx_line_t                   out_r        [OUT_DEPTH];
-  logic         [  OUT_PTR_W-1:0] out_wptr_r;
-  logic         [  OUT_PTR_W-1:0] out_rptr_r;
-  logic         [OUT_COUNT_W-1:0] out_count_r;
-  logic                           out_push_one;
-  logic                           out_push_cut;
-  logic                           out_pop;
-  logic         [            1:0] out_pushes;
-
-  assign out_push_one = d_valid_r && d_emit_r;
-  assign out_push_cut = d_valid_r && d_cut_r;
-  assign out_pushes = 2'(out_push_one) + 2'(out_push_cut);
-  assign out_pop = o_txc_valid && i_txc_ready;
-  assign out_count = out_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_wptr_r  <= '0;
-      out_rptr_r  <= '0;
-      out_count_r <= '0;
-    end else begin
-      out_wptr_r  <= out_wptr_r + OUT_PTR_W'(out_pushes);
-      out_rptr_r  <= out_rptr_r + OUT_PTR_W'(out_pop);
-      out_count_r <= out_count_r + OUT_COUNT_W'(out_pushes) - OUT_COUNT_W'(out_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_push_one) begin
-      out_r[out_wptr_r] <= d_line;
-    end
-    if (out_push_cut) begin
-      out_r[out_wptr_r+OUT_PTR_W'(out_push_one)] <= d_cut_line;
-    end
-  end
-
-  assign o_txc_valid = out_count_r != '0;
-  assign o_txc = out_r[out_rptr_r];
+  // Takes the cut line behind the line of the same cycle.
+  tdy_fifo_pair #(
+      .WIDTH($bits(tdy_tx_line_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_first (d_valid_r && d_emit_r),
+      .i_first_data (d_line),
+      .i_push_second(d_valid_r && d_cut_r),
+      .i_second_data(d_cut_line),
+      .o_pop_valid  (o_txc_valid),
+      .o_pop_data   (o_txc),
+      .i_pop_ready  (i_txc_ready),
+      .o_count      (out_count)
+  );
 
   // ERROR EVENTS
   tdy_err_evt_t err_evt_r;
@@ -610,10 +585,6 @@ module tdy_inb_cplgen
 `ifndef SYNTHESIS
   a_req_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_req_ready);
-
-  a_out_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(out_count_r) + 32'(out_pushes) <= OUT_DEPTH);
 
   a_cut_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

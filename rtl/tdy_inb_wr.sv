@@ -61,7 +61,9 @@ module tdy_inb_wr
   localparam int unsigned STAGE_W = LINE_W + AXI_STRB_W;
 
   if (STAGE_LINES < 8 || (STAGE_LINES & (STAGE_LINES - 1)) != 0) begin : g_size_check
-    $fatal(1, "tdy_inb_wr: the staging ring must be a power of two of lines and hold a 512-byte burst");
+    $fatal(
+        1, "tdy_inb_wr: the staging ring must be a power of two of lines and hold a 512-byte burst"
+    );
   end
 
   logic down;
@@ -414,8 +416,7 @@ module tdy_inb_wr
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_aw_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_take && !aw_msi_r |-> burst_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take && !aw_msi_r |-> burst_valid);
 
   a_no_aw_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take && !aw_msi_r |-> !down);

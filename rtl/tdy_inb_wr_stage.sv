@@ -34,7 +34,7 @@ module tdy_inb_wr_stage
     output logic                    o_we,
     output logic [STAGE_ADDR_W-1:0] o_waddr,
     output logic [     STAGE_W-1:0] o_wdata,
-    input  logic [      FREE_W-1:0] i_free_lines,  // lines read towards W or dropped
+    input  logic [      FREE_W-1:0] i_free_lines, // lines read towards W or dropped
 
     // STAGED BURSTS IN ORDER
     output logic                    o_burst_valid,
@@ -50,8 +50,7 @@ module tdy_inb_wr_stage
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned USED_W = STAGE_ADDR_W + 1;
 
   // Output line with the TLP figures the writer needs at its first line
@@ -70,41 +69,41 @@ module tdy_inb_wr_stage
   // line}. An output line that starts in the last input line of its TLP is
   // cut from that line alone and leaves in the same cycle as the line before
   // it, so a TLP never costs more cycles than it has input lines.
-  logic                   s2_valid_r;
-  logic [     LINE_W-1:0] cur_r;
-  logic [     LINE_W-1:0] prev_r;
-  logic                   s2_sop_r;
-  logic                   s2_eop_r;
-  logic                   q_neg_r;
-  logic [            5:0] shift_r;
-  logic [            3:0] first_dw_r;
-  logic [            3:0] last_dw_r;
-  logic [            3:0] fbe_r;
-  logic [            3:0] lbe_r;
-  logic                   first_out_r;
-  logic [    LINES_W-1:0] lines_left_r;
-  logic [    LINES_W-1:0] tlp_lines_r;
-  logic [PAGE_LINE_W-1:0] tlp_first_line_r;
-  logic [            3:0] tlp_first_burst_r;
-  logic [            3:0] tlp_lpb_r;
+  logic                     s2_valid_r;
+  logic [       LINE_W-1:0] cur_r;
+  logic [       LINE_W-1:0] prev_r;
+  logic                     s2_sop_r;
+  logic                     s2_eop_r;
+  logic                     q_neg_r;
+  logic [              5:0] shift_r;
+  logic [              3:0] first_dw_r;
+  logic [              3:0] last_dw_r;
+  logic [              3:0] fbe_r;
+  logic [              3:0] lbe_r;
+  logic                     first_out_r;
+  logic [      LINES_W-1:0] lines_left_r;
+  logic [      LINES_W-1:0] tlp_lines_r;
+  logic [  PAGE_LINE_W-1:0] tlp_first_line_r;
+  logic [              3:0] tlp_first_burst_r;
+  logic [              3:0] tlp_lpb_r;
 
-  logic                   emit_a;
-  logic                   emit_b;
-  logic [    LINES_W-1:0] after_a;
-  logic [            1:0] emits;
-  logic                   s2_go;
-  logic [ 2*LINE_W-1:0]   pair;
-  logic [     LINE_W-1:0] rotated_a;
-  logic [     LINE_W-1:0] rotated_b;
-  logic [ AXI_STRB_W-1:0] strobes_a;
-  logic [ AXI_STRB_W-1:0] strobes_b;
-  logic [QUEUE_COUNT_W-1:0] queue_count_r;
+  logic                     emit_a;
+  logic                     emit_b;
+  logic [      LINES_W-1:0] after_a;
+  logic [              1:0] emits;
+  logic                     s2_go;
+  logic [     2*LINE_W-1:0] pair;
+  logic [       LINE_W-1:0] rotated_a;
+  logic [       LINE_W-1:0] rotated_b;
+  logic [   AXI_STRB_W-1:0] strobes_a;
+  logic [   AXI_STRB_W-1:0] strobes_b;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
 
   assign emit_a = s2_valid_r && (q_neg_r || !s2_sop_r) && (lines_left_r != '0);
   assign after_a = lines_left_r - LINES_W'(emit_a);
   assign emit_b = s2_valid_r && s2_eop_r && (after_a != '0);
   assign emits = 2'(emit_a) + 2'(emit_b);
-  assign s2_go = s2_valid_r && (QUEUE_COUNT_W'(queue_count_r) + QUEUE_COUNT_W'(emits)
+  assign s2_go = s2_valid_r && (QUEUE_COUNT_W'(queue_count) + QUEUE_COUNT_W'(emits)
       <= QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign o_ready = !s2_valid_r || s2_go;
 
@@ -112,11 +111,9 @@ module tdy_inb_wr_stage
   assign rotated_a = LINE_W'(pair >> {shift_r, 3'b000});
   assign rotated_b = cur_r >> {shift_r, 3'b000};
 
-  function automatic logic [AXI_STRB_W-1:0] line_strobes(input logic first, input logic last,
-                                                         input logic [3:0] first_dw,
-                                                         input logic [3:0] last_dw,
-                                                         input logic [3:0] fbe,
-                                                         input logic [3:0] lbe);
+  function automatic logic [AXI_STRB_W-1:0] line_strobes(
+      input logic first, input logic last, input logic [3:0] first_dw, input logic [3:0] last_dw,
+      input logic [3:0] fbe, input logic [3:0] lbe);
     logic [AXI_STRB_W-1:0] strb;
     for (int dw = 0; dw < LINE_DWORDS; dw++) begin
       if (first && 4'(dw) < first_dw) begin
@@ -178,14 +175,11 @@ module tdy_inb_wr_stage
   // LINE QUEUE
   // Takes up to two lines a cycle from the rotate stage and gives one a
   // cycle to the ring.
-  out_line_t                     queue_r        [QUEUE_DEPTH];
-  logic      [  QUEUE_PTR_W-1:0] queue_wptr_r;
-  logic      [  QUEUE_PTR_W-1:0] queue_rptr_r;
-  out_line_t                     line_a;
-  out_line_t                     line_b;
-  out_line_t                     head;
-  logic                          head_valid;
-  logic                          write_go;
+  out_line_t line_a;
+  out_line_t line_b;
+  out_line_t head;
+  logic      head_valid;
+  logic      write_go;
 
   always_comb begin
     line_a = '{
@@ -203,30 +197,21 @@ module tdy_inb_wr_stage
     line_b.data = rotated_b;
   end
 
-  assign head = queue_r[queue_rptr_r];
-  assign head_valid = queue_count_r != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_wptr_r  <= '0;
-      queue_rptr_r  <= '0;
-      queue_count_r <= '0;
-    end else begin
-      queue_wptr_r  <= queue_wptr_r + QUEUE_PTR_W'(s2_go ? emits : 2'd0);
-      queue_rptr_r  <= queue_rptr_r + QUEUE_PTR_W'(write_go);
-      queue_count_r <= queue_count_r + QUEUE_COUNT_W'(s2_go ? emits : 2'd0)
-          - QUEUE_COUNT_W'(write_go);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_go && emit_a) begin
-      queue_r[queue_wptr_r] <= line_a;
-    end
-    if (s2_go && emit_b) begin
-      queue_r[queue_wptr_r+QUEUE_PTR_W'(emit_a)] <= line_b;
-    end
-  end
+  tdy_fifo_pair #(
+      .WIDTH($bits(out_line_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_first (s2_go && emit_a),
+      .i_first_data (line_a),
+      .i_push_second(s2_go && emit_b),
+      .i_second_data(line_b),
+      .o_pop_valid  (head_valid),
+      .o_pop_data   (head),
+      .i_pop_ready  (write_go),
+      .o_count      (queue_count)
+  );
 
   // RING WRITER
   // Lines are written in ring order and freed in the same order as they are
@@ -275,7 +260,7 @@ module tdy_inb_wr_stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
-      used_r   <= '0;
+      used_r <= '0;
       lines_left_w_r <= '0;
     end else begin
       if (write_go) begin
@@ -363,11 +348,7 @@ module tdy_inb_wr_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= STAGE_LINES);
 
   a_free_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    USED_W'(i_free_lines) <= used_r);
-
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) USED_W'(i_free_lines) <= used_r);
 
   // A TLP ends with its last output line, and the cut line is the last one
   a_tlp_lines :

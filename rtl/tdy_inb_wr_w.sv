@@ -22,10 +22,10 @@ module tdy_inb_wr_w
     input logic [BURST_LINE_W-1:0] i_drop_len,
 
     // INTERRUPT WRITE DATA, HELD UNTIL ITS BEAT
-    input logic [          31:0] i_msi_data,
-    input logic [           5:0] i_msi_lane,
-    input logic [AXI_STRB_W-1:0] i_msi_strb,
-    output logic                 o_msi_pending,  // AW granted, beat not yet taken
+    input  logic [          31:0] i_msi_data,
+    input  logic [           5:0] i_msi_lane,
+    input  logic [AXI_STRB_W-1:0] i_msi_strb,
+    output logic                  o_msi_pending, // AW granted, beat not yet taken
 
     // STAGING BUFFER READ
     output logic                    o_stage_re,

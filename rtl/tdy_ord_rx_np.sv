@@ -66,7 +66,7 @@ module tdy_ord_rx_np
   logic ido_ok;
 
   assign start = !busy_r;
-  assign ido = i_np.desc.hdr.dw0.ido;
+  assign ido   = i_np.desc.hdr.dw0.ido;
 
   // JUDGEMENT
   tdy_ord_rx_judge #(

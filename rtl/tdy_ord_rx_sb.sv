@@ -24,15 +24,15 @@ module tdy_ord_rx_sb
     output logic               o_msi_held,
 
     // DONE SLOTS
-    input  logic                 i_leave_valid,     // last line left, nothing later to wait for
-    input  logic [   SLOT_W-1:0] i_leave_slot,
-    input  logic                 i_peer_valid,      // last line of a peer write taken
-    input  logic [   SLOT_W-1:0] i_peer_slot,
-    input  logic                 i_p_retire_valid,  // B of a host write
-    input  logic [   SLOT_W-1:0] i_p_retire_slot,
-    input  logic                 i_msi_issued,
-    output logic [STAMP_W-1:0]   o_retire_seq,
-    output logic                 o_retire_go,
+    input  logic               i_leave_valid,     // last line left, nothing later to wait for
+    input  logic [ SLOT_W-1:0] i_leave_slot,
+    input  logic               i_peer_valid,      // last line of a peer write taken
+    input  logic [ SLOT_W-1:0] i_peer_slot,
+    input  logic               i_p_retire_valid,  // B of a host write
+    input  logic [ SLOT_W-1:0] i_p_retire_slot,
+    input  logic               i_msi_issued,
+    output logic [STAMP_W-1:0] o_retire_seq,
+    output logic               o_retire_go,
 
     // IDO MATCH OF THE NP AND CPL HEADS
     input  logic [STAMP_W-1:0] i_np_stamp,
@@ -55,9 +55,9 @@ module tdy_ord_rx_sb
   logic [SLOT_W-1:0] retire_slot;
   logic retire_go;
 
-  assign in_flight = issue_seq_r - retire_seq_r;
+  assign in_flight   = issue_seq_r - retire_seq_r;
   assign retire_slot = retire_seq_r[SLOT_W-1:0];
-  assign retire_go = (retire_seq_r != issue_seq_r) && done_r[retire_slot];
+  assign retire_go   = (retire_seq_r != issue_seq_r) && done_r[retire_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -115,8 +115,7 @@ module tdy_ord_rx_sb
   for (genvar s = 0; s < SB_ENTRIES; s++) begin : g_match
     assign offset[s] = SLOT_W'(s) - retire_slot;
     assign np_match[s] = !done_r[s] && (STAMP_W'(offset[s]) < np_span) && (rid_r[s] == i_np_rid);
-    assign cpl_match[s] = !done_r[s] && (STAMP_W'(offset[s]) < cpl_span)
-        && (rid_r[s] == i_cpl_rid);
+    assign cpl_match[s] = !done_r[s] && (STAMP_W'(offset[s]) < cpl_span) && (rid_r[s] == i_cpl_rid);
   end
 
   assign o_np_match  = |np_match;

@@ -31,6 +31,7 @@ tdy_dpc.sv
 tdy_ecrc_gen.sv
 tdy_err.sv
 tdy_fifo.sv
+tdy_fifo_pair.sv
 tdy_fifo_ram.sv
 tdy_id_list.sv
 tdy_inb_chk.sv

@@ -142,9 +142,13 @@ module tdy_msi_wr_fv
     end
   end
 
-  logic [2:0] wq_msi;
-  logic [1:0] wq_msi_pos;
-  logic [2:0] wq_host_slot[2];
+  localparam int unsigned WQ_DEPTH = 17;  // order FIFO of tdy_inb_wr_w
+  localparam int unsigned WQ_MSI = 8;  // bit of the MSI flag in an entry
+  localparam int unsigned WQ_DROP = 7;  // bit of the drop flag
+
+  logic [4:0] wq_msi;
+  logic [4:0] wq_host;  // entries with an AW
+  logic [4:0] wq_host_ahead;  // of them, ahead of the MSI
   logic [1:0] skid_last;
   logic [1:0] skid_msi;
   logic [1:0] skid_last_ahead;
@@ -153,27 +157,26 @@ module tdy_msi_wr_fv
   logic [5:0] ret_msi_pos;
   logic       rd_last;
   logic       rd_msi;
-  logic [3:0] beat_ahead;  // last beats to be taken ahead of the MSI's own
+  logic [5:0] beat_ahead;  // last beats to be taken ahead of the MSI's own
 
   always_comb begin
-    logic [1:0] wq_index;
+    logic [5:0] wq_sum;
+    logic [4:0] wq_index;
     logic [1:0] skid_index;
     logic [2:0] skid_sum;
     logic [5:0] ret_index;
     wq_msi = '0;
-    wq_msi_pos = '0;
-    wq_host_slot[0] = '0;
-    wq_host_slot[1] = '0;
-    for (int k = 0; k < 4; k++) begin
-      wq_index = u_wr.u_w.u_wq.rptr_r + 2'(k);
-      if (3'(k) < u_wr.u_w.u_wq.count_r) begin
-        if (u_wr.u_w.u_wq.mem_r[wq_index][4]) begin
-          wq_msi = wq_msi + 3'd1;
-          wq_msi_pos = 2'(k);
-        end else if (u_wr.u_w.u_wq.mem_r[wq_index][3]) begin
-          wq_host_slot[1] = wq_host_slot[1] + 3'd1;
-        end else begin
-          wq_host_slot[0] = wq_host_slot[0] + 3'd1;
+    wq_host = '0;
+    wq_host_ahead = '0;
+    for (int k = 0; k < WQ_DEPTH; k++) begin
+      wq_sum = 6'(u_wr.u_w.u_wq.rptr_r) + 6'(k);
+      wq_index = (wq_sum >= 6'(WQ_DEPTH)) ? 5'(wq_sum - 6'(WQ_DEPTH)) : 5'(wq_sum);
+      if (5'(k) < u_wr.u_w.u_wq.count_r) begin
+        if (u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI]) begin
+          wq_msi = wq_msi + 5'd1;
+          wq_host_ahead = wq_host;
+        end else if (!u_wr.u_w.u_wq.mem_r[wq_index][WQ_DROP]) begin
+          wq_host = wq_host + 5'd1;
         end
       end
     end
@@ -211,19 +214,22 @@ module tdy_msi_wr_fv
     rd_msi = u_wr.u_w.rd_valid_r && u_wr.u_w.rd_msi_r;
 
     if (skid_msi != '0) begin
-      beat_ahead = 4'(skid_last_ahead);
+      beat_ahead = 6'(skid_last_ahead);
     end else if (rd_msi) begin
-      beat_ahead = 4'(skid_last);
+      beat_ahead = 6'(skid_last);
     end else begin
-      beat_ahead = 4'(skid_last) + 4'(rd_last) + 4'(wq_msi_pos);
+      beat_ahead = 6'(skid_last) + 6'(rd_last) + 6'(wq_host_ahead);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       // FIFO pointers
-      assert (u_wr.u_w.u_wq.rptr_r + 2'(u_wr.u_w.u_wq.count_r) == u_wr.u_w.u_wq.wptr_r);
-      assert (u_wr.u_w.u_wq.count_r <= 3'd4);
+      assert (u_wr.u_w.u_wq.rptr_r < 5'(WQ_DEPTH) && u_wr.u_w.u_wq.wptr_r < 5'(WQ_DEPTH));
+      assert (u_wr.u_w.u_wq.count_r <= 5'(WQ_DEPTH));
+      assert ((6'(u_wr.u_w.u_wq.rptr_r) + 6'(u_wr.u_w.u_wq.count_r) == 6'(u_wr.u_w.u_wq.wptr_r))
+          || (6'(u_wr.u_w.u_wq.rptr_r) + 6'(u_wr.u_w.u_wq.count_r)
+          == 6'(u_wr.u_w.u_wq.wptr_r) + 6'(WQ_DEPTH)));
       assert (u_wr.u_w.u_skid.rptr_r < 2'd3 && u_wr.u_w.u_skid.wptr_r < 2'd3);
       assert (u_wr.u_w.u_skid.count_r <= 2'd3);
       assert ((3'(u_wr.u_w.u_skid.rptr_r) + 3'(u_wr.u_w.u_skid.count_r) == 3'(u_wr.u_w.u_skid.wptr_r))
@@ -236,19 +242,12 @@ module tdy_msi_wr_fv
       // writes open against the FIFOs
       assert (aw_open_r == 8'(u_wr.u_ret.u_bursts.count_r));
       assert (w_open_r <= aw_open_r);
-      assert (aw_open_r - w_open_r
-          == 8'(u_wr.u_w.u_wq.count_r) + 8'(rd_last) + 8'(skid_last));
+      assert (aw_open_r - w_open_r == 8'(wq_host) + 8'(wq_msi) + 8'(rd_last) + 8'(skid_last));
       assert (!u_wr.aw_valid_r || u_wr.u_ret.u_bursts.count_r != 7'd64);
       assert (3'(u_wr.u_w.u_skid.count_r) + 3'(u_wr.u_w.rd_valid_r) <= 3'd3);
 
-      // host slots
-      for (int slot = 0; slot < 2; slot++) begin
-        assert (wq_host_slot[slot] == 3'(u_wr.issued_r[slot]));
-        assert (!u_wr.staged_r[slot] || !u_wr.issued_r[slot]);
-      end
-      if (u_wr.aw_valid_r && !u_wr.aw_msi_r) begin
-        assert (u_wr.staged_r[u_wr.aw_slot_r] && !u_wr.issued_r[u_wr.aw_slot_r]);
-      end
+      // staged host bursts
+      assert (!(u_wr.aw_valid_r && !u_wr.aw_msi_r) || u_wr.burst_valid);
 
       // the interrupt write in flight
       assert (held_r <= 2'd1);

@@ -3,7 +3,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 BUILD=${BUILD_DIR:-/tmp/build_inb/inb}
 JOBS=${JOBS-3}
 RTL="$ROOT/rtl"
-SOURCES="$RTL/tdy_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_ram_1r1w.sv $RTL/tdy_inb_wr_ret.sv $RTL/tdy_inb_wr_w.sv $RTL/tdy_inb_wr_xlat.sv $RTL/tdy_inb_wr_stage.sv $RTL/tdy_inb_wr.sv \
+SOURCES="$RTL/tdy_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_fifo_pair.sv $RTL/tdy_ram_1r1w.sv $RTL/tdy_inb_wr_ret.sv $RTL/tdy_inb_wr_w.sv $RTL/tdy_inb_wr_xlat.sv $RTL/tdy_inb_wr_stage.sv $RTL/tdy_inb_wr.sv \
   $RTL/tdy_axi_mst_arb.sv $RTL/tdy_axi_mst.sv $ROOT/dv/unit/tb_watchdog.sv $ROOT/dv/unit/inb/tb_inb.sv"
 status=0
 for variant in ${VARIANTS:-flops macros}; do

@@ -444,6 +444,8 @@ module tb_inb;
   // bytes at a random offset, each with a random 3DW or 4DW header. The
   // stream needs its input lines in cycles, or its 64-byte lines at the AXI
   // side when there are more of those, because W takes one line per cycle.
+  // Such a stream is also allowed the cycles from its first line to its
+  // first W beat, because the ring and the line queue fill only after them.
   task automatic line_stream(input int port, input int shape, input int count, output int lines_sent,
                              output int cycles, output int least_cycles);
     tdy_rx_line_t lines[$];
@@ -496,10 +498,11 @@ module tb_inb;
       void'(out_lines_q.pop_front());
     end
     hw_valid[port] = 1'b0;
-    least_cycles = (lines_sent > out_sum) ? lines_sent : out_sum;
+    least_cycles = (lines_sent >= out_sum) ? lines_sent : out_sum + W_START_CYCLES;
   endtask
 
   int out_lines_q[$];
+  localparam int W_START_CYCLES = 8;  // first input line to first W beat
 
   task automatic send_msi(input int port, input logic [63:0] addr, input int lane_dw,
                           input logic [31:0] data, input logic [15:0] rid);
