@@ -68,7 +68,7 @@ module tdy_inb_wr_stage
   // Output line k takes bytes d to d + 63 of {input line, previous input
   // line}. An output line that starts in the last input line of its TLP is
   // cut from that line alone and leaves in the same cycle as the line before
-  // it, so a TLP never costs more cycles than it has input lines.
+  // it, so the stage takes one input line per cycle.
   logic                     s2_valid_r;
   logic [       LINE_W-1:0] cur_r;
   logic [       LINE_W-1:0] prev_r;
