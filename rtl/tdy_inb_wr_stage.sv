@@ -262,12 +262,24 @@ module tdy_inb_wr_stage
       wr_ptr_r <= '0;
       used_r <= '0;
       lines_left_w_r <= '0;
+      burst_left_r <= '0;
+      burst_line_r <= '0;
+      burst_first_r <= 1'b0;
     end else begin
-      if (write_go) begin
-        lines_left_w_r <= w_lines_after;
-      end
       wr_ptr_r <= wr_ptr_r + STAGE_ADDR_W'(write_go);
       used_r   <= used_r + USED_W'(write_go) - USED_W'(i_free_lines);
+      if (write_go) begin
+        lines_left_w_r <= w_lines_after;
+        if (w_burst_end) begin
+          burst_left_r  <= w_next_burst;
+          burst_line_r  <= '0;
+          burst_first_r <= 1'b0;
+        end else begin
+          burst_left_r  <= w_burst_left - 4'd1;
+          burst_line_r  <= w_burst_line + BURST_LINE_W'(1);
+          burst_first_r <= w_burst_first;
+        end
+      end
     end
   end
 
@@ -276,17 +288,11 @@ module tdy_inb_wr_stage
       page_line_r <= w_page_line + PAGE_LINE_W'(1);
       lpb_r <= w_lpb;
       if (w_burst_end) begin
-        burst_left_r  <= w_next_burst;
-        burst_line_r  <= '0;
         burst_page_r  <= w_page_line + PAGE_LINE_W'(1);
         burst_start_r <= wr_ptr_r + STAGE_ADDR_W'(1);
-        burst_first_r <= 1'b0;
       end else begin
-        burst_left_r  <= w_burst_left - 4'd1;
-        burst_line_r  <= w_burst_line + BURST_LINE_W'(1);
         burst_page_r  <= w_burst_page;
         burst_start_r <= w_burst_start;
-        burst_first_r <= w_burst_first;
       end
     end
   end

@@ -149,6 +149,8 @@ module tdy_msi_wr_fv
   logic [4:0] wq_msi;
   logic [4:0] wq_host;  // entries with an AW
   logic [4:0] wq_host_ahead;  // of them, ahead of the MSI
+  logic       wq_msi_drop;  // an entry marked both MSI and dropped
+  logic [7:0] ring_lines;  // staging lines held by the order FIFO and the staged bursts
   logic [1:0] skid_last;
   logic [1:0] skid_msi;
   logic [1:0] skid_last_ahead;
@@ -168,10 +170,24 @@ module tdy_msi_wr_fv
     wq_msi = '0;
     wq_host = '0;
     wq_host_ahead = '0;
+    wq_msi_drop = 1'b0;
+    ring_lines = 8'(u_wr.u_stage_ring.burst_line_r) - 8'(u_wr.u_w.rd_line_r);
+    for (int k = 0; k < 4; k++) begin
+      if (3'(k) < u_wr.u_stage_ring.u_bursts.count_r) begin
+        ring_lines = ring_lines + 8'(u_wr.u_stage_ring.u_bursts.mem_r[2'(u_wr.u_stage_ring.u_bursts.rptr_r
+            + 2'(k))][10:8]) + 8'd1;
+      end
+    end
     for (int k = 0; k < WQ_DEPTH; k++) begin
       wq_sum = 6'(u_wr.u_w.u_wq.rptr_r) + 6'(k);
       wq_index = (wq_sum >= 6'(WQ_DEPTH)) ? 5'(wq_sum - 6'(WQ_DEPTH)) : 5'(wq_sum);
       if (5'(k) < u_wr.u_w.u_wq.count_r) begin
+        if (u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI] && u_wr.u_w.u_wq.mem_r[wq_index][WQ_DROP]) begin
+          wq_msi_drop = 1'b1;
+        end
+        if (!u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI]) begin
+          ring_lines = ring_lines + 8'(u_wr.u_w.u_wq.mem_r[wq_index][2:0]) + 8'd1;
+        end
         if (u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI]) begin
           wq_msi = wq_msi + 5'd1;
           wq_host_ahead = wq_host;
@@ -240,6 +256,16 @@ module tdy_msi_wr_fv
       assert (u_wr.u_ret.u_bursts.count_r <= 7'd64);
 
       // writes open against the FIFOs
+      assert (!wq_msi_drop);
+      assert (ring_lines == 8'(u_wr.u_stage_ring.used_r));
+      assert (u_wr.u_stage_ring.used_r <= 5'd16);
+      assert (u_wr.u_stage_ring.lines_left_w_r != '0 || u_wr.u_stage_ring.burst_line_r == '0);
+      assert (!(u_wr.aw_valid_r && !u_wr.aw_msi_r) || u_wr.aw_r.len == 8'(u_wr.burst_len));
+      assert (!u_wr.u_stage_ring.head_valid || !u_wr.u_stage_ring.head.first
+          || u_wr.u_stage_ring.lines_left_w_r == '0);
+      assert (u_wr.u_w.rd_line_r == '0 || (u_wr.u_w.u_wq.count_r != '0
+          && u_wr.u_w.rd_line_r <= u_wr.u_w.wq_head.len && !u_wr.u_w.wq_head.msi
+          && !u_wr.u_w.wq_head.drop));
       assert (aw_open_r == 8'(u_wr.u_ret.u_bursts.count_r));
       assert (w_open_r <= aw_open_r);
       assert (aw_open_r - w_open_r == 8'(wq_host) + 8'(wq_msi) + 8'(rd_last) + 8'(skid_last));
@@ -247,6 +273,9 @@ module tdy_msi_wr_fv
       assert (3'(u_wr.u_w.u_skid.count_r) + 3'(u_wr.u_w.rd_valid_r) <= 3'd3);
 
       // staged host bursts
+      assert (u_wr.u_stage_ring.u_bursts.rptr_r + 2'(u_wr.u_stage_ring.u_bursts.count_r)
+          == u_wr.u_stage_ring.u_bursts.wptr_r);
+      assert (u_wr.u_stage_ring.u_bursts.count_r <= 3'd4);
       assert (!(u_wr.aw_valid_r && !u_wr.aw_msi_r) || u_wr.burst_valid);
 
       // the interrupt write in flight
