@@ -31,6 +31,7 @@ tdy_dpc.sv
 tdy_ecrc_gen.sv
 tdy_err.sv
 tdy_fifo.sv
+tdy_fifo_pair.sv
 tdy_fifo_ram.sv
 tdy_id_list.sv
 tdy_inb_chk.sv
@@ -38,6 +39,7 @@ tdy_inb_chk_dec.sv
 tdy_inb_chk_ecrc.sv
 tdy_inb_chk_fence.sv
 tdy_inb.sv
+tdy_inb_wr_stage.sv
 tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
 tdy_inb_wr_w.sv
@@ -50,6 +52,11 @@ tdy_msg_irq.sv
 tdy_tx_merge.sv
 tdy_msg_tx.sv
 tdy_msg.sv
+tdy_ord_rx_sb.sv
+tdy_ord_rx_p.sv
+tdy_ord_rx_judge.sv
+tdy_ord_rx_np.sv
+tdy_ord_rx_cpl.sv
 tdy_ord_rx.sv
 tdy_ord_tx.sv
 tdy_ord_tx_drop.sv
