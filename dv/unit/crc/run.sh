@@ -30,7 +30,7 @@ status=0
 for seed in ${SEEDS:-1}; do
   echo "crc seed $seed:"
   "$build/model/Vtb_crc_unit" ${UNIT_COV:+"+verilator+coverage+file+$build/crc.$seed.dat"} \
-    +verilator+seed+$seed ${UNIT_PLUSARGS:-} > "$build/run.$seed.log" 2>&1 || status=1
+    +verilator+seed+$seed +seed=$seed ${UNIT_PLUSARGS:-} > "$build/run.$seed.log" 2>&1 || status=1
   grep -v '^-' "$build/run.$seed.log" | tail -20 || true
 done
 exit $status

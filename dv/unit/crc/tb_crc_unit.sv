@@ -44,7 +44,9 @@ package tb_crc_unit_pkg;
   function automatic int unsigned random_length(input int unsigned max_dwords,
                                                 input int unsigned beat_dwords);
     int unsigned length;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: length = $urandom_range(1, 3 * beat_dwords);
       1: length = beat_dwords * $urandom_range(1, max_dwords / beat_dwords) - 1 + $urandom_range(2);
       default: length = $urandom_range(1, max_dwords);
@@ -95,12 +97,6 @@ module tb_crc_engine
       .SKIP_BYTES(SKIP_BYTES),
       .STAGES    (STAGES)
   ) u_dut (
-`else
-  tdy_crc32 #(
-      .DWORDS    (DWORDS),
-      .SKIP_BYTES(SKIP_BYTES)
-  ) u_dut (
-`endif
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (valid),
@@ -109,13 +105,27 @@ module tb_crc_engine
       .i_dwords(dwords),
       .o_state (state)
   );
+`else
+  tdy_crc32 #(
+      .DWORDS    (DWORDS),
+      .SKIP_BYTES(SKIP_BYTES)
+  ) u_dut (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (valid),
+      .i_start (start),
+      .i_data  (data),
+      .i_dwords(dwords),
+      .o_state (state)
+  );
+`endif
 
   // STIMULUS BUILDING
-  item_t       stimulus[$];
+  item_t       stimulus      [     $];
   int unsigned packets = 0;
   int unsigned residues = 0;
   int unsigned inverted = 0;
-  int unsigned end_slots[DWORDS];
+  int unsigned end_slots     [DWORDS];
   int          idle_pct = 0;
   int          empty_pct = 0;
 
@@ -127,8 +137,15 @@ module tb_crc_engine
 
   function automatic void push_idle();
     item_t idle;
-    idle = '{valid: 1'b0, start: 1'($urandom), data: random_beat(),
-             dwords: COUNT_W'($urandom_range(DWORDS)), remainder: '0, packet: 0, length: 0};
+    idle = '{
+        valid: 1'b0,
+        start: 1'($urandom),
+        data: random_beat(),
+        dwords: COUNT_W'($urandom_range(DWORDS)),
+        remainder: '0,
+        packet: 0,
+        length: 0
+    };
     stimulus.push_back(idle);
   endfunction
 
@@ -136,13 +153,13 @@ module tb_crc_engine
   // reference gives over the rest (inverted on some packets), so the end
   // remainder is also the residue of a good or a nullified TLP.
   function automatic void push_packet(input int unsigned length);
-    logic [31:0] dws[$];
-    logic [31:0] crc;
-    logic [31:0] covered[$];
-    bit          flip;
-    int unsigned sent;
-    item_t       beat;
-    int unsigned take;
+    logic        [31:0] dws    [$];
+    logic        [31:0] crc;
+    logic        [31:0] covered[$];
+    bit                 flip;
+    int unsigned        sent;
+    item_t              beat;
+    int unsigned        take;
 
     for (int i = 0; i < int'(length); i++) dws.push_back($urandom);
     flip = ($urandom_range(7) == 0);
@@ -159,7 +176,7 @@ module tb_crc_engine
     crc  = 32'hFFFF_FFFF;
     sent = 0;
     while (sent < length) begin
-      beat.data = random_beat();
+      beat.data  = random_beat();
       beat.start = (sent == 0);
       // An empty beat inside a packet must leave the remainder alone
       if (sent != 0 && $urandom_range(99) < empty_pct) begin
@@ -231,8 +248,15 @@ module tb_crc_engine
           compared++;
           check(state == seen.remainder, $sformatf(
                 "DWORDS %0d SKIP %0d: packet %0d (%0d DWs), beat of %0d DWs%s: o_state %h, expected %h",
-                DWORDS, SKIP_BYTES, seen.packet, seen.length, seen.dwords,
-                seen.start ? " start" : "", state, seen.remainder));
+                DWORDS,
+                SKIP_BYTES,
+                seen.packet,
+                seen.length,
+                seen.dwords,
+                seen.start ? " start" : "",
+                state,
+                seen.remainder
+                ));
         end
         hist.pop_back();
       end
@@ -256,7 +280,11 @@ module tb_crc_engine
 
   initial begin
     int unsigned order[$];
-    void'($urandom(SEED));
+    begin
+      int unsigned run_seed;
+      if (!$value$plusargs("seed=%d", run_seed)) run_seed = 0;
+      void'($urandom(SEED + 1000 * run_seed));
+    end
     o_done = 1'b0;
     foreach (end_slots[i]) end_slots[i] = 0;
     @(posedge i_clk);
@@ -287,8 +315,9 @@ module tb_crc_engine
             "DWORDS %0d: only %0d packets end in DW %0d", DWORDS, end_slots[i], i));
     end
     check(inverted > 100, "too few packets with an inverted LCRC");
-    $display("DWORDS %0d SKIP_BYTES %0d: %0d packets of 1 to %0d DWs, %0d remainders compared, %0d residues",
-             DWORDS, SKIP_BYTES, packets, MAX_DWORDS, compared, residues);
+    $display(
+        "DWORDS %0d SKIP_BYTES %0d: %0d packets of 1 to %0d DWs, %0d remainders compared, %0d residues",
+        DWORDS, SKIP_BYTES, packets, MAX_DWORDS, compared, residues);
     o_done = 1'b1;
   end
 
@@ -301,7 +330,7 @@ module tb_crc_ecrc
   import tb_crc_unit_pkg::*;
 #(
     parameter int unsigned BEAT_W = MAC_W,
-    parameter int unsigned SEED = 1
+    parameter int unsigned SEED   = 1
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -322,9 +351,6 @@ module tb_crc_ecrc
   tdy_ecrc_gen #(
       .BEAT_W(BEAT_W)
   ) u_dut (
-`else
-  tdy_ecrc_gen u_dut (
-`endif
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (1'b0),
@@ -337,14 +363,29 @@ module tb_crc_ecrc
       .o_tx      (out_beat),
       .i_tx_ready(out_ready)
   );
+`else
+  tdy_ecrc_gen u_dut (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (1'b0),
+      .i_enable  (enable),
+      .i_tx_valid(in_valid),
+      .i_tx      (in_beat),
+      .i_tx_peer (1'b0),
+      .o_tx_ready(in_ready),
+      .o_tx_valid(out_valid),
+      .o_tx      (out_beat),
+      .i_tx_ready(out_ready)
+  );
+`endif
 
   typedef struct {
     logic [31:0] dws[$];
     bit          gen;
   } tlp_t;
 
-  tlp_t        stimulus[$];
-  tlp_t        expected[$];
+  tlp_t        stimulus                                                [$];
+  tlp_t        expected                                                [$];
   tlp_t        current;
   bit          busy = 1'b0;
   int unsigned beat_index;
@@ -359,7 +400,9 @@ module tb_crc_ecrc
     int unsigned payload;
     logic [31:0] dw0;
     header = ($urandom_range(1) != 0) ? 4 : 3;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: payload = 0;
       1: payload = $urandom_range(1, 2 * DWORDS);
       2: payload = DWORDS * $urandom_range(1, 1032 / DWORDS) - header - 1 + $urandom_range(2);
@@ -380,7 +423,7 @@ module tb_crc_ecrc
 
   function automatic tdy_tx_beat_t beat_of(input tlp_t t, input int unsigned index);
     tdy_tx_beat_t beat;
-    int unsigned beats;
+    int unsigned  beats;
     beats = (t.dws.size() + DWORDS - 1) / DWORDS;
     beat = '0;
     beat.sop = (index == 0);
@@ -418,8 +461,8 @@ module tb_crc_ecrc
     if (!i_rst_n) begin
       busy = 1'b0;
       in_valid <= 1'b0;
-      in_beat <= '0;
-      enable <= 1'b0;
+      in_beat  <= '0;
+      enable   <= 1'b0;
     end else begin
       if (in_valid && in_ready) begin
         if (beat_index == 0) expected.push_back(expect_out(current, enable));
@@ -440,15 +483,19 @@ module tb_crc_ecrc
   always @(posedge i_clk) out_ready <= ($urandom_range(99) < 75);
 
   // MONITOR
-  logic [31:0] got[$];
-  bit          in_tlp = 1'b0;
-  int unsigned done_tlps = 0;
+  logic        [31:0] got           [$];
+  bit                 in_tlp = 1'b0;
+  int unsigned        got_len;
+  int unsigned        done_tlps = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n && out_valid && out_ready) begin
-      check(out_beat.sop == !in_tlp, $sformatf("ECRC %0d: sop %0d inside a TLP %0d", BEAT_W,
-                                               out_beat.sop, in_tlp));
-      if (out_beat.sop) got.delete();
+      check(out_beat.sop == !in_tlp, $sformatf(
+            "ECRC %0d: sop %0d inside a TLP %0d", BEAT_W, out_beat.sop, in_tlp));
+      if (out_beat.sop) begin
+        got.delete();
+        got_len = 32'(out_beat.len_dw);
+      end
       for (int d = 0; d < int'(DWORDS); d++) begin
         if (!out_beat.eop || d <= int'(out_beat.end_dw)) got.push_back(out_beat.data[d*32+:32]);
       end
@@ -463,14 +510,25 @@ module tb_crc_ecrc
         end else begin
           tlp_t t;
           t = expected.pop_front();
-          check(got.size() == t.dws.size(), $sformatf(
-                "ECRC %0d TLP %0d: %0d DWs, expected %0d", BEAT_W, done_tlps, got.size(),
-                t.dws.size()));
+          check(
+              got.size() == t.dws.size(), $sformatf(
+              "ECRC %0d TLP %0d: %0d DWs, expected %0d", BEAT_W, done_tlps, got.size(), t.dws.size()
+              ));
+          check(
+              got_len == t.dws.size(), $sformatf(
+              "ECRC %0d TLP %0d: len_dw %0d, expected %0d", BEAT_W, done_tlps, got_len, t.dws.size()
+              ));
           for (int i = 0; i < got.size() && i < t.dws.size(); i++) begin
             check(got[i] == t.dws[i], $sformatf(
-                  "ECRC %0d TLP %0d DW %0d of %0d%s: %h, expected %h", BEAT_W, done_tlps, i,
-                  t.dws.size(), (t.gen && i == t.dws.size() - 1) ? " (digest)" : "", got[i],
-                  t.dws[i]));
+                  "ECRC %0d TLP %0d DW %0d of %0d%s: %h, expected %h",
+                  BEAT_W,
+                  done_tlps,
+                  i,
+                  t.dws.size(),
+                  (t.gen && i == t.dws.size() - 1) ? " (digest)" : "",
+                  got[i],
+                  t.dws[i]
+                  ));
           end
         end
         done_tlps++;
@@ -479,7 +537,11 @@ module tb_crc_ecrc
   end
 
   initial begin
-    void'($urandom(SEED));
+    begin
+      int unsigned run_seed;
+      if (!$value$plusargs("seed=%d", run_seed)) run_seed = 0;
+      void'($urandom(SEED + 1000 * run_seed));
+    end
     o_done = 1'b0;
     @(posedge i_clk);
     while (!i_rst_n) @(posedge i_clk);
@@ -488,10 +550,14 @@ module tb_crc_ecrc
     repeat (10) @(posedge i_clk);
     check(done_tlps == 1500, $sformatf("ECRC %0d: %0d of 1500 TLPs left", BEAT_W, done_tlps));
     check(forced_type > 200 && forced_ep > 200, $sformatf(
-          "ECRC %0d: too few digests with a forced bit (%0d Type, %0d EP)", BEAT_W, forced_type,
-          forced_ep));
-    $display("ECRC BEAT_W %0d: %0d TLPs, %0d digests, %0d with Type bit 0 forced, %0d with EP forced",
-             BEAT_W, done_tlps, digests, forced_type, forced_ep);
+          "ECRC %0d: too few digests with a forced bit (%0d Type, %0d EP)",
+          BEAT_W,
+          forced_type,
+          forced_ep
+          ));
+    $display(
+        "ECRC BEAT_W %0d: %0d TLPs, %0d digests, %0d with Type bit 0 forced, %0d with EP forced",
+        BEAT_W, done_tlps, digests, forced_type, forced_ep);
     o_done = 1'b1;
   end
 
@@ -513,7 +579,7 @@ module tb_crc_unit;
   localparam int unsigned ECRC_RUNS = 1;
 `endif
 
-  logic [ENGINES-1:0] engine_done;
+  logic [  ENGINES-1:0] engine_done;
   logic [ECRC_RUNS-1:0] ecrc_done;
 
   // LCRC engines skip the first two token bytes, ECRC engines nothing
@@ -586,8 +652,8 @@ module tb_crc_unit;
   initial begin
     logic [31:0] text[$];
     // "123456789" as DWs, first byte in bits 7:0, then the last byte alone
-    check(crc_byte(crc_dword(crc_dword(32'hFFFF_FFFF, 32'h3433_3231), 32'h3837_3635), 8'h39)
-          == ~32'hCBF4_3926, "reference CRC-32 of 123456789 is not CBF43926h");
+    check(crc_byte(crc_dword(crc_dword(32'hFFFF_FFFF, 32'h3433_3231), 32'h3837_3635), 8'h39
+          ) == ~32'hCBF4_3926, "reference CRC-32 of 123456789 is not CBF43926h");
     text = '{32'h3433_3231, 32'h3837_3635};
     check(crc_send(text) == 32'h9AE0_DAAF, "reference CRC-32 of 12345678 is not 9AE0DAAFh");
 
