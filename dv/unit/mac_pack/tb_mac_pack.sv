@@ -102,15 +102,23 @@ module tb_mac_pack_packer
   function automatic void push_idle(input bit up);
     cycle_t c;
     c.link_up = up;
-    c.valid = 1'b0;
+    // beats that arrive while the link is down are dropped
+    c.valid = !up && ($urandom_range(1) == 0);
     c.beat.sop = 1'($urandom);
     c.beat.eop = 1'($urandom);
     c.beat.dllp = 1'($urandom);
     c.beat.err = 1'($urandom);
     c.beat.end_dw = MAC_END_W'($urandom);
     c.beat.data = random_half();
+    // such a beat still keeps the framing rules: a DLLP is one beat, err only with eop
+    if (c.valid) begin
+      c.beat.dllp = c.beat.dllp && c.beat.sop;
+      c.beat.eop  = c.beat.eop || c.beat.dllp;
+      c.beat.err  = c.beat.err && c.beat.eop && !c.beat.dllp;
+      if (c.beat.dllp) c.beat.end_dw = MAC_END_W'(1);
+    end
     c.packet = 0;
-    c.index = 0;
+    c.index  = 0;
     stimulus.push_back(c);
   endfunction
 
@@ -461,7 +469,8 @@ module tb_mac_pack_unpacker
 
   typedef struct {
     tdy_mac_beat_t beat;
-    longint        taken;     // cycle the link beat was taken
+    longint        taken;          // cycle the link beat was taken
+    bit            lower_of_pair;
     bit            seen;
     bit            reported;
     string         what;
@@ -555,6 +564,7 @@ module tb_mac_pack_unpacker
     o.beat.err = one && b.err;
     o.beat.end_dw = MAC_END_W'(one ? b.end_dw : HALF_DWORDS - 1);
     o.beat.data = b.data[MAC_W-1:0];
+    o.lower_of_pair = !one;
     o.what = $sformatf("packet %0d (%s) beat %0d lower half", item.packet,
                        packet_names[item.packet], item.index);
     expected.push_back(o);
@@ -565,6 +575,7 @@ module tb_mac_pack_unpacker
       o.beat.err = b.err;
       o.beat.end_dw = MAC_END_W'(b.end_dw - LINK_END_W'(HALF_DWORDS));
       o.beat.data = b.data[LINK_W-1:MAC_W];
+      o.lower_of_pair = 1'b0;
       o.what = $sformatf("packet %0d (%s) beat %0d upper half", item.packet,
                          packet_names[item.packet], item.index);
       expected.push_back(o);
@@ -593,6 +604,13 @@ module tb_mac_pack_unpacker
             out_beat.err,
             o.beat.end_dw,
             o.beat.err
+            ));
+    end else if (o.lower_of_pair) begin
+      check(out_beat.end_dw == MAC_END_W'(HALF_DWORDS - 1), $sformatf(
+            "%s end_dw %0d on the lower beat of a pair, expected %0d",
+            where,
+            out_beat.end_dw,
+            HALF_DWORDS - 1
             ));
     end
     for (int d = 0; d < int'(HALF_DWORDS); d++) begin
