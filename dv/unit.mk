@@ -12,6 +12,7 @@ UNIT_JOBS ?=
 export UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 # A test bound by its runs takes these flags instead (Verilator's defaults).
 # The msg test's longest run took 61.6 CPU seconds at -O0 and 6.6 with them.
+# The crc test's bit-serial reference also runs several times faster with them.
 export UNIT_OPT_RUN := -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_GLOBAL=-Os
 
 .PHONY: unit $(addprefix unit-,$(UNIT_TESTS))
