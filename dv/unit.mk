@@ -1,7 +1,7 @@
 # Unit testbenches, one run.sh each; a build failure exits 2. Every model is
 # built with the coverage flags of dv/coverage.mk and writes its counters into
 # its build folder, and a run first drops the counters of the last one.
-UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc mac p2p axi_out_rr axi_mst
+UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc mac p2p axi_out_rr axi_mst crc mac_pack
 UNIT_BUILD = $(abspath $(BUILD))/unit
 # Compile jobs per unit testbench. Left empty, the model builds share make's
 # job server, so make -j bounds every compile at once.
@@ -12,6 +12,7 @@ UNIT_JOBS ?=
 export UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 # A test bound by its runs takes these flags instead (Verilator's defaults).
 # The msg test's longest run took 61.6 CPU seconds at -O0 and 6.6 with them.
+# The crc test's bit-serial reference also runs several times faster with them.
 export UNIT_OPT_RUN := -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_GLOBAL=-Os
 
 .PHONY: unit $(addprefix unit-,$(UNIT_TESTS))
