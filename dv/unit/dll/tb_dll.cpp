@@ -22,12 +22,33 @@
 
 using Bytes = std::vector<uint8_t>;
 
+// BEAT WIDTHS
+// TB_BEAT_W is the BEAT_W of the model. TB_PORT_W is the data width of the
+// MAC port type, which is MAC_W while tdy_dll still takes tdy_mac_beat_t.
+#ifndef TB_BEAT_W
+#define TB_BEAT_W 256
+#endif
+#ifndef TB_PORT_W
+#define TB_PORT_W 512
+#endif
+#ifndef TB_REPLAY_BYTES
+#define TB_REPLAY_BYTES 16384
+#endif
+constexpr int LINK_W = 512, LINK_END_W = 4;
+constexpr int BEAT_W = TB_BEAT_W;
+constexpr int BEAT_BYTES = BEAT_W / 8, BEAT_DWORDS = BEAT_W / 32;
+constexpr int PORT_W = TB_PORT_W, PORT_END_W = PORT_W == LINK_W ? LINK_END_W : 3;
+constexpr int MAX_BEAT_BYTES = LINK_W / 8;
+static_assert(BEAT_W == 256 || BEAT_W == 512, "BEAT_W is 256 or 512");
+static_assert(BEAT_W <= PORT_W, "beat wider than the MAC port");
+
 // FIELD POSITIONS
 // Packed structs of tdy_pkg, least significant bit first.
 namespace pos {
-constexpr int MAC_END = 256, MAC_ERR = 259, MAC_DLLP = 260, MAC_EOP = 261, MAC_SOP = 262;
-constexpr int RX_END = 256, RX_OK = 259, RX_EOP = 260, RX_SOP = 261;
-constexpr int TX_LEN = 256, TX_END = 267, TX_EOP = 270, TX_SOP = 271;
+constexpr int MAC_END = PORT_W, MAC_ERR = MAC_END + PORT_END_W, MAC_DLLP = MAC_ERR + 1, MAC_EOP = MAC_DLLP + 1,
+              MAC_SOP = MAC_EOP + 1;
+constexpr int RX_END = LINK_W, RX_OK = RX_END + LINK_END_W, RX_EOP = RX_OK + 1, RX_SOP = RX_EOP + 1;
+constexpr int TX_LEN = LINK_W, TX_END = TX_LEN + 11, TX_EOP = TX_END + LINK_END_W, TX_SOP = TX_EOP + 1;
 constexpr int FC_DATA = 0, FC_DATA_INF = 12, FC_HDR = 13, FC_HDR_INF = 21, FC_W = 22;
 constexpr int RET_DATA = 0, RET_TYPE = 12, RET_VALID = 14;
 constexpr int EVT_UNC = 130, EVT_COR = 162;
@@ -42,9 +63,18 @@ constexpr uint16_t SEQ_MASK = 0xFFF;
 // DUT parameters as built
 constexpr int ADV_HDR[3] = {64, 32, 0};
 constexpr int ADV_DATA[3] = {512, 32, 0};
-constexpr int REPLAY_LINES = 512;
+constexpr int REPLAY_BYTES = TB_REPLAY_BYTES;
+constexpr int REPLAY_LINES = REPLAY_BYTES / BEAT_BYTES;
+constexpr int MAX_HELD = REPLAY_LINES / 2 - 1;  // start table entries less one
+// lines of the largest TLP, 1029 DWs with token and LCRC
+constexpr int MAX_TLP_LINES = (4 * (1029 + 2) + BEAT_BYTES - 1) / BEAT_BYTES;
 constexpr int PEER_READS = 16;
 constexpr int ACK_LATENCY = 8;  // cycles from the last beat of an Ack on i_mac_rx to ACKD_SEQ
+
+template <typename W>
+static void clear_bits(W& word) {
+  for (size_t i = 0; i < sizeof(word) / sizeof(word[0]); i++) word[i] = 0;
+}
 
 template <typename W>
 static void put_bits(W& word, int low, int width, uint32_t value) {
@@ -75,7 +105,7 @@ static int seq_diff(uint16_t a, uint16_t b) { return (a - b) & SEQ_MASK; }
 struct Beat {
   bool sop = false, eop = false, dllp = false, err = false;
   int end_dw = 0;
-  uint8_t data[32] = {};
+  uint8_t data[MAX_BEAT_BYTES] = {};
 };
 using Packet = std::vector<Beat>;
 
@@ -89,12 +119,12 @@ static Packet frame_tlp(uint16_t seq, const Bytes& tlp, bool nullify, bool corru
   if (corrupt) lcrc ^= 0x00010000u;
   for (int i = 0; i < 4; i++) bytes.push_back(uint8_t(lcrc >> (8 * i)));
   Packet packet;
-  for (size_t offset = 0; offset < bytes.size(); offset += 32) {
+  for (size_t offset = 0; offset < bytes.size(); offset += BEAT_BYTES) {
     Beat beat;
-    size_t count = std::min<size_t>(32, bytes.size() - offset);
+    size_t count = std::min<size_t>(BEAT_BYTES, bytes.size() - offset);
     memcpy(beat.data, &bytes[offset], count);
     beat.sop = offset == 0;
-    beat.eop = offset + 32 >= bytes.size();
+    beat.eop = offset + BEAT_BYTES >= bytes.size();
     if (beat.eop) {
       beat.end_dw = int(count / 4) - 1;
       beat.err = nullify;
@@ -206,6 +236,9 @@ static Bytes make_write(std::mt19937& rng, int dwords) {
   return tlp;
 }
 
+// Replay buffer lines of a TLP with its token and LCRC
+static int tlp_lines(const Bytes& tlp) { return int((tlp.size() + 8 + BEAT_BYTES - 1) / BEAT_BYTES); }
+
 struct TestAbort {};
 
 // BENCH
@@ -314,6 +347,7 @@ struct Bench {
     uint64_t cycle;
     uint16_t seq;
     bool replay;
+    size_t bytes;  // token to LCRC
   };
   std::vector<WireTlp> wire_log;
   struct WireDllp {
@@ -594,7 +628,7 @@ struct Bench {
       return;
     }
     wire_beats++;
-    int count = beat.eop ? 4 * (beat.end_dw + 1) : 32;
+    int count = beat.eop ? 4 * (beat.end_dw + 1) : BEAT_BYTES;
     wire_bytes.insert(wire_bytes.end(), beat.data, beat.data + count);
     if (!beat.eop) return;
     wire_in_packet = false;
@@ -640,7 +674,7 @@ struct Bench {
       wire_first[seq] = tlp;
       wire_first.erase(seq_add(seq, -2048));
       wire_new_seq = seq_add(seq, 1);
-      wire_log.push_back({cycle, seq, false});
+      wire_log.push_back({cycle, seq, false, wire_bytes.size()});
     } else {
       int behind = seq_diff(wire_new_seq, seq);
       if (behind > 2048 || wire_first.find(seq) == wire_first.end()) {
@@ -653,7 +687,7 @@ struct Bench {
         fail("replay starts at %03x, after the peer's next expected %03x", seq, peer_nrs);
       wire_pass = true;
       wire_pass_last = seq;
-      wire_log.push_back({cycle, seq, true});
+      wire_log.push_back({cycle, seq, true, wire_bytes.size()});
     }
     peer_receive_tlp(seq, tlp);
   }
@@ -668,7 +702,7 @@ struct Bench {
       fail("beat outside a TLP on o_rx");
       return;
     }
-    int count = beat.eop ? 4 * (beat.end_dw + 1) : 32;
+    int count = beat.eop ? 4 * (beat.end_dw + 1) : BEAT_BYTES;
     rx_bytes.insert(rx_bytes.end(), beat.data, beat.data + count);
     if (beat.sop) {
       uint16_t seq = uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3]);
@@ -773,7 +807,7 @@ struct Bench {
 
   // ONE CLOCK CYCLE
   void drive_inputs() {
-    for (int i = 0; i < 9; i++) top->i_mac_rx[i] = 0;
+    clear_bits(top->i_mac_rx);
     top->i_mac_rx_valid = 0;
     if (current_beat >= current.size() && !(rx_gap_percent && int(rng() % 100) < rx_gap_percent)) {
       current = next_packet();
@@ -782,7 +816,7 @@ struct Bench {
     if (current_beat == 0 && !current.empty() && trace) {
       Bytes bytes;
       for (const Beat& beat : current) {
-        int count = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : 32;
+        int count = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : BEAT_BYTES;
         bytes.insert(bytes.end(), beat.data, beat.data + count);
       }
       trace_packet(true, current[0].dllp, bytes.data(), bytes.size());
@@ -794,8 +828,8 @@ struct Bench {
         if (beat.data[4] == uint8_t(crc) && beat.data[5] == uint8_t(crc >> 8))
           acks_driven.push_back({cycle, uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3])});
       }
-      for (int i = 0; i < 32; i++) put_bits(top->i_mac_rx, 8 * i, 8, beat.data[i]);
-      put_bits(top->i_mac_rx, pos::MAC_END, 3, beat.end_dw);
+      for (int i = 0; i < BEAT_BYTES; i++) put_bits(top->i_mac_rx, 8 * i, 8, beat.data[i]);
+      put_bits(top->i_mac_rx, pos::MAC_END, PORT_END_W, beat.end_dw);
       put_bits(top->i_mac_rx, pos::MAC_ERR, 1, beat.err);
       put_bits(top->i_mac_rx, pos::MAC_DLLP, 1, beat.dllp);
       put_bits(top->i_mac_rx, pos::MAC_EOP, 1, beat.eop);
@@ -803,7 +837,7 @@ struct Bench {
       top->i_mac_rx_valid = 1;
     }
 
-    for (int i = 0; i < 9; i++) top->i_tx[i] = 0;
+    clear_bits(top->i_tx);
     top->i_tx_valid = 0;
     bool owe_next = !tx_owe_queue.empty() && tx_owe_queue.front() >= 0;
     if (!tx_active && !tx_queue.empty() && link_up && owe_next && top->o_peer_free == 0) free_waits++;
@@ -859,13 +893,13 @@ struct Bench {
       give_answer(hdr);
     }
     if (tx_active) {
-      size_t offset = tx_beat * 32;
-      size_t count = std::min<size_t>(32, tx_current.size() - offset);
+      size_t offset = tx_beat * BEAT_BYTES;
+      size_t count = std::min<size_t>(BEAT_BYTES, tx_current.size() - offset);
       for (size_t i = 0; i < count; i++) put_bits(top->i_tx, int(8 * i), 8, tx_current[offset + i]);
-      bool last = offset + 32 >= tx_current.size();
+      bool last = offset + BEAT_BYTES >= tx_current.size();
       put_bits(top->i_tx, pos::TX_SOP, 1, tx_beat == 0);
       put_bits(top->i_tx, pos::TX_EOP, 1, last);
-      put_bits(top->i_tx, pos::TX_END, 3, last ? uint32_t(count / 4 - 1) : 0);
+      put_bits(top->i_tx, pos::TX_END, LINK_END_W, last ? uint32_t(count / 4 - 1) : 0);
       put_bits(top->i_tx, pos::TX_LEN, 11, tx_beat == 0 ? uint32_t(tx_current.size() / 4) : 0);
       top->i_tx_valid = 1;
     }
@@ -891,8 +925,8 @@ struct Bench {
       if (wire_in_packet && !top->o_mac_tx_valid && link_up) fail("o_mac_tx_valid drops inside a packet");
       if (tx_fire) {
         Beat beat;
-        for (int i = 0; i < 32; i++) beat.data[i] = uint8_t(get_bits(top->o_mac_tx, 8 * i, 8));
-        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, 3));
+        for (int i = 0; i < BEAT_BYTES; i++) beat.data[i] = uint8_t(get_bits(top->o_mac_tx, 8 * i, 8));
+        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, PORT_END_W));
         beat.err = get_bits(top->o_mac_tx, pos::MAC_ERR, 1);
         beat.dllp = get_bits(top->o_mac_tx, pos::MAC_DLLP, 1);
         beat.eop = get_bits(top->o_mac_tx, pos::MAC_EOP, 1);
@@ -901,15 +935,15 @@ struct Bench {
       }
       if (top->o_rx_valid) {
         Beat beat;
-        for (int i = 0; i < 32; i++) beat.data[i] = uint8_t(get_bits(top->o_rx, 8 * i, 8));
-        beat.end_dw = int(get_bits(top->o_rx, pos::RX_END, 3));
+        for (int i = 0; i < BEAT_BYTES; i++) beat.data[i] = uint8_t(get_bits(top->o_rx, 8 * i, 8));
+        beat.end_dw = int(get_bits(top->o_rx, pos::RX_END, LINK_END_W));
         beat.eop = get_bits(top->o_rx, pos::RX_EOP, 1);
         beat.sop = get_bits(top->o_rx, pos::RX_SOP, 1);
         rx_beat(beat, get_bits(top->o_rx, pos::RX_OK, 1));
       }
       peer_reads_monitor();
       if (top->i_tx_valid && top->o_tx_ready) {
-        size_t beats = (tx_current.size() + 31) / 32;
+        size_t beats = (tx_current.size() + BEAT_BYTES - 1) / BEAT_BYTES;
         if (tx_beat == 0) {
           tx_expected.push_back(tx_current);
           tx_accepted++;
@@ -1020,6 +1054,20 @@ struct Bench {
     for (const auto& entry : wire_log)
       if (entry.cycle >= since && entry.replay) count++;
     return count;
+  }
+
+  std::vector<uint16_t> replays_since(uint64_t since) const {
+    std::vector<uint16_t> seqs;
+    for (const auto& entry : wire_log)
+      if (entry.cycle >= since && entry.replay) seqs.push_back(entry.seq);
+    return seqs;
+  }
+
+  uint64_t replayed_bytes_since(uint64_t since) const {
+    uint64_t bytes = 0;
+    for (const auto& entry : wire_log)
+      if (entry.cycle >= since && entry.replay) bytes += entry.bytes;
+    return bytes;
   }
 
   int count_dllps_since(uint64_t since, int type) const {
@@ -1584,17 +1632,38 @@ static void test_ce_space(Bench& bench) {
   bench.replay_timer = 20000;
   bench.start();
   bench.peer_auto_ack = false;
-  for (int i = 0; i < 60; i++) bench.tx_queue.push_back(make_write(bench.rng, 100 + int(bench.rng() % 28)));
-  bench.run(3000);
+  int queued = REPLAY_LINES * BEAT_DWORDS / 100 + 8;
+  std::vector<int> lines;
+  for (int i = 0; i < queued; i++) {
+    Bytes tlp = make_write(bench.rng, 100 + int(bench.rng() % 28));
+    lines.push_back(tlp_lines(tlp));
+    bench.tx_queue.push_back(tlp);
+  }
+
+  // A waiting head is taken exactly when its own lines are free.
+  int expected = 0, used = 0;
+  while (expected < queued && expected < MAX_HELD && used + lines[expected] <= REPLAY_LINES) used += lines[expected++];
+  bench.run(3000 + 2 * REPLAY_LINES);
   bench.check(!bench.tx_queue.empty(), "replay buffer never filled");
   int held = int(bench.tx_accepted);
-  bench.check(held * 14 <= REPLAY_LINES && held * 17 >= REPLAY_LINES - 17 * 2,
-              "held TLPs do not match the replay buffer size");
+  if (held != expected)
+    bench.fail("%d TLPs held, expected %d in %d of %d lines", held, expected, used, REPLAY_LINES);
+  uint64_t held_bytes = 0;
+  for (int i = 0; i < held; i++) held_bytes += bench.wire_first[uint16_t(i)].size() + 8;
 
   uint64_t mark = bench.cycle;
   bench.send_dllp(ack_content(true, SEQ_MASK));
-  bench.run(1500);
-  bench.check(bench.count_replays_since(mark) == held, "replay of a full buffer incomplete");
+  bench.run(1000 + 2 * REPLAY_LINES);
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  bench.check(int(replayed.size()) == held, "replay of a full buffer incomplete");
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay of a full buffer sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  if (bench.replayed_bytes_since(mark) != held_bytes)
+    bench.fail("replay of a full buffer sends %llu bytes, %llu held", (unsigned long long)bench.replayed_bytes_since(mark),
+               (unsigned long long)held_bytes);
 
   for (int i = 0; i < held; i++) {
     bench.send_dllp(ack_content(false, uint16_t(i)));
