@@ -253,6 +253,8 @@ struct Bench {
   bool link_up = false;
   bool link_down_expected = false;
   int mac_ready_percent = 100;
+  int mac_ready_toggle = 0;  // ready alternates every this many cycles, 0 for mac_ready_percent
+  bool garbage = false;      // random bits wherever the unit must not look
   int rx_gap_percent = 0;
   uint16_t replay_timer = 400;
   uint16_t acknak_timer = 16;
@@ -361,6 +363,15 @@ struct Bench {
   Bytes rx_bytes;
   uint16_t rx_expect_seq = 0;
   uint64_t rx_delivered = 0, rx_discarded = 0;
+
+  // cycle by cycle record for the throughput checks
+  bool rate_log = false;
+  struct RateCycle {
+    bool in_valid, in_ready, in_first;
+    bool out_valid, out_sop, out_eop, out_dllp;
+  };
+  std::vector<RateCycle> rate;
+  std::vector<uint64_t> rx_in_cycles, rx_out_cycles;  // TLP beats on i_mac_rx and on o_rx
 
   // packet trace, one line per packet in the format of dv/scripts/check_trace.py
   FILE* trace = nullptr;
@@ -808,6 +819,7 @@ struct Bench {
   // ONE CLOCK CYCLE
   void drive_inputs() {
     clear_bits(top->i_mac_rx);
+    if (garbage) random_bits(top->i_mac_rx, 0, pos::MAC_SOP + 1);
     top->i_mac_rx_valid = 0;
     if (current_beat >= current.size() && !(rx_gap_percent && int(rng() % 100) < rx_gap_percent)) {
       current = next_packet();
@@ -828,7 +840,11 @@ struct Bench {
         if (beat.data[4] == uint8_t(crc) && beat.data[5] == uint8_t(crc >> 8))
           acks_driven.push_back({cycle, uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3])});
       }
-      for (int i = 0; i < BEAT_BYTES; i++) put_bits(top->i_mac_rx, 8 * i, 8, beat.data[i]);
+      // DWs after the end DW, DLLP bytes 6 on and bits above BEAT_W are ignored
+      int used = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : BEAT_BYTES;
+      for (int i = 0; i < BEAT_BYTES; i++)
+        put_bits(top->i_mac_rx, 8 * i, 8, garbage && i >= used ? uint8_t(rng()) : beat.data[i]);
+      if (rate_log && !beat.dllp) rx_in_cycles.push_back(cycle);
       put_bits(top->i_mac_rx, pos::MAC_END, PORT_END_W, beat.end_dw);
       put_bits(top->i_mac_rx, pos::MAC_ERR, 1, beat.err);
       put_bits(top->i_mac_rx, pos::MAC_DLLP, 1, beat.dllp);
@@ -838,6 +854,7 @@ struct Bench {
     }
 
     clear_bits(top->i_tx);
+    if (garbage) random_bits(top->i_tx, 0, pos::TX_SOP + 1);
     top->i_tx_valid = 0;
     bool owe_next = !tx_owe_queue.empty() && tx_owe_queue.front() >= 0;
     if (!tx_active && !tx_queue.empty() && link_up && owe_next && top->o_peer_free == 0) free_waits++;
@@ -893,6 +910,8 @@ struct Bench {
       give_answer(hdr);
     }
     if (tx_active) {
+      clear_bits(top->i_tx);
+      if (garbage) random_bits(top->i_tx, BEAT_W, LINK_W - BEAT_W);
       size_t offset = tx_beat * BEAT_BYTES;
       size_t count = std::min<size_t>(BEAT_BYTES, tx_current.size() - offset);
       for (size_t i = 0; i < count; i++) put_bits(top->i_tx, int(8 * i), 8, tx_current[offset + i]);
@@ -904,7 +923,10 @@ struct Bench {
       top->i_tx_valid = 1;
     }
 
-    top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
+    if (mac_ready_toggle)
+      top->i_mac_tx_ready = (cycle / uint64_t(mac_ready_toggle)) % 2 == 0;
+    else
+      top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
     if (link_was_up && !link_up) loss_cycle = cycle;
     link_was_up = link_up;
     top->i_link_up = link_up;
@@ -915,6 +937,33 @@ struct Bench {
     top->i_updatefc_timer_cycles = updatefc_timer;
   }
 
+  // Bits above BEAT_W and end indices past the beat are driven zero, which
+  // holds only for a tdy_dll that takes BEAT_W. One failure per test each.
+  bool unused_seen[4] = {};
+
+  void check_unused_outputs() {
+    if (PORT_W != LINK_W) return;
+    bool found[4] = {};
+    for (int bit = BEAT_W; bit < LINK_W; bit += 32) {
+      found[0] |= get_bits(top->o_mac_tx, bit, 32) != 0;
+      found[1] |= get_bits(top->o_rx, bit, 32) != 0;
+    }
+    found[2] = int(get_bits(top->o_mac_tx, pos::MAC_END, LINK_END_W)) >= BEAT_DWORDS;
+    found[3] = int(get_bits(top->o_rx, pos::RX_END, LINK_END_W)) >= BEAT_DWORDS;
+    const char* what[4] = {"o_mac_tx data above BEAT_W not zero", "o_rx data above BEAT_W not zero",
+                           "o_mac_tx end index past the beat", "o_rx end index past the beat"};
+    for (int i = 0; i < 4; i++)
+      if (found[i] && !unused_seen[i]) {
+        unused_seen[i] = true;
+        fail("%s", what[i]);
+      }
+  }
+
+  template <typename W>
+  void random_bits(W& word, int low, int width) {
+    for (int bit = low; bit < low + width; bit += 32) put_bits(word, bit, std::min(32, low + width - bit), uint32_t(rng()));
+  }
+
   void step() {
     drive_inputs();
     top->i_clk = 0;
@@ -922,6 +971,12 @@ struct Bench {
 
     if (top->i_rst_n) {
       bool tx_fire = top->o_mac_tx_valid && top->i_mac_tx_ready;
+      check_unused_outputs();
+      if (rate_log)
+        rate.push_back({bool(top->i_tx_valid), bool(top->o_tx_ready), tx_active && tx_beat == 0,
+                        bool(top->o_mac_tx_valid), get_bits(top->o_mac_tx, pos::MAC_SOP, 1) != 0,
+                        get_bits(top->o_mac_tx, pos::MAC_EOP, 1) != 0, get_bits(top->o_mac_tx, pos::MAC_DLLP, 1) != 0});
+      if (rate_log && top->o_rx_valid) rx_out_cycles.push_back(cycle);
       if (wire_in_packet && !top->o_mac_tx_valid && link_up) fail("o_mac_tx_valid drops inside a packet");
       if (tx_fire) {
         Beat beat;
@@ -1610,6 +1665,220 @@ static void test_link_loss(Bench& bench) {
   bench.drain();
 }
 
+// EVERY END POSITION
+// A TLP of the given DWs, token and LCRC not counted: a MemRd for 3, a MemWr
+// with a 3 DW header otherwise.
+static Bytes make_sized(std::mt19937& rng, int dwords) {
+  if (dwords == 3) {
+    Bytes tlp = make_tlp(rng, 0);
+    tlp[0] = 0x00;
+    return tlp;
+  }
+  return make_write(rng, dwords - 3);
+}
+
+static int beats_of(int dwords) { return (dwords + BEAT_DWORDS - 1) / BEAT_DWORDS; }
+
+// Ack and Nak contents tdy_dll sent since a cycle
+static std::vector<uint32_t> acknaks_since(const Bench& bench, uint64_t since) {
+  std::vector<uint32_t> contents;
+  for (const auto& entry : bench.dllp_log)
+    if (entry.cycle >= since && ((entry.content >> 24) == 0x00 || (entry.content >> 24) == 0x10))
+      contents.push_back(entry.content);
+  return contents;
+}
+
+// Received TLPs whose last DW takes every place of a beat, in one to three
+// beats. Each is sent nullified, with a bad LCRC, good, and again as a
+// duplicate, and tdy_dll must answer each copy on its own. The good copies
+// are then sent back to back to check that o_rx keeps their beats at a fixed
+// latency.
+static void test_rx_end_sweep(Bench& bench) {
+  bench.start();
+  bench.garbage = true;
+  std::vector<int> sizes;
+  for (int beats = 1; beats <= 3; beats++)
+    for (int end = 0; end < BEAT_DWORDS; end++) {
+      int total = (beats - 1) * BEAT_DWORDS + end + 1;
+      if (total >= 5) sizes.push_back(total - 2);
+    }
+
+  uint64_t bad_tlps = 0, discarded = 0;
+  for (int dwords : sizes) {
+    uint16_t seq = bench.peer_nts;
+    Bytes tlp = make_sized(bench.rng, dwords);
+    int wait = beats_of(dwords + 2) + 3 * bench.acknak_timer + 30;
+    char name[64];
+    snprintf(name, sizeof(name), "TLP %03x of %d DWs", seq, dwords + 2);
+
+    // nullified: dropped silently
+    uint64_t mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, true, false));
+    bench.run(wait);
+    discarded++;
+    if (!acknaks_since(bench, mark).empty()) bench.fail("%s nullified: tdy_dll sent an Ack or Nak", name);
+    if (bench.rx_expect_seq != seq) bench.fail("%s nullified: accepted", name);
+
+    // bad LCRC: a bad TLP and a Nak of the one before
+    mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, false, true));
+    bench.run(wait);
+    bad_tlps++;
+    discarded++;
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(true, seq_add(seq, -1))})
+      bench.fail("%s with a bad LCRC: not exactly one Nak %03x", name, seq_add(seq, -1));
+    if (bench.cor_count[COR_BAD_TLP] != bad_tlps) bench.fail("%s with a bad LCRC: not one bad TLP", name);
+
+    // good: forwarded and acknowledged
+    mark = bench.cycle;
+    bench.peer_sent[seq] = tlp;
+    bench.peer_held.push_back({seq, tlp});
+    bench.peer_nts = seq_add(seq, 1);
+    bench.forced.push_back(frame_tlp(seq, tlp, false, false));
+    bench.run(wait);
+    if (bench.rx_expect_seq != seq_add(seq, 1)) bench.fail("%s good: not accepted", name);
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(false, seq)})
+      bench.fail("%s good: not exactly one Ack %03x", name, seq);
+
+    // duplicate: dropped and acknowledged again
+    mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, false, false));
+    bench.run(wait);
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(false, seq)})
+      bench.fail("%s duplicate: not exactly one Ack %03x", name, seq);
+    if (bench.rx_discarded != discarded) bench.fail("%s: %llu TLPs ended bad on o_rx, expected %llu", name,
+                                                    (unsigned long long)bench.rx_discarded, (unsigned long long)discarded);
+    if (bench.failures.size() > 10) break;
+  }
+  bench.check(bench.rx_delivered == sizes.size(), "not every good TLP delivered");
+
+  // back to back
+  bench.rate_log = true;
+  bench.rx_in_cycles.clear();
+  bench.rx_out_cycles.clear();
+  for (int dwords : sizes) bench.peer_pending.push_back(make_sized(bench.rng, dwords));
+  bench.drain();
+  bench.rate_log = false;
+  if (bench.rx_in_cycles.size() != bench.rx_out_cycles.size()) {
+    bench.fail("%zu TLP beats in, %zu on o_rx", bench.rx_in_cycles.size(), bench.rx_out_cycles.size());
+  } else {
+    for (size_t i = 0; i < bench.rx_in_cycles.size(); i++)
+      if (bench.rx_out_cycles[i] != bench.rx_in_cycles[i] + 4) {
+        bench.fail("beat %zu of the burst on o_rx %lld cycles after i_mac_rx, expected 4", i,
+                   (long long)(bench.rx_out_cycles[i] - bench.rx_in_cycles[i]));
+        break;
+      }
+  }
+  bench.check(bench.rx_delivered == 2 * sizes.size(), "not every TLP of the burst delivered");
+  bench.expect_events({{COR_BAD_TLP, Range(bad_tlps, bad_tlps)}}, {});
+}
+
+// Idle cycles of one first transmission with the MAC always ready. Inside a
+// TLP the input never waits and the wire never idles. Between TLPs the input
+// loses one cycle after each TLP that needs an extra end beat, and the wire
+// loses none.
+static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
+  const auto& rate = bench.rate;
+  int first_in = -1, last_in = -1, first_out = -1, last_out = -1;
+  for (int i = 0; i < int(rate.size()); i++) {
+    if (rate[i].in_valid && rate[i].in_ready) {
+      if (first_in < 0) first_in = i;
+      last_in = i;
+    }
+    if (rate[i].out_valid && !rate[i].out_dllp) {
+      if (first_out < 0 && rate[i].out_sop) first_out = i;
+      if (rate[i].out_eop) last_out = i;
+    }
+  }
+  if (first_in < 0 || first_out < 0) {
+    bench.fail("no TLP moved in the throughput window");
+    return;
+  }
+  int waits_inside = 0, waits_between = 0, accepted = 0;
+  for (int i = first_in; i <= last_in; i++) {
+    if (rate[i].in_valid && rate[i].in_ready) accepted++;
+    if (rate[i].in_valid && !rate[i].in_ready) (rate[i].in_first ? waits_between : waits_inside)++;
+  }
+  int in_beats = 0, out_beats = 0, extra = 0;
+  for (size_t i = 0; i < batch.size(); i++) {
+    int dwords = int(batch[i].size() / 4);
+    in_beats += beats_of(dwords);
+    out_beats += beats_of(dwords + 2);
+    if (i + 1 < batch.size()) extra += beats_of(dwords + 2) - beats_of(dwords);
+  }
+  int idle = 0, dllps = 0, tlp_beats = 0;
+  for (int i = first_out; i <= last_out; i++) {
+    if (!rate[i].out_valid)
+      idle++;
+    else if (rate[i].out_dllp)
+      dllps++;
+    else
+      tlp_beats++;
+  }
+  if (accepted != in_beats) bench.fail("%d input beats accepted, %d offered", accepted, in_beats);
+  if (waits_inside) bench.fail("input waited %d cycles inside TLPs", waits_inside);
+  if (waits_between != extra)
+    bench.fail("input waited %d cycles between TLPs, %d extra end beats", waits_between, extra);
+  if (tlp_beats != out_beats) bench.fail("%d TLP beats on o_mac_tx, expected %d", tlp_beats, out_beats);
+  if (idle) bench.fail("o_mac_tx idle %d cycles in a stream of %d beats and %d DLLPs", idle, tlp_beats, dllps);
+  printf("  %zu TLPs: %d input and %d output beats, %d input waits, %d idle output cycles, %d DLLPs\n", batch.size(),
+         in_beats, out_beats, waits_between + waits_inside, idle, dllps);
+}
+
+// Transmitted TLPs whose last input beat and last output beat end in every
+// DW of a beat, first sent at one beat per cycle with the MAC always ready,
+// then replayed whole after a Nak, then sent again with MAC ready toggling.
+static void test_tx_end_sweep(Bench& bench) {
+  bench.replay_timer = 20000;
+  bench.updatefc_timer = 60000;
+  bench.start();
+  bench.garbage = true;
+  std::vector<Bytes> batch;
+  for (int dwords = 3; dwords <= 3 * BEAT_DWORDS + 2; dwords++) batch.push_back(make_sized(bench.rng, dwords));
+  uint64_t batch_bytes = 0;
+  for (const Bytes& tlp : batch) batch_bytes += tlp.size() + 8;
+
+  bench.peer_auto_ack = false;
+  bench.rate.clear();
+  bench.rate_log = true;
+  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+  bench.run_until([&] { return bench.tx_expected.empty() && bench.tx_queue.empty() && !bench.tx_active; }, 4000);
+  bench.run(10);
+  bench.rate_log = false;
+  bench.check(bench.tx_expected.empty(), "peer did not receive the batch");
+  check_rate(bench, batch);
+
+  uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(true, SEQ_MASK));
+  bench.run(400 + 4 * int(batch.size()));
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  bench.check(replayed.size() == batch.size(), "replay of the batch incomplete");
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  if (bench.replayed_bytes_since(mark) != batch_bytes)
+    bench.fail("replay sends %llu bytes, %llu held", (unsigned long long)bench.replayed_bytes_since(mark),
+               (unsigned long long)batch_bytes);
+  bench.send_dllp(ack_content(false, uint16_t(batch.size() - 1)));
+  bench.run(50);
+
+  bench.peer_auto_ack = true;
+  for (int toggle : {1, 3}) {
+    bench.mac_ready_toggle = toggle;
+    for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+    bench.drain();
+  }
+  bench.mac_ready_toggle = 0;
+  bench.mac_ready_percent = 30;
+  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+  bench.drain();
+  bench.mac_ready_percent = 100;
+  bench.check(bench.tx_accepted == 4 * batch.size(), "not every TLP of the four passes accepted");
+  bench.expect_events({}, {});
+}
+
 // COUNTEREXAMPLES OF THE PIPELINE MODEL
 // Replay timer expiry while TLPs are still in the LCRC stages, swept over
 // every offset, with short and long TLPs back to back.
@@ -2011,6 +2280,8 @@ static const TestCase TESTS[] = {
     {"bad_dllp", test_bad_dllp},
     {"fc_orders", test_fc_orders},
     {"duplicate", test_duplicate},
+    {"rx_end_sweep", test_rx_end_sweep},
+    {"tx_end_sweep", test_tx_end_sweep},
     {"link_loss", test_link_loss},
     {"ce_drain", test_ce_drain},
     {"ce_space", test_ce_space},
