@@ -18,10 +18,10 @@ done
 # Until tdy_dll takes BEAT_W its MAC ports are tdy_mac_beat_t, and only the
 # 256-bit model can be built.
 if sed -n '1,/^) *;/p' rtl/tdy_dll.sv | grep -q 'BEAT_W'; then
-  widths="256 512"
+  widths=${VARIANTS:-256 512}
   port_w=512
 else
-  widths="256"
+  widths=256
   port_w=256
 fi
 
@@ -58,10 +58,11 @@ passed=0
 failed=0
 status=0
 for width in $widths; do
-  "$build/w$width/Vtb_dll" ${UNIT_COV:+"+verilator+coverage+file+$build/dll$width.dat"} "$@" \
-    > "$build/w$width/run.out" 2>&1 || status=1
-  grep -v '^[0-9]* passed, [0-9]* failed$' "$build/w$width/run.out" | sed "s/^/[$width] /"
-  counts=$(tail -n 1 "$build/w$width/run.out")
+  log="$build/w$width/dll.run"
+  "$build/w$width/Vtb_dll" ${UNIT_COV:+"+verilator+coverage+file+$build/dll$width.dat"} ${UNIT_PLUSARGS:-} "$@" \
+    > "$log" 2>&1 || status=1
+  grep -v '^[0-9]* passed, [0-9]* failed$' "$log" | sed "s/^/[$width] /"
+  counts=$(tail -n 1 "$log")
   case $counts in
     *" passed, "*" failed")
       passed=$((passed + ${counts%% passed*}))

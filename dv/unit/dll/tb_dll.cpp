@@ -1848,7 +1848,14 @@ static void test_tx_end_sweep(Bench& bench) {
   bench.check(bench.tx_expected.empty(), "peer did not receive the batch");
   check_rate(bench, batch);
 
+  // Ack and Nak with bad CRCs, then a good Nak at ACKD_SEQ
   uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(false, uint16_t(batch.size() - 1)), true);
+  bench.send_dllp(ack_content(true, SEQ_MASK), true);
+  bench.run(60);
+  bench.check(bench.replays_since(mark).empty(), "Nak with a bad CRC started a replay");
+  bench.check(bench.cor_count[COR_BAD_DLLP] == 2, "Ack and Nak with bad CRCs not logged once each");
+  mark = bench.cycle;
   bench.send_dllp(ack_content(true, SEQ_MASK));
   bench.run(400 + 4 * int(batch.size()));
   std::vector<uint16_t> replayed = bench.replays_since(mark);
@@ -1876,7 +1883,7 @@ static void test_tx_end_sweep(Bench& bench) {
   bench.drain();
   bench.mac_ready_percent = 100;
   bench.check(bench.tx_accepted == 4 * batch.size(), "not every TLP of the four passes accepted");
-  bench.expect_events({}, {});
+  bench.expect_events({{COR_BAD_DLLP, Range(2, 2)}}, {});
 }
 
 // COUNTEREXAMPLES OF THE PIPELINE MODEL
