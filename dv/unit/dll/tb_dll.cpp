@@ -1773,41 +1773,63 @@ static void test_rx_end_sweep(Bench& bench) {
   bench.expect_events({{COR_BAD_TLP, Range(bad_tlps, bad_tlps)}}, {});
 }
 
-// Idle cycles of one first transmission with the MAC always ready. Inside a
-// TLP the input never waits and the wire never idles. Between TLPs the input
-// loses one cycle after each TLP that needs an extra end beat, and the wire
-// loses none.
+// Idle cycles of one first transmission with the MAC always ready and no
+// Ack in between, the replay buffer empty at the start. Inside a TLP the
+// input never waits and the wire never idles. Before each later TLP the input
+// waits one cycle if the TLP before needs an extra end beat, and at most one
+// more while fewer than MAX_TLP_LINES lines are free, which is also the only
+// cause of an idle wire cycle between TLPs.
 static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
   const auto& rate = bench.rate;
-  int first_in = -1, last_in = -1, first_out = -1, last_out = -1;
-  for (int i = 0; i < int(rate.size()); i++) {
-    if (rate[i].in_valid && rate[i].in_ready) {
-      if (first_in < 0) first_in = i;
-      last_in = i;
-    }
+  int first_out = -1, last_out = -1;
+  for (int i = 0; i < int(rate.size()); i++)
     if (rate[i].out_valid && !rate[i].out_dllp) {
       if (first_out < 0 && rate[i].out_sop) first_out = i;
       if (rate[i].out_eop) last_out = i;
     }
+
+  // input, TLP by TLP
+  size_t tlp = 0;
+  int beat = 0, waits = 0, waits_inside = 0, low_tlps = 0, used = 0;
+  bool started = false;
+  for (int i = 0; i < int(rate.size()) && tlp < batch.size(); i++) {
+    const auto& cycle = rate[i];
+    if (!cycle.in_valid) {
+      if (started && beat > 0) waits_inside++;
+      continue;
+    }
+    if (!cycle.in_ready) {
+      if (beat > 0)
+        waits_inside++;
+      else if (started)
+        waits++;
+      continue;
+    }
+    if (beat == 0 && started) {
+      int dwords = int(batch[tlp - 1].size() / 4);
+      int extra = beats_of(dwords + 2) - beats_of(dwords);
+      bool low = REPLAY_LINES - used < MAX_TLP_LINES;
+      low_tlps += low;
+      if (waits < extra || waits > extra + int(low))
+        bench.fail("TLP %zu of the stream taken after %d waits, %d extra end beats, %s", tlp, waits, extra,
+                   low ? "replay buffer low" : "replay buffer not low");
+    }
+    started = true;
+    waits = 0;
+    if (beat == 0) used += tlp_lines(batch[tlp]);
+    if (++beat == beats_of(int(batch[tlp].size() / 4))) {
+      beat = 0;
+      tlp++;
+    }
   }
-  if (first_in < 0 || first_out < 0) {
-    bench.fail("no TLP moved in the throughput window");
-    return;
-  }
-  int waits_inside = 0, waits_between = 0, accepted = 0;
-  for (int i = first_in; i <= last_in; i++) {
-    if (rate[i].in_valid && rate[i].in_ready) accepted++;
-    if (rate[i].in_valid && !rate[i].in_ready) (rate[i].in_first ? waits_between : waits_inside)++;
-  }
-  int in_beats = 0, out_beats = 0, extra = 0;
-  for (size_t i = 0; i < batch.size(); i++) {
-    int dwords = int(batch[i].size() / 4);
-    in_beats += beats_of(dwords);
-    out_beats += beats_of(dwords + 2);
-    if (i + 1 < batch.size()) extra += beats_of(dwords + 2) - beats_of(dwords);
-  }
+  if (tlp != batch.size()) bench.fail("%zu of %zu TLPs taken in the throughput window", tlp, batch.size());
+  if (waits_inside) bench.fail("input waited or dropped valid %d cycles inside TLPs", waits_inside);
+
+  // output
+  int out_beats = 0;
+  for (const Bytes& tlp_bytes : batch) out_beats += beats_of(int(tlp_bytes.size() / 4) + 2);
   int idle = 0, dllps = 0, tlp_beats = 0;
-  for (int i = first_out; i <= last_out; i++) {
+  for (int i = first_out; first_out >= 0 && i <= last_out; i++) {
     if (!rate[i].out_valid)
       idle++;
     else if (rate[i].out_dllp)
@@ -1815,14 +1837,12 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
     else
       tlp_beats++;
   }
-  if (accepted != in_beats) bench.fail("%d input beats accepted, %d offered", accepted, in_beats);
-  if (waits_inside) bench.fail("input waited %d cycles inside TLPs", waits_inside);
-  if (waits_between != extra)
-    bench.fail("input waited %d cycles between TLPs, %d extra end beats", waits_between, extra);
   if (tlp_beats != out_beats) bench.fail("%d TLP beats on o_mac_tx, expected %d", tlp_beats, out_beats);
-  if (idle) bench.fail("o_mac_tx idle %d cycles in a stream of %d beats and %d DLLPs", idle, tlp_beats, dllps);
-  printf("  %zu TLPs: %d input and %d output beats, %d input waits, %d idle output cycles, %d DLLPs\n", batch.size(),
-         in_beats, out_beats, waits_between + waits_inside, idle, dllps);
+  if (idle > low_tlps)
+    bench.fail("o_mac_tx idle %d cycles in a stream of %d beats and %d DLLPs, %d TLPs taken with the buffer low", idle,
+               tlp_beats, dllps, low_tlps);
+  printf("  %zu TLPs: %d output beats, %d idle output cycles, %d DLLPs, %d TLPs with the buffer low\n", batch.size(),
+         out_beats, idle, dllps, low_tlps);
 }
 
 // Transmitted TLPs whose last input beat and last output beat end in every
@@ -1919,11 +1939,16 @@ static void test_ce_space(Bench& bench) {
   // A waiting head is taken exactly when its own lines are free.
   int expected = 0, used = 0;
   while (expected < queued && expected < MAX_HELD && used + lines[expected] <= REPLAY_LINES) used += lines[expected++];
+  std::vector<Bytes> taken(bench.tx_queue.begin(), bench.tx_queue.begin() + expected);
+  bench.rate.clear();
+  bench.rate_log = true;
   bench.run(3000 + 2 * REPLAY_LINES);
+  bench.rate_log = false;
   bench.check(!bench.tx_queue.empty(), "replay buffer never filled");
   int held = int(bench.tx_accepted);
   if (held != expected)
     bench.fail("%d TLPs held, expected %d in %d of %d lines", held, expected, used, REPLAY_LINES);
+  if (held == expected) check_rate(bench, taken);
   uint64_t held_bytes = 0;
   for (int i = 0; i < held; i++) held_bytes += bench.wire_first[uint16_t(i)].size() + 8;
 
