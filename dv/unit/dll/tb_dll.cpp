@@ -961,7 +961,8 @@ struct Bench {
 
   template <typename W>
   void random_bits(W& word, int low, int width) {
-    for (int bit = low; bit < low + width; bit += 32) put_bits(word, bit, std::min(32, low + width - bit), uint32_t(rng()));
+    for (int bit = low; bit < low + width; bit += 32)
+      put_bits(word, bit, std::min(32, low + width - bit), uint32_t(rng()));
   }
 
   void step() {
@@ -1746,8 +1747,9 @@ static void test_rx_end_sweep(Bench& bench) {
     bench.run(wait);
     if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(false, seq)})
       bench.fail("%s duplicate: not exactly one Ack %03x", name, seq);
-    if (bench.rx_discarded != discarded) bench.fail("%s: %llu TLPs ended bad on o_rx, expected %llu", name,
-                                                    (unsigned long long)bench.rx_discarded, (unsigned long long)discarded);
+    if (bench.rx_discarded != discarded)
+      bench.fail("%s: %llu TLPs ended bad on o_rx, expected %llu", name, (unsigned long long)bench.rx_discarded,
+                 (unsigned long long)discarded);
     if (bench.failures.size() > 10) break;
   }
   bench.check(bench.rx_delivered == sizes.size(), "not every good TLP delivered");
