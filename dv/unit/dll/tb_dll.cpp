@@ -1908,6 +1908,40 @@ static void test_tx_end_sweep(Bench& bench) {
   bench.expect_events({{COR_BAD_DLLP, Range(2, 2)}}, {});
 }
 
+// Without Acks at most MAX_HELD one-line TLPs are unacknowledged. A Nak
+// replays them all, and an Ack lets exactly as many more in as it purges.
+static void test_held_limit(Bench& bench) {
+  bench.replay_timer = 20000;
+  bench.start();
+  bench.peer_auto_ack = false;
+  for (int i = 0; i < REPLAY_LINES + 20; i++) bench.tx_queue.push_back(make_sized(bench.rng, 3));
+  bench.run(3 * REPLAY_LINES + 400);
+  if (bench.tx_accepted != uint64_t(MAX_HELD))
+    bench.fail("%llu one-line TLPs taken without an Ack, expected %d", (unsigned long long)bench.tx_accepted, MAX_HELD);
+  uint64_t taken = bench.tx_accepted;
+
+  // every held TLP replayed in order, however full the buffer is
+  uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(true, SEQ_MASK));
+  bench.run(3 * REPLAY_LINES + 200);
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  if (replayed.size() != taken)
+    bench.fail("Nak replays %zu of %llu held TLPs", replayed.size(), (unsigned long long)taken);
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  bench.send_dllp(ack_content(false, 9));
+  bench.run(200);
+  if (bench.tx_accepted != taken + 10)
+    bench.fail("%llu TLPs taken after an Ack of 10, expected %llu", (unsigned long long)bench.tx_accepted,
+               (unsigned long long)(taken + 10));
+  bench.peer_auto_ack = true;
+  bench.drain();
+  bench.expect_events({}, {});
+}
+
 // COUNTEREXAMPLES OF THE PIPELINE MODEL
 // Replay timer expiry while TLPs are still in the LCRC stages, swept over
 // every offset, with short and long TLPs back to back.
@@ -2316,6 +2350,7 @@ static const TestCase TESTS[] = {
     {"duplicate", test_duplicate},
     {"rx_end_sweep", test_rx_end_sweep},
     {"tx_end_sweep", test_tx_end_sweep},
+    {"held_limit", test_held_limit},
     {"link_loss", test_link_loss},
     {"ce_drain", test_ce_drain},
     {"ce_space", test_ce_space},
