@@ -274,6 +274,7 @@ struct Bench {
   size_t peer_replay_pos = 0;
   uint64_t peer_progress = 0;
   int peer_replay_timeout = 600;
+  bool peer_replay_on_nak = true;
   size_t peer_window = 200;
   int tlp_corrupt_permille = 0, tlp_nullify_permille = 0, tlp_drop_permille = 0;
   int dllp_corrupt_permille = 0;
@@ -549,7 +550,7 @@ struct Bench {
       peer_progress = cycle;
     }
     if (peer_replaying) peer_replay_pos = peer_replay_pos > size_t(distance) ? peer_replay_pos - distance : 0;
-    if (nak && !peer_held.empty()) {
+    if (nak && !peer_held.empty() && peer_replay_on_nak) {
       peer_replaying = true;
       peer_replay_pos = 0;
       peer_progress = cycle;
@@ -1775,6 +1776,90 @@ static void test_rx_end_sweep(Bench& bench) {
   bench.expect_events({{COR_BAD_TLP, Range(bad_tlps, bad_tlps)}}, {});
 }
 
+// Back-to-back short TLPs on receive, each good copy in order preceded by
+// random other copies: nullified, with a bad LCRC, a duplicate of an earlier
+// TLP or a later TLP out of sequence. The model gives what o_rx forwards, the
+// bad TLP count and the most Naks one per NAK_SCHEDULED episode can give.
+static void test_rx_burst(Bench& bench) {
+  const int COUNT = 300;
+  bench.start();
+  bench.garbage = true;
+  bench.peer_replay_on_nak = false;
+  bench.peer_replay_timeout = 1000000;
+  std::vector<Bytes> tlps;
+  uint16_t base = bench.peer_nts;
+  for (int i = 0; i < COUNT; i++) {
+    int span = bench.rng() % 5 < 3 ? BEAT_DWORDS - 4 : 2 * BEAT_DWORDS - 4;  // mostly one beat
+    int dwords = 3 + int(bench.rng() % span);
+    tlps.push_back(make_sized(bench.rng, dwords));
+    uint16_t seq = seq_add(base, i);
+    bench.peer_sent[seq] = tlps.back();
+    bench.peer_held.push_back({seq, tlps.back()});
+  }
+  bench.peer_nts = seq_add(base, COUNT);
+
+  uint64_t bad = 0, discarded = 0, episodes = 0;
+  bool nak_scheduled = false;
+  auto bad_tlp = [&] {
+    bad++;
+    if (!nak_scheduled) episodes++;
+    nak_scheduled = true;
+  };
+  for (int i = 0; i < COUNT; i++) {
+    uint16_t seq = seq_add(base, i);
+    int extra = int(bench.rng() % 3);
+    for (int j = 0; j < extra; j++) {
+      int kind = int(bench.rng() % 4);
+      if (kind == 0) {
+        bench.forced.push_back(frame_tlp(seq, tlps[i], true, false));
+        discarded++;
+      } else if (kind == 1) {
+        bench.forced.push_back(frame_tlp(seq, tlps[i], false, true));
+        discarded++;
+        bad_tlp();
+      } else if (kind == 2 && i > 0) {
+        int back = 1 + int(bench.rng() % std::min(i, 4));
+        bench.forced.push_back(frame_tlp(seq_add(seq, -back), tlps[i - back], false, false));
+      } else if (kind == 3 && i + 1 < COUNT) {
+        int ahead = 1 + int(bench.rng() % std::min(COUNT - 1 - i, 4));
+        bench.forced.push_back(frame_tlp(seq_add(seq, ahead), tlps[i + ahead], false, false));
+        bad_tlp();
+      }
+    }
+    bench.forced.push_back(frame_tlp(seq, tlps[i], false, false));
+    nak_scheduled = false;
+  }
+
+  uint64_t mark = bench.cycle;
+  bench.run_until([&] { return bench.forced.empty() && bench.current_beat >= bench.current.size(); }, 20000);
+  bench.run(3 * bench.acknak_timer + 40);
+  bench.check(bench.peer_sent.empty(), "not every TLP of the burst forwarded");
+  if (bench.rx_delivered != uint64_t(COUNT))
+    bench.fail("%llu TLPs of the burst forwarded, expected %d", (unsigned long long)bench.rx_delivered, COUNT);
+  if (bench.rx_discarded != discarded)
+    bench.fail("%llu TLPs ended bad on o_rx, expected %llu", (unsigned long long)bench.rx_discarded,
+               (unsigned long long)discarded);
+  std::vector<uint32_t> acknaks = acknaks_since(bench, mark);
+  uint64_t naks = 0;
+  for (uint32_t content : acknaks) {
+    naks += (content >> 24) == 0x10;
+    if (seq_diff(uint16_t(content & SEQ_MASK), seq_add(base, -1)) > COUNT)
+      bench.fail("Ack or Nak %08x outside the burst", content);
+  }
+  if (naks > episodes) bench.fail("%llu Naks for %llu NAK_SCHEDULED episodes", (unsigned long long)naks,
+                                  (unsigned long long)episodes);
+  if (acknaks.empty() || acknaks.back() != ack_content(false, seq_add(base, COUNT - 1)))
+    bench.fail("the burst does not end with Ack %03x", seq_add(base, COUNT - 1));
+  printf("  %d TLPs, %llu bad, %llu ended bad on o_rx, %llu Naks in %llu episodes\n", COUNT, (unsigned long long)bad,
+         (unsigned long long)discarded, (unsigned long long)naks, (unsigned long long)episodes);
+  bench.peer_held.clear();
+  bench.peer_ackd = seq_add(base, COUNT - 1);
+  bench.peer_replay_on_nak = true;
+  bench.peer_replay_timeout = 600;
+  bench.drain();
+  bench.expect_events({{COR_BAD_TLP, Range(bad, bad)}}, {});
+}
+
 // Idle cycles of one first transmission with the MAC always ready and no
 // Ack in between, the replay buffer empty at the start. Inside a TLP the
 // input never waits and the wire never idles. Before each later TLP the input
@@ -1999,8 +2084,8 @@ static void test_ce_space(Bench& bench) {
       break;
     }
   if (bench.replayed_bytes_since(mark) != held_bytes)
-    bench.fail("replay of a full buffer sends %llu bytes, %llu held", (unsigned long long)bench.replayed_bytes_since(mark),
-               (unsigned long long)held_bytes);
+    bench.fail("replay of a full buffer sends %llu bytes, %llu held",
+               (unsigned long long)bench.replayed_bytes_since(mark), (unsigned long long)held_bytes);
 
   for (int i = 0; i < held; i++) {
     bench.send_dllp(ack_content(false, uint16_t(i)));
@@ -2349,6 +2434,7 @@ static const TestCase TESTS[] = {
     {"fc_orders", test_fc_orders},
     {"duplicate", test_duplicate},
     {"rx_end_sweep", test_rx_end_sweep},
+    {"rx_burst", test_rx_burst},
     {"tx_end_sweep", test_tx_end_sweep},
     {"held_limit", test_held_limit},
     {"link_loss", test_link_loss},
