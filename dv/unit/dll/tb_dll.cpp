@@ -65,7 +65,7 @@ constexpr int ADV_HDR[3] = {64, 32, 0};
 constexpr int ADV_DATA[3] = {512, 32, 0};
 constexpr int REPLAY_BYTES = TB_REPLAY_BYTES;
 constexpr int REPLAY_LINES = REPLAY_BYTES / BEAT_BYTES;
-constexpr int MAX_HELD = REPLAY_LINES / 2 - 1;  // start table entries less one
+constexpr int MAX_HELD = REPLAY_LINES - 1;  // one start table entry a line, less one
 // lines of the largest TLP, 1029 DWs with token and LCRC
 constexpr int MAX_TLP_LINES = (4 * (1029 + 2) + BEAT_BYTES - 1) / BEAT_BYTES;
 constexpr int PEER_READS = 16;
