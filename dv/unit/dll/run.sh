@@ -15,29 +15,14 @@ for file in rtl/tdy_crc*.sv rtl/tdy_dll*.sv; do
   [ -f "$file" ] && sources="$sources $file"
 done
 
-# Until tdy_dll takes BEAT_W its MAC ports are tdy_mac_beat_t, and only the
-# 256-bit model can be built.
-if sed -n '1,/^) *;/p' rtl/tdy_dll.sv | grep -q 'BEAT_W'; then
-  widths=${VARIANTS:-256 512}
-  port_w=512
-else
-  widths=256
-  port_w=256
-fi
-
 # One model per beat width, each with the replay buffer of its port
 build_model() {
   width=$1
   bytes=$((width * 64))
-  if [ "$port_w" = 512 ]; then
-    params="-GBEAT_W=$width -GREPLAY_BYTES=$bytes"
-  else
-    params=""
-  fi
   mkdir -p "$build/w$width"
   if ! verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --cc --exe --build --assert ${jobs:+-j $jobs} -O2 --top-module tdy_dll \
-      $params -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-      -CFLAGS "-std=c++17 -O1 -I$root/dv/unit/dll -DTB_BEAT_W=$width -DTB_PORT_W=$port_w -DTB_REPLAY_BYTES=$bytes" \
+      -GBEAT_W=$width -GREPLAY_BYTES=$bytes -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+      -CFLAGS "-std=c++17 -O1 -I$root/dv/unit/dll -DTB_BEAT_W=$width -DTB_REPLAY_BYTES=$bytes" \
       --Mdir "$build/w$width" -o Vtb_dll \
       $sources "$root/dv/unit/dll/tb_dll.cpp" > "$build/w$width/build.log" 2>&1; then
     tail -n 30 "$build/w$width/build.log"
@@ -45,13 +30,13 @@ build_model() {
   fi
 }
 
+widths=${VARIANTS:-256 512}
 for width in $widths; do
   if ! build_model "$width"; then
     echo "0 passed, 1 failed"
     exit 2
   fi
 done
-[ "$port_w" = 512 ] || echo "SKIP 512-bit model: tdy_dll has no BEAT_W parameter"
 
 # Both models run, and the last line adds up their results.
 passed=0

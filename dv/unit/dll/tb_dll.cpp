@@ -23,13 +23,9 @@
 using Bytes = std::vector<uint8_t>;
 
 // BEAT WIDTHS
-// TB_BEAT_W is the BEAT_W of the model. TB_PORT_W is the data width of the
-// MAC port type, which is MAC_W while tdy_dll still takes tdy_mac_beat_t.
+// Every beat port is LINK_W wide, and the model reads and drives BEAT_W of it.
 #ifndef TB_BEAT_W
 #define TB_BEAT_W 256
-#endif
-#ifndef TB_PORT_W
-#define TB_PORT_W 512
 #endif
 #ifndef TB_REPLAY_BYTES
 #define TB_REPLAY_BYTES 16384
@@ -37,15 +33,13 @@ using Bytes = std::vector<uint8_t>;
 constexpr int LINK_W = 512, LINK_END_W = 4;
 constexpr int BEAT_W = TB_BEAT_W;
 constexpr int BEAT_BYTES = BEAT_W / 8, BEAT_DWORDS = BEAT_W / 32;
-constexpr int PORT_W = TB_PORT_W, PORT_END_W = PORT_W == LINK_W ? LINK_END_W : 3;
 constexpr int MAX_BEAT_BYTES = LINK_W / 8;
-static_assert(BEAT_W == 256 || BEAT_W == 512, "BEAT_W is 256 or 512");
-static_assert(BEAT_W <= PORT_W, "beat wider than the MAC port");
+static_assert(BEAT_W == 256 || BEAT_W == LINK_W, "BEAT_W is 256 or 512");
 
 // FIELD POSITIONS
 // Packed structs of tdy_pkg, least significant bit first.
 namespace pos {
-constexpr int MAC_END = PORT_W, MAC_ERR = MAC_END + PORT_END_W, MAC_DLLP = MAC_ERR + 1, MAC_EOP = MAC_DLLP + 1,
+constexpr int MAC_END = LINK_W, MAC_ERR = MAC_END + LINK_END_W, MAC_DLLP = MAC_ERR + 1, MAC_EOP = MAC_DLLP + 1,
               MAC_SOP = MAC_EOP + 1;
 constexpr int RX_END = LINK_W, RX_OK = RX_END + LINK_END_W, RX_EOP = RX_OK + 1, RX_SOP = RX_EOP + 1;
 constexpr int TX_LEN = LINK_W, TX_END = TX_LEN + 11, TX_EOP = TX_END + LINK_END_W, TX_SOP = TX_EOP + 1;
@@ -846,7 +840,7 @@ struct Bench {
       for (int i = 0; i < BEAT_BYTES; i++)
         put_bits(top->i_mac_rx, 8 * i, 8, garbage && i >= used ? uint8_t(rng()) : beat.data[i]);
       if (rate_log && !beat.dllp) rx_in_cycles.push_back(cycle);
-      put_bits(top->i_mac_rx, pos::MAC_END, PORT_END_W, beat.end_dw);
+      put_bits(top->i_mac_rx, pos::MAC_END, LINK_END_W, beat.end_dw);
       put_bits(top->i_mac_rx, pos::MAC_ERR, 1, beat.err);
       put_bits(top->i_mac_rx, pos::MAC_DLLP, 1, beat.dllp);
       put_bits(top->i_mac_rx, pos::MAC_EOP, 1, beat.eop);
@@ -938,12 +932,11 @@ struct Bench {
     top->i_updatefc_timer_cycles = updatefc_timer;
   }
 
-  // Bits above BEAT_W and end indices past the beat are driven zero, which
-  // holds only for a tdy_dll that takes BEAT_W. One failure per test each.
+  // Bits above BEAT_W and end indices past the beat are driven zero. One
+  // failure per test each.
   bool unused_seen[4] = {};
 
   void check_unused_outputs() {
-    if (PORT_W != LINK_W) return;
     bool found[4] = {};
     for (int bit = BEAT_W; bit < LINK_W; bit += 32) {
       found[0] |= get_bits(top->o_mac_tx, bit, 32) != 0;
@@ -983,7 +976,7 @@ struct Bench {
       if (tx_fire) {
         Beat beat;
         for (int i = 0; i < BEAT_BYTES; i++) beat.data[i] = uint8_t(get_bits(top->o_mac_tx, 8 * i, 8));
-        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, PORT_END_W));
+        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, LINK_END_W));
         beat.err = get_bits(top->o_mac_tx, pos::MAC_ERR, 1);
         beat.dllp = get_bits(top->o_mac_tx, pos::MAC_DLLP, 1);
         beat.eop = get_bits(top->o_mac_tx, pos::MAC_EOP, 1);
