@@ -1858,8 +1858,10 @@ static void test_rx_burst(Bench& bench) {
 // input never waits and the wire never idles. Before each later TLP the input
 // waits one cycle if the TLP before needs an extra end beat, and at most one
 // more while fewer than MAX_TLP_LINES lines are free, which is also the only
-// cause of an idle wire cycle between TLPs.
-static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
+// cause of an idle wire cycle between TLPs. With DLLPs on the wire the FIFO
+// room rule may also hold the input one cycle for each of them, inside a TLP
+// or between two, counted over the whole stream.
+static void check_rate(Bench& bench, const std::vector<Bytes>& batch, bool with_dllps = false) {
   const auto& rate = bench.rate;
   int first_out = -1, last_out = -1;
   for (int i = 0; i < int(rate.size()); i++)
@@ -1871,6 +1873,7 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
   // input, TLP by TLP
   size_t tlp = 0;
   int beat = 0, waits = 0, waits_inside = 0, low_tlps = 0, used = 0;
+  int first_in = -1, waits_total = 0, waits_allowed = 0;
   bool started = false;
   for (int i = 0; i < int(rate.size()) && tlp < batch.size(); i++) {
     const auto& cycle = rate[i];
@@ -1885,12 +1888,15 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
         waits++;
       continue;
     }
+    if (first_in < 0) first_in = i;
     if (beat == 0 && started) {
       int dwords = int(batch[tlp - 1].size() / 4);
       int extra = beats_of(dwords + 2) - beats_of(dwords);
       bool low = REPLAY_LINES - used < MAX_TLP_LINES;
       low_tlps += low;
-      if (waits < extra || waits > extra + int(low))
+      waits_total += waits;
+      waits_allowed += extra + int(low);
+      if (waits < extra || (!with_dllps && waits > extra + int(low)))
         bench.fail("TLP %zu of the stream taken after %d waits, %d extra end beats, %s", tlp, waits, extra,
                    low ? "replay buffer low" : "replay buffer not low");
     }
@@ -1903,7 +1909,7 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
     }
   }
   if (tlp != batch.size()) bench.fail("%zu of %zu TLPs taken in the throughput window", tlp, batch.size());
-  if (waits_inside) bench.fail("input waited or dropped valid %d cycles inside TLPs", waits_inside);
+  if (waits_inside && !with_dllps) bench.fail("input waited or dropped valid %d cycles inside TLPs", waits_inside);
 
   // output
   int out_beats = 0;
@@ -1918,6 +1924,11 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
       tlp_beats++;
   }
   if (tlp_beats != out_beats) bench.fail("%d TLP beats on o_mac_tx, expected %d", tlp_beats, out_beats);
+  if (with_dllps && waits_total + waits_inside > waits_allowed + dllps)
+    bench.fail("input waited %d cycles between and %d inside TLPs, %d allowed and %d DLLPs", waits_total, waits_inside,
+               waits_allowed, dllps);
+  if (!with_dllps && first_out - first_in != 5)
+    bench.fail("first beat on o_mac_tx %d cycles after it was taken, expected 5", first_out - first_in);
   if (idle > low_tlps)
     bench.fail("o_mac_tx idle %d cycles in a stream of %d beats and %d DLLPs, %d TLPs taken with the buffer low", idle,
                tlp_beats, dllps, low_tlps);
@@ -1927,7 +1938,8 @@ static void check_rate(Bench& bench, const std::vector<Bytes>& batch) {
 
 // Transmitted TLPs whose last input beat and last output beat end in every
 // DW of a beat, first sent at one beat per cycle with the MAC always ready,
-// then replayed whole after a Nak, then sent again with MAC ready toggling.
+// then replayed whole after a Nak, then sent again with Acks on the wire
+// between them, and again with MAC ready toggling.
 static void test_tx_end_sweep(Bench& bench) {
   bench.replay_timer = 20000;
   bench.updatefc_timer = 60000;
@@ -1971,18 +1983,37 @@ static void test_tx_end_sweep(Bench& bench) {
   bench.send_dllp(ack_content(false, uint16_t(batch.size() - 1)));
   bench.run(50);
 
+  // Acks for the peer's own TLPs between the TLPs of the batch
   bench.peer_auto_ack = true;
-  for (int toggle : {1, 3}) {
+  bench.rate.clear();
+  bench.rate_log = true;
+  for (size_t i = 0; i < 2 * batch.size(); i++) bench.peer_pending.push_back(make_sized(bench.rng, 3 + int(i % 40)));
+  bench.run(10);
+  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+  bench.run_until([&] { return bench.tx_expected.empty() && bench.tx_queue.empty() && !bench.tx_active; }, 4000);
+  bench.run(10);
+  bench.rate_log = false;
+  check_rate(bench, batch, true);
+  bench.drain();
+
+  // MAC ready toggling, with Acks in between
+  int passes = 2;
+  for (int toggle : {1, 3, 5, 8}) {
     bench.mac_ready_toggle = toggle;
     for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+    for (size_t i = 0; i < batch.size() / 2; i++) bench.peer_pending.push_back(make_sized(bench.rng, 3 + int(i % 20)));
     bench.drain();
+    passes++;
   }
   bench.mac_ready_toggle = 0;
-  bench.mac_ready_percent = 30;
-  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
-  bench.drain();
+  for (int percent : {30, 70}) {
+    bench.mac_ready_percent = percent;
+    for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+    bench.drain();
+    passes++;
+  }
   bench.mac_ready_percent = 100;
-  bench.check(bench.tx_accepted == 4 * batch.size(), "not every TLP of the four passes accepted");
+  bench.check(bench.tx_accepted == uint64_t(passes) * batch.size(), "not every TLP of the passes accepted");
   bench.expect_events({{COR_BAD_DLLP, Range(2, 2)}}, {});
 }
 
