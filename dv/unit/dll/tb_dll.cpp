@@ -22,12 +22,27 @@
 
 using Bytes = std::vector<uint8_t>;
 
+// BEAT WIDTHS
+// Every beat port is LINK_W wide, and the model reads and drives BEAT_W of it.
+#ifndef TB_BEAT_W
+#define TB_BEAT_W 256
+#endif
+#ifndef TB_REPLAY_BYTES
+#define TB_REPLAY_BYTES 16384
+#endif
+constexpr int LINK_W = 512, LINK_END_W = 4;
+constexpr int BEAT_W = TB_BEAT_W;
+constexpr int BEAT_BYTES = BEAT_W / 8, BEAT_DWORDS = BEAT_W / 32;
+constexpr int MAX_BEAT_BYTES = LINK_W / 8;
+static_assert(BEAT_W == 256 || BEAT_W == LINK_W, "BEAT_W is 256 or 512");
+
 // FIELD POSITIONS
 // Packed structs of tdy_pkg, least significant bit first.
 namespace pos {
-constexpr int MAC_END = 256, MAC_ERR = 259, MAC_DLLP = 260, MAC_EOP = 261, MAC_SOP = 262;
-constexpr int RX_END = 256, RX_OK = 259, RX_EOP = 260, RX_SOP = 261;
-constexpr int TX_LEN = 256, TX_END = 267, TX_EOP = 270, TX_SOP = 271;
+constexpr int MAC_END = LINK_W, MAC_ERR = MAC_END + LINK_END_W, MAC_DLLP = MAC_ERR + 1, MAC_EOP = MAC_DLLP + 1,
+              MAC_SOP = MAC_EOP + 1;
+constexpr int RX_END = LINK_W, RX_OK = RX_END + LINK_END_W, RX_EOP = RX_OK + 1, RX_SOP = RX_EOP + 1;
+constexpr int TX_LEN = LINK_W, TX_END = TX_LEN + 11, TX_EOP = TX_END + LINK_END_W, TX_SOP = TX_EOP + 1;
 constexpr int FC_DATA = 0, FC_DATA_INF = 12, FC_HDR = 13, FC_HDR_INF = 21, FC_W = 22;
 constexpr int RET_DATA = 0, RET_TYPE = 12, RET_VALID = 14;
 constexpr int EVT_UNC = 130, EVT_COR = 162;
@@ -42,9 +57,18 @@ constexpr uint16_t SEQ_MASK = 0xFFF;
 // DUT parameters as built
 constexpr int ADV_HDR[3] = {64, 32, 0};
 constexpr int ADV_DATA[3] = {512, 32, 0};
-constexpr int REPLAY_LINES = 512;
+constexpr int REPLAY_BYTES = TB_REPLAY_BYTES;
+constexpr int REPLAY_LINES = REPLAY_BYTES / BEAT_BYTES;
+constexpr int MAX_HELD = REPLAY_LINES - 1;  // one start table entry a line, less one
+// lines of the largest TLP, 1029 DWs with token and LCRC
+constexpr int MAX_TLP_LINES = (4 * (1029 + 2) + BEAT_BYTES - 1) / BEAT_BYTES;
 constexpr int PEER_READS = 16;
 constexpr int ACK_LATENCY = 8;  // cycles from the last beat of an Ack on i_mac_rx to ACKD_SEQ
+
+template <typename W>
+static void clear_bits(W& word) {
+  for (size_t i = 0; i < sizeof(word) / sizeof(word[0]); i++) word[i] = 0;
+}
 
 template <typename W>
 static void put_bits(W& word, int low, int width, uint32_t value) {
@@ -75,7 +99,7 @@ static int seq_diff(uint16_t a, uint16_t b) { return (a - b) & SEQ_MASK; }
 struct Beat {
   bool sop = false, eop = false, dllp = false, err = false;
   int end_dw = 0;
-  uint8_t data[32] = {};
+  uint8_t data[MAX_BEAT_BYTES] = {};
 };
 using Packet = std::vector<Beat>;
 
@@ -89,12 +113,12 @@ static Packet frame_tlp(uint16_t seq, const Bytes& tlp, bool nullify, bool corru
   if (corrupt) lcrc ^= 0x00010000u;
   for (int i = 0; i < 4; i++) bytes.push_back(uint8_t(lcrc >> (8 * i)));
   Packet packet;
-  for (size_t offset = 0; offset < bytes.size(); offset += 32) {
+  for (size_t offset = 0; offset < bytes.size(); offset += BEAT_BYTES) {
     Beat beat;
-    size_t count = std::min<size_t>(32, bytes.size() - offset);
+    size_t count = std::min<size_t>(BEAT_BYTES, bytes.size() - offset);
     memcpy(beat.data, &bytes[offset], count);
     beat.sop = offset == 0;
-    beat.eop = offset + 32 >= bytes.size();
+    beat.eop = offset + BEAT_BYTES >= bytes.size();
     if (beat.eop) {
       beat.end_dw = int(count / 4) - 1;
       beat.err = nullify;
@@ -206,6 +230,9 @@ static Bytes make_write(std::mt19937& rng, int dwords) {
   return tlp;
 }
 
+// Replay buffer lines of a TLP with its token and LCRC
+static int tlp_lines(const Bytes& tlp) { return int((tlp.size() + 8 + BEAT_BYTES - 1) / BEAT_BYTES); }
+
 struct TestAbort {};
 
 // BENCH
@@ -220,6 +247,8 @@ struct Bench {
   bool link_up = false;
   bool link_down_expected = false;
   int mac_ready_percent = 100;
+  int mac_ready_toggle = 0;  // ready alternates every this many cycles, 0 for mac_ready_percent
+  bool garbage = false;      // random bits wherever the unit must not look
   int rx_gap_percent = 0;
   uint16_t replay_timer = 400;
   uint16_t acknak_timer = 16;
@@ -239,6 +268,7 @@ struct Bench {
   size_t peer_replay_pos = 0;
   uint64_t peer_progress = 0;
   int peer_replay_timeout = 600;
+  bool peer_replay_on_nak = true;
   size_t peer_window = 200;
   int tlp_corrupt_permille = 0, tlp_nullify_permille = 0, tlp_drop_permille = 0;
   int dllp_corrupt_permille = 0;
@@ -314,6 +344,7 @@ struct Bench {
     uint64_t cycle;
     uint16_t seq;
     bool replay;
+    size_t bytes;  // token to LCRC
   };
   std::vector<WireTlp> wire_log;
   struct WireDllp {
@@ -327,6 +358,15 @@ struct Bench {
   Bytes rx_bytes;
   uint16_t rx_expect_seq = 0;
   uint64_t rx_delivered = 0, rx_discarded = 0;
+
+  // cycle by cycle record for the throughput checks
+  bool rate_log = false;
+  struct RateCycle {
+    bool in_valid, in_ready, in_first;
+    bool out_valid, out_sop, out_eop, out_dllp;
+  };
+  std::vector<RateCycle> rate;
+  std::vector<uint64_t> rx_in_cycles, rx_out_cycles;  // TLP beats on i_mac_rx and on o_rx
 
   // packet trace, one line per packet in the format of dv/scripts/check_trace.py
   FILE* trace = nullptr;
@@ -504,7 +544,7 @@ struct Bench {
       peer_progress = cycle;
     }
     if (peer_replaying) peer_replay_pos = peer_replay_pos > size_t(distance) ? peer_replay_pos - distance : 0;
-    if (nak && !peer_held.empty()) {
+    if (nak && !peer_held.empty() && peer_replay_on_nak) {
       peer_replaying = true;
       peer_replay_pos = 0;
       peer_progress = cycle;
@@ -594,7 +634,7 @@ struct Bench {
       return;
     }
     wire_beats++;
-    int count = beat.eop ? 4 * (beat.end_dw + 1) : 32;
+    int count = beat.eop ? 4 * (beat.end_dw + 1) : BEAT_BYTES;
     wire_bytes.insert(wire_bytes.end(), beat.data, beat.data + count);
     if (!beat.eop) return;
     wire_in_packet = false;
@@ -640,7 +680,7 @@ struct Bench {
       wire_first[seq] = tlp;
       wire_first.erase(seq_add(seq, -2048));
       wire_new_seq = seq_add(seq, 1);
-      wire_log.push_back({cycle, seq, false});
+      wire_log.push_back({cycle, seq, false, wire_bytes.size()});
     } else {
       int behind = seq_diff(wire_new_seq, seq);
       if (behind > 2048 || wire_first.find(seq) == wire_first.end()) {
@@ -653,7 +693,7 @@ struct Bench {
         fail("replay starts at %03x, after the peer's next expected %03x", seq, peer_nrs);
       wire_pass = true;
       wire_pass_last = seq;
-      wire_log.push_back({cycle, seq, true});
+      wire_log.push_back({cycle, seq, true, wire_bytes.size()});
     }
     peer_receive_tlp(seq, tlp);
   }
@@ -668,7 +708,7 @@ struct Bench {
       fail("beat outside a TLP on o_rx");
       return;
     }
-    int count = beat.eop ? 4 * (beat.end_dw + 1) : 32;
+    int count = beat.eop ? 4 * (beat.end_dw + 1) : BEAT_BYTES;
     rx_bytes.insert(rx_bytes.end(), beat.data, beat.data + count);
     if (beat.sop) {
       uint16_t seq = uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3]);
@@ -773,7 +813,8 @@ struct Bench {
 
   // ONE CLOCK CYCLE
   void drive_inputs() {
-    for (int i = 0; i < 9; i++) top->i_mac_rx[i] = 0;
+    clear_bits(top->i_mac_rx);
+    if (garbage) random_bits(top->i_mac_rx, 0, pos::MAC_SOP + 1);
     top->i_mac_rx_valid = 0;
     if (current_beat >= current.size() && !(rx_gap_percent && int(rng() % 100) < rx_gap_percent)) {
       current = next_packet();
@@ -782,7 +823,7 @@ struct Bench {
     if (current_beat == 0 && !current.empty() && trace) {
       Bytes bytes;
       for (const Beat& beat : current) {
-        int count = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : 32;
+        int count = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : BEAT_BYTES;
         bytes.insert(bytes.end(), beat.data, beat.data + count);
       }
       trace_packet(true, current[0].dllp, bytes.data(), bytes.size());
@@ -794,8 +835,12 @@ struct Bench {
         if (beat.data[4] == uint8_t(crc) && beat.data[5] == uint8_t(crc >> 8))
           acks_driven.push_back({cycle, uint16_t(((beat.data[2] & 0xF) << 8) | beat.data[3])});
       }
-      for (int i = 0; i < 32; i++) put_bits(top->i_mac_rx, 8 * i, 8, beat.data[i]);
-      put_bits(top->i_mac_rx, pos::MAC_END, 3, beat.end_dw);
+      // DWs after the end DW, DLLP bytes 6 on and bits above BEAT_W are ignored
+      int used = beat.eop ? (beat.dllp ? 6 : 4 * (beat.end_dw + 1)) : BEAT_BYTES;
+      for (int i = 0; i < BEAT_BYTES; i++)
+        put_bits(top->i_mac_rx, 8 * i, 8, garbage && i >= used ? uint8_t(rng()) : beat.data[i]);
+      if (rate_log && !beat.dllp) rx_in_cycles.push_back(cycle);
+      put_bits(top->i_mac_rx, pos::MAC_END, LINK_END_W, beat.end_dw);
       put_bits(top->i_mac_rx, pos::MAC_ERR, 1, beat.err);
       put_bits(top->i_mac_rx, pos::MAC_DLLP, 1, beat.dllp);
       put_bits(top->i_mac_rx, pos::MAC_EOP, 1, beat.eop);
@@ -803,7 +848,8 @@ struct Bench {
       top->i_mac_rx_valid = 1;
     }
 
-    for (int i = 0; i < 9; i++) top->i_tx[i] = 0;
+    clear_bits(top->i_tx);
+    if (garbage) random_bits(top->i_tx, 0, pos::TX_SOP + 1);
     top->i_tx_valid = 0;
     bool owe_next = !tx_owe_queue.empty() && tx_owe_queue.front() >= 0;
     if (!tx_active && !tx_queue.empty() && link_up && owe_next && top->o_peer_free == 0) free_waits++;
@@ -859,18 +905,23 @@ struct Bench {
       give_answer(hdr);
     }
     if (tx_active) {
-      size_t offset = tx_beat * 32;
-      size_t count = std::min<size_t>(32, tx_current.size() - offset);
+      clear_bits(top->i_tx);
+      if (garbage) random_bits(top->i_tx, BEAT_W, LINK_W - BEAT_W);
+      size_t offset = tx_beat * BEAT_BYTES;
+      size_t count = std::min<size_t>(BEAT_BYTES, tx_current.size() - offset);
       for (size_t i = 0; i < count; i++) put_bits(top->i_tx, int(8 * i), 8, tx_current[offset + i]);
-      bool last = offset + 32 >= tx_current.size();
+      bool last = offset + BEAT_BYTES >= tx_current.size();
       put_bits(top->i_tx, pos::TX_SOP, 1, tx_beat == 0);
       put_bits(top->i_tx, pos::TX_EOP, 1, last);
-      put_bits(top->i_tx, pos::TX_END, 3, last ? uint32_t(count / 4 - 1) : 0);
+      put_bits(top->i_tx, pos::TX_END, LINK_END_W, last ? uint32_t(count / 4 - 1) : 0);
       put_bits(top->i_tx, pos::TX_LEN, 11, tx_beat == 0 ? uint32_t(tx_current.size() / 4) : 0);
       top->i_tx_valid = 1;
     }
 
-    top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
+    if (mac_ready_toggle)
+      top->i_mac_tx_ready = (cycle / uint64_t(mac_ready_toggle)) % 2 == 0;
+    else
+      top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
     if (link_was_up && !link_up) loss_cycle = cycle;
     link_was_up = link_up;
     top->i_link_up = link_up;
@@ -881,6 +932,33 @@ struct Bench {
     top->i_updatefc_timer_cycles = updatefc_timer;
   }
 
+  // Bits above BEAT_W and end indices past the beat are driven zero. One
+  // failure per test each.
+  bool unused_seen[4] = {};
+
+  void check_unused_outputs() {
+    bool found[4] = {};
+    for (int bit = BEAT_W; bit < LINK_W; bit += 32) {
+      found[0] |= get_bits(top->o_mac_tx, bit, 32) != 0;
+      found[1] |= get_bits(top->o_rx, bit, 32) != 0;
+    }
+    found[2] = int(get_bits(top->o_mac_tx, pos::MAC_END, LINK_END_W)) >= BEAT_DWORDS;
+    found[3] = int(get_bits(top->o_rx, pos::RX_END, LINK_END_W)) >= BEAT_DWORDS;
+    const char* what[4] = {"o_mac_tx data above BEAT_W not zero", "o_rx data above BEAT_W not zero",
+                           "o_mac_tx end index past the beat", "o_rx end index past the beat"};
+    for (int i = 0; i < 4; i++)
+      if (found[i] && !unused_seen[i]) {
+        unused_seen[i] = true;
+        fail("%s", what[i]);
+      }
+  }
+
+  template <typename W>
+  void random_bits(W& word, int low, int width) {
+    for (int bit = low; bit < low + width; bit += 32)
+      put_bits(word, bit, std::min(32, low + width - bit), uint32_t(rng()));
+  }
+
   void step() {
     drive_inputs();
     top->i_clk = 0;
@@ -888,11 +966,17 @@ struct Bench {
 
     if (top->i_rst_n) {
       bool tx_fire = top->o_mac_tx_valid && top->i_mac_tx_ready;
+      check_unused_outputs();
+      if (rate_log)
+        rate.push_back({bool(top->i_tx_valid), bool(top->o_tx_ready), tx_active && tx_beat == 0,
+                        bool(top->o_mac_tx_valid), get_bits(top->o_mac_tx, pos::MAC_SOP, 1) != 0,
+                        get_bits(top->o_mac_tx, pos::MAC_EOP, 1) != 0, get_bits(top->o_mac_tx, pos::MAC_DLLP, 1) != 0});
+      if (rate_log && top->o_rx_valid) rx_out_cycles.push_back(cycle);
       if (wire_in_packet && !top->o_mac_tx_valid && link_up) fail("o_mac_tx_valid drops inside a packet");
       if (tx_fire) {
         Beat beat;
-        for (int i = 0; i < 32; i++) beat.data[i] = uint8_t(get_bits(top->o_mac_tx, 8 * i, 8));
-        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, 3));
+        for (int i = 0; i < BEAT_BYTES; i++) beat.data[i] = uint8_t(get_bits(top->o_mac_tx, 8 * i, 8));
+        beat.end_dw = int(get_bits(top->o_mac_tx, pos::MAC_END, LINK_END_W));
         beat.err = get_bits(top->o_mac_tx, pos::MAC_ERR, 1);
         beat.dllp = get_bits(top->o_mac_tx, pos::MAC_DLLP, 1);
         beat.eop = get_bits(top->o_mac_tx, pos::MAC_EOP, 1);
@@ -901,15 +985,15 @@ struct Bench {
       }
       if (top->o_rx_valid) {
         Beat beat;
-        for (int i = 0; i < 32; i++) beat.data[i] = uint8_t(get_bits(top->o_rx, 8 * i, 8));
-        beat.end_dw = int(get_bits(top->o_rx, pos::RX_END, 3));
+        for (int i = 0; i < BEAT_BYTES; i++) beat.data[i] = uint8_t(get_bits(top->o_rx, 8 * i, 8));
+        beat.end_dw = int(get_bits(top->o_rx, pos::RX_END, LINK_END_W));
         beat.eop = get_bits(top->o_rx, pos::RX_EOP, 1);
         beat.sop = get_bits(top->o_rx, pos::RX_SOP, 1);
         rx_beat(beat, get_bits(top->o_rx, pos::RX_OK, 1));
       }
       peer_reads_monitor();
       if (top->i_tx_valid && top->o_tx_ready) {
-        size_t beats = (tx_current.size() + 31) / 32;
+        size_t beats = (tx_current.size() + BEAT_BYTES - 1) / BEAT_BYTES;
         if (tx_beat == 0) {
           tx_expected.push_back(tx_current);
           tx_accepted++;
@@ -1020,6 +1104,20 @@ struct Bench {
     for (const auto& entry : wire_log)
       if (entry.cycle >= since && entry.replay) count++;
     return count;
+  }
+
+  std::vector<uint16_t> replays_since(uint64_t since) const {
+    std::vector<uint16_t> seqs;
+    for (const auto& entry : wire_log)
+      if (entry.cycle >= since && entry.replay) seqs.push_back(entry.seq);
+    return seqs;
+  }
+
+  uint64_t replayed_bytes_since(uint64_t since) const {
+    uint64_t bytes = 0;
+    for (const auto& entry : wire_log)
+      if (entry.cycle >= since && entry.replay) bytes += entry.bytes;
+    return bytes;
   }
 
   int count_dllps_since(uint64_t since, int type) const {
@@ -1562,6 +1660,397 @@ static void test_link_loss(Bench& bench) {
   bench.drain();
 }
 
+// EVERY END POSITION
+// A TLP of the given DWs, token and LCRC not counted: a MemRd for 3, a MemWr
+// with a 3 DW header otherwise.
+static Bytes make_sized(std::mt19937& rng, int dwords) {
+  if (dwords == 3) {
+    Bytes tlp = make_tlp(rng, 0);
+    tlp[0] = 0x00;
+    return tlp;
+  }
+  return make_write(rng, dwords - 3);
+}
+
+static int beats_of(int dwords) { return (dwords + BEAT_DWORDS - 1) / BEAT_DWORDS; }
+
+// Ack and Nak contents tdy_dll sent since a cycle
+static std::vector<uint32_t> acknaks_since(const Bench& bench, uint64_t since) {
+  std::vector<uint32_t> contents;
+  for (const auto& entry : bench.dllp_log)
+    if (entry.cycle >= since && ((entry.content >> 24) == 0x00 || (entry.content >> 24) == 0x10))
+      contents.push_back(entry.content);
+  return contents;
+}
+
+// Received TLPs whose last DW takes every place of a beat, in one to three
+// beats. Each is sent nullified, with a bad LCRC, good, and again as a
+// duplicate, and tdy_dll must answer each copy on its own. The good copies
+// are then sent back to back to check that o_rx keeps their beats at a fixed
+// latency.
+static void test_rx_end_sweep(Bench& bench) {
+  bench.start();
+  bench.garbage = true;
+  std::vector<int> sizes;
+  for (int beats = 1; beats <= 3; beats++)
+    for (int end = 0; end < BEAT_DWORDS; end++) {
+      int total = (beats - 1) * BEAT_DWORDS + end + 1;
+      if (total >= 5) sizes.push_back(total - 2);
+    }
+
+  uint64_t bad_tlps = 0, discarded = 0;
+  for (int dwords : sizes) {
+    uint16_t seq = bench.peer_nts;
+    Bytes tlp = make_sized(bench.rng, dwords);
+    int wait = beats_of(dwords + 2) + 3 * bench.acknak_timer + 30;
+    char name[64];
+    snprintf(name, sizeof(name), "TLP %03x of %d DWs", seq, dwords + 2);
+
+    // nullified: dropped silently
+    uint64_t mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, true, false));
+    bench.run(wait);
+    discarded++;
+    if (!acknaks_since(bench, mark).empty()) bench.fail("%s nullified: tdy_dll sent an Ack or Nak", name);
+    if (bench.rx_expect_seq != seq) bench.fail("%s nullified: accepted", name);
+
+    // bad LCRC: a bad TLP and a Nak of the one before
+    mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, false, true));
+    bench.run(wait);
+    bad_tlps++;
+    discarded++;
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(true, seq_add(seq, -1))})
+      bench.fail("%s with a bad LCRC: not exactly one Nak %03x", name, seq_add(seq, -1));
+    if (bench.cor_count[COR_BAD_TLP] != bad_tlps) bench.fail("%s with a bad LCRC: not one bad TLP", name);
+
+    // good: forwarded and acknowledged
+    mark = bench.cycle;
+    bench.peer_sent[seq] = tlp;
+    bench.peer_held.push_back({seq, tlp});
+    bench.peer_nts = seq_add(seq, 1);
+    bench.forced.push_back(frame_tlp(seq, tlp, false, false));
+    bench.run(wait);
+    if (bench.rx_expect_seq != seq_add(seq, 1)) bench.fail("%s good: not accepted", name);
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(false, seq)})
+      bench.fail("%s good: not exactly one Ack %03x", name, seq);
+
+    // duplicate: dropped and acknowledged again
+    mark = bench.cycle;
+    bench.forced.push_back(frame_tlp(seq, tlp, false, false));
+    bench.run(wait);
+    if (acknaks_since(bench, mark) != std::vector<uint32_t>{ack_content(false, seq)})
+      bench.fail("%s duplicate: not exactly one Ack %03x", name, seq);
+    if (bench.rx_discarded != discarded)
+      bench.fail("%s: %llu TLPs ended bad on o_rx, expected %llu", name, (unsigned long long)bench.rx_discarded,
+                 (unsigned long long)discarded);
+    if (bench.failures.size() > 10) break;
+  }
+  bench.check(bench.rx_delivered == sizes.size(), "not every good TLP delivered");
+
+  // back to back
+  bench.rate_log = true;
+  bench.rx_in_cycles.clear();
+  bench.rx_out_cycles.clear();
+  for (int dwords : sizes) bench.peer_pending.push_back(make_sized(bench.rng, dwords));
+  bench.drain();
+  bench.rate_log = false;
+  if (bench.rx_in_cycles.size() != bench.rx_out_cycles.size()) {
+    bench.fail("%zu TLP beats in, %zu on o_rx", bench.rx_in_cycles.size(), bench.rx_out_cycles.size());
+  } else {
+    for (size_t i = 0; i < bench.rx_in_cycles.size(); i++)
+      if (bench.rx_out_cycles[i] != bench.rx_in_cycles[i] + 4) {
+        bench.fail("beat %zu of the burst on o_rx %lld cycles after i_mac_rx, expected 4", i,
+                   (long long)(bench.rx_out_cycles[i] - bench.rx_in_cycles[i]));
+        break;
+      }
+  }
+  bench.check(bench.rx_delivered == 2 * sizes.size(), "not every TLP of the burst delivered");
+  bench.expect_events({{COR_BAD_TLP, Range(bad_tlps, bad_tlps)}}, {});
+}
+
+// Back-to-back short TLPs on receive, each good copy in order preceded by
+// random other copies: nullified, with a bad LCRC, a duplicate of an earlier
+// TLP or a later TLP out of sequence. The model gives what o_rx forwards, the
+// bad TLP count and the most Naks one per NAK_SCHEDULED episode can give.
+static void test_rx_burst(Bench& bench) {
+  const int COUNT = 300;
+  bench.start();
+  bench.garbage = true;
+  bench.peer_replay_on_nak = false;
+  bench.peer_replay_timeout = 1000000;
+  std::vector<Bytes> tlps;
+  uint16_t base = bench.peer_nts;
+  for (int i = 0; i < COUNT; i++) {
+    int span = bench.rng() % 5 < 3 ? BEAT_DWORDS - 4 : 2 * BEAT_DWORDS - 4;  // mostly one beat
+    int dwords = 3 + int(bench.rng() % span);
+    tlps.push_back(make_sized(bench.rng, dwords));
+    uint16_t seq = seq_add(base, i);
+    bench.peer_sent[seq] = tlps.back();
+    bench.peer_held.push_back({seq, tlps.back()});
+  }
+  bench.peer_nts = seq_add(base, COUNT);
+
+  uint64_t bad = 0, discarded = 0, episodes = 0;
+  bool nak_scheduled = false;
+  auto bad_tlp = [&] {
+    bad++;
+    if (!nak_scheduled) episodes++;
+    nak_scheduled = true;
+  };
+  for (int i = 0; i < COUNT; i++) {
+    uint16_t seq = seq_add(base, i);
+    int extra = int(bench.rng() % 3);
+    for (int j = 0; j < extra; j++) {
+      int kind = int(bench.rng() % 4);
+      if (kind == 0) {
+        bench.forced.push_back(frame_tlp(seq, tlps[i], true, false));
+        discarded++;
+      } else if (kind == 1) {
+        bench.forced.push_back(frame_tlp(seq, tlps[i], false, true));
+        discarded++;
+        bad_tlp();
+      } else if (kind == 2 && i > 0) {
+        int back = 1 + int(bench.rng() % std::min(i, 4));
+        bench.forced.push_back(frame_tlp(seq_add(seq, -back), tlps[i - back], false, false));
+      } else if (kind == 3 && i + 1 < COUNT) {
+        int ahead = 1 + int(bench.rng() % std::min(COUNT - 1 - i, 4));
+        bench.forced.push_back(frame_tlp(seq_add(seq, ahead), tlps[i + ahead], false, false));
+        bad_tlp();
+      }
+    }
+    bench.forced.push_back(frame_tlp(seq, tlps[i], false, false));
+    nak_scheduled = false;
+  }
+
+  uint64_t mark = bench.cycle;
+  bench.run_until([&] { return bench.forced.empty() && bench.current_beat >= bench.current.size(); }, 20000);
+  bench.run(3 * bench.acknak_timer + 40);
+  bench.check(bench.peer_sent.empty(), "not every TLP of the burst forwarded");
+  if (bench.rx_delivered != uint64_t(COUNT))
+    bench.fail("%llu TLPs of the burst forwarded, expected %d", (unsigned long long)bench.rx_delivered, COUNT);
+  if (bench.rx_discarded != discarded)
+    bench.fail("%llu TLPs ended bad on o_rx, expected %llu", (unsigned long long)bench.rx_discarded,
+               (unsigned long long)discarded);
+  std::vector<uint32_t> acknaks = acknaks_since(bench, mark);
+  uint64_t naks = 0;
+  for (uint32_t content : acknaks) {
+    naks += (content >> 24) == 0x10;
+    if (seq_diff(uint16_t(content & SEQ_MASK), seq_add(base, -1)) > COUNT)
+      bench.fail("Ack or Nak %08x outside the burst", content);
+  }
+  if (naks > episodes) bench.fail("%llu Naks for %llu NAK_SCHEDULED episodes", (unsigned long long)naks,
+                                  (unsigned long long)episodes);
+  if (acknaks.empty() || acknaks.back() != ack_content(false, seq_add(base, COUNT - 1)))
+    bench.fail("the burst does not end with Ack %03x", seq_add(base, COUNT - 1));
+  printf("  %d TLPs, %llu bad, %llu ended bad on o_rx, %llu Naks in %llu episodes\n", COUNT, (unsigned long long)bad,
+         (unsigned long long)discarded, (unsigned long long)naks, (unsigned long long)episodes);
+  bench.peer_held.clear();
+  bench.peer_ackd = seq_add(base, COUNT - 1);
+  bench.peer_replay_on_nak = true;
+  bench.peer_replay_timeout = 600;
+  bench.drain();
+  bench.expect_events({{COR_BAD_TLP, Range(bad, bad)}}, {});
+}
+
+// Idle cycles of one first transmission with the MAC always ready and no
+// Ack in between, the replay buffer empty at the start. Inside a TLP the
+// input never waits and the wire never idles. Before each later TLP the input
+// waits one cycle if the TLP before needs an extra end beat, and at most one
+// more while fewer than MAX_TLP_LINES lines are free, which is also the only
+// cause of an idle wire cycle between TLPs. With DLLPs on the wire the FIFO
+// room rule may also hold the input one cycle for each of them, inside a TLP
+// or between two, counted over the whole stream.
+static void check_rate(Bench& bench, const std::vector<Bytes>& batch, bool with_dllps = false) {
+  const auto& rate = bench.rate;
+  int first_out = -1, last_out = -1;
+  for (int i = 0; i < int(rate.size()); i++)
+    if (rate[i].out_valid && !rate[i].out_dllp) {
+      if (first_out < 0 && rate[i].out_sop) first_out = i;
+      if (rate[i].out_eop) last_out = i;
+    }
+
+  // input, TLP by TLP
+  size_t tlp = 0;
+  int beat = 0, waits = 0, waits_inside = 0, low_tlps = 0, used = 0;
+  int first_in = -1, waits_total = 0, waits_allowed = 0;
+  bool started = false;
+  for (int i = 0; i < int(rate.size()) && tlp < batch.size(); i++) {
+    const auto& cycle = rate[i];
+    if (!cycle.in_valid) {
+      if (started && beat > 0) waits_inside++;
+      continue;
+    }
+    if (!cycle.in_ready) {
+      if (beat > 0)
+        waits_inside++;
+      else if (started)
+        waits++;
+      continue;
+    }
+    if (first_in < 0) first_in = i;
+    if (beat == 0 && started) {
+      int dwords = int(batch[tlp - 1].size() / 4);
+      int extra = beats_of(dwords + 2) - beats_of(dwords);
+      bool low = REPLAY_LINES - used < MAX_TLP_LINES;
+      low_tlps += low;
+      waits_total += waits;
+      waits_allowed += extra + int(low);
+      if (waits < extra || (!with_dllps && waits > extra + int(low)))
+        bench.fail("TLP %zu of the stream taken after %d waits, %d extra end beats, %s", tlp, waits, extra,
+                   low ? "replay buffer low" : "replay buffer not low");
+    }
+    started = true;
+    waits = 0;
+    if (beat == 0) used += tlp_lines(batch[tlp]);
+    if (++beat == beats_of(int(batch[tlp].size() / 4))) {
+      beat = 0;
+      tlp++;
+    }
+  }
+  if (tlp != batch.size()) bench.fail("%zu of %zu TLPs taken in the throughput window", tlp, batch.size());
+  if (waits_inside && !with_dllps) bench.fail("input waited or dropped valid %d cycles inside TLPs", waits_inside);
+
+  // output
+  int out_beats = 0;
+  for (const Bytes& tlp_bytes : batch) out_beats += beats_of(int(tlp_bytes.size() / 4) + 2);
+  int idle = 0, dllps = 0, tlp_beats = 0;
+  for (int i = first_out; first_out >= 0 && i <= last_out; i++) {
+    if (!rate[i].out_valid)
+      idle++;
+    else if (rate[i].out_dllp)
+      dllps++;
+    else
+      tlp_beats++;
+  }
+  if (tlp_beats != out_beats) bench.fail("%d TLP beats on o_mac_tx, expected %d", tlp_beats, out_beats);
+  if (with_dllps && waits_total + waits_inside > waits_allowed + dllps)
+    bench.fail("input waited %d cycles between and %d inside TLPs, %d allowed and %d DLLPs", waits_total, waits_inside,
+               waits_allowed, dllps);
+  if (!with_dllps && first_out - first_in != 5)
+    bench.fail("first beat on o_mac_tx %d cycles after it was taken, expected 5", first_out - first_in);
+  if (idle > low_tlps)
+    bench.fail("o_mac_tx idle %d cycles in a stream of %d beats and %d DLLPs, %d TLPs taken with the buffer low", idle,
+               tlp_beats, dllps, low_tlps);
+  printf("  %zu TLPs: %d output beats, %d idle output cycles, %d DLLPs, %d TLPs with the buffer low\n", batch.size(),
+         out_beats, idle, dllps, low_tlps);
+}
+
+// Transmitted TLPs whose last input beat and last output beat end in every
+// DW of a beat, first sent at one beat per cycle with the MAC always ready,
+// then replayed whole after a Nak, then sent again with Acks on the wire
+// between them, and again with MAC ready toggling.
+static void test_tx_end_sweep(Bench& bench) {
+  bench.replay_timer = 20000;
+  bench.updatefc_timer = 60000;
+  bench.start();
+  bench.garbage = true;
+  std::vector<Bytes> batch;
+  for (int dwords = 3; dwords <= 3 * BEAT_DWORDS + 2; dwords++) batch.push_back(make_sized(bench.rng, dwords));
+  uint64_t batch_bytes = 0;
+  for (const Bytes& tlp : batch) batch_bytes += tlp.size() + 8;
+
+  bench.peer_auto_ack = false;
+  bench.rate.clear();
+  bench.rate_log = true;
+  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+  bench.run_until([&] { return bench.tx_expected.empty() && bench.tx_queue.empty() && !bench.tx_active; }, 4000);
+  bench.run(10);
+  bench.rate_log = false;
+  bench.check(bench.tx_expected.empty(), "peer did not receive the batch");
+  check_rate(bench, batch);
+
+  // Ack and Nak with bad CRCs, then a good Nak at ACKD_SEQ
+  uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(false, uint16_t(batch.size() - 1)), true);
+  bench.send_dllp(ack_content(true, SEQ_MASK), true);
+  bench.run(60);
+  bench.check(bench.replays_since(mark).empty(), "Nak with a bad CRC started a replay");
+  bench.check(bench.cor_count[COR_BAD_DLLP] == 2, "Ack and Nak with bad CRCs not logged once each");
+  mark = bench.cycle;
+  bench.send_dllp(ack_content(true, SEQ_MASK));
+  bench.run(400 + 4 * int(batch.size()));
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  bench.check(replayed.size() == batch.size(), "replay of the batch incomplete");
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  if (bench.replayed_bytes_since(mark) != batch_bytes)
+    bench.fail("replay sends %llu bytes, %llu held", (unsigned long long)bench.replayed_bytes_since(mark),
+               (unsigned long long)batch_bytes);
+  bench.send_dllp(ack_content(false, uint16_t(batch.size() - 1)));
+  bench.run(50);
+
+  // Acks for the peer's own TLPs between the TLPs of the batch
+  bench.peer_auto_ack = true;
+  bench.rate.clear();
+  bench.rate_log = true;
+  for (size_t i = 0; i < 2 * batch.size(); i++) bench.peer_pending.push_back(make_sized(bench.rng, 3 + int(i % 40)));
+  bench.run(10);
+  for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+  bench.run_until([&] { return bench.tx_expected.empty() && bench.tx_queue.empty() && !bench.tx_active; }, 4000);
+  bench.run(10);
+  bench.rate_log = false;
+  check_rate(bench, batch, true);
+  bench.drain();
+
+  // MAC ready toggling, with Acks in between
+  int passes = 2;
+  for (int toggle : {1, 3, 5, 8}) {
+    bench.mac_ready_toggle = toggle;
+    for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+    for (size_t i = 0; i < batch.size() / 2; i++) bench.peer_pending.push_back(make_sized(bench.rng, 3 + int(i % 20)));
+    bench.drain();
+    passes++;
+  }
+  bench.mac_ready_toggle = 0;
+  for (int percent : {30, 70}) {
+    bench.mac_ready_percent = percent;
+    for (const Bytes& tlp : batch) bench.tx_queue.push_back(tlp);
+    bench.drain();
+    passes++;
+  }
+  bench.mac_ready_percent = 100;
+  bench.check(bench.tx_accepted == uint64_t(passes) * batch.size(), "not every TLP of the passes accepted");
+  bench.expect_events({{COR_BAD_DLLP, Range(2, 2)}}, {});
+}
+
+// Without Acks at most MAX_HELD one-line TLPs are unacknowledged. A Nak
+// replays them all, and an Ack lets exactly as many more in as it purges.
+static void test_held_limit(Bench& bench) {
+  bench.replay_timer = 20000;
+  bench.start();
+  bench.peer_auto_ack = false;
+  for (int i = 0; i < REPLAY_LINES + 20; i++) bench.tx_queue.push_back(make_sized(bench.rng, 3));
+  bench.run(3 * REPLAY_LINES + 400);
+  if (bench.tx_accepted != uint64_t(MAX_HELD))
+    bench.fail("%llu one-line TLPs taken without an Ack, expected %d", (unsigned long long)bench.tx_accepted, MAX_HELD);
+  uint64_t taken = bench.tx_accepted;
+
+  // every held TLP replayed in order, however full the buffer is
+  uint64_t mark = bench.cycle;
+  bench.send_dllp(ack_content(true, SEQ_MASK));
+  bench.run(3 * REPLAY_LINES + 200);
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  if (replayed.size() != taken)
+    bench.fail("Nak replays %zu of %llu held TLPs", replayed.size(), (unsigned long long)taken);
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  bench.send_dllp(ack_content(false, 9));
+  bench.run(200);
+  if (bench.tx_accepted != taken + 10)
+    bench.fail("%llu TLPs taken after an Ack of 10, expected %llu", (unsigned long long)bench.tx_accepted,
+               (unsigned long long)(taken + 10));
+  bench.peer_auto_ack = true;
+  bench.drain();
+  bench.expect_events({}, {});
+}
+
 // COUNTEREXAMPLES OF THE PIPELINE MODEL
 // Replay timer expiry while TLPs are still in the LCRC stages, swept over
 // every offset, with short and long TLPs back to back.
@@ -1584,17 +2073,43 @@ static void test_ce_space(Bench& bench) {
   bench.replay_timer = 20000;
   bench.start();
   bench.peer_auto_ack = false;
-  for (int i = 0; i < 60; i++) bench.tx_queue.push_back(make_write(bench.rng, 100 + int(bench.rng() % 28)));
-  bench.run(3000);
+  int queued = REPLAY_LINES * BEAT_DWORDS / 100 + 8;
+  std::vector<int> lines;
+  for (int i = 0; i < queued; i++) {
+    Bytes tlp = make_write(bench.rng, 100 + int(bench.rng() % 28));
+    lines.push_back(tlp_lines(tlp));
+    bench.tx_queue.push_back(tlp);
+  }
+
+  // A waiting head is taken exactly when its own lines are free.
+  int expected = 0, used = 0;
+  while (expected < queued && expected < MAX_HELD && used + lines[expected] <= REPLAY_LINES) used += lines[expected++];
+  std::vector<Bytes> taken(bench.tx_queue.begin(), bench.tx_queue.begin() + expected);
+  bench.rate.clear();
+  bench.rate_log = true;
+  bench.run(3000 + 2 * REPLAY_LINES);
+  bench.rate_log = false;
   bench.check(!bench.tx_queue.empty(), "replay buffer never filled");
   int held = int(bench.tx_accepted);
-  bench.check(held * 14 <= REPLAY_LINES && held * 17 >= REPLAY_LINES - 17 * 2,
-              "held TLPs do not match the replay buffer size");
+  if (held != expected)
+    bench.fail("%d TLPs held, expected %d in %d of %d lines", held, expected, used, REPLAY_LINES);
+  if (held == expected) check_rate(bench, taken);
+  uint64_t held_bytes = 0;
+  for (int i = 0; i < held; i++) held_bytes += bench.wire_first[uint16_t(i)].size() + 8;
 
   uint64_t mark = bench.cycle;
   bench.send_dllp(ack_content(true, SEQ_MASK));
-  bench.run(1500);
-  bench.check(bench.count_replays_since(mark) == held, "replay of a full buffer incomplete");
+  bench.run(1000 + 2 * REPLAY_LINES);
+  std::vector<uint16_t> replayed = bench.replays_since(mark);
+  bench.check(int(replayed.size()) == held, "replay of a full buffer incomplete");
+  for (size_t i = 0; i < replayed.size(); i++)
+    if (replayed[i] != uint16_t(i)) {
+      bench.fail("replay of a full buffer sends TLP %03x in place %zu", replayed[i], i);
+      break;
+    }
+  if (bench.replayed_bytes_since(mark) != held_bytes)
+    bench.fail("replay of a full buffer sends %llu bytes, %llu held",
+               (unsigned long long)bench.replayed_bytes_since(mark), (unsigned long long)held_bytes);
 
   for (int i = 0; i < held; i++) {
     bench.send_dllp(ack_content(false, uint16_t(i)));
@@ -1942,6 +2457,10 @@ static const TestCase TESTS[] = {
     {"bad_dllp", test_bad_dllp},
     {"fc_orders", test_fc_orders},
     {"duplicate", test_duplicate},
+    {"rx_end_sweep", test_rx_end_sweep},
+    {"rx_burst", test_rx_burst},
+    {"tx_end_sweep", test_tx_end_sweep},
+    {"held_limit", test_held_limit},
     {"link_loss", test_link_loss},
     {"ce_drain", test_ce_drain},
     {"ce_space", test_ce_space},
