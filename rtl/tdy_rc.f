@@ -5,6 +5,7 @@ tdy_regs_pkg.sv
 tdy_tag_pkg.sv
 tdy_inb_rd_pkg.sv
 tdy_p2p_pkg.sv
+tdy_rxq_pkg.sv
 tdy_axi_out.sv
 tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
@@ -68,6 +69,10 @@ tdy_ram_1p.sv
 tdy_ram_1r1w.sv
 tdy_rc.sv
 tdy_regs.sv
+tdy_rxq_wr.sv
+tdy_rxq_desc.sv
+tdy_rxq_rd.sv
+tdy_rxq_head.sv
 tdy_rxq_mark.sv
 tdy_rxq_fc.sv
 tdy_rxq_room.sv

@@ -183,7 +183,7 @@ module tdy_fence_fv
   logic fence_window_r;
 
   assign chk_trigger = u_chk.trigger;
-  assign ovf_trigger = u_rxq.overflow && ovf_trigger_en;
+  assign ovf_trigger = u_rxq.u_wr.overflow && ovf_trigger_en;
   assign dpc_accept = u_dpc.accept;
   assign release_accept = u_dpc.release_accept;
 
@@ -212,7 +212,7 @@ module tdy_fence_fv
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       // No TLP is committed into the receive buffer during a containment
-      assert (!(commit_window_r && (u_rxq.dq_push != '0)));
+      assert (!(commit_window_r && (u_rxq.u_wr.o_dq_push != '0)));
 
       // The fence is closed during a containment and opens only in the
       // second cycle after tdy_dpc accepted a release
@@ -252,28 +252,28 @@ module tdy_fence_fv
       assert (release_r == dpc_fence_release);
       assert (!commit_window_r || fence || ovf_fence);
       assert (dq_ok(
-          u_rxq.g_dq[0].u_dq.wptr_r, u_rxq.g_dq[0].u_dq.rptr_r, u_rxq.g_dq[0].u_dq.count_r
+          u_rxq.u_desc.g_dq[0].u_dq.wptr_r, u_rxq.u_desc.g_dq[0].u_dq.rptr_r, u_rxq.u_desc.g_dq[0].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.g_dq[1].u_dq.wptr_r, u_rxq.g_dq[1].u_dq.rptr_r, u_rxq.g_dq[1].u_dq.count_r
+          u_rxq.u_desc.g_dq[1].u_dq.wptr_r, u_rxq.u_desc.g_dq[1].u_dq.rptr_r, u_rxq.u_desc.g_dq[1].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.g_dq[2].u_dq.wptr_r, u_rxq.g_dq[2].u_dq.rptr_r, u_rxq.g_dq[2].u_dq.count_r
+          u_rxq.u_desc.g_dq[2].u_dq.wptr_r, u_rxq.u_desc.g_dq[2].u_dq.rptr_r, u_rxq.u_desc.g_dq[2].u_dq.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[0].u_head.wptr_r,
-          u_rxq.g_head[0].u_head.rptr_r,
-          u_rxq.g_head[0].u_head.count_r
+          u_rxq.u_head.g_head[0].u_head.wptr_r,
+          u_rxq.u_head.g_head[0].u_head.rptr_r,
+          u_rxq.u_head.g_head[0].u_head.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[1].u_head.wptr_r,
-          u_rxq.g_head[1].u_head.rptr_r,
-          u_rxq.g_head[1].u_head.count_r
+          u_rxq.u_head.g_head[1].u_head.wptr_r,
+          u_rxq.u_head.g_head[1].u_head.rptr_r,
+          u_rxq.u_head.g_head[1].u_head.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[2].u_head.wptr_r,
-          u_rxq.g_head[2].u_head.rptr_r,
-          u_rxq.g_head[2].u_head.count_r
+          u_rxq.u_head.g_head[2].u_head.wptr_r,
+          u_rxq.u_head.g_head[2].u_head.rptr_r,
+          u_rxq.u_head.g_head[2].u_head.count_r
       ));
     end
   end
@@ -281,7 +281,7 @@ module tdy_fence_fv
   // REACHABILITY
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
-      cover (u_rxq.store);
+      cover (u_rxq.u_wr.store);
       cover (chk_trigger);
       cover (commit_window_r && release_accept);
       cover (fence_window_r && u_rxq.head_first_pop != '0);

@@ -1,4 +1,4 @@
-// RAM stand-in for the tag and MSI proofs: read data is free, because no property depends on it.
+// RAM stand-in for the tag, MSI and fence proofs: read data is free, because no property depends on it.
 module tdy_ram_1r1w #(
     parameter int unsigned WIDTH = 512,
     parameter int unsigned DEPTH = 64

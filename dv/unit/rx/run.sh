@@ -25,9 +25,10 @@ build() {
     || { tail -30 "$BUILD/$name.log"; exit 2; }
 }
 
-build tb_rx tb_rx "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_ram_1p.sv" "rtl/tdy_crc32.sv" \
-  "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk_ecrc.sv" "rtl/tdy_inb_chk_fence.sv" "rtl/tdy_inb_chk.sv" \
-  "rtl/tdy_rxq_mark.sv" "rtl/tdy_rxq_fc.sv" "rtl/tdy_rxq.sv" "rtl/tdy_ord_rx.sv" \
+build tb_rx tb_rx "rtl/tdy_pkg.sv" "rtl/tdy_rxq_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_ram_1r1w.sv" \
+  "rtl/tdy_crc32.sv" "rtl/tdy_inb_chk_dec.sv" "rtl/tdy_inb_chk_ecrc.sv" "rtl/tdy_inb_chk_fence.sv" \
+  "rtl/tdy_inb_chk.sv" "rtl/tdy_rxq_wr.sv" "rtl/tdy_rxq_desc.sv" "rtl/tdy_rxq_rd.sv" \
+  "rtl/tdy_rxq_head.sv" "rtl/tdy_rxq_mark.sv" "rtl/tdy_rxq_fc.sv" "rtl/tdy_rxq.sv" "rtl/tdy_ord_rx.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_rx.sv"
 build tb_room tb_room "rtl/tdy_pkg.sv" "rtl/tdy_fifo.sv" "rtl/tdy_rxq_room.sv" \
   "dv/unit/tb_watchdog.sv" "dv/unit/rx/tb_room.sv"
