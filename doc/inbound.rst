@@ -7,7 +7,7 @@ that ``tdy_dll`` accepted for sequence flow through three units:
 * ``tdy_inb_chk`` decodes the header in the first beat, runs every check that
   needs only the header and the length, classifies the route and owns the
   containment fence.
-* ``tdy_rxq`` stores the TLP in the port's 16 KB receive buffer, in the region
+* ``tdy_rxq`` stores the TLP in the port's receive buffer, in the region
   of its flow-control type, commits or rewinds it at the end beat, and returns
   credits when the TLP leaves.
 * ``tdy_ord_rx`` takes the P, NP and CPL queue heads and dispatches them to
@@ -225,33 +225,57 @@ TLP after the overflow commits.
 Receive buffer
 --------------
 
-``tdy_rxq`` holds the RAM, the write and read sides, the descriptor and head
-queues and the free counts. Two parts are modules of their own:
-``tdy_rxq_mark`` keeps the stamp rings and the passed marks of the NP and CPL
-heads (Head judgement), and ``tdy_rxq_fc`` gathers the credit returns. The
-room of the completion region is kept by ``tdy_rxq_room`` in ``tdy_port``,
-because it follows requests on the transmit side.
+``tdy_rxq`` holds the RAM and connects its stages, each a module of its own:
+
+======================  ==========================================================
+Module                  Work
+======================  ==========================================================
+``tdy_rxq_wr``          room check at the start beat, line assembly, RAM writes,
+                        commit or rewind, commit pointers, free counts, overflow
+``tdy_rxq_desc``        one descriptor queue per region, from commit to read start
+``tdy_rxq_rd``          region arbiter, read pointers, RAM reads, lines and
+                        credits given back, link loss bookkeeping
+``tdy_rxq_head``        header capture and the three head queues
+``tdy_rxq_mark``        stamp rings and passed marks of the NP and CPL heads
+                        (Head judgement)
+``tdy_rxq_fc``          credit return to ``tdy_dll``
+======================  ==========================================================
+
+The write and read sides meet only through the descriptor queues and the
+free counts. The read side reports a TLP that left, the lines of the TLP it
+is reading and the end of that TLP from registers, so the free counts run one
+cycle behind the reads. The room of the completion region is kept by
+``tdy_rxq_room`` in ``tdy_port``, because it follows requests on the
+transmit side.
 
 Regions
 ~~~~~~~
 
-The buffer is one ``tdy_ram_1p`` of ``LINES`` x 512 bits. A TLP is kept as
-received, two beats per line, STP token in DW0 of its first line and LCRC in
-its last DW, and it always starts a new line. The region of each type is the
+The buffer is one ``tdy_ram_1r1w`` of ``LINES`` x 512 bits, with one line
+written and one line read in every cycle. ``LINES`` is 512 (32 KB) on the
+even ports and 256 (16 KB) on the odd ports. A TLP is kept as received, STP
+token in DW0 of its first line and LCRC in its last DW. At ``BEAT_W`` = 512
+every beat is one line. At 256 two beats make one line, and a TLP always
+starts a new line. The lines of a TLP are the same at both widths. The region of each type is the
 worst case of its advertised credits. A TLP with ``k`` data credits takes at
 most ``ceil((7 + 4k) / 16)`` lines (token, four header DWs, digest, LCRC), so
 a second line costs three data credits and every further line four. The
 buffer fills each header credit to that bound and checks at elaboration that
 the regions fit.
 
+The odd ports (256 lines) and the even ports (512 lines) have these regions:
+
 ==========  ============  ==============  =====  ======================================
 Region      Headers       Data            Lines  Bound
 ==========  ============  ==============  =====  ======================================
-P           22            336 (5.25 KB)   111    ``2 x 22 + (336 - 66) / 4``
-NP          12            12              12     one line per request (AtomicOp at
+P, odd      22            336 (5.25 KB)   111    ``2 x 22 + (336 - 66) / 4``
+P, even     42            672 (10.5 KB)   220    ``2 x 42 + (672 - 126) / 4``
+NP, odd     12            12              12     one line per request (AtomicOp at
                                                  most 8 DWs of data)
-CPL         infinite      infinite        133    ``2 x CPL_BUF_LINES + NP_WRITE_SLOTS``
+NP, even    24            24              24     as above
+CPL, odd    infinite      infinite        133    ``2 x CPL_BUF_LINES + NP_WRITE_SLOTS``
                                                  = 132, and the spare line
+CPL, even   infinite      infinite        268    the same 132, and 136 spare lines
 ==========  ============  ==============  =====  ======================================
 
 The completion region holds what the port can have outstanding. Reads
@@ -271,7 +295,18 @@ overflowing the region with them is a receiver overflow.
 
 The same credits must be advertised by ``tdy_dll``. A region whose credits do
 not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
-refused in the same way.
+refused in the same way. The check counts lines, so it is the same at both
+widths. A 512-bit instance that advertises less than the even-port credits
+above gives an elaboration warning.
+
+The descriptor queue of a region has one entry per header credit. The
+completion queue has one entry per line of its region, up to the depth at
+which its entries or its stamp ring would pass 4,096 bits (141 entries at
+``STAMP_W`` = 16). A completion of a read covers at least one reserved block
+of two lines, so the reads of the room pool bring at most half its lines in
+completions, and each non-posted write slot adds one. Elaboration checks that
+the queue holds that many (136 of 141 on the even ports). A completion that
+finds the queue full is handled as one without room.
 
 Posted credits
 ~~~~~~~~~~~~~~
@@ -300,7 +335,7 @@ UpdateFC period (UPDATEFC_TIMER reset value)                128
 A credit returned just after an UpdateFC waits a whole period, so the
 advertised credit must cover 133 + 128 = 261 cycles of traffic: 1.27 x 261 =
 332 data credits and 0.079 x 261 = 21 header credits. We advertise 336 and
-22. The immediate UpdateFC of a starved type only helps. The residence assumes
+22 on the odd ports. The immediate UpdateFC of a starved type only helps. The residence assumes
 that the write path drains the P region at the arrival rate. With these
 credits and the reset UpdateFC period, the top-level test ``dma_wr_tput``
 (``make tb-test``) measures 99.9 to 100.2 % of link capacity on all four ports
@@ -308,16 +343,55 @@ with 256-byte MemWr, where 256 data credits gave about 80 %.
 
 Non-posted credits cover MRRS 512 reads at 85 % of the link, 19.4 payload
 bytes per cycle or one read every 26 cycles, about 10 reads over the same
-loop. We advertise 12.
+loop. We advertise 12 on the odd ports.
+
+The even ports are sized for a x8 link at ``BEAT_W`` = 512. 90 % of 15.754
+GB/s is 44.3 bytes per cycle, so a 280-byte MemWr of 256 bytes (five lines)
+arrives every 6.32 cycles, and the partner spends 2.53 data credits and 0.158
+header credits per cycle. The loop is counted from ``tdy_dll`` as it
+schedules UpdateFC:
+
+==========================================================  ======
+Step                                                        Cycles
+==========================================================  ======
+partner MAC to the root port                                40
+``tdy_dll`` receive and LCRC, receive packer                6
+check stage and commit                                      5
+buffer residence: descriptor queue, the five lines of the   12
+TLP ahead and its own five lines, one per cycle
+credit return: read side, gather and output registers       3
+UpdateFC due after the timer expires                        1
+an ACK staged just before waits behind a 9-beat TLP         9
+(512-byte CplD at 512 bits)
+the UpdateFC is staged a cycle after the ACK leaves, and a  12
+9-beat TLP that starts in that cycle goes first, then the
+output register and the transmit unpacker
+root port MAC to the partner, and the partner's update      44
+**loop**                                                    **132**
+UpdateFC period (the timer counts 0 to 128)                 129
+==========================================================  ======
+
+A credit returned just after a P UpdateFC was staged waits a whole period.
+Only one DLLP is staged at a time, and ACK and NAK go first. An ACK owed
+again needs the ACK timer to run out, so at most one ACK comes first. A NAK
+is left out, because the link replays then anyway. The advertised credit
+must cover 132 + 129 = 261 cycles of traffic: 2.53 x 261 = 661 data credits
+and 0.158 x 261 = 41.3 header credits. We advertise 42 headers and 672 data
+credits (42 TLPs of 256 bytes). MRRS 512 reads at 85 % of the x8 link are
+one read every 13.2 cycles, about 20 over the same time, and we advertise 24
+for the same margin as the odd ports. The regions then take 220 + 24 + 132
+of the 512 lines.
 
 Writes
 ~~~~~~
 
 At the start beat the TLP reserves ``desc.lines`` lines (from the STP length)
 in its region. It is written only if that many lines are free and its region's
-descriptor queue has room. Writes always win the RAM port. A line is written
-when its second beat or the end beat arrives, and a TLP never writes more
-lines than it reserved.
+descriptor queue has room. The write port is the write side's own. A line is
+written in the cycle it is complete (every beat at 512 bits, the second beat
+or the end beat at 256 bits), and a TLP never writes more lines than it
+reserved. The read side starts a TLP at the earliest one cycle after its
+commit, so a line is never read in the cycle it is written.
 
 At the end beat the TLP is committed when the commit flag from the check
 stage is set. A committed TLP moves the region's commit pointer and pushes
@@ -417,7 +491,7 @@ completion gives nothing back twice.
 Reads and heads
 ~~~~~~~~~~~~~~~
 
-Reads take every cycle without a write. A round-robin arbiter picks between
+The read side reads a line in every cycle. A round-robin arbiter picks between
 the three regions that have a committed TLP and room in their head queue (three
 lines each). Read data is captured in the cycle after the read, the header
 is copied from the first line into the descriptor, and the line goes into the
@@ -441,7 +515,10 @@ nothing. Types with infinite credits return nothing, and a type with infinite
 data credits returns data credits of zero. The descriptor queue of such a type
 does not store the data credits of its TLPs.
 
-Both events can happen in one cycle, so returns collect in per-type counters
+The read side registers a TLP that left, so its credits reach
+``tdy_rxq_fc`` one cycle after its last line was read, and its lines reach
+the free count in the same cycle. Both events can happen in one cycle, so
+returns collect in per-type counters
 and ``o_fc_return`` hands out one header credit per cycle together with all
 collected data credits of its type. Nothing is returned while ``i_dl_up`` is
 low, and the counters are cleared then.
@@ -606,7 +683,7 @@ Latency
 -------
 
 From the end beat at the input of ``tdy_inb_chk`` to the first line at an
-output of ``tdy_ord_rx`` takes eight cycles when no write holds the RAM and the
+output of ``tdy_ord_rx`` takes eight cycles when the read side is free and the
 ordering rules let the TLP go: four in the check stage, one to commit and
 push the descriptor, one RAM read, one head queue, one output register. Later
 lines follow one per read cycle.

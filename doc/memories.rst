@@ -25,9 +25,9 @@ RAMs of one port
      - ``tdy_ram_1p``
    * - Receive buffer
      - ``tdy_rxq``
-     - 16 KB
-     - 256 x 512 bit
-     - ``tdy_ram_1p``
+     - 32 KB (even ports), 16 KB (odd ports)
+     - 512 or 256 x 512 bit
+     - ``tdy_ram_1r1w``
    * - Read-return buffer
      - ``tdy_inb``
      - 64 KB
@@ -153,8 +153,9 @@ to 4 KB (64 x 512 bit, or 128 x 256 bit for the replay buffer).
      - 2 x ``fakeram7_256x256`` (two rows)
      - 1 x ``fakeram7_256x256`` (half the words used)
    * - Receive buffer
-     - 2 x ``fakeram7_256x256`` (two columns)
-     - 2 x ``fakeram7_64x256``
+     - 32 x ``fakeregfile_128x64`` (8 columns, 4 rows) on the even ports,
+       16 x ``fakeregfile_128x64`` (8 columns, 2 rows) on the odd ports
+     - 8 x ``fakeregfile_64x64``
    * - Read-return buffer
      - 64 x ``fakeregfile_128x64`` (8 columns, 8 rows)
      - 8 x ``fakeregfile_64x64``
@@ -247,10 +248,11 @@ than three words, which keeps one word per cycle without a path from
 ``i_pop_ready`` to the RAM.
 
 Queues held in flip-flops are kept small by storing only what is used. The
-descriptor queues of ``tdy_rxq`` have one entry per line of their region, and
-the completion region (133 lines at the default credits) has infinite data
-credits, so its entries leave out the credit count (29 instead of 38 bits,
-3,857 bits in all).
+completion queue of ``tdy_rxq`` has one entry per line of its region up to
+the flip-flop limit, and the completion region has infinite data credits, so
+its entries leave out the credit count (29 instead of 38 bits). That is
+3,857 bits for the 133 lines of the odd ports, and 4,089 bits for 141 of the
+268 lines of the even ports (Inbound receive path, Regions).
 
 Verification
 ------------
