@@ -296,8 +296,9 @@ overflowing the region with them is a receiver overflow.
 The same credits must be advertised by ``tdy_dll``. A region whose credits do
 not fit stops elaboration with ``$fatal``. Infinite P or NP credits are
 refused in the same way. The check counts lines, so it is the same at both
-widths. A 512-bit instance that advertises less than the even-port credits
-above gives an elaboration warning.
+widths. ``tdy_rxq`` also derives the even-port credits of Posted credits
+below from the link rate and the loop at elaboration, and stops if its
+constants fall short of them or their regions do not fit 512 lines.
 
 The descriptor queue of a region has one entry per header credit. The
 completion queue has one entry per line of its region, up to the depth at

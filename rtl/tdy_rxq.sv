@@ -98,16 +98,43 @@ module tdy_rxq
     ADV_CPL_DATA != 0, ADV_NP_DATA != 0, ADV_P_DATA != 0
   };
 
-  // Credits of a x8 link at 512 bits: 256-byte MemWr at 90 % of 15.754 GB/s
-  // is one 280-byte TLP every 6.32 cycles, 2.53 data credits a cycle. A credit
-  // comes back to the partner within 132 cycles plus the 129-cycle UpdateFC
-  // period, so 261 cycles of traffic take 661 data and 42 header credits.
-  // MRRS 512 reads at 85 % are one read every 13.2 cycles, 20 over the same
-  // time, and 24 leave the margin that the x4 credits have.
+  // CREDITS OF A X8 LINK
+  // The even ports advertise these. 256-byte MemWr (280 bytes on the wire)
+  // at 90 % of 15.754 GB/s, 49,231 millibytes per cycle, and MRRS 512 reads
+  // whose 552-byte completions fill 85 % of the link. A credit comes back to
+  // the partner within 132 cycles plus the 129-cycle UpdateFC period.
+  localparam longint X8_LINK_MB = 49_231;
+  localparam longint X8_CYCLES = 132 + 129;
+  localparam longint X8_P_MB = X8_LINK_MB * 90 / 100;
+  localparam longint X8_READ_MB = X8_LINK_MB * 85 / 100 * 512 / 552;
+  localparam int unsigned X8_P_HDR_NEED = int'((X8_CYCLES * X8_P_MB + 279_999) / 280_000);
+  localparam int unsigned X8_P_DATA_NEED = int'((X8_CYCLES * X8_P_MB * 16 + 279_999) / 280_000);
+  localparam int unsigned X8_NP_NEED = int'((X8_CYCLES * X8_READ_MB + 511_999) / 512_000);
+
+  // 42 TLPs of 256 bytes, and the x4 margin of 12 over 10 reads
   localparam int unsigned X8_P_HDR = 42;
   localparam int unsigned X8_P_DATA = 672;
   localparam int unsigned X8_NP_HDR = 24;
   localparam int unsigned X8_NP_DATA = 24;
+  localparam int unsigned X8_LINES = 512;
+
+  if (X8_P_HDR < X8_P_HDR_NEED || X8_P_DATA < X8_P_DATA_NEED || X8_NP_HDR < X8_NP_NEED
+      || tdy_rx_worst_lines(
+          X8_P_HDR, X8_P_DATA, 256
+      ) + tdy_rx_worst_lines(
+          X8_NP_HDR, X8_NP_DATA, NP_MAX_CREDITS
+      ) + 2 * CPL_BUF_LINES + NP_WRITE_SLOTS > X8_LINES) begin : g_x8_err
+    $fatal(
+        1,
+        "tdy_rxq: x8 credits %0d/%0d P and %0d NP, the link needs %0d/%0d and %0d",
+        X8_P_HDR,
+        X8_P_DATA,
+        X8_NP_HDR,
+        X8_P_HDR_NEED,
+        X8_P_DATA_NEED,
+        X8_NP_NEED
+    );
+  end
 
   if (BEAT_W != 256 && BEAT_W != 512) begin : g_width_err
     $fatal(1, "tdy_rxq: BEAT_W must be 256 or 512, not %0d", BEAT_W);
@@ -130,16 +157,6 @@ module tdy_rxq
   end
   if (ADV_P_HDR + TAG_ENTRIES + 8 >= (1 << (STAMP_W - 1))) begin : g_stamp_err
     $fatal(1, "tdy_rxq: STAMP_W too narrow for the posted TLPs in flight");
-  end
-  if (BEAT_W == 512 && (ADV_P_HDR < X8_P_HDR || ADV_P_DATA < X8_P_DATA
-                        || ADV_NP_HDR < X8_NP_HDR || ADV_NP_DATA < X8_NP_DATA)) begin : g_x8_warn
-    $warning(
-        "tdy_rxq: credits below the %0d/%0d P and %0d/%0d NP of a x8 link",
-        X8_P_HDR,
-        X8_P_DATA,
-        X8_NP_HDR,
-        X8_NP_DATA
-    );
   end
 
   // BUFFER

@@ -1,6 +1,8 @@
 [tasks]
 prove
 cover
+prove_wide prove wide
+cover_wide cover wide
 
 [options]
 prove: mode prove
@@ -13,7 +15,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL tdy_pkg.sv tdy_regs_pkg.sv tdy_rxq_pkg.sv fv_ram_1r1w.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk_fence.sv tdy_inb_chk.sv tdy_rxq_wr.sv tdy_rxq_desc.sv tdy_rxq_rd.sv tdy_rxq_head.sv tdy_rxq_mark.sv tdy_rxq_fc.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv
+~wide: read_slang -D FORMAL tdy_pkg.sv tdy_regs_pkg.sv tdy_rxq_pkg.sv fv_ram_1r1w.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk_fence.sv tdy_inb_chk.sv tdy_rxq_wr.sv tdy_rxq_desc.sv tdy_rxq_rd.sv tdy_rxq_head.sv tdy_rxq_mark.sv tdy_rxq_fc.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv
+wide: read_slang -D FORMAL tdy_pkg.sv tdy_regs_pkg.sv tdy_rxq_pkg.sv fv_ram_1r1w.sv tdy_fifo.sv tdy_inb_chk_dec.sv tdy_inb_chk_fence.sv tdy_inb_chk.sv tdy_rxq_wr.sv tdy_rxq_desc.sv tdy_rxq_rd.sv tdy_rxq_head.sv tdy_rxq_mark.sv tdy_rxq_fc.sv tdy_rxq.sv tdy_dpc.sv tdy_fence_fv.sv --top tdy_fence_fv -G BEAT_W=512
 prep -top tdy_fence_fv
 memory_map
 opt -fast

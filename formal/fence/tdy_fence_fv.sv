@@ -2,7 +2,8 @@
 module tdy_fence_fv
   import tdy_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS_FV = 2
+    parameter int unsigned NUM_PORTS_FV = 2,
+    parameter int unsigned BEAT_W = MAC_W  // of the receive buffer write side
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -73,6 +74,9 @@ module tdy_fence_fv
 
   // RECEIVE BUFFER
   // Eight lines: three posted, two non-posted and three completion lines.
+  // With BEAT_W at 512 the write side takes every check-stage beat as a
+  // line, so only one-beat TLPs fit their lines and commit, which is enough
+  // for the commit gating that the properties cover.
   logic         p_valid;
   tdy_rx_line_t p_line;
   logic         np_valid;
@@ -81,6 +85,7 @@ module tdy_fence_fv
   tdy_rx_line_t cpl_line;
 
   tdy_rxq #(
+      .BEAT_W             (BEAT_W),
       .LINES              (8),
       .ADV_P_HDR          (2),
       .ADV_P_DATA         (4),
@@ -252,13 +257,19 @@ module tdy_fence_fv
       assert (release_r == dpc_fence_release);
       assert (!commit_window_r || fence || ovf_fence);
       assert (dq_ok(
-          u_rxq.u_desc.g_dq[0].u_dq.wptr_r, u_rxq.u_desc.g_dq[0].u_dq.rptr_r, u_rxq.u_desc.g_dq[0].u_dq.count_r
+          u_rxq.u_desc.g_dq[0].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[0].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[0].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.u_desc.g_dq[1].u_dq.wptr_r, u_rxq.u_desc.g_dq[1].u_dq.rptr_r, u_rxq.u_desc.g_dq[1].u_dq.count_r
+          u_rxq.u_desc.g_dq[1].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[1].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[1].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.u_desc.g_dq[2].u_dq.wptr_r, u_rxq.u_desc.g_dq[2].u_dq.rptr_r, u_rxq.u_desc.g_dq[2].u_dq.count_r
+          u_rxq.u_desc.g_dq[2].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[2].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[2].u_dq.count_r
       ));
       assert (ptrs_ok(
           u_rxq.u_head.g_head[0].u_head.wptr_r,
