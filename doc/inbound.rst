@@ -492,7 +492,8 @@ completion gives nothing back twice.
 Reads and heads
 ~~~~~~~~~~~~~~~
 
-The read side reads a line in every cycle. A round-robin arbiter picks between
+The read side can read a line in every cycle, because the write side has its
+own RAM port. A round-robin arbiter picks between
 the three regions that have a committed TLP and room in their head queue (three
 lines each). Read data is captured in the cycle after the read, the header
 is copied from the first line into the descriptor, and the line goes into the
@@ -518,10 +519,10 @@ does not store the data credits of its TLPs.
 
 The read side registers a TLP that left, so its credits reach
 ``tdy_rxq_fc`` one cycle after its last line was read, and its lines reach
-the free count in the same cycle. Both events can happen in one cycle, so
-returns collect in per-type counters
-and ``o_fc_return`` hands out one header credit per cycle together with all
-collected data credits of its type. Nothing is returned while ``i_dl_up`` is
+the free count in the same cycle. A drop and a leave can happen in one cycle,
+so returns collect in per-type counters and ``o_fc_return`` hands out one
+header credit per cycle together with all collected data credits of its
+type. Nothing is returned while ``i_dl_up`` is
 low, and the counters are cleared then.
 
 Link loss
