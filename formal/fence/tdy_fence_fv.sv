@@ -2,7 +2,8 @@
 module tdy_fence_fv
   import tdy_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS_FV = 2
+    parameter int unsigned NUM_PORTS_FV = 2,
+    parameter int unsigned BEAT_W = MAC_W  // of the receive buffer write side
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -73,6 +74,9 @@ module tdy_fence_fv
 
   // RECEIVE BUFFER
   // Eight lines: three posted, two non-posted and three completion lines.
+  // With BEAT_W at 512 the write side takes every check-stage beat as a
+  // line, so only one-beat TLPs fit their lines and commit, which is enough
+  // for the commit gating that the properties cover.
   logic         p_valid;
   tdy_rx_line_t p_line;
   logic         np_valid;
@@ -81,6 +85,7 @@ module tdy_fence_fv
   tdy_rx_line_t cpl_line;
 
   tdy_rxq #(
+      .BEAT_W             (BEAT_W),
       .LINES              (8),
       .ADV_P_HDR          (2),
       .ADV_P_DATA         (4),
@@ -183,7 +188,7 @@ module tdy_fence_fv
   logic fence_window_r;
 
   assign chk_trigger = u_chk.trigger;
-  assign ovf_trigger = u_rxq.overflow && ovf_trigger_en;
+  assign ovf_trigger = u_rxq.u_wr.overflow && ovf_trigger_en;
   assign dpc_accept = u_dpc.accept;
   assign release_accept = u_dpc.release_accept;
 
@@ -212,7 +217,7 @@ module tdy_fence_fv
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       // No TLP is committed into the receive buffer during a containment
-      assert (!(commit_window_r && (u_rxq.dq_push != '0)));
+      assert (!(commit_window_r && (u_rxq.u_wr.o_dq_push != '0)));
 
       // The fence is closed during a containment and opens only in the
       // second cycle after tdy_dpc accepted a release
@@ -252,28 +257,34 @@ module tdy_fence_fv
       assert (release_r == dpc_fence_release);
       assert (!commit_window_r || fence || ovf_fence);
       assert (dq_ok(
-          u_rxq.g_dq[0].u_dq.wptr_r, u_rxq.g_dq[0].u_dq.rptr_r, u_rxq.g_dq[0].u_dq.count_r
+          u_rxq.u_desc.g_dq[0].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[0].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[0].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.g_dq[1].u_dq.wptr_r, u_rxq.g_dq[1].u_dq.rptr_r, u_rxq.g_dq[1].u_dq.count_r
+          u_rxq.u_desc.g_dq[1].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[1].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[1].u_dq.count_r
       ));
       assert (dq_ok(
-          u_rxq.g_dq[2].u_dq.wptr_r, u_rxq.g_dq[2].u_dq.rptr_r, u_rxq.g_dq[2].u_dq.count_r
+          u_rxq.u_desc.g_dq[2].u_dq.wptr_r,
+          u_rxq.u_desc.g_dq[2].u_dq.rptr_r,
+          u_rxq.u_desc.g_dq[2].u_dq.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[0].u_head.wptr_r,
-          u_rxq.g_head[0].u_head.rptr_r,
-          u_rxq.g_head[0].u_head.count_r
+          u_rxq.u_head.g_head[0].u_head.wptr_r,
+          u_rxq.u_head.g_head[0].u_head.rptr_r,
+          u_rxq.u_head.g_head[0].u_head.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[1].u_head.wptr_r,
-          u_rxq.g_head[1].u_head.rptr_r,
-          u_rxq.g_head[1].u_head.count_r
+          u_rxq.u_head.g_head[1].u_head.wptr_r,
+          u_rxq.u_head.g_head[1].u_head.rptr_r,
+          u_rxq.u_head.g_head[1].u_head.count_r
       ));
       assert (ptrs_ok(
-          u_rxq.g_head[2].u_head.wptr_r,
-          u_rxq.g_head[2].u_head.rptr_r,
-          u_rxq.g_head[2].u_head.count_r
+          u_rxq.u_head.g_head[2].u_head.wptr_r,
+          u_rxq.u_head.g_head[2].u_head.rptr_r,
+          u_rxq.u_head.g_head[2].u_head.count_r
       ));
     end
   end
@@ -281,7 +292,7 @@ module tdy_fence_fv
   // REACHABILITY
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
-      cover (u_rxq.store);
+      cover (u_rxq.u_wr.store);
       cover (chk_trigger);
       cover (commit_window_r && release_accept);
       cover (fence_window_r && u_rxq.head_first_pop != '0);
