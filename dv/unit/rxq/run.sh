@@ -1,0 +1,44 @@
+#!/bin/sh
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$ROOT"
+BUILD=${BUILD_DIR:-/tmp/build_rxq/unit}
+# JOBS empty: make's job server sets the compile parallelism
+JOBS=${JOBS-8}
+mkdir -p "$BUILD"
+status=0
+
+SOURCES="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_fifo_ram.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv"
+for f in rtl/tdy_rxq_*.sv; do
+  case $f in
+    rtl/tdy_rxq_room.sv) ;;
+    *) SOURCES="$SOURCES $f" ;;
+  esac
+done
+SOURCES="$SOURCES rtl/tdy_rxq.sv dv/unit/tb_watchdog.sv dv/unit/rxq/tb_rxq.sv"
+if [ -n "${MUTATED:-}" ] && ! echo " $SOURCES " | grep -q " $MUTATED "; then
+  exit 0
+fi
+
+# A tdy_rxq without BEAT_W is built at its own width, and the 512-bit run fails.
+define=""
+if ! sed -n '/^module tdy_rxq/,/^);/p' rtl/tdy_rxq.sv | grep -q 'BEAT_W'; then
+  echo "rxq: tdy_rxq has no BEAT_W parameter"
+  define="-DTB_RXQ_NO_BEAT_W"
+fi
+
+for width in 512 256; do
+  verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
+    $define -GBEAT_W=$width --top-module tb_rxq --Mdir "$BUILD/w$width" $SOURCES > "$BUILD/w$width.log" 2>&1 \
+    || { tail -30 "$BUILD/w$width.log"; echo "0 passed, 1 failed"; exit 2; }
+done
+
+for width in 512 256; do
+  for seed in ${SEEDS:-1 2}; do
+    echo "rxq $width seed $seed:"
+    "$BUILD/w$width/Vtb_rxq" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/w$width.$seed.dat"} +verilator+seed+$seed ${UNIT_PLUSARGS:-} \
+      > "$BUILD/w$width.$seed.run" 2>&1 || status=1
+    grep -v '^-' "$BUILD/w$width.$seed.run" | grep -v '^ERROR' | tail -16
+    grep '^ERROR' "$BUILD/w$width.$seed.run" | head -12
+  done
+done
+exit $status
