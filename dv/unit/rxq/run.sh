@@ -7,14 +7,15 @@ JOBS=${JOBS-8}
 mkdir -p "$BUILD"
 status=0
 
-SOURCES="rtl/tdy_pkg.sv rtl/tdy_fifo.sv rtl/tdy_fifo_ram.sv rtl/tdy_ram_1p.sv rtl/tdy_ram_1r1w.sv"
-for f in rtl/tdy_rxq_*.sv; do
+# The receive buffer and its parts, in the order of the file list
+SOURCES=""
+for f in $(grep -E '^tdy_(pkg|rxq_pkg|fifo|fifo_ram|ram_1p|ram_1r1w|rxq|rxq_[a-z]+)\.sv$' rtl/tdy_rc.f); do
   case $f in
-    rtl/tdy_rxq_room.sv) ;;
-    *) SOURCES="$SOURCES $f" ;;
+    tdy_rxq_room.sv) ;;
+    *) SOURCES="$SOURCES rtl/$f" ;;
   esac
 done
-SOURCES="$SOURCES rtl/tdy_rxq.sv dv/unit/tb_watchdog.sv dv/unit/rxq/tb_rxq.sv"
+SOURCES="$SOURCES dv/unit/tb_watchdog.sv dv/unit/rxq/tb_rxq.sv"
 if [ -n "${MUTATED:-}" ] && ! echo " $SOURCES " | grep -q " $MUTATED "; then
   exit 0
 fi

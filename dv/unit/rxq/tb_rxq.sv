@@ -188,6 +188,7 @@ module tb_rxq #(
   bit link_lost;  // stamps and completion reports are not modelled after a loss
   int survivor_lines[3];
   int next_id = 1;
+  bit verbose = $test$plusargs("verbose");
 
   // TLP BUILDER
   function automatic void push_dw(Tlp t, input logic [31:0] spec_dw);
@@ -365,6 +366,7 @@ module tb_rxq #(
     tdy_rx_desc_t final_desc;
     beats = (t.total_dws + BEAT_DWS - 1) / BEAT_DWS;
     t.epoch = epoch;
+    if (!t.ok) t.commit = 1'b0;  // the check stage commits only accepted TLPs
     // A TLP within the credits always has room, because the regions are
     // the worst case of the credits.
     if (t.fc != FC_CPL && has_credit(t)) begin
@@ -463,6 +465,10 @@ module tb_rxq #(
       default: ;
     endcase
     if (t.outcome == O_OVF && ovf_trigger_en) ovf_fence_cycle = cycle;
+    if (verbose)
+      $display("  cycle %0d tlp %0d type %0d lines %0d reserved %0d ok %0d commit %0d: %s, %0d free",
+               cycle, t.id, t.fc, t.lines, t.res_lines, t.ok, t.commit, t.outcome.name(),
+               free_lines[t.fc]);
   endfunction
 
   task automatic idle(input int cycles);
@@ -596,6 +602,8 @@ module tb_rxq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       dl_up_prev <= 1'b0;
+      issue_seq  <= '0;
+      retire_seq <= '0;
     end else begin
       // Returns of the old link end with it; the output is registered, so
       // the first cycle of a loss may still carry one.
@@ -637,6 +645,7 @@ module tb_rxq #(
       retire_seq <= STAMP_BITS'(p_eop_seen);
 
       if (err_evt.unc != '0 || err_evt.hdr_valid) begin
+        if (verbose) $display("  cycle %0d error %h header %h", cycle, err_evt.unc, err_evt.hdr);
         if (ovf_q.size() == 0) begin
           check(1'b0, $sformatf("error %h with header %h not expected", err_evt.unc, err_evt.hdr));
         end else begin
@@ -695,7 +704,7 @@ module tb_rxq #(
 
   task automatic set_ready(input int pct);
     for (int r = 0; r < 3; r++) ready_pct[r] = pct;
-    @(negedge clk);
+    idle(1);
   endtask
 
   // TEST CONTROL
@@ -798,6 +807,13 @@ module tb_rxq #(
     end
     test_errors = 0;
   endtask
+
+  // +test=NAME runs one test task (test_NAME) alone
+  function automatic bit want(input string name);
+    string only;
+    if (!$value$plusargs("test=%s", only)) return 1'b1;
+    return only == name;
+  endfunction
 
   task automatic start_test(input string name);
     test_name = $sformatf("%0d/%s", BEAT_W, name);
@@ -1090,18 +1106,18 @@ module tb_rxq #(
     $display("rxq %0d bits: %0d lines, regions P %0d, NP %0d, CPL %0d", BEAT_W, LINES, P_LINES,
              NP_LINES, CPL_LINES);
 
-    test_stream("stream_mixed", WIDE ? 3000 : 1500, 1'b0);
-    test_stream("stream_small", 2000, 1'b1);
-    test_full_posted(1'b0);
-    test_full_posted(1'b1);
-    test_full_cpl();
-    test_full_np();
-    test_overflow_fence();
-    test_rejects(1500);
-    test_link_loss(1, 4);
-    test_link_loss(40, 4);
-    test_retrain_credits(1);
-    test_retrain_credits(40);
+    if (want("stream")) test_stream("stream_mixed", WIDE ? 3000 : 1500, 1'b0);
+    if (want("stream")) test_stream("stream_small", 2000, 1'b1);
+    if (want("full_posted")) test_full_posted(1'b0);
+    if (want("full_posted")) test_full_posted(1'b1);
+    if (want("full_cpl")) test_full_cpl();
+    if (want("full_np")) test_full_np();
+    if (want("overflow_fence")) test_overflow_fence();
+    if (want("rejects")) test_rejects(1500);
+    if (want("link_loss")) test_link_loss(1, 4);
+    if (want("link_loss")) test_link_loss(40, 4);
+    if (want("retrain_credits")) test_retrain_credits(1);
+    if (want("retrain_credits")) test_retrain_credits(40);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "receive buffer tests failed");
