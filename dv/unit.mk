@@ -1,7 +1,7 @@
 # Unit testbenches, one run.sh each; a build failure exits 2. Every model is
 # built with the coverage flags of dv/coverage.mk and writes its counters into
 # its build folder, and a run first drops the counters of the last one.
-UNIT_TESTS := common ord_tx ctl dll dll_self rx tag_cpl axi_out inb inb_rd dpc msg ecrc p2p axi_out_rr axi_mst
+UNIT_TESTS := common ord_tx ctl dll dll_self rx rxq tag_cpl axi_out inb inb_rd dpc msg ecrc p2p axi_out_rr axi_mst
 UNIT_BUILD = $(abspath $(BUILD))/unit
 # Compile jobs per unit testbench. Left empty, the model builds share make's
 # job server, so make -j bounds every compile at once.

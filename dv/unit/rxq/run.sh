@@ -20,16 +20,9 @@ if [ -n "${MUTATED:-}" ] && ! echo " $SOURCES " | grep -q " $MUTATED "; then
   exit 0
 fi
 
-# A tdy_rxq without BEAT_W is built at its own width, and the 512-bit run fails.
-define=""
-if ! sed -n '/^module tdy_rxq/,/^);/p' rtl/tdy_rxq.sv | grep -q 'BEAT_W'; then
-  echo "rxq: tdy_rxq has no BEAT_W parameter"
-  define="-DTB_RXQ_NO_BEAT_W"
-fi
-
 for width in 512 256; do
   verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
-    $define -GBEAT_W=$width --top-module tb_rxq --Mdir "$BUILD/w$width" $SOURCES > "$BUILD/w$width.log" 2>&1 \
+    -GBEAT_W=$width --top-module tb_rxq --Mdir "$BUILD/w$width" $SOURCES > "$BUILD/w$width.log" 2>&1 \
     || { tail -30 "$BUILD/w$width.log"; echo "0 passed, 1 failed"; exit 2; }
 done
 

@@ -98,9 +98,7 @@ module tb_rxq #(
   tdy_err_evt_t err_evt;
 
   tdy_rxq #(
-`ifndef TB_RXQ_NO_BEAT_W
       .BEAT_W        (BEAT_W),
-`endif
       .LINES         (LINES),
       .ADV_P_HDR     (P_HDR),
       .ADV_P_DATA    (P_DATA),
@@ -309,14 +307,19 @@ module tb_rxq #(
     foreach (out_q[fc][n]) begin
       Tlp t = out_q[fc][n];
       int rest = t.lines - t.out_lines;
-      if (!count_credits && t.old && !t.freed) begin
-        total += t.lines;
+      // TLPs of a lost link return nothing and may vanish, so they take no
+      // room here. The monitor moves to the new link after the returns of
+      // the cycle in which the link fell.
+      if (count_credits) begin
+        if (t.epoch != epoch) continue;
+      end else if (t.old) begin
+        if (!t.freed) total += t.lines;
         continue;
       end
       if (rest > room) break;
       room -= rest;
       if (!count_credits) total += t.lines;
-      else if (!t.old && t.epoch == epoch) total += data ? t.credits : 1;
+      else total += data ? t.credits : 1;
     end
     return total;
   endfunction
@@ -487,6 +490,16 @@ module tb_rxq #(
     commit = 1'b0;
     dl_up = 1'b0;
     link_lost = 1'b1;
+    if (verbose) begin
+      $display("  cycle %0d link down for %0d cycles", cycle, down);
+      for (int r = 0; r < 3; r++) begin
+        string line = "";
+        foreach (out_q[r][n])
+          line = {line, $sformatf(" %0d:%0d/%0d%s", out_q[r][n].id, out_q[r][n].out_lines,
+                                  out_q[r][n].lines, out_q[r][n].old ? "o" : "")};
+        $display("    region %0d:%s", r, line);
+      end
+    end
     // Only TLPs that had started to be read survive: in the model, every
     // TLP behind the read window is erased at once.
     for (int r = 0; r < 3; r++) begin
@@ -522,8 +535,15 @@ module tb_rxq #(
 
   // Erased TLPs of a lost link never come out, and the ones that come out
   // are a prefix of each region's queue.
-  function automatic void purge_old(input int r);
-    while (out_q[r].size() != 0 && out_q[r][0].old) begin
+  function automatic void purge_old(input int r, input bit to_header = 1'b0,
+                                   input tdy_tlp_hdr_t hdr = '0);
+    bit found = 1'b0;
+    foreach (out_q[r][n]) begin
+      if (!out_q[r][n].old) break;
+      if (out_q[r][n].hdr == hdr) found = 1'b1;
+    end
+    while (out_q[r].size() != 0 && out_q[r][0].old && !(to_header && found
+                                                          && out_q[r][0].hdr == hdr)) begin
       if (!out_q[r][0].freed) free_lines[r] += out_q[r][0].lines;
       void'(out_q[r].pop_front());
     end
@@ -533,7 +553,8 @@ module tb_rxq #(
     Tlp t;
     if (l.sop) begin
       check(cur[r] == null, $sformatf("head %0d: start line inside a TLP", r));
-      if (out_q[r].size() != 0 && out_q[r][0].old && out_q[r][0].hdr != l.desc.hdr) purge_old(r);
+      if (out_q[r].size() != 0 && out_q[r][0].old && out_q[r][0].hdr != l.desc.hdr)
+        purge_old(r, 1'b1, l.desc.hdr);
       if (out_q[r].size() == 0) begin
         check(1'b0, $sformatf("head %0d: TLP with header %h not expected", r, l.desc.hdr));
         return;
@@ -571,6 +592,7 @@ module tb_rxq #(
           $sformatf("tlp %0d line %0d: descriptor %p", t.id, cur_line[r], l.desc));
     cur_line[r]++;
     t.out_lines = cur_line[r];
+    if (verbose && l.eop) $display("  cycle %0d head %0d tlp %0d out%s", cycle, r, t.id, t.old ? ", old" : "");
     if (l.eop || cur_line[r] == t.lines) begin
       void'(out_q[r].pop_front());
       if (!t.freed) free_lines[r] += t.lines;
@@ -590,6 +612,7 @@ module tb_rxq #(
     end
     got_hdr[r]++;
     got_data[r] += f.data_credits;
+    if (verbose) $display("  cycle %0d return type %0d data %0d", cycle, r, f.data_credits);
     check(r != FC_CPL, "credit returned for the infinite CPL type");
     check(got_hdr[r] <= left_hdr[r] + drop_hdr[r] + maybe_hdr[r] + window_lines(r, 1'b1, 1'b0),
           $sformatf("type %0d: %0d header credits returned, at most %0d had left", r, got_hdr[r],
