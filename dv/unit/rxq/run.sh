@@ -31,7 +31,7 @@ for width in 512 256; do
     echo "rxq $width seed $seed:"
     "$BUILD/w$width/Vtb_rxq" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/w$width.$seed.dat"} +verilator+seed+$seed ${UNIT_PLUSARGS:-} \
       > "$BUILD/w$width.$seed.run" 2>&1 || status=1
-    grep -v '^-' "$BUILD/w$width.$seed.run" | grep -v '^ERROR' | tail -16
+    grep -v '^-' "$BUILD/w$width.$seed.run" | grep -v '^ERROR' | tail -20
     grep '^ERROR' "$BUILD/w$width.$seed.run" | head -12
   done
 done

@@ -5,15 +5,16 @@ module tb_rxq #(
   import tdy_pkg::*;
 
   // BUILD UNDER TEST
-  // At 512 bits the credits are chosen so that the three regions fill the
-  // buffer exactly, which leaves no spare line whose owner would be open.
+  // At 512 bits the credits are those of a x8 link, with P data and the
+  // completion buffer moved so that the three regions fill the buffer
+  // exactly. A spare line would have no owner in the specification.
   localparam bit WIDE = (BEAT_W == 512);
   localparam int LINES = WIDE ? 512 : 256;
-  localparam int P_HDR = WIDE ? 32 : 22;
-  localparam int P_DATA = WIDE ? 796 : 336;
-  localparam int NP_HDR = 12;
-  localparam int NP_DATA = 12;
-  localparam int CPL_BUF = WIDE ? 128 : 64;
+  localparam int P_HDR = WIDE ? 42 : 22;
+  localparam int P_DATA = WIDE ? 676 : 336;
+  localparam int NP_HDR = WIDE ? 24 : 12;
+  localparam int NP_DATA = WIDE ? 24 : 12;
+  localparam int CPL_BUF = WIDE ? 131 : 64;
   localparam int NP_SLOTS = 4;
   localparam int STAMP_BITS = 16;
   localparam int BEAT_DWS = BEAT_W / 32;
@@ -27,6 +28,9 @@ module tb_rxq #(
   localparam int HEAD_SLACK = 6;
   // Cycles the read side may trail an ideal reader of one line per cycle
   localparam int READ_LAG = 10;
+  // Cycles a credit may take from the TLP's last line out, or from its end
+  // beat if dropped, to the return. Returns go out one header per cycle.
+  localparam int RETURN_LAG = 32;
   localparam int DRAIN_LIMIT = 40000;
 
   typedef enum int {
@@ -221,7 +225,7 @@ module tb_rxq #(
     t.res_lines = t.lines;
     for (int k = 0; k < 4; k++) hdr_dw[k] = (k + 1 < t.total_dws) ? tdy_dw_swap(t.dws[k+1]) : '0;
     t.hdr = {hdr_dw[0], hdr_dw[1], hdr_dw[2], hdr_dw[3]};
-    t.credits = (t.fc != FC_CPL && t.fmt[1]) ? (t.len_dws + 3) / 4 : 0;
+    t.credits = (t.fc != int'(FC_CPL) && t.fmt[1]) ? (t.len_dws + 3) / 4 : 0;
   endfunction
 
   function automatic Tlp new_tlp(input int fc, input int len_dws);
@@ -268,9 +272,9 @@ module tb_rxq #(
   function automatic Tlp posted_lines(input int lines);
     Tlp t;
     if (lines == 1) begin
-      t = new_tlp(FC_P, 0);
+      t = new_tlp(int'(FC_P), 0);
     end else begin
-      t = new_tlp(FC_P, 0);
+      t = new_tlp(int'(FC_P), 0);
       t.fmt = 3'b011;
       t.typ = 5'b00000;
       t.td = 1'b1;
@@ -372,7 +376,7 @@ module tb_rxq #(
     if (!t.ok) t.commit = 1'b0;  // the check stage commits only accepted TLPs
     // A TLP within the credits always has room, because the regions are
     // the worst case of the credits.
-    if (t.fc != FC_CPL && has_credit(t)) begin
+    if (t.fc != int'(FC_CPL) && has_credit(t)) begin
       room = 1'b1;
     end else begin
       room = fits(t, sure);
@@ -525,13 +529,15 @@ module tb_rxq #(
   tdy_rx_line_t last_line[3];
   logic last_stall[3];
   bit dl_up_prev;
-  int epoch_seen;
   longint served_hist[READ_LAG+1];
   longint avail_total;
   longint out_total;
   longint served;
   bit tput_on;
   int tput_errors;
+  longint due_hdr_hist[RETURN_LAG+1][2];
+  longint due_data_hist[RETURN_LAG+1][2];
+  int late_errors;
 
   // Erased TLPs of a lost link never come out, and the ones that come out
   // are a prefix of each region's queue.
@@ -613,7 +619,7 @@ module tb_rxq #(
     got_hdr[r]++;
     got_data[r] += f.data_credits;
     if (verbose) $display("  cycle %0d return type %0d data %0d", cycle, r, f.data_credits);
-    check(r != FC_CPL, "credit returned for the infinite CPL type");
+    check(r != int'(FC_CPL), "credit returned for the infinite CPL type");
     check(got_hdr[r] <= left_hdr[r] + drop_hdr[r] + maybe_hdr[r] + window_lines(r, 1'b1, 1'b0),
           $sformatf("type %0d: %0d header credits returned, at most %0d had left", r, got_hdr[r],
                     left_hdr[r] + drop_hdr[r] + maybe_hdr[r] + window_lines(r, 1'b1, 1'b0)));
@@ -650,6 +656,12 @@ module tb_rxq #(
         end
       end
       dl_up_prev <= dl_up;
+      if (dl_up_prev && !dl_up) begin
+        for (int k = 0; k <= RETURN_LAG; k++) begin
+          due_hdr_hist[k] = '{0, 0};
+          due_data_hist[k] = '{0, 0};
+        end
+      end
 
       for (int r = 0; r < 3; r++) begin
         if (last_stall[r])
@@ -658,11 +670,28 @@ module tb_rxq #(
         if (head_valid[r] && ready[r]) begin
           line_in(r, head[r]);
           out_total++;
-          if (r == FC_P && head[r].sop) p_sop_seen++;
-          if (r == FC_P && head[r].eop) p_eop_seen++;
+          if (r == int'(FC_P) && head[r].sop) p_sop_seen++;
+          if (r == int'(FC_P) && head[r].eop) p_eop_seen++;
         end
         last_stall[r] <= head_valid[r] && !ready[r];
         last_line[r]  <= head[r];
+      end
+      // Credits due long enough ago have been returned
+      for (int k = RETURN_LAG; k > 0; k--) begin
+        due_hdr_hist[k]  = due_hdr_hist[k-1];
+        due_data_hist[k] = due_data_hist[k-1];
+      end
+      for (int r = 0; r < 2; r++) begin
+        due_hdr_hist[0][r]  = left_hdr[r] + drop_hdr[r];
+        due_data_hist[0][r] = left_data[r] + drop_data[r];
+        if ((got_hdr[r] < due_hdr_hist[RETURN_LAG][r] || got_data[r] < due_data_hist[RETURN_LAG][r])
+            && late_errors < 4) begin
+          late_errors++;
+          check(1'b0, $sformatf(
+                "type %0d: %0d/%0d credits returned, %0d/%0d were due %0d cycles ago", r,
+                got_hdr[r], got_data[r], due_hdr_hist[RETURN_LAG][r],
+                due_data_hist[RETURN_LAG][r], RETURN_LAG));
+        end
       end
       issue_seq  <= STAMP_BITS'(p_sop_seen);
       retire_seq <= STAMP_BITS'(p_eop_seen);
@@ -773,6 +802,11 @@ module tb_rxq #(
     foreach (served_hist[k]) served_hist[k] = 0;
     tput_on = 1'b0;
     tput_errors = 0;
+    late_errors = 0;
+    for (int k = 0; k <= RETURN_LAG; k++) begin
+      due_hdr_hist[k] = '{0, 0};
+      due_data_hist[k] = '{0, 0};
+    end
     gap_pct = 0;
     rst_n = 1'b1;
     @(negedge clk);
@@ -869,13 +903,13 @@ module tb_rxq #(
       send(t);
     end
     beats = longint'(sent_beats - beats_at_start);
-    // At 256 bits one-beat TLPs write every cycle and reads wait, so there
-    // the credits bound the rate (design review R11).
-    if (WIDE) begin
-      check(stalls == 0, $sformatf("sender waited %0d cycles for credits", stalls));
-      check(last_beat_cycle - first_beat_cycle + 1 == beats, $sformatf(
-            "%0d beats took %0d cycles", beats, last_beat_cycle - first_beat_cycle + 1));
-    end
+    // The sender waits only for credits. At 512 bits a run of 4 KB posted
+    // writes can outrun the P data credits, and at 256 bits one-beat TLPs
+    // write every cycle so reads wait (design review R11).
+    if (short_only && WIDE) check(stalls == 0, $sformatf("sender waited %0d cycles for credits", stalls));
+    check(last_beat_cycle - first_beat_cycle + 1 == beats + stalls, $sformatf(
+          "%0d beats and %0d waits took %0d cycles", beats, stalls,
+          last_beat_cycle - first_beat_cycle + 1));
     idle(1);
     while (!drained() && cycle - first_beat_cycle < 4 * beats + 1000) idle(1);
     $display("  %s: %0d beats in %0d cycles (%0d waiting for credits), %0d lines out by %0d cycles later",
@@ -936,8 +970,8 @@ module tb_rxq #(
       end
     end
     // The other regions still take TLPs
-    send(new_tlp(FC_NP, 0));
-    send(new_tlp(FC_CPL, 16));
+    send(new_tlp(int'(FC_NP), 0));
+    send(new_tlp(int'(FC_CPL), 16));
     // Beyond the credits: no line is free
     t = posted_lines(1);
     send(t);
@@ -974,7 +1008,7 @@ module tb_rxq #(
     start_test("full_cpl");
     set_ready(0);
     while (lines + 65 <= CPL_LINES) begin
-      t = new_tlp(FC_CPL, 1024);
+      t = new_tlp(int'(FC_CPL), 1024);
       t.td = 1'b1;
       build(t);
       check(t.lines == 65, "stimulus: 4 KB completion lines");
@@ -982,16 +1016,16 @@ module tb_rxq #(
       lines += t.lines;
     end
     while (lines < CPL_LINES) begin
-      send(new_tlp(FC_CPL, $urandom_range(0, 8)));
+      send(new_tlp(int'(FC_CPL), $urandom_range(0, 8)));
       lines++;
     end
-    send(new_tlp(FC_P, 4));
-    t = new_tlp(FC_CPL, 0);
+    send(new_tlp(int'(FC_P), 4));
+    t = new_tlp(int'(FC_CPL), 0);
     send(t);
-    t = new_tlp(FC_CPL, 100);
+    t = new_tlp(int'(FC_CPL), 100);
     t.commit = 1'b0;
     send(t);
-    t = new_tlp(FC_CPL, 1024);
+    t = new_tlp(int'(FC_CPL), 1024);
     send(t);
     idle(30);
     finish_test();
@@ -1002,7 +1036,7 @@ module tb_rxq #(
     start_test("full_np");
     set_ready(0);
     for (int n = 0; n < NP_HDR; n++) begin
-      Tlp t = new_tlp(FC_NP, 0);
+      Tlp t = new_tlp(int'(FC_NP), 0);
       check(has_credit(t), "stimulus: NP credits");
       send(t);
     end
@@ -1021,12 +1055,12 @@ module tb_rxq #(
     idle(5);
     ovf_trigger_en = 1'b1;
     send(posted_lines(1));
-    send(new_tlp(FC_NP, 0));
+    send(new_tlp(int'(FC_NP), 0));
     idle(5);
     ovf_trigger_en = 1'b0;
     send(posted_lines(2));
     idle(1);
-    send(new_tlp(FC_CPL, 0));
+    send(new_tlp(int'(FC_CPL), 0));
     idle(5);
     finish_test();
   endtask
@@ -1064,7 +1098,7 @@ module tb_rxq #(
       set_ready((loss % 2 == 0) ? 50 : 0);
       for (int n = 0; n < 40; n++) begin
         Tlp t = random_tlp();
-        if (t.fc == FC_CPL && t.lines + 70 > free_lines[FC_CPL]) continue;
+        if (t.fc == int'(FC_CPL) && t.lines + 70 > free_lines[FC_CPL]) continue;
         while (!has_credit(t) && ready_pct[0] != 0) idle(1);
         if (!has_credit(t)) break;
         send(t);
@@ -1088,7 +1122,7 @@ module tb_rxq #(
     posted_fill(list);
     foreach (list[n]) send(list[n]);
     send(posted_lines(1));
-    for (int n = 0; n < NP_HDR; n++) send(new_tlp(FC_NP, 0));
+    for (int n = 0; n < NP_HDR; n++) send(new_tlp(int'(FC_NP), 0));
     finish_test();
   endtask
 
@@ -1097,15 +1131,15 @@ module tb_rxq #(
     start_test($sformatf("retrain_credits_%0d", down));
     set_ready(0);
     for (int n = 0; n < 8; n++) send(posted_lines($urandom_range(1, 10)));
-    for (int n = 0; n < 6; n++) send(new_tlp(FC_NP, $urandom_range(0, 1)));
-    for (int n = 0; n < 6; n++) send(new_tlp(FC_CPL, $urandom_range(0, 300)));
+    for (int n = 0; n < 6; n++) send(new_tlp(int'(FC_NP), $urandom_range(0, 1)));
+    for (int n = 0; n < 6; n++) send(new_tlp(int'(FC_CPL), $urandom_range(0, 300)));
     idle(10);
     @(negedge clk);
     link_down(down);
     idle(3);
     // New link: a few TLPs of every type, then release
     for (int n = 0; n < 6; n++) send(posted_lines($urandom_range(1, 6)));
-    for (int n = 0; n < 4; n++) send(new_tlp(FC_NP, 1));
+    for (int n = 0; n < 4; n++) send(new_tlp(int'(FC_NP), 1));
     begin
       Tlp t = posted_lines(3);
       t.commit = 1'b0;
