@@ -5,8 +5,9 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A second
 reading of the plan added the cases S1 to S6, a review of the design added
 D1 to D8, a review of the later design added D9 to D11, and a review of
-the coverage and sign-off work added D12 to D15, and a top-level test of
-reads behind a port that stopped answering added D16. Each finding
+the coverage and sign-off work added D12 to D15, a top-level test of
+reads behind a port that stopped answering added D16, and a review of the
+plan for x8 port pairs added X1 to X3. Each finding
 below was accepted, and the plan and this specification carry its fix. The last column names the test or run that
 covers the finding, or says that none does yet.
 
@@ -436,3 +437,44 @@ covers the finding, or says that none does yet.
      - top-level ``imm_behind_held``; ``tag_cpl`` unit test (three reads held
        while 200 pass them, against the testbench's own busy bits); assertion
        ``a_pick_when_room``
+   * - X1
+     - Pair 0 runs as one x8 link and a device reads a 16-byte descriptor.
+       The 9-DW completion ends in the upper half of the 512-bit beat, so its
+       end must be marked on port 1's transmit eop and end, but port 1 was
+       held in reset with its markers at their reset values. The device never
+       got the packet, replays rolled over and the transmit stall timer
+       contained a healthy port. On receive, DW8 to DW15 came in through port
+       1's logic in reset as zero, so every TLP longer than 8 DWs failed its
+       LCRC.
+     - high
+     - The lane mux of a pair sits in ``tdy_rc``, outside the odd port's
+       reset. In x8 mode it drives the odd port's transmit data, eop, end,
+       valid and err from the even port's beat and takes the odd port's
+       receive data, eop and end into it. Only the odd port's link request
+       outputs keep their reset values.
+     - none yet: the x8 mode of a pair is not built. The 512-bit datapath
+       it needs is built, and the ``mac`` and ``mac_pack`` unit tests cover
+       ends in both halves of its beat.
+   * - X2
+     - MRRS 512 reads at 85 % of a x8 link need 13.2 KB in flight. With
+       64-byte AXI bursts that is 206 AXI reads in flight, against 128 per
+       port, which caps a x8 port at about 24 bytes per cycle of payload.
+     - high
+     - The 64 KB read-return buffer covers the bytes in flight. The x8 read
+       target holds with a maximum AXI burst of 128 bytes or more (103 reads
+       in flight), and the interface specification states the bound at
+       64-byte bursts.
+     - none yet: the x8 mode and its read throughput test are not built.
+   * - X3
+     - A CPU reads 4 KB from a device behind a x8 port that splits
+       completions at the 64-byte RCB. Each 84-byte completion takes two
+       512-bit beats but 1.71 cycles of wire, so 64 completions need 128
+       beats in 109 cycles, and the receive interface has no backpressure.
+       Back-to-back 64-byte writes do the same. The replay figure also left
+       out the padding of 512-bit lines (about 580 cycles of Ack round trip
+       at 32 KB, not 660).
+     - medium
+     - A beat keeps one packet start. The x8 MAC holds a receive FIFO, and
+       the interface specification states the rule, the packet sizes that
+       outrun it and the FIFO depth the worst case needs.
+     - none yet: the x8 MAC model and its FIFO are not built.
