@@ -279,6 +279,9 @@ Transmit unpacker:
   cycle.
 * The MAC beats of a packet follow without a gap, as long as ``tdy_dll`` offers
   each beat of a started TLP whenever ``o_ready`` is high.
+* While the link is down the waiting MAC beats are dropped, as ``tdy_dll``
+  drops the rest of a TLP cut by link loss, so no part of a cut packet is
+  sent after the link comes back.
 
 AXI behaviour
 -------------

@@ -4,6 +4,7 @@ module tdy_mac_unpack
 (
     input  logic           i_clk,
     input  logic           i_rst_n,
+    input  logic           i_link_up,  // low drops every held half
     input  logic           i_valid,
     input  tdy_link_beat_t i_beat,   // from tdy_dll
     output logic           o_ready,
@@ -85,6 +86,10 @@ module tdy_mac_unpack
       count_r <= '0;
       out_valid_r <= 1'b0;
       ready_r <= 1'b0;
+    end else if (!i_link_up) begin
+      count_r <= '0;
+      out_valid_r <= 1'b0;
+      ready_r <= 1'b1;
     end else begin
       count_r <= count_nxt;
       out_valid_r <= (count_nxt != '0);
@@ -113,8 +118,10 @@ module tdy_mac_unpack
   int   in_cuts_r;
   int   out_cuts_r;
 
+  // The link layer and this unit both drop a packet cut by link loss, so the
+  // count starts again at every link down.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_link_up) begin
       in_open_r  <= 1'b0;
       out_open_r <= 1'b0;
       in_cuts_r  <= 0;
@@ -132,29 +139,29 @@ module tdy_mac_unpack
   end
 
   a_cut_from_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_cuts_r <= in_cuts_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up) out_cuts_r <= in_cuts_r);
 
   a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     o_valid && !i_ready |=> o_valid && $stable(
       o_beat
   ));
 
   a_valid_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up) o_valid == (count_r != '0));
 
   a_take_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> count_r <= COUNT_W'(SLOTS - 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up) take |-> count_r <= COUNT_W'(SLOTS - 2));
 
   // A packet on the output runs dry only when the link layer held back a beat
   // while o_ready was high.
   a_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_open_r && !o_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up) out_open_r && !o_valid |-> $past(
       o_ready && !i_valid
   ));
 
   a_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     take && kept == '0 |=> o_valid && o_beat.sop == $past(
       i_beat.sop
   ));

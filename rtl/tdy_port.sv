@@ -119,7 +119,7 @@ module tdy_port
   // 90 % of the link, which leaves the completion region its 132 lines. A
   // 512-bit port advertises credits for a x8 link in either mode.
   localparam bit WIDE = (BEAT_W == LINK_W);
-  localparam int unsigned ADV_P_HDR = WIDE ? 44 : 22;
+  localparam int unsigned ADV_P_HDR = WIDE ? 42 : 22;
   localparam int unsigned ADV_P_DATA = WIDE ? 672 : 336;
   localparam int unsigned ADV_NP_HDR = WIDE ? 24 : 12;
   localparam int unsigned ADV_NP_DATA = WIDE ? 24 : 12;
@@ -193,8 +193,9 @@ module tdy_port
     );
 
     tdy_mac_unpack u_unpack (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_link_up(dll_link_up),
         .i_valid(link_tx_valid),
         .i_beat (link_tx),
         .o_ready(link_tx_ready),

@@ -23,6 +23,7 @@ module tb_mac_unpack;
   tdy_mac_unpack u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_link_up(1'b1),
       .i_valid(in_valid),
       .i_beat (in_beat),
       .o_ready(in_ready),
