@@ -6,6 +6,8 @@ package tdy_inb_rd_pkg;
   localparam int unsigned OFF_W = 12;  // byte offset inside the 4 KB page
   localparam int unsigned END_W = 13;  // exclusive end offset, up to 4096
   localparam int unsigned REQ_LINES_W = 7;  // buffer lines of one request, up to 64
+  localparam int unsigned BURST_LINES_W = 4;  // buffer lines of one burst, up to 8
+  localparam int unsigned BURST_LEN_W = 3;  // lines of a burst, minus 1
 
   // Bytes a read returns, [start, stop) inside its 4 KB page
   typedef struct packed {

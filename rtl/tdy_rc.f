@@ -43,6 +43,10 @@ tdy_inb_wr_ret.sv
 tdy_inb_wr_w.sv
 tdy_inb_wr_xlat.sv
 tdy_inb_cplgen.sv
+tdy_inb_rd_req.sv
+tdy_inb_rd_split.sv
+tdy_inb_rd_slot.sv
+tdy_inb_rd_rbeat.sv
 tdy_inb_rd.sv
 tdy_msg_irq.sv
 tdy_tx_merge.sv

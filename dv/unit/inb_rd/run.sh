@@ -22,7 +22,8 @@ for variant in ${VARIANTS:-flops macros}; do
   verilator ${UNIT_VFLAGS:-} ${UNIT_OPT:-} --binary --assert --timing ${JOBS:+-j $JOBS} -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_inb_rd --Mdir "$BUILD/$name" $extra \
     "$RTL/tdy_pkg.sv" "$RTL/tdy_inb_rd_pkg.sv" "$RTL/tdy_fifo.sv" "$RTL/tdy_ram_1r1w.sv" "$RTL/tdy_fifo_ram.sv" \
-    "$RTL/tdy_inb_cplgen.sv" "$RTL/tdy_inb_rd.sv" \
+    "$RTL/tdy_inb_cplgen.sv" "$RTL/tdy_inb_rd_req.sv" "$RTL/tdy_inb_rd_split.sv" \
+    "$RTL/tdy_inb_rd_slot.sv" "$RTL/tdy_inb_rd_rbeat.sv" "$RTL/tdy_inb_rd.sv" \
     "$ROOT/dv/unit/tb_watchdog.sv" "$ROOT/dv/unit/inb_rd/tb_inb_rd.sv" \
     > "$BUILD/$name.log" 2>&1 || { tail -30 "$BUILD/$name.log"; exit 2; }
 

@@ -704,9 +704,10 @@ module tb_inb_rd;
         fail("not idle after the link loss drained");
         $display(
             "  in %0d %0d %0d rq %0d ar %0d slots %0d/%0d r %0d err %0d lines %0d/%0d cq %0d pa %0d pb %0d ur %0d d %0d out %0d",
-            u_dut.in_valid_r, u_dut.win_valid_r, u_dut.xl_valid_r, u_dut.rq_pop_valid,
-            u_dut.ar_valid_r, u_dut.slot_head_r, u_dut.scan_ptr_r, u_dut.r_valid_r,
-            u_dut.err_pending_r, u_dut.line_head_r, u_dut.line_tail, u_dut.u_cplgen.cq_count,
+            u_dut.u_req.in_valid_r, u_dut.u_req.win_valid_r, u_dut.u_req.xl_valid_r,
+            u_dut.u_req.o_head_valid, u_dut.u_split.ar_valid_r, u_dut.u_split.slot_head_r,
+            u_dut.u_slot.scan_ptr_r, u_dut.u_rbeat.r_valid_r, u_dut.u_slot.err_pending_r,
+            u_dut.u_split.line_head_r, u_dut.line_tail, u_dut.u_cplgen.cq_count,
             u_dut.u_cplgen.pa_valid_r, u_dut.u_cplgen.pb_valid_r, u_dut.u_cplgen.ur_count,
             u_dut.u_cplgen.d_valid_r, u_dut.u_cplgen.out_count);
       end
@@ -756,7 +757,7 @@ module tb_inb_rd;
       rd_queue.delete();
       ur_queue.delete();
       repeat (3) @(posedge clk);
-      if (u_dut.rq_dead_r != 0) split_dead++;
+      if (u_dut.u_req.rq_dead_r != 0) split_dead++;
       if (u_dut.u_cplgen.cq_dead_r != 0) built_dead++;
       repeat (RETRAIN_CYCLES - 3) @(posedge clk);
       if (bursts.size() == 0) fail($sformatf("loss %0d: AXI data back within the retrain", loss));
