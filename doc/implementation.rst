@@ -478,6 +478,14 @@ until it moves into a child of its own. The own logic of ``tdy_rxq`` (67,065
 cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
 past the limit by itself, so these two need a split in the RTL first.
 
+The stages of ``tdy_inb_rd`` are children of their own, ``u_req`` (13,567
+cells with its request queue), ``u_split`` (843), ``u_slot`` (13,571) and
+``u_rbeat`` (1,690 and the buffer macros), listed beside ``u_cplgen``
+(28,738). Its own logic is the AND of their idle flags (2 cells), so it can
+be laid out through its children when its whole run does not finish. These
+counts come from one Yosys run of the layout build that keeps the hierarchy,
+with each wrapper counted in the unit that holds it.
+
 Results
 ~~~~~~~
 

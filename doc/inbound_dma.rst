@@ -16,7 +16,8 @@ and the read path:
   ``tdy_inb_wr_ret`` handles B responses, retirement and the error log.
 * ``tdy_inb_rd`` splits the reads, issues AR and writes R into the
   read-return buffer, and its completion builder ``tdy_inb_cplgen`` builds
-  every completion of the port.
+  every completion of the port. Its other stages are ``tdy_inb_rd_req``,
+  ``tdy_inb_rd_split``, ``tdy_inb_rd_slot`` and ``tdy_inb_rd_rbeat``.
 
 The receive ordering rules decide when a TLP reaches ``tdy_inb``
 (Inbound receive path, Ordering and dispatch). ``tdy_inb`` never reorders the
@@ -164,10 +165,31 @@ Host reads
 
 The read path is ``tdy_inb_rd``, one per port, instantiated by ``tdy_inb``.
 ``tdy_inb_rd`` takes the requests, issues the AXI reads and writes the R data
-into the read-return buffer. Its submodule ``tdy_inb_cplgen`` builds every
-completion of the port, read completions and UR completions alike. Reads run
-pipelined: while one completion is built, later requests are split and their
-AXI reads are outstanding.
+into the read-return buffer. ``tdy_inb_cplgen`` builds every completion of
+the port, read completions and UR completions alike. Reads run pipelined:
+while one completion is built, later requests are split and their AXI reads
+are outstanding.
+
+``tdy_inb_rd`` itself is only wiring and the AND of the idle flags. Its
+logic sits in one child per stage, each a layout unit:
+
+==============  ======================  ===================================================
+Instance        Module                  Contains
+==============  ======================  ===================================================
+``u_req``       ``tdy_inb_rd_req``      link state register, the three intake stages, the
+                                        queue of 8 and its lost-link count
+``u_split``     ``tdy_inb_rd_split``    burst split, slot and line ring heads, AR register,
+                                        requests towards the builder
+``u_slot``      ``tdy_inb_rd_slot``     slot table, beat counts and the scan of done bursts
+``u_rbeat``     ``tdy_inb_rd_rbeat``    R register and the read-return buffer
+``u_cplgen``    ``tdy_inb_cplgen``      completion builder
+==============  ======================  ===================================================
+
+The slot table stays in flip-flops. At 128 x 20 bits it is below the
+4,096-bit limit of the RAM wrappers, and every cycle it is read for the R
+beat and for the scan while a new burst is written. The buffer line of an R
+beat is looked up in ``u_slot`` from the beat register in ``u_rbeat`` and goes
+back to the buffer write in the same cycle, so that path crosses two units.
 
 Request intake
 ~~~~~~~~~~~~~~

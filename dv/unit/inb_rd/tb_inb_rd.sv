@@ -403,6 +403,7 @@ module tb_inb_rd;
   // CYCLE PROCESS
   tdy_tx_line_t cpl_lines[$];
   bit link_is_up = 1;
+  bit boot_offer = 0;  // offer a read from reset on, whatever the link state
   bit trace = 0;
   bit ar_was_valid = 0;
   int down_cycles = 0;
@@ -472,7 +473,7 @@ module tb_inb_rd;
     end
 
     // next request
-    host_rd_valid <= 1'b0;
+    host_rd_valid <= boot_offer;
     ur_valid <= 1'b0;
     if (rst_n && link_is_up && rd_queue.size() > 0 && $urandom_range(0, 99) < in_valid_pct) begin
       host_rd_valid <= 1'b1;
@@ -916,7 +917,7 @@ module tb_inb_rd;
   endtask
 
   initial begin
-    dl_up = 1'b1;
+    dl_up = 1'b0;
     contained = 1'b0;
     glb = '0;
     bridge = '0;
@@ -955,8 +956,24 @@ module tb_inb_rd;
     win_xlat[2][35:12] = 24'hFFFFFF;  // carry into the upper bits
     glb.in_win[2].translation = win_xlat[2];
     set_modes(1, 3);
+
+    // The link is down from reset on, so a read offered from the first cycle
+    // is dropped at once and the path stays idle.
+    link_is_up = 0;
+    host_rd.desc.hdr = make_req(TYPE_MEM, 1'b0, win_base[3] + 64'h40, 16, 4'hF, 4'hF);
+    boot_offer = 1;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
+    repeat (8) begin
+      @(posedge clk);
+      #1;
+      if (!host_rd_ready) fail("read not taken while the link is down after reset");
+      else if (!idle || ar_valid) fail("read kept while the link is down after reset");
+      else passed++;
+    end
+    boot_offer = 0;
+    link_is_up = 1;
+    dl_up = 1'b1;
     repeat (5) @(posedge clk);
 
     directed_phase();
