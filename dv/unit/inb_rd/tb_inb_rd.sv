@@ -965,11 +965,11 @@ module tb_inb_rd;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (8) begin
-      @(posedge clk);
       #1;
       if (!host_rd_ready) fail("read not taken while the link is down after reset");
       else if (!idle || ar_valid) fail("read kept while the link is down after reset");
       else passed++;
+      @(posedge clk);
     end
     boot_offer = 0;
     link_is_up = 1;
