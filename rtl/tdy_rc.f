@@ -46,6 +46,10 @@ tdy_inb_wr_ret.sv
 tdy_inb_wr_w.sv
 tdy_inb_wr_xlat.sv
 tdy_inb_cplgen.sv
+tdy_inb_rd_req.sv
+tdy_inb_rd_split.sv
+tdy_inb_rd_slot.sv
+tdy_inb_rd_rbeat.sv
 tdy_inb_rd.sv
 tdy_mac_pack.sv
 tdy_mac_unpack.sv

@@ -403,6 +403,7 @@ module tb_inb_rd;
   // CYCLE PROCESS
   tdy_tx_line_t cpl_lines[$];
   bit link_is_up = 1;
+  bit boot_offer = 0;  // offer a read from reset on, whatever the link state
   bit trace = 0;
   bit ar_was_valid = 0;
   int down_cycles = 0;
@@ -472,7 +473,7 @@ module tb_inb_rd;
     end
 
     // next request
-    host_rd_valid <= 1'b0;
+    host_rd_valid <= boot_offer;
     ur_valid <= 1'b0;
     if (rst_n && link_is_up && rd_queue.size() > 0 && $urandom_range(0, 99) < in_valid_pct) begin
       host_rd_valid <= 1'b1;
@@ -704,9 +705,10 @@ module tb_inb_rd;
         fail("not idle after the link loss drained");
         $display(
             "  in %0d %0d %0d rq %0d ar %0d slots %0d/%0d r %0d err %0d lines %0d/%0d cq %0d pa %0d pb %0d ur %0d d %0d out %0d",
-            u_dut.in_valid_r, u_dut.win_valid_r, u_dut.xl_valid_r, u_dut.rq_pop_valid,
-            u_dut.ar_valid_r, u_dut.slot_head_r, u_dut.scan_ptr_r, u_dut.r_valid_r,
-            u_dut.err_pending_r, u_dut.line_head_r, u_dut.line_tail, u_dut.u_cplgen.cq_count,
+            u_dut.u_req.in_valid_r, u_dut.u_req.win_valid_r, u_dut.u_req.xl_valid_r,
+            u_dut.u_req.o_head_valid, u_dut.u_split.ar_valid_r, u_dut.u_split.slot_head_r,
+            u_dut.u_slot.scan_ptr_r, u_dut.u_rbeat.r_valid_r, u_dut.u_slot.err_pending_r,
+            u_dut.u_split.line_head_r, u_dut.line_tail, u_dut.u_cplgen.cq_count,
             u_dut.u_cplgen.pa_valid_r, u_dut.u_cplgen.pb_valid_r, u_dut.u_cplgen.ur_count,
             u_dut.u_cplgen.d_valid_r, u_dut.u_cplgen.out_count);
       end
@@ -756,7 +758,7 @@ module tb_inb_rd;
       rd_queue.delete();
       ur_queue.delete();
       repeat (3) @(posedge clk);
-      if (u_dut.rq_dead_r != 0) split_dead++;
+      if (u_dut.u_req.rq_dead_r != 0) split_dead++;
       if (u_dut.u_cplgen.cq_dead_r != 0) built_dead++;
       repeat (RETRAIN_CYCLES - 3) @(posedge clk);
       if (bursts.size() == 0) fail($sformatf("loss %0d: AXI data back within the retrain", loss));
@@ -986,7 +988,7 @@ module tb_inb_rd;
   endtask
 
   initial begin
-    dl_up = 1'b1;
+    dl_up = 1'b0;
     contained = 1'b0;
     glb = '0;
     bridge = '0;
@@ -1025,8 +1027,24 @@ module tb_inb_rd;
     win_xlat[2][35:12] = 24'hFFFFFF;  // carry into the upper bits
     glb.in_win[2].translation = win_xlat[2];
     set_modes(1, 3);
+
+    // The link is down from reset on, so a read offered from the first cycle
+    // is dropped at once and the path stays idle.
+    link_is_up = 0;
+    host_rd.desc.hdr = make_req(TYPE_MEM, 1'b0, win_base[3] + 64'h40, 16, 4'hF, 4'hF);
+    boot_offer = 1;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
+    repeat (8) begin
+      #1;
+      if (!host_rd_ready) fail("read not taken while the link is down after reset");
+      else if (!idle || ar_valid) fail("read kept while the link is down after reset");
+      else passed++;
+      @(posedge clk);
+    end
+    boot_offer = 0;
+    link_is_up = 1;
+    dl_up = 1'b1;
     repeat (5) @(posedge clk);
 
     directed_phase();
