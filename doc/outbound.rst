@@ -13,8 +13,8 @@ and tracker, ``tdy_axi_out_share`` for the entry shares and refusals,
 ``tdy_axi_out_refq`` for refused reads held outside the tracker,
 ``tdy_axi_out_issue`` for the issue stage, ``tdy_axi_out_rret`` for the R
 channel), the write
-side (``tdy_axi_out_wr`` with the posted write packer
-``tdy_axi_out_wpack``), write-response ordering (``tdy_axi_out_bord``) and
+side (``tdy_axi_out_wr`` and its stages, see Writes), write-response
+ordering (``tdy_axi_out_bord``) and
 the local configuration engine (``tdy_axi_out_lcfg``). Local types are in
 ``tdy_axi_out_pkg``.
 
@@ -168,6 +168,37 @@ single-DW request has Last DW BE 0000b.
 
 Writes
 ------
+
+Write stages
+~~~~~~~~~~~~
+
+``tdy_axi_out_wr`` only connects the stages of the write side:
+
+==========================  ===========  ===================================================
+Module                      Instance     Contents
+==========================  ===========  ===================================================
+``tdy_axi_out_wr_cmd``      ``u_cmd``    AW credit, queue of 4 decoded commands
+``tdy_axi_out_wr_beat``     ``u_beat``   W queue of 4 beats, strobe masking, beat register,
+                                         local writes
+``tdy_axi_out_wpack``       ``u_wpack``  posted write packer
+``tdy_axi_out_wr_npq``      ``u_npq``    non-posted write slots, per-port queues and their
+                                         wait limit
+``tdy_axi_out_wr_bdone``    ``u_bdone``  done events and B responses for ``tdy_axi_out_bord``
+==========================  ===========  ===================================================
+
+An AW takes a command credit at its handshake, ahead of its decode, and gives
+it back when the last W beat of its burst is taken. AW is therefore accepted
+while fewer than 4 bursts are decoded or in decode and not yet written.
+
+The burst at the head of the command queue takes W beats in order. A memory
+beat goes straight to the packer. Every other beat is held in the beat
+register until it is queued, refused, answered or taken by the local engine,
+which is one cycle unless the local engine is busy. A configuration, I/O or
+local write is a single DW, so the beat register keeps only the addressed DW
+and its byte enables. Each slot of the non-posted writes keeps its response
+slot and UR class in flip-flops. No table of the write side passes the
+4,096-bit RAM threshold (the W queue is the largest at 2,308 bits), so all of
+them are flip-flops.
 
 Posted memory writes
 ~~~~~~~~~~~~~~~~~~~~

@@ -16,6 +16,10 @@ tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
 tdy_axi_out_share.sv
 tdy_axi_out_wpack.sv
+tdy_axi_out_wr_cmd.sv
+tdy_axi_out_wr_beat.sv
+tdy_axi_out_wr_npq.sv
+tdy_axi_out_wr_bdone.sv
 tdy_axi_out_wr.sv
 tdy_axi_mst.sv
 tdy_axi_mst_arb.sv
