@@ -462,7 +462,7 @@ The list is therefore ordered to finish the most units, in these groups:
   ten hours each: ``tdy_dll`` (51,528 cells), ``tdy_inb_rd`` (54,423),
   ``tdy_ord_tx`` (63,698) and ``tdy_axi_out_wpack`` (63,716).
 - Units past 65,000 cells, which are recorded at once: ``tdy_axi_out_wr``
-  (88,909), ``tdy_p2p`` (87,075) and ``tdy_port_req`` (72,240).
+  (85,574), ``tdy_p2p`` (87,075) and ``tdy_port_req`` (72,240).
 - The parents, whole where they stay within 65,000 cells.
 
 A parent past 65,000 cells is laid out through its children. These parents
@@ -470,11 +470,24 @@ are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p``, ``tdy_axi_out_wr``,
 ``tdy_axi_out_rd`` (145,682 cells) and ``tdy_rxq`` (87,388) (and,
 where they pass the limit when they are reached, ``tdy_port_ctl``,
 ``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). None of
-them is only instances and wires. Their own logic (the glue of
-``tdy_port_req`` and ``tdy_inb`` is one or two gates, while
-``tdy_axi_out_wr`` has its command, write data and non-posted queues and
-their control beside ``u_wpack``, about 25,000 cells) is in no laid out unit
-until it moves into a child of its own. The own logic of ``tdy_rxq`` (67,065
+them except ``tdy_axi_out_wr`` is only instances and wires. Their own logic
+(the glue of ``tdy_port_req`` and ``tdy_inb`` is one or two gates) is in no
+laid out unit until it moves into a child of its own. ``tdy_axi_out_wr``
+keeps its stages in children of their own beside ``u_wpack`` and is only
+instances and wires. Its layout netlist has 85,574 cells, and its children
+synthesized alone add up to 85,530:
+
+================  ======================  ======
+Instance          Stage                   Cells
+================  ======================  ======
+``u_cmd``         AW command intake        1,922
+``u_beat``        W intake                13,248
+``u_npq``         non-posted write queue   6,611
+``u_bdone``       write completions           33
+``u_wpack``       posted write packer     63,716
+================  ======================  ======
+
+The own logic of ``tdy_rxq`` (67,065
 cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
 past the limit by itself, so these two need a split in the RTL first.
 

@@ -187,8 +187,8 @@ Module                      Instance     Contents
 ==========================  ===========  ===================================================
 
 An AW takes a command credit at its handshake, ahead of its decode, and gives
-it back when the last W beat of its burst is taken. AW is therefore accepted
-while fewer than 4 bursts are decoded or in decode and not yet written.
+it back when the last W beat of its burst is taken. AW therefore waits while
+4 bursts are in decode or decoded and not yet written.
 
 The burst at the head of the command queue takes W beats in order. A memory
 beat goes straight to the packer. Every other beat is held in the beat
