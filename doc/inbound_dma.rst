@@ -10,10 +10,9 @@ and builds the completions. ``tdy_axi_mst`` has one instance per manager
 two ports onto the AXI channels. ``tdy_inb`` is a thin top over the write path
 and the read path:
 
-* ``tdy_inb_wr`` takes the lines and offers AW. ``tdy_inb_wr_stage`` rotates
-  the lines into the staging ring, ``tdy_inb_wr_xlat`` looks up and
-  translates the window of each TLP, ``tdy_inb_wr_w`` reads the staged lines
-  onto W in AW order, and
+* ``tdy_inb_wr`` takes the lines, rotates them into the staging buffer and
+  offers AW. ``tdy_inb_wr_xlat`` looks up and translates the window of each
+  TLP, ``tdy_inb_wr_w`` reads the staged lines onto W in AW order, and
   ``tdy_inb_wr_ret`` handles B responses, retirement and the error log.
 * ``tdy_inb_rd`` splits the reads, issues AR and writes R into the
   read-return buffer, and its completion builder ``tdy_inb_cplgen`` builds
@@ -90,29 +89,23 @@ Staging buffer
 
 Each burst is assembled whole in the staging buffer (``STAGE_BYTES``, 1 KB,
 16 lines of one ``tdy_ram_1r1w``, data and strobes) before it is offered for
-AW. The buffer is a ring of lines kept by ``tdy_inb_wr_stage``. Lines are
-written in ring order and freed in the same order, as W reads them or as a
-discarded burst gives them up, so the next burst fills while earlier ones
-drain, whatever ``B`` is. A burst is offered to ``tdy_axi_mst`` only once its
-last line is written, and its lines stay taken until they have been read
-towards W. ``tdy_inb`` stops taking ``o_host_wr`` while the ring is full, so
-no line is written over one that W has not read (the fix of design review
-R10). Up to four staged bursts wait for AW, in order.
+AW. The buffer has two burst slots of 8 lines each, whatever ``B`` is, used
+in turn. One slot fills from ``o_host_wr`` while the other drains onto W. A
+burst is offered to ``tdy_axi_mst`` only once its last line is written, and
+it keeps its slot until its last line has been read towards W. ``tdy_inb``
+stops taking ``o_host_wr`` while the slot that the next line needs is in use.
+This is the fix of design review R10.
 
 Each output line is cut from two consecutive input lines. When the last
-output line of a TLP starts inside its last input line, it is cut from that
-line alone in the same cycle as the line before it. A queue of four lines
-between the rotation and the ring takes both, and the ring writes one line
-per cycle. The write path therefore takes one input line per cycle across
-TLP boundaries and burst cuts. A stream with more 64-byte lines at the AXI
-side than input lines is held back by W, which takes one line per cycle.
+output line of a TLP starts inside its last input line, it is written one
+cycle after that line, and ``o_host_wr_ready`` is low for that cycle.
 
 A port offers at most one AW every two cycles and prefetches up to three W
 beats, so a staged burst leaves on W without a gap once ``tdy_axi_mst``
 starts it.
 
-With ``B`` of 64 or 128 bytes every burst is short and needs its own AW, and
-posted-write throughput falls below the target. The posted-write throughput target
+With ``B`` of 64 or 128 bytes each slot holds a short burst, and posted-write
+throughput falls below the target. The posted-write throughput target
 assumes MAX_BURST 2 or 3.
 
 Write order and retirement

@@ -399,17 +399,13 @@ use each other's guarantee. Together they give the premise of row 41: the
 write valid is high only in cycles where the write path is ready, so a request
 is taken in the cycle it rises and is never held longer.
 
-The ``msg`` task is proved with ``abc pdr``. The ``wr`` task is run by
+The ``msg`` task is proved with ``abc pdr``. The ``wr`` task is proved by
 k-induction, with invariants in the harness that place the interrupt write in
 flight. They tie the FIFO pointers and the harness counters to the contents of
-the W order FIFO, the W skid FIFO and the 64-entry burst FIFO, tie the line
-count of the staging ring to the bursts in the W order FIFO, the staged
-bursts and the burst being written, and give the position of the MSI entry in
-the burst FIFO as the writes whose last beat has been taken plus the last
-beats still ahead of its own. Since the staging buffer became a line ring, the
-base case holds but the induction does not close yet: it also needs
-invariants over the rotate stage and the line queue of ``tdy_inb_wr_stage``
-(a first line at the queue head only after the last TLP's lines are written). Skid beats carry no MSI
+the W order FIFO, the W skid FIFO and the 64-entry burst FIFO, bound the host
+bursts in the W order FIFO by the issued staging slots, and give the position
+of the MSI entry in the burst FIFO as the writes whose last beat has been
+taken plus the last beats still ahead of its own. Skid beats carry no MSI
 flag, so the harness keeps one beside each skid entry. Without the second AXI
 assumption the invariants fail within 5 cycles. ``wr_cover`` reaches an
 interrupt write answered behind the B of a host write (step 13) and a second

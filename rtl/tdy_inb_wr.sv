@@ -2,7 +2,7 @@
 module tdy_inb_wr
   import tdy_pkg::*;
 #(
-    parameter int unsigned STAGE_BYTES = 1024,  // line ring of whole bursts
+    parameter int unsigned STAGE_BYTES = 1024,  // two burst slots
     parameter int unsigned STAMP_W = 8
 ) (
     input logic         i_clk,
@@ -49,7 +49,9 @@ module tdy_inb_wr
 );
 
   localparam int unsigned STAGE_LINES = STAGE_BYTES / LINE_BYTES;
+  localparam int unsigned SLOT_LINES = STAGE_LINES / 2;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_LINES);
+  localparam int unsigned SLOT_LINE_W = $clog2(SLOT_LINES);
   localparam int unsigned BURST_LINE_W = 3;  // up to 8 lines of 64 bytes
   localparam int unsigned PAGE_LINE_W = 6;  // 64-byte lines in 4 KB
   localparam int unsigned LINES_W = PAGE_LINE_W + 1;
@@ -60,10 +62,8 @@ module tdy_inb_wr
   localparam int unsigned BURST_COUNT_W = $clog2(BURSTS + 1);
   localparam int unsigned STAGE_W = LINE_W + AXI_STRB_W;
 
-  if (STAGE_LINES < 8 || (STAGE_LINES & (STAGE_LINES - 1)) != 0) begin : g_size_check
-    $fatal(
-        1, "tdy_inb_wr: the staging ring must be a power of two of lines and hold a 512-byte burst"
-    );
+  if (SLOT_LINES < 8 || (STAGE_LINES & (STAGE_LINES - 1)) != 0) begin : g_size_check
+    $fatal(1, "tdy_inb_wr: each of the two staging slots must hold a 512-byte burst");
   end
 
   logic down;
@@ -108,7 +108,7 @@ module tdy_inb_wr
   // INPUT
   logic info_room;
   logic zero_ready;
-  logic stage_ready;
+  logic s2_free;
   logic in_take;
   logic in_start;
   logic in_load;
@@ -121,7 +121,7 @@ module tdy_inb_wr
     if (i_host_wr.sop && in_zero) begin
       o_host_wr_ready = zero_ready;
     end else begin
-      o_host_wr_ready = stage_ready && (!i_host_wr.sop || info_room);
+      o_host_wr_ready = s2_free && (!i_host_wr.sop || info_room);
     end
   end
 
@@ -138,58 +138,152 @@ module tdy_inb_wr
     end
   end
 
+  // STAGING SLOTS
+  logic [1:0] staged_r;
+  logic [1:0] issued_r;
+  logic [PAGE_LINE_W-1:0] slot_line_r[2];
+  logic [BURST_LINE_W-1:0] slot_len_r[2];
+  logic [1:0] slot_first_r;
+  logic [1:0] slot_last_r;
+
   // ROTATE AND STAGE
+  // Output line k takes bytes d to d + 63 of {input line, previous input
+  // line}. A TLP whose payload ends past its last input line gets one extra
+  // zero line.
+  logic s2_valid_r;
+  logic [LINE_W-1:0] cur_r;
+  logic [LINE_W-1:0] prev_r;
+  logic s2_sop_r;
+  logic s2_eop_r;
+  logic s2_virtual_r;
+  logic q_neg_r;
+  logic [5:0] shift_r;
+  logic [3:0] first_dw_r;
+  logic [3:0] last_dw_r;
+  logic [3:0] fbe_r;
+  logic [3:0] lbe_r;
+  logic first_out_r;
+  logic [LINES_W-1:0] lines_left_r;
+  logic [3:0] burst_left_r;
+  logic [BURST_LINE_W-1:0] burst_line_r;
+  logic [PAGE_LINE_W-1:0] page_line_r;
+  logic [PAGE_LINE_W-1:0] burst_start_r;
+  logic burst_first_r;
+  logic [3:0] lpb_r;
+  logic wr_slot_r;
+
+  logic emit;
+  logic slot_ok;
+  logic s2_step;
+  logic need_virtual;
+  logic s2_done;
+  logic burst_end;
+  logic last_out;
+  logic [LINES_W-1:0] lines_after;
+  logic [3:0] next_burst;
+  logic [2*LINE_W-1:0] pair;
+  logic [LINE_W-1:0] rotated;
+  logic [AXI_STRB_W-1:0] strobes;
+
+  assign slot_ok = !staged_r[wr_slot_r] && !issued_r[wr_slot_r];
+  assign emit = s2_valid_r && (q_neg_r || !s2_sop_r) && (lines_left_r != '0);
+  assign s2_step = s2_valid_r && (!emit || slot_ok);
+  assign lines_after = lines_left_r - LINES_W'(emit);
+  assign need_virtual = s2_eop_r && (lines_after != '0);
+  assign s2_done = s2_step && !need_virtual;
+  assign s2_free = !s2_valid_r || s2_done;
+  assign last_out = (lines_left_r == LINES_W'(1));
+  assign burst_end = (burst_left_r == 4'd1);
+  assign next_burst = (lines_after < LINES_W'(lpb_r)) ? 4'(lines_after) : lpb_r;
+
+  assign pair = {cur_r, prev_r};
+  assign rotated = LINE_W'(pair >> {shift_r, 3'b000});
+
+  always_comb begin
+    for (int dw = 0; dw < LINE_DWORDS; dw++) begin
+      if (first_out_r && 4'(dw) < first_dw_r) begin
+        strobes[dw*4+:4] = 4'b0000;
+      end else if (last_out && 4'(dw) > last_dw_r) begin
+        strobes[dw*4+:4] = 4'b0000;
+      end else if (first_out_r && 4'(dw) == first_dw_r) begin
+        strobes[dw*4+:4] = fbe_r;
+      end else if (last_out && 4'(dw) == last_dw_r) begin
+        strobes[dw*4+:4] = lbe_r;
+      end else begin
+        strobes[dw*4+:4] = 4'b1111;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_virtual_r <= 1'b0;
+      wr_slot_r <= 1'b0;
+    end else begin
+      if (s2_step && need_virtual) begin
+        s2_virtual_r <= 1'b1;
+      end else if (s2_free) begin
+        s2_valid_r   <= in_load;
+        s2_virtual_r <= 1'b0;
+      end
+      if (emit && slot_ok && burst_end) begin
+        wr_slot_r <= !wr_slot_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_step && need_virtual) begin
+      prev_r <= cur_r;
+      cur_r <= '0;
+      s2_sop_r <= 1'b0;
+    end else if (s2_free && in_load) begin
+      prev_r <= cur_r;
+      cur_r <= i_host_wr.data;
+      s2_sop_r <= i_host_wr.sop;
+      s2_eop_r <= i_host_wr.eop;
+    end
+    if (s2_free && in_load && i_host_wr.sop) begin
+      q_neg_r <= in_off > in_hdr_bytes;
+      shift_r <= in_hdr_bytes - in_off;
+      first_dw_r <= in_addr[5:2];
+      last_dw_r <= in_last_dw[3:0];
+      fbe_r <= in_hdr.dw1[3:0];
+      lbe_r <= (in_len == 11'd1) ? in_hdr.dw1[3:0] : in_hdr.dw1[7:4];
+      first_out_r <= 1'b1;
+      lines_left_r <= in_lines;
+      burst_left_r <= in_first_burst;
+      burst_line_r <= '0;
+      page_line_r <= in_first_line;
+      burst_start_r <= in_first_line;
+      burst_first_r <= 1'b1;
+      lpb_r <= 4'(in_lpb);
+    end else if (emit && slot_ok) begin
+      first_out_r  <= 1'b0;
+      lines_left_r <= lines_after;
+      page_line_r  <= page_line_r + PAGE_LINE_W'(1);
+      if (burst_end) begin
+        burst_left_r  <= next_burst;
+        burst_line_r  <= '0;
+        burst_start_r <= page_line_r + PAGE_LINE_W'(1);
+        burst_first_r <= 1'b0;
+      end else begin
+        burst_left_r <= burst_left_r - 4'd1;
+        burst_line_r <= burst_line_r + BURST_LINE_W'(1);
+      end
+    end
+  end
+
+  // STAGING BUFFER
   logic stage_we;
   logic [STAGE_ADDR_W-1:0] stage_waddr;
-  logic [STAGE_W-1:0] stage_wdata;
   logic stage_re;
   logic [STAGE_ADDR_W-1:0] stage_raddr;
   logic [STAGE_W-1:0] stage_rdata;
-  logic [BURST_LINE_W:0] free_lines;
-  logic burst_valid;
-  logic [STAGE_ADDR_W-1:0] burst_start;
-  logic [BURST_LINE_W-1:0] burst_len;
-  logic [PAGE_LINE_W-1:0] burst_line;
-  logic burst_first;
-  logic burst_last;
-  logic burst_pop;
-  logic stage_empty;
-  logic stage_idle;
 
-  tdy_inb_wr_stage #(
-      .STAGE_LINES(STAGE_LINES)
-  ) u_stage_ring (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_load       (in_load),
-      .i_sop        (i_host_wr.sop),
-      .i_eop        (i_host_wr.eop),
-      .i_data       (i_host_wr.data),
-      .i_q_neg      (in_off > in_hdr_bytes),
-      .i_shift      (in_hdr_bytes - in_off),
-      .i_first_dw   (in_addr[5:2]),
-      .i_last_dw    (in_last_dw[3:0]),
-      .i_fbe        (in_hdr.dw1[3:0]),
-      .i_lbe        ((in_len == 11'd1) ? in_hdr.dw1[3:0] : in_hdr.dw1[7:4]),
-      .i_lines      (in_lines),
-      .i_first_line (in_first_line),
-      .i_first_burst(in_first_burst),
-      .i_lpb        (4'(in_lpb)),
-      .o_ready      (stage_ready),
-      .o_we         (stage_we),
-      .o_waddr      (stage_waddr),
-      .o_wdata      (stage_wdata),
-      .i_free_lines (free_lines),
-      .o_burst_valid(burst_valid),
-      .o_burst_start(burst_start),
-      .o_burst_len  (burst_len),
-      .o_burst_line (burst_line),
-      .o_burst_first(burst_first),
-      .o_burst_last (burst_last),
-      .i_burst_pop  (burst_pop),
-      .o_empty      (stage_empty),
-      .o_idle       (stage_idle)
-  );
+  assign stage_we = emit && slot_ok;
+  assign stage_waddr = {wr_slot_r, SLOT_LINE_W'(burst_line_r)};
 
   tdy_ram_1r1w #(
       .WIDTH(STAGE_W),
@@ -198,7 +292,7 @@ module tdy_inb_wr
       .i_clk  (i_clk),
       .i_we   (stage_we),
       .i_waddr(stage_waddr),
-      .i_wdata(stage_wdata),
+      .i_wdata({strobes, rotated}),
       .i_re   (stage_re),
       .i_raddr(stage_raddr),
       .o_rdata(stage_rdata)
@@ -271,23 +365,25 @@ module tdy_inb_wr
   assign aw_drop = aw_valid_r && !aw_msi_r && down;
   assign bursts_room = burst_count != BURST_COUNT_W'(BURSTS);
 
-  assign head_ready = burst_valid && info_valid;
-  assign head_strict_wait = burst_first && info_strict && !info_ro && (burst_count != '0);
+  logic aw_slot_r;
+  assign head_ready = staged_r[aw_slot_r] && info_valid;
+  assign head_strict_wait = slot_first_r[aw_slot_r] && info_strict && !info_ro
+      && (burst_count != '0);
   assign msi_strict_wait = i_glb_ctl.strict_order && (burst_count != '0);
   assign msi_issue = !aw_valid_r && msi_valid_r && bursts_room && !msi_strict_wait;
   assign head_issue = !aw_valid_r && !msi_issue && head_ready && !discard && info_hit
       && bursts_room && !head_strict_wait;
-  assign end_valid = !aw_valid_r && head_ready && (discard || !info_hit) && burst_last;
+  assign end_valid = !aw_valid_r && head_ready && (discard || !info_hit) && slot_last_r[aw_slot_r];
   assign head_discard = !aw_valid_r && head_ready && (discard || !info_hit)
-      && (!burst_last || end_ready);
+      && (!slot_last_r[aw_slot_r] || end_ready);
   assign head_go = (aw_take && !aw_msi_r) || head_discard;
-  assign burst_pop = head_go;
-  assign info_pop = head_go && burst_last;
+  assign info_pop = head_go && slot_last_r[aw_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
       aw_msi_r <= 1'b0;
+      aw_slot_r <= 1'b0;
       discard_r <= 1'b0;
       issued_any_r <= 1'b0;
     end else begin
@@ -297,12 +393,16 @@ module tdy_inb_wr
         aw_valid_r <= 1'b1;
         aw_msi_r   <= msi_issue;
       end
+      if (head_go) begin
+        aw_slot_r <= !aw_slot_r;
+      end
       if (info_pop) begin
         issued_any_r <= 1'b0;
       end else if (aw_take && !aw_msi_r) begin
         issued_any_r <= 1'b1;
       end
-      discard_r <= down || (discard_r && !(stage_empty && (info_count_r == '0) && cut_idle));
+      discard_r <= down || (discard_r && !(!s2_valid_r && (info_count_r == '0)
+          && (staged_r == '0) && cut_idle));
     end
   end
 
@@ -318,11 +418,44 @@ module tdy_inb_wr
     end else if (head_issue) begin
       aw_r <= '{
           slot: '0,
-          addr: {info_high, burst_line, 6'd0},
-          len: 8'(burst_len),
+          addr: {info_high, slot_line_r[aw_slot_r], 6'd0},
+          len: 8'(slot_len_r[aw_slot_r]),
           cache: info_ns ? 4'b0001 : 4'b0011,
           user: info_user
       };
+    end
+  end
+
+  // SLOT STATE
+  logic rd_free;
+  logic rd_free_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_r <= '0;
+      issued_r <= '0;
+    end else begin
+      if (emit && slot_ok && burst_end) begin
+        staged_r[wr_slot_r] <= 1'b1;
+      end
+      if (head_go) begin
+        staged_r[aw_slot_r] <= 1'b0;
+      end
+      if (aw_take && !aw_msi_r) begin
+        issued_r[aw_slot_r] <= 1'b1;
+      end
+      if (rd_free) begin
+        issued_r[rd_free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit && slot_ok && burst_end) begin
+      slot_line_r[wr_slot_r]  <= burst_start_r;
+      slot_len_r[wr_slot_r]   <= burst_line_r;
+      slot_first_r[wr_slot_r] <= burst_first_r;
+      slot_last_r[wr_slot_r]  <= last_out;
     end
   end
 
@@ -359,10 +492,8 @@ module tdy_inb_wr
       .i_rst_n      (i_rst_n),
       .i_aw_valid   (aw_take),
       .i_aw_msi     (aw_msi_r),
-      .i_aw_start   (burst_start),
+      .i_aw_slot    (aw_slot_r),
       .i_aw_len     (aw_r.len[BURST_LINE_W-1:0]),
-      .i_drop_valid (head_discard),
-      .i_drop_len   (burst_len),
       .i_msi_data   (msi_r.data),
       .i_msi_lane   (msi_r.lane),
       .i_msi_strb   (msi_r.strb),
@@ -370,7 +501,8 @@ module tdy_inb_wr
       .o_stage_re   (stage_re),
       .o_stage_raddr(stage_raddr),
       .i_stage_rdata(stage_rdata),
-      .o_free_lines (free_lines),
+      .o_free       (rd_free),
+      .o_free_slot  (rd_free_slot),
       .o_w_valid    (o_w_valid),
       .o_w          (o_w),
       .i_w_ready    (i_w_ready),
@@ -388,7 +520,7 @@ module tdy_inb_wr
       .i_hdr           (in_hdr),
       .i_push_valid    (aw_take),
       .i_push_msi      (aw_msi_r),
-      .i_push_last     (burst_last),
+      .i_push_last     (slot_last_r[aw_slot_r]),
       .i_push_slot     (info_slot),
       .o_count         (burst_count),
       .i_b_valid       (i_b_valid),
@@ -410,13 +542,14 @@ module tdy_inb_wr
       .o_idle          (ret_idle)
   );
 
-  assign o_idle = ret_idle && w_idle && stage_idle && (info_count_r == '0) && !aw_valid_r
-      && !msi_valid_r;
+  assign o_idle = ret_idle && w_idle && !s2_valid_r && (info_count_r == '0) && (staged_r == '0)
+      && (issued_r == '0) && !aw_valid_r && !msi_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_aw_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take && !aw_msi_r |-> burst_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_take && !aw_msi_r |-> staged_r[aw_slot_r] && !issued_r[aw_slot_r]);
 
   a_no_aw_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take && !aw_msi_r |-> !down);
@@ -428,9 +561,21 @@ module tdy_inb_wr
       o_aw
   )));
 
-  a_aw_len :
+  a_stage_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_valid_r && !aw_msi_r |-> aw_r.len == 8'(burst_len));
+    stage_we |-> !staged_r[wr_slot_r] && !issued_r[wr_slot_r]);
+
+  a_read_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_re |-> issued_r[rd_free_slot] && !staged_r[rd_free_slot]);
+
+  a_virtual_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_virtual_r |-> !need_virtual);
+
+  a_burst_in_tlp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit && burst_end |-> ({1'b0, burst_line_r} + 4'd1) <= lpb_r);
 
   a_info_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(info_count_r) <= INFO_DEPTH);
@@ -441,6 +586,11 @@ module tdy_inb_wr
   a_zero_one_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_take && i_host_wr.sop && in_zero |-> i_host_wr.eop);
+
+
+  a_host_wr_sop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && in_load && s2_free |-> i_host_wr.sop == (s2_eop_r || s2_virtual_r));
 `endif
 
 endmodule

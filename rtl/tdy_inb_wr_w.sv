@@ -2,11 +2,10 @@
 module tdy_inb_wr_w
   import tdy_pkg::*;
 #(
-    parameter int unsigned STAGE_LINES = 16,  // line ring of the staging buffer
+    parameter int unsigned STAGE_LINES = 16,  // two burst slots
     localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_LINES),
     localparam int unsigned STAGE_W = LINE_W + AXI_STRB_W,
-    localparam int unsigned BURST_LINE_W = 3,  // up to 8 lines of 64 bytes
-    localparam int unsigned FREE_W = BURST_LINE_W + 1
+    localparam int unsigned BURST_LINE_W = 3  // up to 8 lines of 64 bytes
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,24 +13,21 @@ module tdy_inb_wr_w
     // GRANTED AW
     input logic                    i_aw_valid,
     input logic                    i_aw_msi,
-    input logic [STAGE_ADDR_W-1:0] i_aw_start,
+    input logic                    i_aw_slot,
     input logic [BURST_LINE_W-1:0] i_aw_len,
 
-    // STAGED BURST DISCARDED, ITS LINES FREED IN RING ORDER
-    input logic                    i_drop_valid,
-    input logic [BURST_LINE_W-1:0] i_drop_len,
-
     // INTERRUPT WRITE DATA, HELD UNTIL ITS BEAT
-    input  logic [          31:0] i_msi_data,
-    input  logic [           5:0] i_msi_lane,
-    input  logic [AXI_STRB_W-1:0] i_msi_strb,
-    output logic                  o_msi_pending, // AW granted, beat not yet taken
+    input logic [          31:0] i_msi_data,
+    input logic [           5:0] i_msi_lane,
+    input logic [AXI_STRB_W-1:0] i_msi_strb,
+    output logic                 o_msi_pending,  // AW granted, beat not yet taken
 
     // STAGING BUFFER READ
     output logic                    o_stage_re,
     output logic [STAGE_ADDR_W-1:0] o_stage_raddr,
     input  logic [     STAGE_W-1:0] i_stage_rdata,
-    output logic [      FREE_W-1:0] o_free_lines,   // lines read or dropped
+    output logic                    o_free,         // last line of a slot read
+    output logic                    o_free_slot,
 
     output logic           o_w_valid,
     output tdy_axi_wbeat_t o_w,
@@ -40,14 +36,13 @@ module tdy_inb_wr_w
     output logic o_idle
 );
 
+  localparam int unsigned SLOT_LINE_W = STAGE_ADDR_W - 1;
   localparam int unsigned SKID_DEPTH = 3;
-  localparam int unsigned ORDER_DEPTH = STAGE_LINES + 1;  // a burst per line and one MSI
 
   // W ORDER OF GRANTED BURSTS
   typedef struct packed {
     logic                    msi;
-    logic                    drop;
-    logic [STAGE_ADDR_W-1:0] start;
+    logic                    slot;
     logic [BURST_LINE_W-1:0] len;
   } wq_t;
 
@@ -57,24 +52,18 @@ module tdy_inb_wr_w
   logic wq_ready;
   logic wq_pop;
 
-  assign wq_push = '{
-          msi: i_aw_valid && i_aw_msi,
-          drop: i_drop_valid,
-          start: i_aw_start,
-          len: i_drop_valid ? i_drop_len : i_aw_len
-      };
+  assign wq_push = '{msi: i_aw_msi, slot: i_aw_slot, len: i_aw_len};
 
   // verilator lint_off PINCONNECTEMPTY
-  // Every burst holds a ring line, so one entry per line and one interrupt
-  // write are the most that can wait here
+  // Two slots and one interrupt write are the most that can wait here
   tdy_fifo #(
       .WIDTH($bits(wq_t)),
-      .DEPTH(ORDER_DEPTH)
+      .DEPTH(4)
   ) u_wq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(i_aw_valid || i_drop_valid),
+      .i_push_valid(i_aw_valid),
       .i_push_data (wq_push),
       .o_push_ready(wq_ready),
       .o_pop_valid (wq_valid),
@@ -97,19 +86,13 @@ module tdy_inb_wr_w
   logic skid_ready;
   logic [LINE_W-1:0] msi_line;
 
-  assign rd_issue = wq_valid && !wq_head.drop && (32'(skid_count) + 32'(rd_valid_r) < SKID_DEPTH);
+  assign rd_issue = wq_valid && (32'(skid_count) + 32'(rd_valid_r) < SKID_DEPTH);
   assign rd_line_last = wq_head.msi || (rd_line_r == wq_head.len);
-  assign wq_pop = (rd_issue && rd_line_last) || (wq_valid && wq_head.drop);
+  assign wq_pop = rd_issue && rd_line_last;
   assign o_stage_re = rd_issue && !wq_head.msi;
-  assign o_stage_raddr = wq_head.start + STAGE_ADDR_W'(rd_line_r);
-
-  always_comb begin
-    if (wq_valid && wq_head.drop) begin
-      o_free_lines = FREE_W'(wq_head.len) + FREE_W'(1);
-    end else begin
-      o_free_lines = FREE_W'(o_stage_re);
-    end
-  end
+  assign o_stage_raddr = {wq_head.slot, SLOT_LINE_W'(rd_line_r)};
+  assign o_free = rd_issue && !wq_head.msi && rd_line_last;
+  assign o_free_slot = wq_head.slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,10 +156,7 @@ module tdy_inb_wr_w
     o_w_valid && i_w_ready && !o_w.last |=> o_w_valid);
 
   a_wq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_valid || i_drop_valid |-> wq_ready);
-
-  a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_aw_valid && i_drop_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_valid |-> wq_ready);
 
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> skid_ready);

@@ -44,7 +44,6 @@ tdy_inb_chk_dec.sv
 tdy_inb_chk_ecrc.sv
 tdy_inb_chk_fence.sv
 tdy_inb.sv
-tdy_inb_wr_stage.sv
 tdy_inb_wr.sv
 tdy_inb_wr_ret.sv
 tdy_inb_wr_w.sv

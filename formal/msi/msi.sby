@@ -18,7 +18,7 @@ wr_cover: smtbmc yices
 [script]
 msg: read_slang -D SYNTHESIS tdy_pkg.sv tdy_regs_pkg.sv tdy_fifo.sv tdy_msg_irq.sv tdy_msg_tx.sv tdy_msg.sv tdy_msi_msg_fv.sv --top tdy_msi_msg_fv
 msg: prep -top tdy_msi_msg_fv
-wr_files: read_slang -D SYNTHESIS tdy_pkg.sv fv_ram_1r1w.sv tdy_fifo.sv tdy_fifo_pair.sv tdy_inb_wr_xlat.sv tdy_inb_wr_w.sv tdy_inb_wr_ret.sv tdy_inb_wr_stage.sv tdy_inb_wr.sv tdy_msi_wr_fv.sv --top tdy_msi_wr_fv
+wr_files: read_slang -D SYNTHESIS tdy_pkg.sv fv_ram_1r1w.sv tdy_fifo.sv tdy_inb_wr_xlat.sv tdy_inb_wr_w.sv tdy_inb_wr_ret.sv tdy_inb_wr.sv tdy_msi_wr_fv.sv --top tdy_msi_wr_fv
 wr_files: prep -top tdy_msi_wr_fv
 memory_map
 opt -fast
@@ -30,11 +30,9 @@ opt -fast
 ../../rtl/tdy_msg_irq.sv
 ../../rtl/tdy_msg_tx.sv
 ../../rtl/tdy_msg.sv
-../../rtl/tdy_fifo_pair.sv
 ../../rtl/tdy_inb_wr_xlat.sv
 ../../rtl/tdy_inb_wr_w.sv
 ../../rtl/tdy_inb_wr_ret.sv
-../../rtl/tdy_inb_wr_stage.sv
 ../../rtl/tdy_inb_wr.sv
 ../tag/fv_ram_1r1w.sv
 tdy_msi_msg_fv.sv

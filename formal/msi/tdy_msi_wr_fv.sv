@@ -142,15 +142,9 @@ module tdy_msi_wr_fv
     end
   end
 
-  localparam int unsigned WQ_DEPTH = 17;  // order FIFO of tdy_inb_wr_w
-  localparam int unsigned WQ_MSI = 8;  // bit of the MSI flag in an entry
-  localparam int unsigned WQ_DROP = 7;  // bit of the drop flag
-
-  logic [4:0] wq_msi;
-  logic [4:0] wq_host;  // entries with an AW
-  logic [4:0] wq_host_ahead;  // of them, ahead of the MSI
-  logic       wq_msi_drop;  // an entry marked both MSI and dropped
-  logic [7:0] ring_lines;  // staging lines held by the order FIFO and the staged bursts
+  logic [2:0] wq_msi;
+  logic [1:0] wq_msi_pos;
+  logic [2:0] wq_host_slot[2];
   logic [1:0] skid_last;
   logic [1:0] skid_msi;
   logic [1:0] skid_last_ahead;
@@ -159,40 +153,27 @@ module tdy_msi_wr_fv
   logic [5:0] ret_msi_pos;
   logic       rd_last;
   logic       rd_msi;
-  logic [5:0] beat_ahead;  // last beats to be taken ahead of the MSI's own
+  logic [3:0] beat_ahead;  // last beats to be taken ahead of the MSI's own
 
   always_comb begin
-    logic [5:0] wq_sum;
-    logic [4:0] wq_index;
+    logic [1:0] wq_index;
     logic [1:0] skid_index;
     logic [2:0] skid_sum;
     logic [5:0] ret_index;
     wq_msi = '0;
-    wq_host = '0;
-    wq_host_ahead = '0;
-    wq_msi_drop = 1'b0;
-    ring_lines = 8'(u_wr.u_stage_ring.burst_line_r) - 8'(u_wr.u_w.rd_line_r);
+    wq_msi_pos = '0;
+    wq_host_slot[0] = '0;
+    wq_host_slot[1] = '0;
     for (int k = 0; k < 4; k++) begin
-      if (3'(k) < u_wr.u_stage_ring.u_bursts.count_r) begin
-        ring_lines = ring_lines + 8'(u_wr.u_stage_ring.u_bursts.mem_r[2'(u_wr.u_stage_ring.u_bursts.rptr_r
-            + 2'(k))][10:8]) + 8'd1;
-      end
-    end
-    for (int k = 0; k < WQ_DEPTH; k++) begin
-      wq_sum = 6'(u_wr.u_w.u_wq.rptr_r) + 6'(k);
-      wq_index = (wq_sum >= 6'(WQ_DEPTH)) ? 5'(wq_sum - 6'(WQ_DEPTH)) : 5'(wq_sum);
-      if (5'(k) < u_wr.u_w.u_wq.count_r) begin
-        if (u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI] && u_wr.u_w.u_wq.mem_r[wq_index][WQ_DROP]) begin
-          wq_msi_drop = 1'b1;
-        end
-        if (!u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI]) begin
-          ring_lines = ring_lines + 8'(u_wr.u_w.u_wq.mem_r[wq_index][2:0]) + 8'd1;
-        end
-        if (u_wr.u_w.u_wq.mem_r[wq_index][WQ_MSI]) begin
-          wq_msi = wq_msi + 5'd1;
-          wq_host_ahead = wq_host;
-        end else if (!u_wr.u_w.u_wq.mem_r[wq_index][WQ_DROP]) begin
-          wq_host = wq_host + 5'd1;
+      wq_index = u_wr.u_w.u_wq.rptr_r + 2'(k);
+      if (3'(k) < u_wr.u_w.u_wq.count_r) begin
+        if (u_wr.u_w.u_wq.mem_r[wq_index][4]) begin
+          wq_msi = wq_msi + 3'd1;
+          wq_msi_pos = 2'(k);
+        end else if (u_wr.u_w.u_wq.mem_r[wq_index][3]) begin
+          wq_host_slot[1] = wq_host_slot[1] + 3'd1;
+        end else begin
+          wq_host_slot[0] = wq_host_slot[0] + 3'd1;
         end
       end
     end
@@ -230,22 +211,19 @@ module tdy_msi_wr_fv
     rd_msi = u_wr.u_w.rd_valid_r && u_wr.u_w.rd_msi_r;
 
     if (skid_msi != '0) begin
-      beat_ahead = 6'(skid_last_ahead);
+      beat_ahead = 4'(skid_last_ahead);
     end else if (rd_msi) begin
-      beat_ahead = 6'(skid_last);
+      beat_ahead = 4'(skid_last);
     end else begin
-      beat_ahead = 6'(skid_last) + 6'(rd_last) + 6'(wq_host_ahead);
+      beat_ahead = 4'(skid_last) + 4'(rd_last) + 4'(wq_msi_pos);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       // FIFO pointers
-      assert (u_wr.u_w.u_wq.rptr_r < 5'(WQ_DEPTH) && u_wr.u_w.u_wq.wptr_r < 5'(WQ_DEPTH));
-      assert (u_wr.u_w.u_wq.count_r <= 5'(WQ_DEPTH));
-      assert ((6'(u_wr.u_w.u_wq.rptr_r) + 6'(u_wr.u_w.u_wq.count_r) == 6'(u_wr.u_w.u_wq.wptr_r))
-          || (6'(u_wr.u_w.u_wq.rptr_r) + 6'(u_wr.u_w.u_wq.count_r)
-          == 6'(u_wr.u_w.u_wq.wptr_r) + 6'(WQ_DEPTH)));
+      assert (u_wr.u_w.u_wq.rptr_r + 2'(u_wr.u_w.u_wq.count_r) == u_wr.u_w.u_wq.wptr_r);
+      assert (u_wr.u_w.u_wq.count_r <= 3'd4);
       assert (u_wr.u_w.u_skid.rptr_r < 2'd3 && u_wr.u_w.u_skid.wptr_r < 2'd3);
       assert (u_wr.u_w.u_skid.count_r <= 2'd3);
       assert ((3'(u_wr.u_w.u_skid.rptr_r) + 3'(u_wr.u_w.u_skid.count_r) == 3'(u_wr.u_w.u_skid.wptr_r))
@@ -256,27 +234,21 @@ module tdy_msi_wr_fv
       assert (u_wr.u_ret.u_bursts.count_r <= 7'd64);
 
       // writes open against the FIFOs
-      assert (!wq_msi_drop);
-      assert (ring_lines == 8'(u_wr.u_stage_ring.used_r));
-      assert (u_wr.u_stage_ring.used_r <= 5'd16);
-      assert (u_wr.u_stage_ring.lines_left_w_r != '0 || u_wr.u_stage_ring.burst_line_r == '0);
-      assert (!(u_wr.aw_valid_r && !u_wr.aw_msi_r) || u_wr.aw_r.len == 8'(u_wr.burst_len));
-      assert (!u_wr.u_stage_ring.head_valid || !u_wr.u_stage_ring.head.first
-          || u_wr.u_stage_ring.lines_left_w_r == '0);
-      assert (u_wr.u_w.rd_line_r == '0 || (u_wr.u_w.u_wq.count_r != '0
-          && u_wr.u_w.rd_line_r <= u_wr.u_w.wq_head.len && !u_wr.u_w.wq_head.msi
-          && !u_wr.u_w.wq_head.drop));
       assert (aw_open_r == 8'(u_wr.u_ret.u_bursts.count_r));
       assert (w_open_r <= aw_open_r);
-      assert (aw_open_r - w_open_r == 8'(wq_host) + 8'(wq_msi) + 8'(rd_last) + 8'(skid_last));
+      assert (aw_open_r - w_open_r
+          == 8'(u_wr.u_w.u_wq.count_r) + 8'(rd_last) + 8'(skid_last));
       assert (!u_wr.aw_valid_r || u_wr.u_ret.u_bursts.count_r != 7'd64);
       assert (3'(u_wr.u_w.u_skid.count_r) + 3'(u_wr.u_w.rd_valid_r) <= 3'd3);
 
-      // staged host bursts
-      assert (u_wr.u_stage_ring.u_bursts.rptr_r + 2'(u_wr.u_stage_ring.u_bursts.count_r)
-          == u_wr.u_stage_ring.u_bursts.wptr_r);
-      assert (u_wr.u_stage_ring.u_bursts.count_r <= 3'd4);
-      assert (!(u_wr.aw_valid_r && !u_wr.aw_msi_r) || u_wr.burst_valid);
+      // host slots
+      for (int slot = 0; slot < 2; slot++) begin
+        assert (wq_host_slot[slot] == 3'(u_wr.issued_r[slot]));
+        assert (!u_wr.staged_r[slot] || !u_wr.issued_r[slot]);
+      end
+      if (u_wr.aw_valid_r && !u_wr.aw_msi_r) begin
+        assert (u_wr.staged_r[u_wr.aw_slot_r] && !u_wr.issued_r[u_wr.aw_slot_r]);
+      end
 
       // the interrupt write in flight
       assert (held_r <= 2'd1);

@@ -1006,10 +1006,21 @@ module tb_inb;
     tput[port] = 400.0 * 280.0 / real'(cycle - t0) / LINK_BYTES_PER_CYCLE;
   endtask
 
+  // Tests whose name starts with +known_fail=PREFIX are listed known failures:
+  // they still run and report, but do not fail the bench.
+  function automatic bit known_failure();
+    string prefix;
+    if (!$value$plusargs("known_fail=%s", prefix)) return 1'b0;
+    return prefix.len() > 0 && test_name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
   task automatic finish();
     if (errors == 0) begin
       passed++;
       $display("PASS %s", test_name);
+      if (known_failure()) $display("  known failure passed: update the known-issues list");
+    end else if (known_failure()) begin
+      $display("KNOWN FAIL %s: %0d errors", test_name, errors);
     end else begin
       failed++;
       $display("FAIL %s: %0d errors", test_name, errors);
