@@ -7,7 +7,7 @@ SOURCES="$RTL/tdy_pkg.sv $RTL/tdy_fifo.sv $RTL/tdy_fifo_pair.sv $RTL/tdy_ram_1r1
   $RTL/tdy_axi_mst_arb.sv $RTL/tdy_axi_mst.sv $ROOT/dv/unit/tb_watchdog.sv $ROOT/dv/unit/inb/tb_inb.sv"
 # Known failure: the write path loses cycles on unaligned writes, so the
 # line-rate tests miss their bound of one input line per cycle.
-KNOWN_FAIL=line_rate_
+KNOWN_FAIL=$(echo line_rate_burst{256,512}_shape{1,2,3,4} | tr ' ' ,)
 status=0
 for variant in ${VARIANTS:-flops macros}; do
   if [ "$variant" = macros ]; then
@@ -25,7 +25,7 @@ for variant in ${VARIANTS:-flops macros}; do
     echo "inb $variant seed $seed:"
     "$BUILD/$variant/Vtb_inb" ${UNIT_COV:+"+verilator+coverage+file+$BUILD/$variant.$seed.dat"} +seed=$seed +verilator+seed+$seed +known_fail=$KNOWN_FAIL ${UNIT_PLUSARGS:-} $plus > "$BUILD/$variant.$seed.run" 2>&1 \
       || status=1
-    grep -E '^(PASS|FAIL|ERROR|  port)|passed|Assertion|%Error' "$BUILD/$variant.$seed.run" | head -40
+    grep -E '^(PASS|FAIL|KNOWN|ERROR|  port)|passed|Assertion|%Error' "$BUILD/$variant.$seed.run" | head -40
   done
 done
 

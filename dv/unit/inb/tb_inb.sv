@@ -1006,12 +1006,22 @@ module tb_inb;
     tput[port] = 400.0 * 280.0 / real'(cycle - t0) / LINK_BYTES_PER_CYCLE;
   endtask
 
-  // Tests whose name starts with +known_fail=PREFIX are listed known failures:
-  // they still run and report, but do not fail the bench.
+  // Tests named in +known_fail=NAME,NAME,... are listed known failures: they
+  // still run and report, but do not fail the bench.
   function automatic bit known_failure();
-    string prefix;
-    if (!$value$plusargs("known_fail=%s", prefix)) return 1'b0;
-    return prefix.len() > 0 && test_name.substr(0, prefix.len() - 1) == prefix;
+    string list;
+    string name;
+    if (!$value$plusargs("known_fail=%s", list)) return 1'b0;
+    name = "";
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (name == test_name) return 1'b1;
+        name = "";
+      end else begin
+        name = {name, string'(list[i])};
+      end
+    end
+    return 1'b0;
   endfunction
 
   task automatic finish();
