@@ -10,6 +10,11 @@ tdy_axi_out_bord.sv
 tdy_axi_out_dec.sv
 tdy_axi_out_issue.sv
 tdy_axi_out_lcfg.sv
+tdy_axi_out_rd_split.sv
+tdy_axi_out_rd_free.sv
+tdy_axi_out_rd_hdr.sv
+tdy_axi_out_rd_entry.sv
+tdy_axi_out_rd_answer.sv
 tdy_axi_out_rd.sv
 tdy_axi_out_refq.sv
 tdy_axi_out_rr.sv

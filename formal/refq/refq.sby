@@ -13,7 +13,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -G NUM_PORTS_FV=1 -G ID_W_FV=1 -G TRACK_ENTRIES_FV=64 tdy_pkg.sv tdy_axi_out_pkg.sv tdy_fifo.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tdy_ram_1r1w.sv tdy_id_list.sv tdy_axi_out_rr.sv tdy_axi_out_dec.sv tdy_axi_out_share.sv tdy_axi_out_issue.sv tdy_axi_out_refq.sv tdy_axi_out_rd.sv tdy_axi_out_rret.sv tdy_refq_fv.sv --top tdy_refq_fv
+read_slang -D FORMAL -G NUM_PORTS_FV=1 -G ID_W_FV=1 -G TRACK_ENTRIES_FV=64 tdy_pkg.sv tdy_axi_out_pkg.sv tdy_fifo.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tdy_ram_1r1w.sv tdy_id_list.sv tdy_axi_out_rr.sv tdy_axi_out_dec.sv tdy_axi_out_share.sv tdy_axi_out_issue.sv tdy_axi_out_refq.sv tdy_axi_out_rd_split.sv tdy_axi_out_rd_free.sv tdy_axi_out_rd_hdr.sv tdy_axi_out_rd_entry.sv tdy_axi_out_rd_answer.sv tdy_axi_out_rd.sv tdy_axi_out_rret.sv tdy_refq_fv.sv --top tdy_refq_fv
 prep -top tdy_refq_fv
 memory_map
 opt -fast
@@ -32,6 +32,11 @@ opt -fast
 ../../rtl/tdy_axi_out_share.sv
 ../../rtl/tdy_axi_out_issue.sv
 ../../rtl/tdy_axi_out_refq.sv
+../../rtl/tdy_axi_out_rd_split.sv
+../../rtl/tdy_axi_out_rd_free.sv
+../../rtl/tdy_axi_out_rd_hdr.sv
+../../rtl/tdy_axi_out_rd_entry.sv
+../../rtl/tdy_axi_out_rd_answer.sv
 ../../rtl/tdy_axi_out_rd.sv
 ../../rtl/tdy_axi_out_rret.sv
 tdy_refq_fv.sv

@@ -309,8 +309,8 @@ module tdy_refq_fv
                !(u_rd.u_refq.redo_r && (u_rd.u_refq.redo_entry_r == u_rd.u_refq.i_release_entry))));
 
       // The split stage is idle in the cycle after a pop (o_hold), which
-      // a_redo_write of tdy_axi_out_rd relies on as well
-      assert (!u_rd.u_refq.redo_r || !(u_rd.p1_valid_r || u_rd.p1_record_r));
+      // a_redo_write of tdy_axi_out_rd_hdr relies on as well
+      assert (!u_rd.u_refq.redo_r || !(u_rd.p1_valid || u_rd.p1_record));
 
       // a_take_avail, a_push_after_take and a_push_anchor
       assert (!u_rd.u_refq.i_rec_take || u_rd.u_refq.o_rec_avail);
@@ -346,7 +346,7 @@ module tdy_refq_fv
       cover (u_rd.u_refq.i_push);
       cover (u_rd.u_refq.i_push && pushed_r);
       cover (u_rd.u_refq.pop_r);
-      cover (u_rd.u_refq.pop_r && u_rd.split_busy_r && u_rd.refuse);
+      cover (u_rd.u_refq.pop_r && u_rd.split_busy && u_rd.refuse);
       cover (u_rd.u_refq.advance_r);
       cover (release_valid && popped_r && (release_entry == popped_entry_r));
       cover (u_rd.u_refq.pop_r && popped_r && (u_rd.u_refq.pop_anchor_r == popped_entry_r));
