@@ -469,14 +469,50 @@ A parent past 65,000 cells is laid out through its children. These parents
 are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p``, ``tdy_axi_out_wr``,
 ``tdy_axi_out_rd`` (145,682 cells) and ``tdy_rxq`` (87,388) (and,
 where they pass the limit when they are reached, ``tdy_port_ctl``,
-``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). None of
-them is only instances and wires. Their own logic (the glue of
-``tdy_port_req`` and ``tdy_inb`` is one or two gates, while
-``tdy_axi_out_wr`` has its command, write data and non-posted queues and
-their control beside ``u_wpack``, about 25,000 cells) is in no laid out unit
-until it moves into a child of its own. The own logic of ``tdy_rxq`` (67,065
-cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
-past the limit by itself, so these two need a split in the RTL first.
+``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). Apart
+from ``tdy_axi_out_rd``, none of them is only instances and wires. Their own
+logic (the glue of ``tdy_port_req`` and ``tdy_inb`` is one or two gates,
+while ``tdy_axi_out_wr`` has its command, write data and non-posted queues
+and their control beside ``u_wpack``, about 25,000 cells) is in no laid out
+unit until it moves into a child of its own. The own logic of ``tdy_rxq``
+(67,065 cells in the layout netlist) is past the limit by itself, so it needs
+a split in the RTL first.
+
+The own logic of ``tdy_axi_out_rd`` (62,477 cells in the layout netlist) has
+moved into five children that follow the stages of a read (see
+``doc/outbound.rst``). The parent keeps 5 cells, for the class of a released
+entry and the answer flag of a new split. The cells below are the own logic
+of each module in the layout build, mapped with the hierarchy kept and the
+FIFO and RAM wrappers taken in, as the split synthesis does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+   * - ``u_axi_out.u_rd``
+     - ``tdy_axi_out_rd``
+     - 5
+   * - ``u_axi_out.u_rd.u_split``
+     - ``tdy_axi_out_rd_split``
+     - 6,716
+   * - ``u_axi_out.u_rd.u_free``
+     - ``tdy_axi_out_rd_free``
+     - 10,942
+   * - ``u_axi_out.u_rd.u_hdr``
+     - ``tdy_axi_out_rd_hdr``
+     - 1,044
+   * - ``u_axi_out.u_rd.u_entry``
+     - ``tdy_axi_out_rd_entry``
+     - 17,866
+   * - ``u_axi_out.u_rd.u_answer``
+     - ``tdy_axi_out_rd_answer``
+     - 25,882
+
+The five children come to 62,450 cells. Their per-entry tables stay in
+flip-flops, below the macro threshold of the RAM wrappers, so the split adds
+no RAM macro and no cycle at the ports of ``tdy_axi_out_rd``.
 
 Results
 ~~~~~~~

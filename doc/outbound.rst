@@ -8,10 +8,8 @@ or into a local access of a root port header, and returns every response in
 AXI order per ID. One instance serves all ports.
 
 The unit is split into the decode pipeline (``tdy_axi_out_dec``, one instance
-for AR and one for AW), the read side (``tdy_axi_out_rd`` with the splitter
-and tracker, ``tdy_axi_out_share`` for the entry shares and refusals,
-``tdy_axi_out_refq`` for refused reads held outside the tracker,
-``tdy_axi_out_issue`` for the issue stage, ``tdy_axi_out_rret`` for the R
+for AR and one for AW), the read side (``tdy_axi_out_rd``, which only connects
+its children, listed under Tracker, and ``tdy_axi_out_rret`` for the R
 channel), the write
 side (``tdy_axi_out_wr`` with the posted write packer
 ``tdy_axi_out_wpack``), write-response ordering (``tdy_axi_out_bord``) and
@@ -332,6 +330,34 @@ Each entry holds its request in a RAM, its R-side description in a second RAM,
 the data of a local read in a third, and its state (done, status, line base,
 lines, list links) in flops. All three RAMs are 256 deep and go through
 ``tdy_ram_1r1w``.
+
+Apart from two small selects, ``tdy_axi_out_rd`` only connects its children,
+which follow the stages of a read:
+
+============  =========================  ================================================
+Instance      Module                     Contents
+============  =========================  ================================================
+``u_split``   ``tdy_axi_out_rd_split``   AR credit, command queue of 8, splitter, order
+                                         against posted writes, split stage 1 register
+``u_free``    ``tdy_axi_out_rd_free``    never-used count and FIFO of returned entries
+``u_share``   ``tdy_axi_out_share``      entry shares and the wait limit
+``u_hdr``     ``tdy_axi_out_rd_hdr``     split stage 2: request header, R description,
+                                         local read queue of 2
+``u_entry``   ``tdy_axi_out_rd_entry``   used and done flags and the AXI ID of every
+                                         entry, sendable entries
+``u_answer``  ``tdy_axi_out_rd_answer``  status, line base and line count of every entry
+``u_list``    ``tdy_id_list``            entries of each ID in AR order
+``u_refq``    ``tdy_axi_out_refq``       refused reads held outside the tracker
+``u_issue``   ``tdy_axi_out_issue``      per-port pending lists and request registers
+============  =========================  ================================================
+
+The per-entry tables of ``u_entry`` and ``u_answer`` stay in flip-flops. The
+R engine takes the ID, status and lines of the entry it picks in the cycle of
+the pick, and the answer table (13 bits by 240 entries, 3,120 bits) and the ID
+table (1,920 bits) are both below the 4,096-bit limit at which the RAM
+wrappers use a macro. The answer table is also written by every port's
+response, by local reads and by refusals in the same cycle, which a RAM with
+one write port could not take.
 
 Entries of one ID form a linked list in AR order, kept by ``tdy_id_list``
 (the same module keeps the write-response order). A split that sends a TLP is
