@@ -240,7 +240,7 @@ module tdy_axi_out_rd
   logic [READ_ENTRIES-1:0] head;
   logic [        ID_W-1:0] release_id;
 
-  assign append_answer = (p1_cmd.kind == KIND_ANSWER);
+  assign append_answer = p1_valid && (p1_cmd.kind == KIND_ANSWER);
 
   tdy_axi_out_rd_entry #(
       .NUM_PORTS   (NUM_PORTS),
@@ -278,7 +278,6 @@ module tdy_axi_out_rd
   ) u_answer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_append        (p1_valid),
       .i_append_entry  (p1_entry),
       .i_append_answer (append_answer),
       .i_rsp_valid     (i_rsp_valid),

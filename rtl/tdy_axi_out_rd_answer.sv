@@ -8,10 +8,9 @@ module tdy_axi_out_rd_answer
     input logic i_clk,
     input logic i_rst_n,
 
-    // NEW SPLIT
-    input logic               i_append,
+    // NEW SPLIT ANSWERED AT ONCE, NO TLP
+    input logic               i_append_answer,
     input logic [TRACK_W-1:0] i_append_entry,
-    input logic               i_append_answer, // answered at once, no TLP
 
     // ANSWERS
     input logic        [NUM_PORTS-1:0] i_rsp_valid,
@@ -59,7 +58,7 @@ module tdy_axi_out_rd_answer
     if (i_redo_valid) begin
       lines_r[i_redo_entry] <= '0;
     end
-    if (i_append && i_append_answer) begin
+    if (i_append_answer) begin
       lines_r[i_append_entry] <= '0;
     end
   end
