@@ -480,8 +480,8 @@ a split in the RTL first.
 
 The own logic of ``tdy_axi_out_rd`` (62,477 cells in the layout netlist) has
 moved into five children that follow the stages of a read (see
-``doc/outbound.rst``). The parent keeps 5 cells, for the class of a released
-entry and the answer flag of a new split. The cells below are the own logic
+``doc/outbound.rst``). The parent keeps a few cells, for the class of a
+released entry and the strobe of a split answered at once. The cells below are the own logic
 of each module in the layout build, mapped with the hierarchy kept and the
 FIFO and RAM wrappers taken in, as the split synthesis does.
 
@@ -491,9 +491,6 @@ FIFO and RAM wrappers taken in, as the split synthesis does.
    * - Instance
      - Module
      - Cells
-   * - ``u_axi_out.u_rd``
-     - ``tdy_axi_out_rd``
-     - 5
    * - ``u_axi_out.u_rd.u_split``
      - ``tdy_axi_out_rd_split``
      - 6,716
