@@ -469,13 +469,17 @@ A parent past 65,000 cells is laid out through its children. These parents
 are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p``, ``tdy_axi_out_wr``,
 ``tdy_axi_out_rd`` (145,682 cells) and ``tdy_rxq`` (87,388) (and,
 where they pass the limit when they are reached, ``tdy_port_ctl``,
-``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). None of
-them except ``tdy_axi_out_wr`` is only instances and wires. Their own logic
-(the glue of ``tdy_port_req`` and ``tdy_inb`` is one or two gates) is in no
-laid out unit until it moves into a child of its own. ``tdy_axi_out_wr``
-keeps its stages in children of their own beside ``u_wpack`` and is only
-instances and wires. Its layout netlist has 85,574 cells, and its children
-synthesized alone add up to 85,530:
+``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). The
+glue of ``tdy_port_req`` and ``tdy_inb`` is one or two gates. The own logic of
+``tdy_axi_out_wr``, ``tdy_axi_out_rd`` and ``tdy_inb_rd`` has moved into
+children of their own, so those three parents are instances, wires and a few
+cells (see ``doc/outbound.rst`` and ``doc/inbound_dma.rst``), and
+``tdy_rxq`` is split along its write side, read side, descriptor and head
+queues (see ``doc/inbound.rst``). The split units have not been laid out yet.
+
+``tdy_axi_out_wr`` keeps its stages in children beside ``u_wpack``. Its
+layout netlist has 85,574 cells, and its children synthesized alone add up to
+85,530:
 
 ================  ======================  ======
 Instance          Stage                   Cells
@@ -487,9 +491,38 @@ Instance          Stage                   Cells
 ``u_wpack``       posted write packer     63,716
 ================  ======================  ======
 
-The own logic of ``tdy_rxq`` (67,065
-cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
-past the limit by itself, so these two need a split in the RTL first.
+The own logic of ``tdy_axi_out_rd`` (62,477 cells in the layout netlist) has
+moved into five children that follow the stages of a read (see
+``doc/outbound.rst``). The parent keeps a few cells, for the class of a
+released entry and the strobe of a split answered at once. The cells below are the own logic
+of each module in the layout build, mapped with the hierarchy kept and the
+FIFO and RAM wrappers taken in, as the split synthesis does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+   * - ``u_axi_out.u_rd.u_split``
+     - ``tdy_axi_out_rd_split``
+     - 6,716
+   * - ``u_axi_out.u_rd.u_free``
+     - ``tdy_axi_out_rd_free``
+     - 10,942
+   * - ``u_axi_out.u_rd.u_hdr``
+     - ``tdy_axi_out_rd_hdr``
+     - 1,044
+   * - ``u_axi_out.u_rd.u_entry``
+     - ``tdy_axi_out_rd_entry``
+     - 17,866
+   * - ``u_axi_out.u_rd.u_answer``
+     - ``tdy_axi_out_rd_answer``
+     - 25,882
+
+The five children come to 62,450 cells. Their per-entry tables stay in
+flip-flops, below the macro threshold of the RAM wrappers, so the split adds
+no RAM macro and no cycle at the ports of ``tdy_axi_out_rd``.
 
 The stages of ``tdy_inb_rd`` are children of their own, ``u_req`` (13,567
 cells with its request queue), ``u_split`` (843), ``u_slot`` (13,571) and
