@@ -52,15 +52,12 @@ module tdy_ord_tx
 );
 
   localparam int unsigned NUM_Q = NUM_FC_TYPES;
-  localparam int unsigned SLOT_IDX_W = $clog2(P_HDRS);
-  localparam int unsigned SLOTS = 1 << SLOT_IDX_W;
-  localparam int unsigned SLOT_W = SLOT_IDX_W + 1;
   localparam int unsigned NP_CNT_W = $clog2(NP_HDRS + 1);
   localparam int unsigned CPL_CNT_W = $clog2(CPL_HDRS + 1);
   localparam int unsigned MAX_TLP_LINES = 9;  // 512-byte MPS and a forwarded digest
 
   logic hard_flush;
-  logic stall_r;
+  logic stall_r;  // registered in u_timer
   logic drop_queued;
 
   assign hard_flush  = i_flush || !i_dl_up;
@@ -161,185 +158,63 @@ module tdy_ord_tx
   );
 
   // ORDERING BARRIERS
-  // Every P TLP owns a slot from its first line until it is granted. A NP or
-  // CPL TLP that arrives behind queued P TLPs is counted on the newest slot
-  // and becomes free when that slot is granted. Free TLPs always form the
-  // front of their queue, because slots are granted in order.
-  logic [SLOT_W-1:0] p_tail_r;
-  logic [SLOT_W-1:0] p_head_r;
-  logic [SLOTS-1:0][NP_CNT_W-1:0] np_attach_r;
-  logic [SLOTS-1:0][CPL_CNT_W-1:0] cpl_attach_r;
-  logic [NP_CNT_W-1:0] np_free_r;
-  logic [CPL_CNT_W-1:0] cpl_free_r;
-  logic [CPL_CNT_W-1:0] cpl_wait_r;
-  logic [SLOT_IDX_W-1:0] cpl_last_slot_r;
+  logic [ NP_CNT_W-1:0] np_free_r;  // registered in u_order
+  logic [CPL_CNT_W-1:0] cpl_free_r;  // registered in u_order
 
-  logic [SLOT_W-1:0] p_ahead;
-  logic [SLOT_IDX_W-1:0] tail_slot;
-  logic [SLOT_IDX_W-1:0] head_slot;
-  logic [NP_CNT_W-1:0] np_freed;
-  logic [CPL_CNT_W-1:0] cpl_freed;
-  logic [CPL_CNT_W-1:0] cpl_wait_left;
-  logic np_attach;
-  logic np_enq_free;
-  logic cpl_attach;
-  logic cpl_enq_free;
-  logic [SLOT_IDX_W-1:0] cpl_slot;
-
-  always_comb begin
-    p_ahead = p_tail_r - p_head_r - SLOT_W'(grant[Q_P]);
-    tail_slot = SLOT_IDX_W'(p_tail_r - 1'b1);
-    head_slot = SLOT_IDX_W'(p_head_r);
-    np_freed = grant[Q_P] ? np_attach_r[head_slot] : '0;
-    cpl_freed = grant[Q_P] ? cpl_attach_r[head_slot] : '0;
-    cpl_wait_left = cpl_wait_r - cpl_freed;
-
-    np_attach = enq[Q_NP] && (p_ahead != '0);
-    np_enq_free = enq[Q_NP] && (p_ahead == '0);
-
-    // An RO completion may pass P TLPs but not the completions ahead of it,
-    // so it waits on the slot of the newest waiting completion, if any.
-    if (enq_ro[Q_CPL]) begin
-      cpl_attach = enq[Q_CPL] && (cpl_wait_left != '0);
-      cpl_slot   = cpl_last_slot_r;
-    end else begin
-      cpl_attach = enq[Q_CPL] && (p_ahead != '0);
-      cpl_slot   = tail_slot;
-    end
-    cpl_enq_free = enq[Q_CPL] && !cpl_attach;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || hard_flush || drop_queued) begin
-      p_tail_r        <= '0;
-      p_head_r        <= '0;
-      np_attach_r     <= '0;
-      cpl_attach_r    <= '0;
-      np_free_r       <= '0;
-      cpl_free_r      <= '0;
-      cpl_wait_r      <= '0;
-      cpl_last_slot_r <= '0;
-    end else begin
-      p_tail_r   <= p_tail_r + SLOT_W'(enq[Q_P]);
-      p_head_r   <= p_head_r + SLOT_W'(grant[Q_P]);
-      np_free_r  <= np_free_r + np_freed + NP_CNT_W'(np_enq_free) - NP_CNT_W'(grant[Q_NP]);
-      cpl_free_r <= cpl_free_r + cpl_freed + CPL_CNT_W'(cpl_enq_free) - CPL_CNT_W'(grant[Q_CPL]);
-      cpl_wait_r <= cpl_wait_left + CPL_CNT_W'(cpl_attach);
-      if (grant[Q_P]) begin
-        np_attach_r[head_slot]  <= '0;
-        cpl_attach_r[head_slot] <= '0;
-      end
-      if (np_attach) begin
-        np_attach_r[tail_slot] <= np_attach_r[tail_slot] + 1'b1;
-      end
-      if (cpl_attach) begin
-        cpl_attach_r[cpl_slot] <= cpl_attach_r[cpl_slot] + 1'b1;
-        cpl_last_slot_r        <= cpl_slot;
-      end
-    end
-  end
+  tdy_ord_tx_order #(
+      .P_HDRS  (P_HDRS),
+      .NP_HDRS (NP_HDRS),
+      .CPL_HDRS(CPL_HDRS)
+  ) u_order (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (hard_flush || drop_queued),
+      .i_enq     (enq),
+      .i_enq_ro  (enq_ro[Q_CPL]),
+      .i_grant   (grant),
+      .o_np_free (np_free_r),
+      .o_cpl_free(cpl_free_r)
+  );
 
   // CREDITS
-  tdy_fc_limit_t [NUM_Q-1:0] fc_limit_r;
-  logic [NUM_Q-1:0][HDR_FC_W-1:0] hdr_consumed_r;
-  logic [NUM_Q-1:0][DATA_FC_W-1:0] data_consumed_r;
+  logic [NUM_Q-1:0][DATA_FC_W-1:0] head_credits;
   logic [NUM_Q-1:0] credit_ok;
 
-  // A TLP may go when CREDIT_LIMIT - (CREDITS_CONSUMED + needed) modulo the
-  // field range is at most half the range.
-  function automatic logic hdr_credit_ok(input logic [HDR_FC_W-1:0] limit,
-                                         input logic [HDR_FC_W-1:0] consumed);
-    logic [HDR_FC_W-1:0] margin;
-    margin = limit - consumed - 1'b1;
-    return !margin[HDR_FC_W-1] || (margin == {1'b1, {(HDR_FC_W - 1) {1'b0}}});
-  endfunction
-
-  function automatic logic data_credit_ok(input logic [DATA_FC_W-1:0] limit,
-                                          input logic [DATA_FC_W-1:0] consumed,
-                                          input logic [DATA_FC_W-1:0] needed);
-    logic [DATA_FC_W-1:0] margin;
-    margin = limit - consumed - needed;
-    return (needed == '0) || !margin[DATA_FC_W-1] || (margin == {1'b1, {(DATA_FC_W - 1) {1'b0}}});
-  endfunction
-
-  always_comb begin
-    for (int q = 0; q < NUM_Q; q++) begin
-      credit_ok[q] = (fc_limit_r[q].hdr_inf ||
-                      hdr_credit_ok(fc_limit_r[q].hdr_limit, hdr_consumed_r[q])) &&
-          (fc_limit_r[q].data_inf ||
-           data_credit_ok(fc_limit_r[q].data_limit, data_consumed_r[q], head[q].data_credits));
-    end
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_head_credits
+    assign head_credits[q] = head[q].data_credits;
   end
 
-  // The limits are cleared with the consumed counts, so the first cycle of a
-  // new link never grants on the limits of the old one.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_dl_up) begin
-      fc_limit_r <= '0;
-    end else begin
-      fc_limit_r <= i_fc_limit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_dl_up) begin
-      hdr_consumed_r  <= '0;
-      data_consumed_r <= '0;
-    end else begin
-      for (int q = 0; q < NUM_Q; q++) begin
-        if (grant[q]) begin
-          hdr_consumed_r[q]  <= hdr_consumed_r[q] + 1'b1;
-          data_consumed_r[q] <= data_consumed_r[q] + head[q].data_credits;
-        end
-      end
-    end
-  end
+  tdy_ord_tx_credit u_credit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dl_up       (i_dl_up),
+      .i_fc_limit    (i_fc_limit),
+      .i_data_credits(head_credits),
+      .i_grant       (grant),
+      .o_credit_ok   (credit_ok)
+  );
 
   // ARBITER
   logic job_ready;
   logic peer_room;
-  logic [NUM_Q-1:0] eligible;
-  logic [QUEUE_W-1:0] last_grant_r;
-  logic [QUEUE_W-1:0] grant_queue;
   logic grant_any;
   tdy_tx_job_t job;
 
-  always_comb begin
-    eligible[Q_P] = head_valid[Q_P] && credit_ok[Q_P];
-    eligible[Q_NP]  = head_valid[Q_NP] && credit_ok[Q_NP] && (np_free_r != '0)
-        && (!head[Q_NP].peer || peer_room);
-    eligible[Q_CPL] = head_valid[Q_CPL] && credit_ok[Q_CPL] && (cpl_free_r != '0);
-    if (!job_ready || hard_flush || stall_r) begin
-      eligible = '0;
-    end
-
-    // Round robin, starting after the last queue granted
-    grant = '0;
-    grant_queue = '0;
-    for (int step = NUM_Q; step >= 1; step--) begin
-      logic [QUEUE_W-1:0] candidate;
-      candidate = (32'(last_grant_r) + step >= NUM_Q) ?
-          QUEUE_W'(32'(last_grant_r) + step - NUM_Q) : QUEUE_W'(32'(last_grant_r) + step);
-      if (eligible[candidate]) begin
-        grant = '0;
-        grant[candidate] = 1'b1;
-        grant_queue = candidate;
-      end
-    end
-    grant_any = |grant;
-
-    job = '0;
-    job.source = grant_queue;
-    job.entry = head[grant_queue];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_grant_r <= Q_CPL;
-    end else if (grant_any) begin
-      last_grant_r <= grant_queue;
-    end
-  end
+  tdy_ord_tx_arb u_arb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_hold      (hard_flush || stall_r),
+      .i_head_valid(head_valid),
+      .i_head      (head),
+      .i_credit_ok (credit_ok),
+      .i_np_free   (np_free_r != '0),
+      .i_cpl_free  (cpl_free_r != '0),
+      .i_peer_room (peer_room),
+      .o_grant     (grant),
+      .o_job_valid (grant_any),
+      .o_job       (job),
+      .i_job_ready (job_ready)
+  );
 
   // SERIALISER
   tdy_ord_tx_ser #(
@@ -400,56 +275,46 @@ module tdy_ord_tx
   );
 
   // STALL TIMER
-  // A queue waits while it has a head, or while a line is held back for room.
-  // Only a TLP leaving the queue restarts its count.
-  logic [NUM_Q-1:0][TIMER_US_W-1:0] wait_us_r;
-  logic [NUM_Q-1:0] over_limit;
-  logic stall_nxt;
-  logic [QUEUE_W-1:0] stall_queue;
-  tdy_err_evt_t err_nxt;
-  tdy_err_evt_t err_r;
+  tdy_tlp_hdr_t [NUM_Q-1:0] head_hdr;
 
-  always_ff @(posedge i_clk) begin
-    for (int q = 0; q < NUM_Q; q++) begin
-      if (!i_rst_n || hard_flush || stall_r || grant[q] || !(head_valid[q] || in_wait[q])) begin
-        wait_us_r[q] <= '0;
-      end else if (i_tick_1us && wait_us_r[q] != '1) begin
-        wait_us_r[q] <= wait_us_r[q] + 1'b1;
-      end
-    end
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_head_hdr
+    assign head_hdr[q] = head[q].hdr;
   end
 
-  always_comb begin
-    for (int q = 0; q < NUM_Q; q++) begin
-      over_limit[q] = (i_tx_stall_us != '0) && (wait_us_r[q] > i_tx_stall_us);
-    end
-    stall_nxt   = |over_limit && !stall_r && !hard_flush;
+  tdy_ord_tx_timer u_timer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tick_1us   (i_tick_1us),
+      .i_hard_flush (hard_flush),
+      .i_head_valid (head_valid),
+      .i_head_hdr   (head_hdr),
+      .i_in_wait    (in_wait),
+      .i_grant      (grant),
+      .i_tx_stall_us(i_tx_stall_us),
+      .o_stall      (stall_r),
+      .o_err_evt    (o_err_evt)
+  );
 
-    stall_queue = Q_CPL;
-    for (int q = NUM_Q - 1; q >= 0; q--) begin
-      if (over_limit[q]) begin
-        stall_queue = QUEUE_W'(q);
-      end
-    end
+  assign o_stall = stall_r;
 
-    err_nxt = '0;
-    err_nxt.unc[UNC_TX_STALL] = stall_nxt;
-    err_nxt.hdr_valid = stall_nxt && head_valid[stall_queue];
-    err_nxt.hdr = head[stall_queue].hdr;
-  end
+  // FORMAL VIEW
+  // The lemmas of formal/ord_tx name the barrier state at this level, so it is
+  // brought up through the hierarchy in that run only.
+`ifdef LEMMAS
+  localparam int unsigned SLOT_IDX_W = $clog2(P_HDRS);
+  localparam int unsigned SLOTS = 1 << SLOT_IDX_W;
+  localparam int unsigned SLOT_W = SLOT_IDX_W + 1;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stall_r <= 1'b0;
-      err_r   <= '0;
-    end else begin
-      stall_r <= stall_nxt;
-      err_r   <= err_nxt;
-    end
-  end
+  logic [SLOT_W-1:0] p_tail_r;
+  logic [SLOT_W-1:0] p_head_r;
+  logic [SLOTS-1:0][NP_CNT_W-1:0] np_attach_r;
+  logic [CPL_CNT_W-1:0] cpl_wait_r;
 
-  assign o_stall   = stall_r;
-  assign o_err_evt = err_r;
+  assign p_tail_r = u_order.p_tail_r;
+  assign p_head_r = u_order.p_head_r;
+  assign np_attach_r = u_order.np_attach_r;
+  assign cpl_wait_r = u_order.cpl_wait_r;
+`endif
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -520,40 +385,8 @@ module tdy_ord_tx
   a_p_passed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_passed_r <= 2'd2);
 
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
-
-  a_grant_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~head_valid) == '0);
-
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> job_ready);
-
-  a_free_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(np_free_r) <= NP_HDRS && 32'(cpl_free_r) + 32'(cpl_wait_r) <= CPL_HDRS);
-
-  a_slots_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(SLOT_W'(p_tail_r - p_head_r)) <= P_HDRS);
-
-  for (genvar q = 0; q < NUM_Q; q++) begin : g_credit_checks
-    logic [ HDR_FC_W-1:0] hdr_margin;
-    logic [DATA_FC_W-1:0] data_margin;
-    assign hdr_margin  = fc_limit_r[q].hdr_limit - hdr_consumed_r[q];
-    assign data_margin = fc_limit_r[q].data_limit - data_consumed_r[q];
-
-    a_hdr_credits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_dl_up)
-      !fc_limit_r[q].hdr_inf |-> 32'(hdr_margin) <= 32'(1 << (HDR_FC_W - 1)));
-
-    a_data_credits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_dl_up)
-      !fc_limit_r[q].data_inf |-> 32'(data_margin) <= 32'(1 << (DATA_FC_W - 1)));
-  end
-
-  a_stall_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |=> !o_stall);
 `endif
 
 endmodule

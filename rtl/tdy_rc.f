@@ -23,10 +23,13 @@ tdy_cfg.sv
 tdy_cpl.sv
 tdy_crc16.sv
 tdy_crc32.sv
-tdy_dll.sv
 tdy_dll_rx.sv
 tdy_dll_peer.sv
 tdy_dll_tx.sv
+tdy_dll_ctl.sv
+tdy_dll_sched.sv
+tdy_dll_out.sv
+tdy_dll.sv
 tdy_dpc.sv
 tdy_ecrc_gen.sv
 tdy_err.sv
@@ -49,6 +52,10 @@ tdy_tx_merge.sv
 tdy_msg_tx.sv
 tdy_msg.sv
 tdy_ord_rx.sv
+tdy_ord_tx_order.sv
+tdy_ord_tx_credit.sv
+tdy_ord_tx_arb.sv
+tdy_ord_tx_timer.sv
 tdy_ord_tx.sv
 tdy_ord_tx_drop.sv
 tdy_ord_tx_owe.sv

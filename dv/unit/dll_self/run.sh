@@ -11,7 +11,8 @@ mkdir -p "$build"
 
 common=("$rtl/tdy_pkg.sv" "$rtl/tdy_p2p_pkg.sv" "$rtl/tdy_crc32.sv" "$rtl/tdy_crc16.sv" "$here/../tb_watchdog.sv")
 dll=("$rtl/tdy_fifo.sv" "$rtl/tdy_ram_1p.sv" "$rtl/tdy_ram_1r1w.sv"
-  "$rtl/tdy_dll_peer.sv" "$rtl/tdy_dll_tx.sv" "$rtl/tdy_dll_rx.sv" "$rtl/tdy_dll.sv")
+  "$rtl/tdy_dll_peer.sv" "$rtl/tdy_dll_tx.sv" "$rtl/tdy_dll_rx.sv" "$rtl/tdy_dll_ctl.sv"
+  "$rtl/tdy_dll_sched.sv" "$rtl/tdy_dll_out.sv" "$rtl/tdy_dll.sv")
 
 # build_tb model top [verilator arguments and sources]
 build_tb() {

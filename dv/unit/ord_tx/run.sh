@@ -8,7 +8,8 @@ BUILD=${BUILD_DIR:-/tmp/build_tx/ord_tx}
 # JOBS empty: make's job server sets the compile parallelism
 JOBS=${JOBS-8}
 SOURCES="rtl/tdy_pkg.sv rtl/tdy_ord_tx_pkg.sv rtl/tdy_p2p_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.sv \
-  rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv rtl/tdy_ord_tx_ser.sv rtl/tdy_ord_tx.sv dv/unit/tb_watchdog.sv dv/unit/ord_tx/tb_ord_tx.sv"
+  rtl/tdy_ord_tx_owe.sv rtl/tdy_ord_tx_drop.sv rtl/tdy_ord_tx_queue.sv rtl/tdy_ord_tx_ser.sv \
+  rtl/tdy_ord_tx_order.sv rtl/tdy_ord_tx_credit.sv rtl/tdy_ord_tx_arb.sv rtl/tdy_ord_tx_timer.sv rtl/tdy_ord_tx.sv dv/unit/tb_watchdog.sv dv/unit/ord_tx/tb_ord_tx.sv"
 status=0
 # A variant ending in _512 builds the 512-bit link datapath of the even ports.
 for variant in ${VARIANTS:-flops macros flops_512 macros_512}; do
