@@ -15,9 +15,16 @@ The unit has four parts:
   replays,
 * the receive pipeline (``tdy_dll_rx``), which checks LCRC, sequence number
   and DLLP CRC, forwards accepted TLPs and schedules ACK and NAK,
-* the flow-control counters and the DLLP generator (``tdy_dll``),
-* the DL state machine and the output arbiter in front of the MAC
-  (``tdy_dll``).
+* the DL state machine with flow-control initialisation, the partner's
+  credit limits and the error events (``tdy_dll_ctl``),
+* the DLLP scheduler (``tdy_dll_sched``), which keeps the advertised credits
+  and the UpdateFC timer and stages one DLLP at a time,
+* the output arbiter in front of the MAC (``tdy_dll_out``).
+
+``tdy_dll`` connects these parts with ``tdy_dll_peer``, which keeps the
+unanswered peer reads, and ``tdy_crc16``, which computes the CRC of the
+staged DLLP between the scheduler and its staging register. Its own logic is
+two gates, so the unit can be laid out through its children.
 
 The CRC engines are separate modules. ``tdy_crc32`` computes the LCRC (and
 can serve ECRC) in two stages over a beat of 8 or 16 DWs, and ``tdy_crc16``
@@ -682,6 +689,8 @@ The RTL checks:
   the bits above the beat on ``o_mac_tx`` and ``o_rx`` are zero,
 * a DLLP is loaded only at a packet boundary, and a nullified TLP neither
   is accepted nor counts as bad,
+* one DLLP is staged at a time, and DL_Init2 is held only with an InitFC of
+  every type received,
 * a replayed TLP reads back a line count of 1 to 129 (65 at 512 bits),
 * the peer read ring never overflows, takes a read only with room, only in
   DL_Active or the cycle after, and never during a walk,

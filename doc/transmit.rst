@@ -15,14 +15,24 @@ as ``tdy_tx_beat_t``, which is always 512 bits wide. A 256-bit instance keeps
 its registers and FIFOs at 256 bits and drives the upper half of the data and
 ``end_dw`` values above 7 to zero.
 
-The unit is split into three files:
+``tdy_ord_tx`` itself only connects its parts, so that it can be laid out
+through them:
 
 - ``tdy_ord_tx_queue`` holds one queue (input framing, entry FIFO, head
   register and data RAM),
+- ``tdy_ord_tx_order`` keeps the ordering barriers,
+- ``tdy_ord_tx_credit`` registers the partner's limits and counts the
+  consumed credits,
+- ``tdy_ord_tx_arb`` grants one head per cycle and hands it to the
+  serialiser,
 - ``tdy_ord_tx_ser`` turns granted TLPs into beats,
-- ``tdy_ord_tx`` keeps the ordering barriers, credits, arbiter and stall timer,
+- ``tdy_ord_tx_timer`` runs the stall timer and raises ``UNC_TX_STALL``,
 - ``tdy_ord_tx_drop`` reports the peer reads that a flush discards, with two
   ``tdy_ord_tx_owe`` records.
+
+Beside the instances, ``tdy_ord_tx`` has the two gates that form the flush
+and stall clears and the reference checks of the ordering rule, which exist
+in simulation only.
 
 Each queue input has more than one writer. ``tdy_port`` merges them in front
 of ``tdy_ord_tx`` with ``tdy_tx_merge``, round robin at TLP boundaries at one
@@ -399,10 +409,16 @@ Assertions
      - ``tdy_ord_tx``
    * - a completion without RO never granted before an earlier P
      - ``tdy_ord_tx``
-   * - consumed credits never pass the limit of a finite type
-     - ``tdy_ord_tx``
+   * - consumed credits never pass the limit of a finite type, and a grant
+       always has its credits
+     - ``tdy_ord_tx_credit``
    * - one grant per cycle, only of a valid head and with job FIFO room
-     - ``tdy_ord_tx``
+     - ``tdy_ord_tx_arb``, ``tdy_ord_tx``
+   * - free and waiting counts within the queue sizes, at most ``P_HDRS``
+       slots open
+     - ``tdy_ord_tx_order``
+   * - ``o_stall`` is a one-cycle pulse with ``UNC_TX_STALL``
+     - ``tdy_ord_tx_timer``
    * - entry FIFO, beat FIFO and data RAM never overflow
      - ``tdy_ord_tx_queue``, ``tdy_ord_tx_ser``, ``tdy_fifo``
    * - line framing on every input, line count equals the header Length
