@@ -478,6 +478,57 @@ until it moves into a child of its own. The own logic of ``tdy_rxq`` (67,065
 cells in the layout netlist) and of ``tdy_axi_out_rd`` (62,477) is near or
 past the limit by itself, so these two need a split in the RTL first.
 
+The own logic of ``tdy_ord_tx`` (5,135 cells in the layout netlist) and of
+``tdy_dll`` (2,595) has moved into children along the stages of each unit, so
+both can be laid out through their children. The parents keep their wiring
+and the few gates that join the flush, stall and hand-over signals. The
+children are listed with the units next to the link datapath. We measured the
+split by synthesizing each parent on its own at 512 bits with
+``syn/synth.tcl`` and the hierarchy kept:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+   * - ``u_ord_tx`` (own logic, before the split)
+     - ``tdy_ord_tx``
+     - 4,782
+   * - ``u_ord_tx`` (own logic)
+     - ``tdy_ord_tx``
+     - 21
+   * - ``u_ord_tx.u_order``
+     - ``tdy_ord_tx_order``
+     - 1,397
+   * - ``u_ord_tx.u_credit``
+     - ``tdy_ord_tx_credit``
+     - 1,264
+   * - ``u_ord_tx.u_arb``
+     - ``tdy_ord_tx_arb``
+     - 1,004
+   * - ``u_ord_tx.u_timer``
+     - ``tdy_ord_tx_timer``
+     - 1,392
+   * - ``u_dll`` (own logic, before the split)
+     - ``tdy_dll``
+     - 3,390
+   * - ``u_dll`` (own logic)
+     - ``tdy_dll``
+     - 2
+   * - ``u_dll.u_ctl``
+     - ``tdy_dll_ctl``
+     - 575
+   * - ``u_dll.u_sched``
+     - ``tdy_dll_sched``
+     - 1,195
+   * - ``u_dll.u_out``
+     - ``tdy_dll_out``
+     - 1,695
+
+The figures before the split differ from those of the layout netlist because
+the parents were synthesized alone with their default parameters.
+
 Results
 ~~~~~~~
 
