@@ -532,6 +532,57 @@ be laid out through its children when its whole run does not finish. These
 counts come from one Yosys run of the layout build that keeps the hierarchy,
 with each wrapper counted in the unit that holds it.
 
+The own logic of ``tdy_ord_tx`` (5,135 cells in the layout netlist) and of
+``tdy_dll`` (2,595) has moved into children along the stages of each unit, so
+both can be laid out through their children. The parents keep their wiring
+and the few gates that join the flush, stall and hand-over signals. The
+children are listed with the units next to the link datapath. We measured the
+split by synthesizing each parent on its own at 512 bits with
+``syn/synth.tcl`` and the hierarchy kept:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+   * - ``u_ord_tx`` (own logic, before the split)
+     - ``tdy_ord_tx``
+     - 4,782
+   * - ``u_ord_tx`` (own logic)
+     - ``tdy_ord_tx``
+     - 21
+   * - ``u_ord_tx.u_order``
+     - ``tdy_ord_tx_order``
+     - 1,397
+   * - ``u_ord_tx.u_credit``
+     - ``tdy_ord_tx_credit``
+     - 1,264
+   * - ``u_ord_tx.u_arb``
+     - ``tdy_ord_tx_arb``
+     - 1,004
+   * - ``u_ord_tx.u_timer``
+     - ``tdy_ord_tx_timer``
+     - 1,392
+   * - ``u_dll`` (own logic, before the split)
+     - ``tdy_dll``
+     - 3,390
+   * - ``u_dll`` (own logic)
+     - ``tdy_dll``
+     - 2
+   * - ``u_dll.u_ctl``
+     - ``tdy_dll_ctl``
+     - 575
+   * - ``u_dll.u_sched``
+     - ``tdy_dll_sched``
+     - 1,195
+   * - ``u_dll.u_out``
+     - ``tdy_dll_out``
+     - 1,695
+
+The figures before the split differ from those of the layout netlist because
+the parents were synthesized alone with their default parameters.
+
 Results
 ~~~~~~~
 
