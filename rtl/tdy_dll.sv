@@ -254,7 +254,7 @@ module tdy_dll
   // ASSERTIONS
   a_rx_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rx_valid |-> (o_rx.data >> BEAT_W) == '0 && 32'(o_rx.end_dw) < BEAT_W / 32);
+      o_rx_valid |-> ({1'b0, o_rx.data} >> BEAT_W) == '0 && 32'(o_rx.end_dw) < BEAT_W / 32);
 
   a_dl_up_is_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dl_up == (o_dl_state == DL_ACTIVE));

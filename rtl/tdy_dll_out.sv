@@ -105,7 +105,7 @@ module tdy_dll_out
 
   a_mac_tx_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mac_tx_valid |-> (o_mac_tx.data >> BEAT_W) == '0 && 32'(o_mac_tx.end_dw) < BEAT_W / 32);
+      o_mac_tx_valid |-> ({1'b0, o_mac_tx.data} >> BEAT_W) == '0 && 32'(o_mac_tx.end_dw) < BEAT_W / 32);
 
   a_dllp_between_tlps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
