@@ -482,10 +482,13 @@ Results
 ~~~~~~~
 
 The figures below come from ``make pnr-all`` runs, read with
-``make pnr-report`` at 00:56 UTC on 2026-12-22 while the list went on. The runner
-ran two to four units at a time on two cores each, beside CI, synthesis,
-gate-level and regression runs on the other cores. No unit in the table has
-changed since its run, so every figure is of the release RTL. ``tdy_dpc``,
+``make pnr-report`` while the list went on: the first 23 rows at 00:56 UTC on
+2026-12-22, and the rows after ``tdy_ord_tx_drop`` in a later run of the same
+RTL (commit 16aa428, whose ``rtl/`` is that of the release), read at
+02:52 UTC. The runner ran two to four units at a time on two cores each,
+beside CI, synthesis, gate-level, regression and unit test runs on the other
+cores. No unit in the table has changed since its run, so every figure is of
+the release RTL. ``tdy_dpc``,
 ``tdy_axi_out_lcfg``, ``tdy_cfg`` and ``tdy_axi_out_bord`` were laid out
 before the changes of this release to other units.
 
@@ -809,6 +812,32 @@ violation.
      - 0
      - 2.752
      - met
+   * - ``g_p2p.u_p2p.g_in[0].u_p_skid``
+     - ``tdy_p2p_skid``
+     - 1
+     - 3,677
+     - 482.6
+     - 47.9 %
+     - +1,197.7
+     - +68.3
+     - +1,265.5
+     - +59.0
+     - 0
+     - 0.761
+     - met
+   * - ``g_p2p.u_p2p.g_conv[0].u_p``
+     - ``tdy_p2p_conv``
+     - 1
+     - 8,450
+     - 1,104.0
+     - 42.7 %
+     - +1,075.8
+     - +100.1
+     - +1,208.1
+     - +52.2
+     - 0
+     - 1.620
+     - met
 
 The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
@@ -819,7 +848,7 @@ four layers and then in the list's first attempt, whose figures the table
 gives.
 
 Every other unit of the list was running, waiting for memory or not started
-when the figures were taken (4 running or waiting, 31 not started).
+when the figures were last read (2 running or waiting, 33 not started).
 Every unit that finished met its targets, so no miss has a best figure to record.
 ``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
 passed 65,000 cells in synthesis and were recorded at once in both attempts,
