@@ -485,7 +485,7 @@ The figures below come from ``make pnr-all`` runs, read with
 ``make pnr-report`` while the list went on: the first 23 rows at 00:56 UTC on
 2026-12-22, and the rows after ``tdy_ord_tx_drop`` in a later run of the same
 RTL (commit 16aa428, whose ``rtl/`` is that of the release), read at
-02:52 UTC. The runner ran two to four units at a time on two cores each,
+04:08 UTC. The runner ran two to four units at a time on two cores each,
 beside CI, synthesis, gate-level, regression and unit test runs on the other
 cores. No unit in the table has changed since its run, so every figure is of
 the release RTL. ``tdy_dpc``,
@@ -838,6 +838,32 @@ violation.
      - 0
      - 1.620
      - met
+   * - ``g_p2p.u_p2p.g_conv[0].u_np``
+     - ``tdy_p2p_conv``
+     - 1
+     - 7,604
+     - 1,023.4
+     - 43.0 %
+     - +1,115.3
+     - +73.3
+     - +1,223.4
+     - +53.9
+     - 0
+     - 1.706
+     - met
+   * - ``g_p2p.u_p2p.g_conv[0].u_cpl``
+     - ``tdy_p2p_conv``
+     - 1
+     - 8,114
+     - 1,067.2
+     - 43.1 %
+     - +1,071.4
+     - +88.6
+     - +1,205.9
+     - +52.2
+     - 0
+     - 1.705
+     - met
 
 The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
@@ -848,7 +874,7 @@ four layers and then in the list's first attempt, whose figures the table
 gives.
 
 Every other unit of the list was running, waiting for memory or not started
-when the figures were last read (2 running or waiting, 33 not started).
+when the figures were last read (2 running or waiting, 31 not started).
 Every unit that finished met its targets, so no miss has a best figure to record.
 ``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
 passed 65,000 cells in synthesis and were recorded at once in both attempts,
