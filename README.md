@@ -9,13 +9,17 @@ containment while the other three keep running.
 
 ## Release
 
-This is release 1.0: the RTL of commit f2b1287, the last commit that
-changes `rtl/`, with the tests and documents of the commit that carries this
-section. Every feature of the specification is built and runs at the top
-level on both builds. The measured results below give each figure with the
-make target and the RTL that measured it, and the known issues list every
-missed or unmeasured target, the units of the layout list that were not laid
-out among them.
+Release 1.0 is the RTL of commit f2b1287 with the tests and documents of
+its release commit. Every feature of the specification is built and runs at
+the top level on both builds.
+
+Since then this tree has gained the first part of the x8 bifurcation of port
+pairs: ports 0 and 2 have a 512-bit link datapath behind their x4 MACs, and
+the large parents of the layout list keep their logic in children of their
+own. The x8 mode of a pair (strap, lane mux, absent odd port, x8 tests) is
+not built yet. The measured results below give each figure with the make
+target and the RTL that measured it, and the known issues list every missed
+or unmeasured target.
 
 ## Block diagram
 
@@ -58,13 +62,15 @@ out among them.
   timeouts, quarantine of every entry that ended early, CRS retry and CRS
   Software Visibility, and completion checks with reassembly across 64-byte
   RCB splits.
-- Per port: data link layer with LCRC, 16 KB replay buffer, ACK/NAK judged
+- Per port: data link layer with LCRC, a replay buffer of 32 KB (even ports)
+  or 16 KB (odd ports), ACK/NAK judged
   against the TLPs that have left for the MAC, replay timer and rollover,
   flow-control initialisation and UpdateFC. The replay protocol and the
   transmit pipeline are model-checked with rumur.
 - Per port: receive check stage (malformed including MPS and MRRS, poisoned,
   ECRC, UR, error messages, route class) acting only on TLPs the link layer
-  accepts, a 16 KB receive buffer that writes only into free lines and
+  accepts, a receive buffer of 32 KB (even ports) or 16 KB (odd ports) that
+  writes only into free lines and
   returns no credit of the old link after a retrain, with room in its
   completion region reserved by the port's own reads and by the peer reads it
   carries, and receive ordering
@@ -114,6 +120,14 @@ out among them.
   Data Link Layer State Changed raise the root port's MSI or INTA, a link
   lost while the slot reads empty is a removal rather than a surprise down,
   and Set_Slot_Power_Limit follows every link up.
+- A 512-bit link datapath on ports 0 and 2, one RTL with the 256-bit one of
+  ports 1 and 3 (parameter `BEAT_W`): the link layer, the receive check stage
+  and both sides of the receive buffer (one 512-bit line written and one read
+  in a cycle) and the transmit serialiser and ECRC stage take a 512-bit beat
+  in every cycle, with the end of a packet at any DW. In x4 mode a receive
+  packer joins two MAC beats into one and a transmit unpacker splits them
+  again, one cycle each. The even ports advertise receive credits for a x8
+  link (42 posted headers, 672 posted data, 24 and 24 non-posted).
 - AER-style error status, masks, severity, header log, root error reporting
   and `o_ras_irq`. APB register bank with a C header, `include/tdy_rc_regs.h`.
 - Full build and reduced build (`P2P_EN`, `ECRC_EN`, `HOTPLUG_EN` at 0).
@@ -232,9 +246,13 @@ One line and its reason each: missing or unrun steps, missed or unmeasured
 targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
+- The x8 mode of a port pair is not built: no strap, lane mux, absent odd port, x8 MAC model or x8 acceptance test, and the link-layer timer defaults have no x8 values. Design review rows X1 to X3 have no test yet.
+- The 512-bit datapath is tested at 512 bits in its unit testbenches and at the top level through the x4 packer and unpacker only, so the even ports' 512-bit units run at half their beat rate in every top-level test.
+- `make regress` and `make mutants-top` have not run on the RTL of the 512-bit datapath, and the CI time on 2 cores has not been measured on it.
+- The units split out of `tdy_rxq`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx` and `tdy_dll`, and every unit of the 512-bit datapath, have not been laid out. The split parents are instances and wires with a few cells each.
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
 - Layout: 27 of the 60 units of `syn/pnr_units.txt` are laid out and met (see the results table); 33 others have not finished, because a unit of up to 27,000 cells took 5 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two to four run at once. Not laid out: `g_port[0].u_port.u_inb.u_rd.u_cplgen`, `u_axi_out.u_rd.u_issue`, `u_axi_out.u_rd.u_list`, `u_axi_out.u_rd.u_refq`, `g_port[0].u_port.u_rx.u_rxq.u_fc`, `g_port[0].u_port.u_rx.u_rxq.u_mark`, `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_ser`, `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue`, `g_p2p.u_p2p.g_ans[0].u_ans`, `g_p2p.u_p2p.g_ans[1].u_ans`, `g_p2p.u_p2p.g_merge[0].u_np`, `g_p2p.u_p2p.g_merge[0].u_cpl`, `g_port[0].u_port.u_req.u_tag`, `g_port[0].u_port.u_req.u_cpl`, `g_port[0].u_port.u_rx.u_ord_rx`, `g_port[0].u_port.u_inb.u_wr`, `g_port[0].u_port.u_dll`, `g_port[0].u_port.u_inb.u_rd`, `g_port[0].u_port.u_tx.u_ord_tx`, `u_axi_out.u_wr.u_wpack`, `u_axi_out.u_wr`, `g_p2p.u_p2p`, `g_port[0].u_port.u_req`, `g_port[0].u_port.u_ctl`, `g_port[0].u_port.u_tx`, `g_port[0].u_port.u_rx`, `g_port[0].u_port.u_inb`, `u_axi_out`, `g_port[0].u_port`.
-- Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and have not run. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, and, found in this release's runs, `tdy_axi_out_rd` with 145,682 cells and `tdy_rxq` with 87,388) are laid out through their children, and their own logic is in no laid out unit. In the layout netlist that is 67,065 cells in `tdy_rxq`, 62,477 in `tdy_axi_out_rd`, 29,175 in `tdy_inb_rd`, 24,745 in `tdy_axi_out_wr`, 5,135 in `tdy_ord_tx`, 2,595 in `tdy_dll`, 1,159 in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part. The own logic of `tdy_rxq` and of `tdy_axi_out_rd` is near or past the 65,000-cell limit by itself, so those two units need to be split in the RTL before they can be laid out.
+- Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and more time than a working session gives, so they are laid out through their parts. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, `tdy_axi_out_rd` and `tdy_rxq`) are laid out through their children. The own logic of `tdy_rxq`, `tdy_axi_out_rd` (62,477 cells in release 1.0), `tdy_axi_out_wr` (24,745), `tdy_inb_rd` (29,175), `tdy_ord_tx` and `tdy_dll` has moved into children of their own, so each of these parents is instances, wires and a few cells (`doc/implementation.rst`); the glue of the other parents is 1,159 cells in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part, measured on release 1.0. `tdy_axi_out_wpack` (63,716 cells) has not been split.
 - Toggle coverage is not in CI and its cost is not measured.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
@@ -245,6 +263,16 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
+- The inbound write path still loses cycles on writes that do not start on a 64-byte line: 1.2 to 1.8 cycles per input line for 256 and 512-byte writes at unaligned offsets against one line per cycle (`dv/unit/inb`, tests `line_rate_*`, listed as known failures). A rebuilt write path with a line ring took one line per cycle, but the interrupt-write proof (`formal/msi`, task `wr`) did not close on it within the 15-minute limit, so the release's two-slot staging stays. At x4 rate the write throughput target holds (`dma_wr_tput`).
+- The write path issues at most one AW every two cycles, so streams of 64 and 128-byte bursts are limited by AW; only 256 and 512-byte bursts are measured at the line rate.
+- The receive buffer is a 1R1W RAM at both widths, 32 `fakeregfile_128x64` macros on an even port and 16 on an odd port, where the single-port buffer of release 1.0 used two `fakeram7_256x256` macros.
+- The layout build keeps the receive buffers at 16 KB (odd port) and 32 KB (even port), because the credits of either width do not fit 4 KB, and its 4 KB replay buffers (128 lines of 256 bits, 64 of 512) are smaller than the largest TLP, which such a build could never send.
+- In the receive buffer, the write side's room check feeds the descriptor push and the RAM write, and the read side's pick feeds the RAM read address, without a register between the units.
+- The transmit unpacker drops the MAC beats it holds when the link goes down; its unit tests keep the link up, so only the top-level `link_loss`, `intx`, `meet_dpc_out_burst` and `p2p_source_dpc` cover that drop.
+- The `rxq` unit test does not check `o_cpl_old` or the retired and issued marks.
+- `tdy_dll_tx` (658 lines) and `tdy_inb_cplgen` (626 lines) are past the 600-line guide.
+- `tb_ord_tx` fails its peer-read count check in the link-full phase on seed 4 ("link layer holds 15 peer reads, not 16"), also on the RTL of release 1.0; its script runs seeds 1 to 3.
+- Mutant row 143 survived in `tdy_axi_out_rd_answer` and its line was then removed when the answer table got a single gated write strobe, so it is retired as line-gone, not killed or proved equivalent.
 - Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) is killed by its unit test but survives the whole top-level suite, `msi_4k_aw_held` included, because it cannot show at the ports. The fault drops a request only when the write path is not ready in the cycle it is raised. `formal/msi` proves without a depth bound that `tdy_msg` raises an interrupt write only while none is held (`msi/msg`) and that `tdy_inb_wr` is ready whenever none is held, under the AXI handshake rules and with every host input free (`msi/wr`). The row stays killed by the `msg` unit test in the table, because the fault is not equivalent in `tdy_msg` alone. The proof covers `tdy_inb_wr` as the port sees it. The rule that a B comes only after its write's AW and last W beat is assumed of `tdy_axi_mst` and the interconnect, not proved. `a_msi_taken_at_once` of `tdy_port` still checks the premise in every top-level run.
 - The inbound reference model classifies memory requests only and takes every message for malformed, so a top-level test that sends messages and checks error registers must set its own expectations (`rx_unsupported` does).
 - A TLP whose STP length is two DWs longer than the DWs received, with its end on a full beat, is checked against the ECRC digest left from the TLP before it, so it is logged as an ECRC error or as malformed depending on that TLP (mutant row 101 is proved equivalent only for beat streams whose length agrees).
@@ -263,7 +291,7 @@ Weaknesses:
 - With containment off, a port whose partner stops returning credits stalls again after each stall flush, so writes to the other ports can pause for up to the stall limit once per stall.
 - A transmit stall without containment answers the flushed requests as UR (mapped by the UR response mode), not SLVERR.
 - `hp_w1c_race` places the event relative to the W1C with paths measured on an idle subordinate, so a W1C under traffic is not placed to the cycle.
-- Advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way, and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
+- The odd ports' advertised posted credits (22 headers, 336 data) are sized for 256-byte writes at 90 % of the link with 40 cycles of link latency each way, and leave no margin at the worst UpdateFC phase; a longer link latency is not measured.
 - A peer write without RO waits at the P head of `tdy_ord_rx` until every earlier posted TLP of its port has retired, so back-to-back peer writes can leave a gap of about two cycles (`p2p_tput` still reaches 99.3 %).
 - With MAX_BURST 0 or 1 (64 or 128-byte bursts) posted-write throughput falls below the target, which assumes MAX_BURST 2 or 3.
 - The translation of an inbound window is added to address bits 63:12 only, which relies on the register clamp of SIZE_LOG2 to at least 12.
@@ -275,7 +303,7 @@ Weaknesses:
 - `tdy_p2p` holds 26 reported peer reads per target, sized for eight queued, sixteen held by `tdy_dll` and two in flight; a larger report count would overflow it (`a_held_no_overflow`).
 - `tdy_dll` holds at most sixteen unacknowledged peer reads per port, so a slowly acknowledging partner holds further peer reads and the host NP requests behind them.
 - The rule that a completion to the CPU waits for the B of earlier inbound writes is checked through host memory contents only (producer and consumer tests, `dma_cpl_ro_pass`).
-- At most 255 TLPs are unacknowledged with the 16 KB replay buffer.
+- At most 511 TLPs are unacknowledged, one fewer than the start table has lines.
 - The write mask of the ASAP7 register-file macros is assumed active high, because the Liberty files do not say.
 - The register specification gives no header size for a TLP that starts with a prefix, so `dma_malformed` compares HDR_LOG0 to 2 of such a TLP only. The block logs four DWs there, the fourth being header DW 2 of the TLP behind the prefix.
 - The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_first_error`) compare FIRST_ERR and HDR_LOG0 to 3 only while UNC_STATUS equals the expected value and the inbound model holds the first error's header, so neither is compared where a peer test accepts UR as optional (`p2p_r8`, `p2p_source_dpc`). The model takes the first error logged while its expected status is zero, which follows the register rule only because these tests leave every error unmasked and clear the whole status at once.
