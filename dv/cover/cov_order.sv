@@ -141,7 +141,7 @@ bind tdy_ord_tx tdy_cov_ord_tx u_cov_ord_tx (
     .i_dl_up        (i_dl_up),
     .i_head_valid   (head_valid),
     .i_credit_ok    (credit_ok),
-    .i_ro_cpl_passes(enq[Q_CPL] && enq_ro[Q_CPL] && (p_ahead != '0)),
+    .i_ro_cpl_passes(enq[Q_CPL] && enq_ro[Q_CPL] && (u_order.p_ahead != '0)),
     .i_stall        (o_stall)
 );
 
