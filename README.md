@@ -251,7 +251,7 @@ Not done or not run:
 - `make regress` and `make mutants-top` have not run on the RTL of the 512-bit datapath, and the CI time on 2 cores has not been measured on it.
 - The units split out of `tdy_rxq`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx` and `tdy_dll`, and every unit of the 512-bit datapath, have not been laid out. The split parents are instances and wires with a few cells each.
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
-- Layout: 23 of the 86 units of `syn/pnr_units.txt` are laid out and met on RTL that this tree still has (see the results table); the others have not finished or have changed since their run, because a unit of up to 27,000 cells took 5 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two to four run at once. Not laid out: `g_port[0].u_port.u_inb.u_rd.u_cplgen`, `u_axi_out.u_rd.u_issue`, `u_axi_out.u_rd.u_list`, `u_axi_out.u_rd.u_refq`, `g_port[0].u_port.u_rx.u_rxq.u_fc`, `g_port[0].u_port.u_rx.u_rxq.u_mark`, `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_ser`, `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue`, `g_p2p.u_p2p.g_ans[0].u_ans`, `g_p2p.u_p2p.g_ans[1].u_ans`, `g_p2p.u_p2p.g_merge[0].u_np`, `g_p2p.u_p2p.g_merge[0].u_cpl`, `g_port[0].u_port.u_req.u_tag`, `g_port[0].u_port.u_req.u_cpl`, `g_port[0].u_port.u_rx.u_ord_rx`, `g_port[0].u_port.u_inb.u_wr`, `g_port[0].u_port.u_dll`, `g_port[0].u_port.u_inb.u_rd`, `g_port[0].u_port.u_tx.u_ord_tx`, `u_axi_out.u_wr.u_wpack`, `u_axi_out.u_wr`, `g_p2p.u_p2p`, `g_port[0].u_port.u_req`, `g_port[0].u_port.u_ctl`, `g_port[0].u_port.u_tx`, `g_port[0].u_port.u_rx`, `g_port[0].u_port.u_inb`, `u_axi_out`, `g_port[0].u_port`.
+- Layout: 23 of the 86 units of `syn/pnr_units.txt` are laid out and met on RTL that this tree still has (see the results table); the others have not finished or have changed since their run, because a unit of up to 27,000 cells took 5 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two to four run at once. The results table names every unit met; the rest have not been laid out on this RTL, and each session runs the list from its start again because its runs end with it.
 - Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and more time than a working session gives, so they are laid out through their parts. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, `tdy_axi_out_rd` and `tdy_rxq`) are laid out through their children. The own logic of `tdy_rxq`, `tdy_axi_out_rd` (62,477 cells in release 1.0), `tdy_axi_out_wr` (24,745), `tdy_inb_rd` (29,175), `tdy_ord_tx` and `tdy_dll` has moved into children of their own, so each of these parents is instances, wires and a few cells (`doc/implementation.rst`); the glue of the other parents is 1,159 cells in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part, measured on release 1.0. `tdy_axi_out_wpack` (63,716 cells) has not been split.
 - Toggle coverage is not in CI and its cost is not measured.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
