@@ -592,8 +592,10 @@ The figures below come from ``make pnr-all`` runs, read with
 RTL (commit 16aa428, whose ``rtl/`` is that of the release), read at
 04:08 UTC. The runner ran two to four units at a time on two cores each,
 beside CI, synthesis, gate-level, regression and unit test runs on the other
-cores. No unit in the table has changed since its run, so every figure is of
-the release RTL. ``tdy_dpc``,
+cores. Every figure is of the release RTL. Since then ``tdy_dll_rx``,
+``tdy_dll_tx``, ``tdy_ecrc_gen`` and ``tdy_inb_chk`` have changed for the
+512-bit datapath, so their rows are of release 1.0 only, and the list has
+them again among the units of the link datapath. ``tdy_dpc``,
 ``tdy_axi_out_lcfg``, ``tdy_cfg`` and ``tdy_axi_out_bord`` were laid out
 before the changes of this release to other units.
 
