@@ -189,7 +189,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
 | 512-bit link datapath of the even ports, unit testbenches at `BEAT_W` 512 with the consumer always ready | one 512-bit beat or line per cycle, no periodic bubble | transmit queues and serialiser: 120 beats in 120 cycles for 24 MemWr of 256 bytes, 108 in 108 for 12 CplD of 512 bytes, 647 in 647 for 400 mixed TLPs; ECRC stage 582 in 582 with digests; link layer transmit: no idle cycle on the wire, one input cycle lost only after a TLP whose token and LCRC need one more beat; receive buffer: a line written in every cycle and the heads read within 10 cycles of an ideal one-line-per-cycle reader over 3,000 mixed TLPs; receive ordering dispatch: 1.00 cycles per line at the P, NP and CPL heads; completion builder: at its bound of one cycle per buffer line read; inbound write path: 1.00 for aligned writes, 1.2 to 1.8 for unaligned ones (known issue) | `make unit-ord_tx`, `make unit-ecrc`, `make unit-dll`, `make unit-rxq`, `make unit-rx`, `make unit-inb_rd`, `make unit-inb` |
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
-| Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on about 6,000 packets each per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
+| Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
