@@ -251,6 +251,7 @@ targets, and weaknesses found by a test, a model or by reading the design.
 Not done or not run:
 - The x8 mode of a port pair is not built: no strap, lane mux, absent odd port, x8 MAC model or x8 acceptance test, and the link-layer timer defaults have no x8 values. Design review rows X1 to X3 have no test yet.
 - The 512-bit datapath is tested at 512 bits in its unit testbenches and at the top level through the x4 packer and unpacker only, so the even ports' 512-bit units run at half their beat rate in every top-level test.
+- `make synth` of the full build has not finished on the RTL of the 512-bit datapath (the run was stopped with 94 of its 160 units mapped, to leave the cores to CI), so the 320 MHz figure of the results table is of release 1.0. The 512-bit units were synthesized alone at the slow corner by the same script without wires, and met: `tdy_crc32` at 16 DWs +1,546 ps, `tdy_dll_tx` +1,301 ps, `tdy_dll_rx` +899 ps, `tdy_inb_chk` +1,214 ps, `tdy_ord_tx_ser` +1,745 ps, `tdy_ecrc_gen` +1,451 ps. The receive buffer and the split units were not synthesized alone.
 - `make regress` and `make mutants-top` have not run on the RTL of the 512-bit datapath, and the CI time on 2 cores has not been measured on it.
 - The units split out of `tdy_rxq`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx` and `tdy_dll`, and every unit of the 512-bit datapath, have not been laid out. The split parents are instances and wires with a few cells each.
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
