@@ -168,7 +168,8 @@ and `doc/implementation.rst` the synthesis, gate-level and layout flows.
 Targets are the customer's acceptance figures. Link TLP capacity is
 16 GT/s x 4 x 128/130 / 8 = 7.877 GB/s, 24.6 bytes per 320 MHz cycle. Each
 figure names the run that measured it. Top-level figures are seed 1 of
-`make tb-test` on this release's RTL unless the row names more seeds.
+`make tb-test` on the RTL of release 1.0 unless the row names more seeds or
+this tree.
 
 | Figure | Target | Measured | Run |
 |---|---|---|---|
@@ -198,10 +199,10 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
-| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
-| Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
-| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
-| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
+| Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL of release 1.0: met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
+| Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | on the RTL of release 1.0: holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
+| Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | on the RTL of release 1.0: passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
+| Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL of release 1.0: 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 27 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6); no unit missed; 2 units were running when the list was read at 04:08 (`doc/implementation.rst`). Four of these units changed for the 512-bit datapath (`tdy_dll_rx`, `tdy_dll_tx`, `tdy_ecrc_gen`, `tdy_inb_chk`), so their figures are of release 1.0 only and they are listed again | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; all passed | `bash .ci/run` |
