@@ -1020,7 +1020,7 @@ four layers and then in the list's first attempt, whose figures the table
 gives.
 
 Every other unit of the list was running, waiting for memory or not started
-when the figures were last read (2 running or waiting, 32 not started).
+when the runner was stopped at 05:02 (2 running, 32 not started). The units added to the list with the 512-bit datapath and the splits have not run.
 Every unit that finished met its targets, so no miss has a best figure to record.
 ``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
 passed 65,000 cells in synthesis and were recorded at once in both attempts,
