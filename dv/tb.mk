@@ -33,7 +33,7 @@ TB_TESTS += dma_rd_depth p2p_cpl_region p2p_cpl_ack_loss p2p_cpl_held_loss
 TB_TESTS += rx_unsupported
 # Ack and Nak outside the replay window, DLLPs with a bad CRC, and completions
 # under finite completion credits returned slowly
-TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite
+TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite nak_during_replay
 # A TLP prefix whose bits fall where a header has TD
 TB_TESTS += dma_prefix_td
 # An MSI behind a 4 KB write while the managers hold AWREADY low

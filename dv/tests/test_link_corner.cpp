@@ -137,6 +137,52 @@ static void acknak_outside_window(Sim &sim) {
 
 static RegisterTest reg_acknak_outside_window("acknak_outside_window", acknak_outside_window);
 
+// NAK DURING A REPLAY
+
+// A Nak that arrives while a replay runs ends that replay after the TLP being
+// read and starts a new one from the oldest TLP, so the endpoint sees part of
+// the first replay and then every held TLP again.
+static void nak_during_replay(Sim &sim) {
+  watchdog(sim, 400000);
+  setup_fabric(sim);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    set_replay_timer(sim, p, LONG_REPLAY);
+    uint16_t ackd = settle_acked(sim, p);
+    regs_clear_status(sim, p);
+    uint64_t dup_before = ep.tlps_dup;
+
+    // eight 256-byte writes held, so a replay lasts about 90 cycles of wire
+    ep.send_acks = false;
+    for (int i = 0; i < 8; i++) axi_write(sim, uint8_t(0x20 + p), port_mem_base(p) + 0x2000 * (p + 1) + 0x100 * i, 4, 6, 1.0);
+    sim.run_until([&] { return sim.cpu->idle(); }, 20000, strf("port %d: held writes sent", p));
+    sim.step(QUIET_CYCLES);
+    uint16_t sent = seq_add(ep.next_rcv, -1);
+    int held = (sent - ackd + SEQ_MOD) % SEQ_MOD;
+    sim.check(held >= 8, strf("port %d: %d TLPs held, expected at least 8", p, held));
+
+    ep.dllp_out.push_back(seq_dllp(DLLP_NAK, ackd));
+    sim.run_until([&] { return ep.tlps_dup > dup_before; }, 3000, strf("port %d: first replay under way", p));
+    ep.dllp_out.push_back(seq_dllp(DLLP_NAK, ackd));
+    sim.run_until([&] { return ep.tlps_dup >= dup_before + uint64_t(held) + 1; }, 6000,
+                  strf("port %d: second replay", p));
+    sim.step(QUIET_CYCLES);
+    uint64_t dups = ep.tlps_dup - dup_before;
+    sim.check(dups > uint64_t(held) && dups < uint64_t(2 * held),
+              strf("port %d: %llu TLPs replayed after two Naks of %d TLPs, expected part of one replay and one whole",
+                   p, (unsigned long long)dups, held));
+    sim.note(strf("port %d: %d TLPs held, %llu replayed after a Nak during the replay", p, held, (unsigned long long)dups));
+    uint32_t unc = regs_unc_status(sim, p), cor = regs_cor_status(sim, p);
+    sim.check(unc == 0 && cor == 0, strf("port %d: UNC_STATUS %08x, COR_STATUS %08x after two Naks", p, unc, cor));
+    resume_acks(sim, p);
+    set_replay_timer(sim, p, TDY_RC_PORT_REPLAY_TIMER_RESET);
+  }
+  wait_idle(sim, 40000);
+  check_no_errors(sim, "after the replays");
+}
+
+static RegisterTest reg_nak_during_replay("nak_during_replay", nak_during_replay);
+
 // DLLPS WITH A BAD CRC
 
 static void bad_dllp_dropped(Sim &sim) {
