@@ -485,7 +485,7 @@ The figures below come from ``make pnr-all`` runs, read with
 ``make pnr-report`` while the list went on: the first 23 rows at 00:56 UTC on
 2026-12-22, and the rows after ``tdy_ord_tx_drop`` in a later run of the same
 RTL (commit 16aa428, whose ``rtl/`` is that of the release), read at
-04:08 UTC. The runner ran two to four units at a time on two cores each,
+05:02 UTC. The runner ran two to four units at a time on two cores each,
 beside CI, synthesis, gate-level, regression and unit test runs on the other
 cores. No unit in the table has changed since its run, so every figure is of
 the release RTL. ``tdy_dpc``,
@@ -864,6 +864,45 @@ violation.
      - 0
      - 1.705
      - met
+   * - ``g_p2p.u_p2p.g_ans[0].u_ans``
+     - ``tdy_p2p_ans``
+     - 1
+     - 9,055
+     - 1,179.9
+     - 42.3 %
+     - +1,137.6
+     - +99.3
+     - +1,236.3
+     - +51.2
+     - 0
+     - 2.462
+     - met
+   * - ``g_p2p.u_p2p.g_ans[1].u_ans``
+     - ``tdy_p2p_ans``
+     - 1
+     - 9,068
+     - 1,176.1
+     - 42.2 %
+     - +1,139.3
+     - +103.6
+     - +1,237.1
+     - +51.4
+     - 0
+     - 2.457
+     - met
+   * - ``g_p2p.u_p2p.g_merge[0].u_np``
+     - ``tdy_p2p_merge``
+     - 1
+     - 3,765
+     - 524.7
+     - 31.4 %
+     - +1,044.2
+     - +76.7
+     - +1,190.3
+     - +54.4
+     - 0
+     - 0.908
+     - met
 
 The DLLP CRC (``g_port[0].u_port.u_dll.u_dllp_crc``, ``tdy_crc16``) has no
 clock and no flip-flop. Both of its attempts stopped in the flow's synthesis
@@ -874,7 +913,7 @@ four layers and then in the list's first attempt, whose figures the table
 gives.
 
 Every other unit of the list was running, waiting for memory or not started
-when the figures were last read (2 running or waiting, 31 not started).
+when the figures were last read (2 running or waiting, 28 not started).
 Every unit that finished met its targets, so no miss has a best figure to record.
 ``u_axi_out.u_rd`` (145,682 cells) and ``g_port[0].u_port.u_rx.u_rxq`` (87,388)
 passed 65,000 cells in synthesis and were recorded at once in both attempts,

@@ -185,7 +185,7 @@ figure names the run that measured it. Top-level figures are seed 1 of
 | Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
-| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 27 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6); no unit missed; 4 units were running and 31 not started when the list was read (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
+| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 30 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[0].u_ans`, 9,055 cells, +1,137.6 / +99.3), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[1].u_ans`, 9,068 cells, +1,139.3 / +103.6), `tdy_p2p_merge` (`g_p2p.u_p2p.g_merge[0].u_np`, 3,765 cells, +1,044.2 / +76.7); no unit missed; 2 units were running and 28 not started when the runner was stopped at 05:02 (`doc/implementation.rst`) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; all passed | `bash .ci/run` |
 
@@ -233,7 +233,7 @@ targets, and weaknesses found by a test, a model or by reading the design.
 
 Not done or not run:
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
-- Layout: 27 of the 60 units of `syn/pnr_units.txt` are laid out and met (see the results table); 33 others have not finished, because a unit of up to 27,000 cells took 5 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two to four run at once. Not laid out: `g_port[0].u_port.u_inb.u_rd.u_cplgen`, `u_axi_out.u_rd.u_issue`, `u_axi_out.u_rd.u_list`, `u_axi_out.u_rd.u_refq`, `g_port[0].u_port.u_rx.u_rxq.u_fc`, `g_port[0].u_port.u_rx.u_rxq.u_mark`, `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_ser`, `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue`, `g_p2p.u_p2p.g_ans[0].u_ans`, `g_p2p.u_p2p.g_ans[1].u_ans`, `g_p2p.u_p2p.g_merge[0].u_np`, `g_p2p.u_p2p.g_merge[0].u_cpl`, `g_port[0].u_port.u_req.u_tag`, `g_port[0].u_port.u_req.u_cpl`, `g_port[0].u_port.u_rx.u_ord_rx`, `g_port[0].u_port.u_inb.u_wr`, `g_port[0].u_port.u_dll`, `g_port[0].u_port.u_inb.u_rd`, `g_port[0].u_port.u_tx.u_ord_tx`, `u_axi_out.u_wr.u_wpack`, `u_axi_out.u_wr`, `g_p2p.u_p2p`, `g_port[0].u_port.u_req`, `g_port[0].u_port.u_ctl`, `g_port[0].u_port.u_tx`, `g_port[0].u_port.u_rx`, `g_port[0].u_port.u_inb`, `u_axi_out`, `g_port[0].u_port`.
+- Layout: 30 of the 60 units of `syn/pnr_units.txt` are laid out and met (see the results table); 30 others have not finished, because a unit of up to 27,000 cells took 5 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two to four run at once. Not laid out: `g_port[0].u_port.u_inb.u_rd.u_cplgen`, `u_axi_out.u_rd.u_issue`, `u_axi_out.u_rd.u_list`, `u_axi_out.u_rd.u_refq`, `g_port[0].u_port.u_rx.u_rxq.u_fc`, `g_port[0].u_port.u_rx.u_rxq.u_mark`, `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_ser`, `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue`, `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue`, `g_p2p.u_p2p.g_merge[0].u_cpl`, `g_port[0].u_port.u_req.u_tag`, `g_port[0].u_port.u_req.u_cpl`, `g_port[0].u_port.u_rx.u_ord_rx`, `g_port[0].u_port.u_inb.u_wr`, `g_port[0].u_port.u_dll`, `g_port[0].u_port.u_inb.u_rd`, `g_port[0].u_port.u_tx.u_ord_tx`, `u_axi_out.u_wr.u_wpack`, `u_axi_out.u_wr`, `g_p2p.u_p2p`, `g_port[0].u_port.u_req`, `g_port[0].u_port.u_ctl`, `g_port[0].u_port.u_tx`, `g_port[0].u_port.u_rx`, `g_port[0].u_port.u_inb`, `u_axi_out`, `g_port[0].u_port`.
 - Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and have not run. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, and, found in this release's runs, `tdy_axi_out_rd` with 145,682 cells and `tdy_rxq` with 87,388) are laid out through their children, and their own logic is in no laid out unit. In the layout netlist that is 67,065 cells in `tdy_rxq`, 62,477 in `tdy_axi_out_rd`, 29,175 in `tdy_inb_rd`, 24,745 in `tdy_axi_out_wr`, 5,135 in `tdy_ord_tx`, 2,595 in `tdy_dll`, 1,159 in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part. The own logic of `tdy_rxq` and of `tdy_axi_out_rd` is near or past the 65,000-cell limit by itself, so those two units need to be split in the RTL before they can be laid out.
 - Toggle coverage is not in CI and its cost is not measured.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
