@@ -600,6 +600,14 @@ tick every 4 cycles instead of every 320, and the table says where.
        ACKD_SEQ did not move and nothing was purged; every write once and
        in order by the reference model; no status after the later traffic
      - Ack and Nak outside the replay window
+   * - ``nak_during_replay``
+     - replay timer 8,000 cycles; on each port in turn the endpoint holds
+       its Acks for eight 256-byte writes, sends a Nak of ACKD_SEQ, and a
+       second one as soon as the first replayed TLP reaches it
+     - more replayed TLPs than are held and fewer than twice that (part of
+       the first replay, then all of them), no status logged, every write
+       once and in order by the reference model after the Acks resume
+     - a Nak during a replay (cover point ``c_nak_during_replay``)
    * - ``bad_dllp_dropped``
      - every endpoint advertises 8 posted header and 128 data credits; on
        each port in turn, with Acks held for six writes and the replay timer
