@@ -188,7 +188,7 @@ this tree.
 | Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
 | Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
-| The same acceptance figures on the RTL of this tree (ports 0 and 2 on the 512-bit datapath in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests pass on both builds; 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
+| The same acceptance figures on the RTL of this tree (ports 0 and 2 on the 512-bit datapath in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds; 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
 | 512-bit link datapath of the even ports, unit testbenches at `BEAT_W` 512 with the consumer always ready | one 512-bit beat or line per cycle, no periodic bubble | transmit queues and serialiser: 120 beats in 120 cycles for 24 MemWr of 256 bytes, 108 in 108 for 12 CplD of 512 bytes, 647 in 647 for 400 mixed TLPs; ECRC stage 582 in 582 with digests; link layer transmit: no idle cycle on the wire, one input cycle lost only after a TLP whose token and LCRC need one more beat; receive buffer: a line written in every cycle and the heads read within 10 cycles of an ideal one-line-per-cycle reader over 3,000 mixed TLPs; receive ordering dispatch: 1.00 cycles per line at the P, NP and CPL heads; completion builder: at its bound of one cycle per buffer line read; inbound write path: 1.00 for aligned writes, 1.2 to 1.8 for unaligned ones (known issue) | `make unit-ord_tx`, `make unit-ecrc`, `make unit-dll`, `make unit-rxq`, `make unit-rx`, `make unit-inb_rd`, `make unit-inb` |
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
 | Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
@@ -196,8 +196,8 @@ this tree.
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80) | `make mutants` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay` was added for that point after the run | `make coverage` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 177 rows (rows drawn for the new and split units included), of which the CI run of commit 6f29e28 had closed 38 and failed none when it was read; rows 168 to 174 had not run before it, and rows 175 to 190 ran in a copy of the tree before the merge | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL of release 1.0: met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
