@@ -603,7 +603,7 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``nak_during_replay``
      - replay timer 8,000 cycles; on each port in turn the endpoint holds
        its Acks for eight 256-byte writes, sends a Nak of ACKD_SEQ, and a
-       second one as soon as the first replayed TLP reaches it
+       second one 24 cycles after the first
      - more replayed TLPs than are held and fewer than twice that (part of
        the first replay, then all of them), no status logged, every write
        once and in order by the reference model after the Acks resume

@@ -152,7 +152,8 @@ static void nak_during_replay(Sim &sim) {
     regs_clear_status(sim, p);
     uint64_t dup_before = ep.tlps_dup;
 
-    // eight 256-byte writes held, so a replay lasts about 90 cycles of wire
+    // eight 256-byte writes held (16 TLPs at MPS 128), so a replay lasts
+    // about 90 cycles of wire
     ep.send_acks = false;
     for (int i = 0; i < 8; i++) axi_write(sim, uint8_t(0x20 + p), port_mem_base(p) + 0x2000 * (p + 1) + 0x100 * i, 4, 6, 1.0);
     sim.run_until([&] { return sim.cpu->idle(); }, 20000, strf("port %d: held writes sent", p));
@@ -161,8 +162,11 @@ static void nak_during_replay(Sim &sim) {
     int held = (sent - ackd + SEQ_MOD) % SEQ_MOD;
     sim.check(held >= 8, strf("port %d: %d TLPs held, expected at least 8", p, held));
 
+    // The second Nak leaves 24 cycles after the first, when the replay of
+    // about 50 beats has started reading but is far from its end.
     ep.dllp_out.push_back(seq_dllp(DLLP_NAK, ackd));
-    sim.run_until([&] { return ep.tlps_dup > dup_before; }, 3000, strf("port %d: first replay under way", p));
+    sim.run_until([&] { return ep.dllp_out.empty(); }, 2000, strf("port %d: first Nak on the wire", p));
+    sim.step(24);
     ep.dllp_out.push_back(seq_dllp(DLLP_NAK, ackd));
     sim.run_until([&] { return ep.tlps_dup >= dup_before + uint64_t(held) + 1; }, 6000,
                   strf("port %d: second replay", p));
