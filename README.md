@@ -196,7 +196,7 @@ this tree.
 | Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay`, added after the run, hits it 4 times on seed 1 of the full build, and the coverage step has not run again | `make coverage` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay`, added after the run, hits it 4 times on seed 1 of the full build and passes on both builds, and the coverage step has not run again | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 175 rows (rows drawn for the new and split units included), of which the CI run of commit 6f29e28 had closed 38 and failed none when it was read; rows 170 to 174 had run nowhere before it, and rows 175 to 190 ran in a copy of the tree before the merge | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
