@@ -16,6 +16,12 @@ package tdy_pkg;
   localparam int unsigned LINK_DWORDS = LINK_W / 32;
   localparam int unsigned LINK_END_W = $clog2(LINK_DWORDS);
 
+  // Receive credits of a 512-bit port, sized for a x8 link (checked in tdy_rxq)
+  localparam int unsigned X8_ADV_P_HDR = 42;
+  localparam int unsigned X8_ADV_P_DATA = 672;
+  localparam int unsigned X8_ADV_NP_HDR = 24;
+  localparam int unsigned X8_ADV_NP_DATA = 24;
+
   localparam int unsigned LINE_W = 512;  // AXI beat and buffer line
   localparam int unsigned LINE_BYTES = LINE_W / 8;
   localparam int unsigned LINE_DWORDS = LINE_W / 32;

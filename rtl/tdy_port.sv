@@ -119,10 +119,10 @@ module tdy_port
   // 90 % of the link, which leaves the completion region its 132 lines. A
   // 512-bit port advertises credits for a x8 link in either mode.
   localparam bit WIDE = (BEAT_W == LINK_W);
-  localparam int unsigned ADV_P_HDR = WIDE ? 42 : 22;
-  localparam int unsigned ADV_P_DATA = WIDE ? 672 : 336;
-  localparam int unsigned ADV_NP_HDR = WIDE ? 24 : 12;
-  localparam int unsigned ADV_NP_DATA = WIDE ? 24 : 12;
+  localparam int unsigned ADV_P_HDR = WIDE ? X8_ADV_P_HDR : 22;
+  localparam int unsigned ADV_P_DATA = WIDE ? X8_ADV_P_DATA : 336;
+  localparam int unsigned ADV_NP_HDR = WIDE ? X8_ADV_NP_HDR : 12;
+  localparam int unsigned ADV_NP_DATA = WIDE ? X8_ADV_NP_DATA : 12;
   localparam int unsigned ADV_CPL_HDR = 0;
   localparam int unsigned ADV_CPL_DATA = 0;
 
@@ -196,12 +196,12 @@ module tdy_port
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_link_up(dll_link_up),
-        .i_valid(link_tx_valid),
-        .i_beat (link_tx),
-        .o_ready(link_tx_ready),
-        .o_valid(o_mac_tx_valid),
-        .o_beat (o_mac_tx),
-        .i_ready(i_mac_tx_ready)
+        .i_valid  (link_tx_valid),
+        .i_beat   (link_tx),
+        .o_ready  (link_tx_ready),
+        .o_valid  (o_mac_tx_valid),
+        .o_beat   (o_mac_tx),
+        .i_ready  (i_mac_tx_ready)
     );
   end else begin : g_narrow
     always_comb begin

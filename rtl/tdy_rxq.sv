@@ -112,10 +112,10 @@ module tdy_rxq
   localparam int unsigned X8_NP_NEED = int'((X8_CYCLES * X8_READ_MB + 511_999) / 512_000);
 
   // 42 TLPs of 256 bytes, and the x4 margin of 12 over 10 reads
-  localparam int unsigned X8_P_HDR = 42;
-  localparam int unsigned X8_P_DATA = 672;
-  localparam int unsigned X8_NP_HDR = 24;
-  localparam int unsigned X8_NP_DATA = 24;
+  localparam int unsigned X8_P_HDR = X8_ADV_P_HDR;
+  localparam int unsigned X8_P_DATA = X8_ADV_P_DATA;
+  localparam int unsigned X8_NP_HDR = X8_ADV_NP_HDR;
+  localparam int unsigned X8_NP_DATA = X8_ADV_NP_DATA;
   localparam int unsigned X8_LINES = 512;
 
   if (X8_P_HDR < X8_P_HDR_NEED || X8_P_DATA < X8_P_DATA_NEED || X8_NP_HDR < X8_NP_NEED
