@@ -89,7 +89,9 @@ Command                    6        RW    0            Parity Error Response
 Command                    8        RW    0            SERR# Enable
 Command                    10       RW    0            Interrupt Disable
 Status                     3        RO    0            Interrupt Status of the
-                                                         port's own INTA condition
+                                                         port's own INTA condition;
+                                                         reads 0 while MSI Enable
+                                                         is set
 Status                     4        RO    1            Capabilities List
 Cache Line Size            7:0      RW    0            stored only
 Primary, Secondary,        7:0 each RW    0            bus numbers

@@ -342,9 +342,12 @@ Requests that meet                                  Outcome
 Same AXI ID to two ports                            responses in AXI order per ID, whichever
                                                     completion arrives first
 A completion and a timeout on one tag               exactly one answers the request, whichever
-                                                    reaches the tag unit's update port first; the
-                                                    loser is dropped (a late completion is logged
-                                                    as unexpected) and the entry is quarantined
+                                                    reaches the tag unit's update port first, and
+                                                    the entry is quarantined; a completion that
+                                                    reaches the completion checks after the
+                                                    timeout has answered is logged as unexpected,
+                                                    and one checked before the timeout's answer
+                                                    reached the tag unit is dropped without a log
 A completion and a link-down flush on one tag       likewise; the flush answers as UR if it wins
 Two ports on one AXI manager                        work-conserving round robin between the two
                                                     ports' complete bursts; their order is free
@@ -426,6 +429,9 @@ and MAC beats are ignored. Before the first edge after power-up the outputs
 are undefined. Every
 control register returns to its reset value, and every outstanding request is
 forgotten, so a CPU must not have requests in flight across a block reset.
+The interconnect and memory behind the two AXI managers must be reset with
+``i_rst_n``, or have no burst outstanding when it is asserted. A B or R of a
+burst issued before the reset must not reach the block.
 
 After the block reset the MAC link may still be up, with the endpoint in
 DL_Active and holding its old sequence numbers. The port therefore holds

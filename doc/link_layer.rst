@@ -198,10 +198,10 @@ DL states and flow-control initialisation
 State         Sends                                               Leaves when
 ============  ==================================================  ========================================
 DL_Inactive   nothing                                             ``i_link_up`` rises (to DL_Init1)
-DL_Init1      InitFC1 P, NP, CPL back to back, a round every      an InitFC1 or InitFC2 of each of P, NP
-              32 cycles                                           and CPL has been received (to DL_Init2)
-DL_Init2      InitFC2 P, NP, CPL, a round every 32 cycles         an InitFC2 or UpdateFC of any type, or
-                                                                  the first beat of a TLP, is received
+DL_Init1      InitFC1 P, NP and CPL in that order, one every      an InitFC1 or InitFC2 of each of P, NP
+              second cycle, a round every 32 cycles               and CPL has been received (to DL_Init2)
+DL_Init2      InitFC2 P, NP and CPL in that order, one every      an InitFC2 or UpdateFC of any type, or
+              second cycle, a round every 32 cycles               the first beat of a TLP, is received
                                                                   (to DL_Active)
 DL_Active     TLPs, Ack, Nak, UpdateFC                            ``i_link_up`` falls
 ============  ==================================================  ========================================

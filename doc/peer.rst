@@ -268,7 +268,9 @@ When the ranges of several ports hold the bus, the lowest port is taken. A
 requester on the root bus belongs to no port, as in the check stage, so
 bridges whose bus numbers are still zero claim nothing. When no port holds the
 bus, the completion is dropped. When the requester's port is down or
-contained, its completion merge discards the completion.
+contained, its completion merge discards the completion. A completion that
+reaches the merge while the requester's port is live is forwarded, whichever
+link its read was sent on.
 
 Reports go into a FIFO of 26 reads per target (``HELD``), which keeps only
 the fields a completion needs. The NP merge of a target starts no new read

@@ -94,8 +94,10 @@ AXI_CTL  8      STRICT_ORDER  RW     0     1: a posted write without RO waits
                                              of its port
 ======== ====== ============= ====== ===== ===================================
 
-A configuration window maps AXI offset 0 of the window to bus 0 of the ECAM
-space. Bus numbers below ROOT_BUS or above BUS_LAST are master aborts.
+A configuration window adds its translation like the other windows, and the
+result is an absolute ECAM address. A window whose offset 0 is bus ROOT_BUS is
+programmed with translation ROOT_BUS << 20. Bus numbers below ROOT_BUS or above
+BUS_LAST are master aborts.
 
 RAS summary
 ~~~~~~~~~~~
@@ -140,9 +142,9 @@ bit from SIZE_LOG2 up, so base bits below SIZE_LOG2 are ignored. The
 translated address is the translation plus the offset of A inside the window
 (the bits of A below SIZE_LOG2), modulo 2^64. For an outbound window A is the
 AXI address and the result the PCI Express address. For an inbound window A
-is the PCI Express address and the result the AXI address. A configuration
-window takes no translation. When two windows hit the same address, the
-lowest numbered one is used.
+is the PCI Express address and the result the AXI address. For a
+configuration window the result is an absolute ECAM address. When two windows
+hit the same address, the lowest numbered one is used.
 
 Port bank
 ~~~~~~~~~
