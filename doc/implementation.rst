@@ -94,7 +94,7 @@ Timing
 ~~~~~~
 
 The SDC is ``syn/tdy_rc.sdc`` (320 MHz, 900 ps outside the block on every
-port, reset net ideal until the layout builds its tree). The netlist has no
+port, reset net ideal). The netlist has no
 wires, so the delays are those of the cells with pin loads only. A data path
 that fails 320 MHz is fixed in the RTL by pipelining or restructuring, never
 by easing the SDC.
@@ -335,11 +335,28 @@ A unit is met when all of the following hold:
 Constraints
 ~~~~~~~~~~~
 
-The clock is 320 MHz (3,125 ps) at every corner. A unit's neighbours
-register their outputs, so every input and output has a maximum delay of
-900 ps, which leaves 2.2 ns inside as at the top level, and a minimum delay of
-50 ps, a clock-to-output with no route. There is no false path and no
-multicycle path.
+The clock is 320 MHz (3,125 ps) at every corner. Every input and output of
+a unit has a maximum delay of 900 ps, which leaves 2.2 ns inside as at the top
+level, and a minimum delay of 50 ps, a clock-to-output with no route. There is
+no false path and no multicycle path.
+
+These budgets hold where the neighbour registers its output or input. Several
+boundaries are not registered, so a path can run through two or three units
+in one cycle:
+
+- ``u_axi_out.u_rd.u_share`` to ``u_axi_out.u_rd.u_refq`` (the worst path of
+  ``make synth``)
+- the NP merge of ``g_p2p`` through the room check of ``u_room``
+  (``o_own_ok``, ``o_peer_ok``) into the input register of ``u_req.u_tag``
+- the room check of the receive buffer's write side (``u_rxq.u_wr``) into the
+  descriptor push (``u_rxq.u_desc``) and the RAM write
+
+These are the joined paths found by reading the RTL, and the list may not be
+complete. A joined path is timed whole only by ``make synth`` of the full
+build, which has no wires. The unit layouts do not cover it, and neither do
+they cover the distribution of ``i_rst_n`` to the unit instances, which no
+layout step builds or times. Inside a unit the reset input is timed as a data
+input with the same budget.
 
 The port delays are taken from the clock at one of the unit's own
 flip-flops, because its neighbours hang on the same clock tree. Taken from

@@ -7,9 +7,10 @@ if {[llength [get_ports -quiet i_clk]]} {
 }
 
 # PORT DELAYS
-# A unit's neighbours register their outputs, so every port sees a flip-flop
-# and a route outside. The maximum delays leave 2.2 ns inside, as at the top
-# level, and the minimum delays stand for a clock-to-output with no route.
+# The maximum delays leave 2.2 ns inside, as at the top level, and the minimum
+# delays stand for a clock-to-output with no route. They hold only where the
+# neighbour registers its side of the port. Paths joined through unregistered
+# boundaries and the reset distribution are not covered here.
 # The neighbours hang on the same clock tree, so the delays are taken from the
 # clock at one of the unit's own flip-flops. Taken from the clock port, every
 # short input path would miss hold by the whole insertion delay of the tree.
