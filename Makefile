@@ -326,7 +326,7 @@ trace-check: tb-test $(addsuffix .check,$(TB_TRACES))
 # run, and a run that hangs is stopped by the time limit, so either fails.
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_LIMIT = timeout 900
-FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover \
+FORMAL_RUNS = tag/kind4 tag/cover tag/retry fence/prove fence/cover fence/prove_wide fence/cover_wide \
   ord_rx/np ord_rx/cpl ord_rx/msi ord_rx/p ord_rx/cover ord_tx/np ord_tx/cpl ord_tx/p ord_tx/cover \
   refq/bmc refq/cover msi/msg msi/wr msi/wr_cover
 

@@ -234,10 +234,12 @@ quarantine, every answer closes exactly one open request                        
 (or refuses the oldest request not yet allocated during a
 flush), and a flush held for 12 cycles without completion
 events leaves nothing open
-No TLP is committed into the receive buffer from the        ``tdy_inb_chk``,            8 buffer lines, descriptor      smtbmc yices, k-induction      proved
-triggering TLP (or receiver overflow at trigger severity,   ``tdy_rxq``, ``tdy_dpc``,   queues of 2, 2 ports, no ECRC   depth 6
-or two cycles after any other trigger) until ``tdy_dpc``    ``fence/prove``
-accepts the release
+No TLP is committed into the receive buffer from the        ``tdy_inb_chk``,            8 buffer lines, descriptor      smtbmc yices, k-induction      proved at both
+triggering TLP (or receiver overflow at trigger severity,   ``tdy_rxq``, ``tdy_dpc``,   queues of 2, 2 ports, no ECRC,  depth 6                        widths
+or two cycles after any other trigger) until ``tdy_dpc``    ``fence/prove`` (256-bit    check stage and buffer both at
+accepts the release                                         beats) and                  256 or both at 512 bits
+                                                            ``fence/prove_wide``
+                                                            (512-bit beats)
 The fence is closed over the same window and opens only     as above                    as above                        as above                       proved
 two cycles after an accepted release
 The read side of ``tdy_rxq`` starts only committed TLPs     as above                    as above                        as above                       proved
@@ -245,8 +247,8 @@ and its heads pass on only started ones, so no TLP from
 behind the fence reaches ``tdy_ord_rx``
 Reachability: timeout, containment and CRS answers,         ``tdy_tag``, ``tag/cover``  2 entries                       smtbmc yices, cover depth 24   all reached
 refusal, reuse after a timeout, configuration request sent
-Reachability: commit, trigger, release while contained,     ``fence/cover``             as the fence proof              smtbmc yices, cover depth 24   all reached
-head output behind a closed fence, overflow trigger, fence
+Reachability: commit, trigger, release while contained,     ``fence/cover``,            as the fence proof              smtbmc yices, cover depth 24   all reached at
+head output behind a closed fence, overflow trigger, fence  ``fence/cover_wide``                                                                       both widths
 opening
 A CRS retry leaves only for a request that is still open    ``tdy_tag``, ``tag/retry``  2 entries                       smtbmc yices, bounded          holds to depth 16
                                                                                                                         depth 16                       (bounded)

@@ -3,7 +3,7 @@ module tdy_fence_fv
   import tdy_pkg::*;
 #(
     parameter int unsigned NUM_PORTS_FV = 2,
-    parameter int unsigned BEAT_W = MAC_W  // of the receive buffer write side
+    parameter int unsigned BEAT_W = MAC_W  // check stage and receive buffer
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -42,6 +42,7 @@ module tdy_fence_fv
   logic            dpc_fence_release;
 
   tdy_inb_chk #(
+      .BEAT_W   (BEAT_W),
       .NUM_PORTS(NUM_PORTS_FV),
       .PORT     (0),
       .P2P_EN   (1'b1),
@@ -73,10 +74,7 @@ module tdy_fence_fv
   );
 
   // RECEIVE BUFFER
-  // Eight lines: three posted, two non-posted and three completion lines.
-  // With BEAT_W at 512 the write side takes every check-stage beat as a
-  // line, so only one-beat TLPs fit their lines and commit, which is enough
-  // for the commit gating that the properties cover.
+  // Eight lines: three posted, two non-posted and three completion lines
   logic         p_valid;
   tdy_rx_line_t p_line;
   logic         np_valid;

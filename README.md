@@ -193,7 +193,7 @@ this tree.
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
 | Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
 | Replay protocol model check (window 3, sequence modulus 8) | no error, progress | holds, 2.8 M states | `make model` |
-| Tag exclusivity (4 entries), containment fence (8 buffer lines), 7 ordering properties | proved | proved, k-induction and `abc pdr` | `make formal` |
+| Tag exclusivity (4 entries), containment fence (8 buffer lines, check stage and receive buffer both at 256 bits and both at 512 bits), 7 ordering properties | proved | proved, k-induction and `abc pdr`; the fence at 256 bits in 20 s and at 512 bits in 18 s on one core each | `make formal` (`fence/prove`, `fence/prove_wide`, `fence/cover`, `fence/cover_wide` for the fence) |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay`, added after the run, hits it 4 times on seed 1 of the full build and passes on both builds, and the coverage step has not run again | `make coverage` (the CI step) |
