@@ -165,7 +165,10 @@ PME_Turn_Off is a Msg with broadcast routing, code 19h, no data, Requester ID
 {ROOT_BUS, device = port number, function 0} and Tag 0. A write of TURN_OFF
 while TURN_OFF_BUSY is set is ignored. Otherwise it starts the acknowledge
 wait, which counts ``i_tick_1us``. A received PME_TO_Ack sets TO_ACK and ends
-the wait. When the count reaches PM_TO_LIMIT first, TO_TIMEOUT is set. We
+the wait. PME_TO_Ack is code 1Ah with gather routing, as cocotbext-pcie 0.2.16
+encodes it (``MsgType.PME_TO_ACK``). The base specification gives 1Bh, which
+the block does not decode as PME_TO_Ack, so the wait for a device that sends
+1Bh ends in TO_TIMEOUT. When the count reaches PM_TO_LIMIT first, TO_TIMEOUT is set. We
 settled on 10 ms, the upper end of the base specification's recommended
 range, as the reset value. While the link is down the message is not sent,
 and the wait still ends in TO_TIMEOUT, so software always sees one of the two.

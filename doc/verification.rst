@@ -217,7 +217,7 @@ on six cores.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the five harnesses under ``formal/``, every
+``make formal`` runs SymbiYosys on the six harnesses under ``formal/``, every
 task as a make target of its own. The tag and fence proofs are k-induction
 (smtbmc with yices), so a pass holds for every trace from reset and not only
 up to the induction depth. The invariants that close the induction are
