@@ -486,7 +486,12 @@ writes may then be lost from the middle of a stream, the rest in order, and
 a queued read gets either one UR from the root complex or, if it was not
 yet in the NP queue, its normal completions. When a source port goes down,
 its writes that arrive must be a prefix, its reads may go unanswered, and
-none of them may arrive after it is back.
+none of them may arrive after it is back. A test whose source writes wait at
+a target that has not drained tells the model that the source is back only
+once that target has drained, because the specification does not say whether
+a write that had already left the source is delivered. A write sent before
+its source went down is not held to the B of earlier host writes, because the
+inbound model forgets the port then and counts its posted TLPs afresh.
 
 The switch model on port 3 carries two functions. Their own requests are
 sent on the switch's link with their requester IDs, and peer requests for
@@ -1302,6 +1307,32 @@ tick every 4 cycles instead of every 320, and the table says where.
        CPU read and write by the reference model; in the reduced build UR
        from port 1
      - peer completions into a nearly full completion region
+   * - ``p2p_held_contain``, ``p2p_held_linkdown``
+     - port 1's endpoint holds its posted credits, TX_STALL of port 1 is 0,
+       and 40 CPU writes of 256 bytes fill its P queue; port 0's endpoint
+       sends peer writes of 4, 64 and 124 bytes to port 1, and 300 cycles
+       later six host writes of 128 bytes (host offset 30000h on); 100 to
+       400 cycles later port 0 is contained by software
+       (``p2p_held_contain``) or loses its link for 500 cycles
+       (``p2p_held_linkdown``), is released and retrains, and its endpoint
+       sends four new host writes of 128 bytes; 1,500 cycles after them
+       port 1 drains. ``p2p_held_contain`` drains it by returning its
+       credits, then in a second round by its stall timer (TX_STALL set to
+       1 µs, then credits returned); ``p2p_held_linkdown`` contains it by
+       software, then in a second round returns its credits
+     - no host write sent before the trigger on the AXI write channel at or
+       after it (in the full build none at all, because all six wait behind
+       the held peer writes); the four new writes on AW within 1,000
+       cycles of leaving the endpoint, so before port 1 drains (a write
+       reaches the output of ``tdy_ord_rx`` eight cycles after its end beat
+       and is staged whole, and the rest covers the link model and
+       AWREADY); the peer writes that reach port 1 whole, unchanged and in
+       order; every CPU write and new host write by the reference models;
+       nothing logged but SURPRISE_DOWN in port 0 after its link loss and
+       TX_STALL in port 1 after its stall flush; in the reduced build the
+       peer writes are UR and the old host writes land before the trigger
+     - host writes queued behind a peer write that its target does not
+       take, at a source that is contained or loses its link
 
 Meeting points
 --------------
@@ -1327,7 +1358,10 @@ A peer write and a host write to one target            ``meet_peer_cpu``
 An MSI and the writes before it                        ``msi_4k``, ``msi_multi``,
                                                        ``msi_4k_aw_held``
 A DPC trigger in the middle of an inbound burst        ``dpc_fatal``, ``dpc_linkdown``,
-                                                       ``dpc_midtlp``, ``dpc_fence``
+                                                       ``dpc_midtlp``, ``dpc_fence``;
+                                                       ``p2p_held_contain`` and
+                                                       ``p2p_held_linkdown`` for writes queued
+                                                       behind a held peer write
 A DPC trigger inside an outbound write burst           ``meet_dpc_out_burst``
 A release while the CPU sends new requests             ``meet_release``
 A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_linkdown`` for
@@ -1435,11 +1469,11 @@ A peer read and its target's link loss                 ``meet_peer_ack``; ``p2p_
 Results
 -------
 
-On the RTL of this release every test in the table passes with seeds 1 to 8
-on both builds (``make regress SEEDS=8``, 1,600 runs), from random initial
-state with assertions on. The notes give figures of seed 1 as they were
-first recorded for each test, some of them on earlier RTL, so a figure can
-differ slightly from that of the release run. The README gives the figures
+On the RTL of this release every test in the table that is marked as
+passing passes with seeds 1 to 8 on both builds (``make regress SEEDS=8``,
+1,600 runs), from random initial state with assertions on. The notes give
+figures of seed 1 as they were first recorded for each test, some of them on
+earlier RTL, so a figure can differ slightly from that of the release run. The README gives the figures
 of the acceptance targets from the release runs. The peer-to-peer tests are
 described after the table.
 
@@ -1606,6 +1640,15 @@ Test                        State      Notes
                                        their target's completion region it failed with UNC_RX_OVERFLOW
                                        on port 2 and eight peer reads left without their completions
                                        (it passed with the peer reads left out)
+``p2p_held_contain``        fails      known failure of the full build, seeds 1 and 2: none of the
+                                       four new writes is on AW before port 1 drains (the last 1,618
+                                       cycles after it was sent), and the old write at host offset
+                                       30000h (2 beats) goes on AW 2,100 cycles after the trigger,
+                                       ahead of them; the test stops in its first round
+``p2p_held_linkdown``       fails      known failure of the full build, seeds 1 and 2: as
+                                       ``p2p_held_contain``, the new writes on AW 1,525 cycles after
+                                       they were sent (25 cycles after port 1 is contained) and the
+                                       old write at 30000h 2,126 cycles after the link loss
 
 ``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
                                        with the two-bit link epoch, D2)

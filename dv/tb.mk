@@ -38,6 +38,10 @@ TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite nak_during
 TB_TESTS += dma_prefix_td
 # An MSI behind a 4 KB write while the managers hold AWREADY low
 TB_TESTS += msi_4k_aw_held
+# Host writes queued behind a peer write that its target does not take, at a
+# source that is contained or loses its link
+TB_TESTS += p2p_held_contain p2p_held_linkdown
+TB_KNOWN_FAIL += full/p2p_held_contain full/p2p_held_linkdown
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -553,7 +553,8 @@ def run_top_one(row, build, jobs, tests, known, cache):
 
     failing = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(one, test) for test in tests if test not in known]
+        # the model is the full build, so known failures listed for it count too
+        futures = [pool.submit(one, test) for test in tests if test not in known and f"full/{test}" not in known]
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled():
                 continue

@@ -383,7 +383,10 @@ void PeerModel::on_write_arrival(int port, const Tlp &t) {
   queue.pop_front();
   resolved_[source][port]++;
   writes_arrived++;
-  bool retired = sim_.dma->writes_retired(source, w.seq);
+  // The inbound model forgets a source that goes down and counts its posted
+  // TLPs afresh, so a write from before that has no earlier host write left
+  // to wait for there.
+  bool retired = w.old_link || sim_.dma->writes_retired(source, w.seq);
   if (!w.ro)
     sim_.check(retired, strf("%s: peer write without RO from port %d arrived before the B of an earlier host write", what.c_str(),
                              source));
@@ -546,6 +549,8 @@ void PeerModel::target_flush(int port) {
 // the completions of its reads can no longer reach its endpoint.
 void PeerModel::source_down(int port) {
   source_lossy_[port] = true;
+  for (int t = 0; t < NUM_PORTS; t++)
+    for (Write &w : writes_[port][t]) w.old_link = true;
   for (auto &entry : reads_)
     if (entry.second.source == port) entry.second.vanish_ok = true;
   for (auto it = unrouted_open_.begin(); it != unrouted_open_.end();) {

@@ -78,6 +78,7 @@ class PeerModel {
     uint64_t seq = 0;
     uint64_t sent = 0;
     bool ro = false;
+    bool old_link = false;  // sent before its source went down
   };
   struct Read {
     int source = 0, target = 0;

@@ -1242,6 +1242,311 @@ static void p2p_source_dpc(Sim &sim) {
 
 static RegisterTest reg_p2p_source_dpc("p2p_source_dpc", p2p_source_dpc);
 
+// HOST WRITES QUEUED BEHIND A HELD PEER WRITE
+// Port 1's partner holds its posted credits and CPU writes fill its P queue,
+// so the peer writes of port 0 stop at port 0's P head with six host writes
+// behind them. Port 0 is then contained or loses its link, and comes back.
+// None of those host writes may reach AXI after the trigger, and the four
+// writes of the new link must reach AXI without waiting for port 1 to drain.
+
+namespace {
+
+enum class HeldTrigger { CONTAIN, LINK_LOSS };
+enum class HeldDrain { CREDITS, STALL_FLUSH, CONTAIN };
+
+struct HeldWatch {
+  int port = 0;
+  uint64_t old_lo = 0, old_hi = 0, new_lo = 0, new_hi = 0;
+  struct Seen {
+    uint64_t addr;
+    int beats;
+    uint64_t cycle;
+  };
+  std::vector<Seen> old_aw;
+  std::map<uint64_t, uint64_t> new_aw;  // AXI address to AW cycle
+  uint64_t trigger = UINT64_MAX;
+  std::set<uint64_t> old_passed;  // old bursts whose AW came before the trigger
+};
+
+}  // namespace
+
+constexpr int HELD_SOURCE = 0;
+constexpr int HELD_TARGET = 1;
+constexpr uint64_t HELD_OLD_AREA = 0x30000;  // host offsets of the writes queued at the trigger
+constexpr uint64_t HELD_NEW_AREA = 0x38000;  // host offsets of the new link's writes
+constexpr uint64_t HELD_ROUND_STRIDE = 0x1000;
+constexpr int HELD_OLD_WRITES = 6;
+constexpr int HELD_NEW_WRITES = 4;
+constexpr uint64_t HELD_WRITE_STRIDE = 0x200;
+constexpr uint64_t HELD_DRAIN_DELAY = 1500;  // from the new writes to the target's drain
+constexpr uint64_t HELD_LINK_HOLD = 500;
+// A TLP reaches the output of tdy_ord_rx eight cycles after its end beat, and
+// a 128-byte write is staged whole before its AW. The rest of the bound covers
+// the link model's 40 cycles, the endpoint's queue and AWREADY of the memory
+// model, and it stays below the drain delay so that a write held until the
+// target drains cannot meet it.
+constexpr uint64_t HELD_NEW_BOUND = 1000;
+
+static const char *drain_name(HeldDrain drain) {
+  switch (drain) {
+    case HeldDrain::CREDITS:
+      return "credits returned";
+    case HeldDrain::STALL_FLUSH:
+      return "stall flush";
+    default:
+      return "contained";
+  }
+}
+
+// Bursts of the old writes whose AW comes at or after the trigger go no
+// further than this monitor, because the inbound model has forgotten them by
+// then and would only repeat the test's own result.
+static void watch_held(Sim &sim, HeldWatch &w) {
+  AxiMemory &mem = *sim.mem;
+  auto next_aw = mem.on_aw;
+  auto next_w = mem.on_w_last;
+  auto next_b = mem.on_b;
+  auto old_write = [&w](const MemBurst &m) {
+    return m.port == w.port && m.addr >= w.old_lo && m.addr < w.old_hi && !w.old_passed.count(m.addr);
+  };
+  mem.on_aw = [&sim, &w, next_aw, old_write](const MemBurst &m) {
+    if (old_write(m)) {
+      w.old_aw.push_back({m.addr, m.beats, sim.cycle});
+      if (sim.cycle >= w.trigger) return;
+      w.old_passed.insert(m.addr);
+    }
+    if (m.port == w.port && m.addr >= w.new_lo && m.addr < w.new_hi && !w.new_aw.count(m.addr)) w.new_aw[m.addr] = sim.cycle;
+    if (next_aw) next_aw(m);
+  };
+  mem.on_w_last = [next_w, old_write](const MemBurst &m) {
+    if (!old_write(m) && next_w) next_w(m);
+  };
+  mem.on_b = [next_b, old_write](const MemBurst &m) {
+    if (!old_write(m) && next_b) next_b(m);
+  };
+}
+
+// UNC_STATUS of the source and the target may hold what their events log,
+// the other ports nothing.
+static void check_held_errors(P2pBench &b, HeldTrigger trigger, HeldDrain drain, const char *what) {
+  Sim &sim = b.sim;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (p != HELD_SOURCE && p != HELD_TARGET) {
+      b.check_errors(p);
+      continue;
+    }
+    uint32_t allowed = 0;
+    if (p == HELD_SOURCE) allowed = TDY_RC_UNC_UR | (trigger == HeldTrigger::LINK_LOSS ? TDY_RC_UNC_SURPRISE_DOWN : 0);
+    if (p == HELD_TARGET && drain == HeldDrain::STALL_FLUSH) allowed = TDY_RC_UNC_TX_STALL;
+    uint32_t unc = regs_unc_status(sim, p);
+    sim.note(strf("%s: UNC_STATUS of port %d %08x", what, p, unc));
+    sim.check(!(unc & ~allowed), strf("%s: port %d UNC_STATUS %08x, expected no bit outside %08x", what, p, unc, allowed));
+    b.peer->check_unrouted_ur(p, unc, true);
+    regs_clear_status(sim, p);
+    sim.dma->unc_expected[p] = 0;
+    sim.dma->first_header[p].clear();
+    b.peer->ur_allowed[p] = false;
+  }
+}
+
+static void held_round(P2pBench &b, DpcModel &dpc, HeldWatch &w, HeldTrigger trigger, HeldDrain drain, int round) {
+  Sim &sim = b.sim;
+  PeerModel &peer = *b.peer;
+  const int s = HELD_SOURCE, x = HELD_TARGET;
+  Endpoint &source = *sim.eps[s];
+  Endpoint &target = *sim.eps[x];
+  const Requester &from = requester_on(b, s);
+  const Target &to = b.targets[target_of_port(b, x)];
+  std::string what = strf("%s of port %d, port %d %s", trigger == HeldTrigger::CONTAIN ? "containment" : "link loss", s, x,
+                          drain_name(drain));
+  uint64_t old_area = HELD_OLD_AREA + HELD_ROUND_STRIDE * uint64_t(round);
+  uint64_t new_area = HELD_NEW_AREA + HELD_ROUND_STRIDE * uint64_t(round);
+  uint64_t host_base = sim.dma->expect_host(host_pcie(s, 0));
+  w.port = s;
+  w.old_lo = host_base + old_area;
+  w.old_hi = w.old_lo + HELD_WRITE_STRIDE * HELD_OLD_WRITES;
+  w.new_lo = host_base + new_area;
+  w.new_hi = w.new_lo + HELD_WRITE_STRIDE * HELD_NEW_WRITES;
+  w.old_aw.clear();
+  w.new_aw.clear();
+  w.old_passed.clear();
+  w.trigger = UINT64_MAX;
+
+  // target P queue full
+  target.return_credits = false;
+  int answered = 0;
+  const int cpu_writes = 40;
+  for (int i = 0; i < cpu_writes; i++) {
+    auto txn = axi_write(sim, 0x50, port_mem_base(x) + 0x10000 + 0x4000 * uint64_t(round) + 0x100 * uint64_t(i), 4, 6, 1.0);
+    txn->done = [&answered](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &) { answered++; };
+  }
+  sim.step(1500);
+  sim.note(strf("%s: %d of %d CPU writes to port %d answered, its endpoint took %llu TLPs", what.c_str(), answered, cpu_writes,
+                x, (unsigned long long)target.tlps_in));
+  if (answered >= cpu_writes) fail(strf("%s: every CPU write to port %d was taken, so its P queue is not full", what.c_str(), x));
+
+  // peer writes, then host writes behind them
+  uint64_t peer_base = b.area(to, from) + 0x1000 * uint64_t(round);
+  uint64_t arrived = peer.writes_arrived;
+  b.write(from, peer_base, 4);
+  b.write(from, peer_base + 0x100, 64);
+  b.write(from, peer_base + 0x200, 124);
+  sim.step(300);
+  for (int i = 0; i < HELD_OLD_WRITES; i++)
+    source.dma_write(host_pcie(s, old_area + HELD_WRITE_STRIDE * uint64_t(i)), random_bytes(sim, 128));
+  if (!sim.full_build) wait_dma_idle(sim, SETTLE);  // without peer routes nothing holds them
+  sim.step(sim.rand_range(100, 400));
+  if (sim.full_build)
+    sim.check(peer.writes_arrived == arrived, strf("%s: %llu peer writes reached port %d while its partner held its credits",
+                                                   what.c_str(), (unsigned long long)(peer.writes_arrived - arrived), x));
+
+  // trigger at the source
+  uint64_t trigger_cycle = sim.cycle;
+  w.trigger = trigger_cycle;
+  if (trigger == HeldTrigger::CONTAIN) {
+    dpc.sw_trigger(s);
+    sim.ref->contained[s] = true;
+  } else {
+    sim.macs[s]->drop_link(HELD_LINK_HOLD);
+  }
+  sim.dma->forget_port(s);
+  sim.dma->lenient[s] = true;
+  peer.source_down(s);
+  sim.note(strf("%s: trigger at the source, %s", what.c_str(), peer.summary().c_str()));
+
+  // release and retrain
+  if (trigger == HeldTrigger::CONTAIN) {
+    uint64_t busy = dpc.wait_not_busy(s, 20000);
+    dpc.check_status(s, "after the trigger");
+    sim.check(dpc.release(s), strf("port %d: BUSY at the release", s));
+    sim.ref->contained[s] = false;
+    sim.note(strf("%s: BUSY clear %llu cycles after the trigger", what.c_str(), (unsigned long long)busy));
+  }
+  wait_port_back(sim, s, what);
+  sim.dma->lenient[s] = false;
+
+  // new link
+  uint64_t sent = sim.cycle;
+  for (int i = 0; i < HELD_NEW_WRITES; i++)
+    source.dma_write(host_pcie(s, new_area + HELD_WRITE_STRIDE * uint64_t(i)), random_bytes(sim, 128));
+  while (sim.cycle < sent + HELD_DRAIN_DELAY) sim.step();
+  size_t new_before_drain = w.new_aw.size();
+
+  // target drains
+  uint64_t drained = sim.cycle;
+  switch (drain) {
+    case HeldDrain::CREDITS:
+      target.return_credits = true;
+      break;
+    case HeldDrain::STALL_FLUSH: {
+      sim.ref->lossy[x] = true;
+      peer.target_flush(x);
+      regs_set_tx_stall(sim, x, 1);
+      uint64_t start = sim.cycle;
+      while (!(regs_unc_status(sim, x) & TDY_RC_UNC_TX_STALL)) {
+        if (sim.cycle - start > 4 * CYCLES_PER_US) fail(strf("%s: no transmit stall logged by port %d", what.c_str(), x));
+        sim.step(20);
+      }
+      regs_set_tx_stall(sim, x, 0);
+      target.return_credits = true;
+      break;
+    }
+    case HeldDrain::CONTAIN:
+      dpc.sw_trigger(x);
+      sim.ref->contain_port(x, Outcome::SLVERR);
+      sim.ref->contained[x] = true;
+      peer.target_down(x, true, false);
+      target.return_credits = true;
+      break;
+  }
+
+  // settle
+  uint64_t start = sim.cycle;
+  while (w.new_aw.size() < size_t(HELD_NEW_WRITES) && sim.cycle - start < SETTLE) sim.step();
+  if (drain == HeldDrain::CONTAIN) {
+    dpc.wait_not_busy(x, 20000);
+    sim.check(dpc.release(x), strf("port %d: BUSY at the release", x));
+    sim.ref->contained[x] = false;
+    wait_back(b, x);
+  }
+  wait_idle(sim, SETTLE);
+  sim.run_until([&] { return sim.ref->writes_drained(); }, SETTLE, "CPU writes to reach port 1's endpoint");
+  wait_dma_idle(sim, SETTLE);
+  peer.wait_idle(SETTLE);
+  sim.step(2000);
+  if (drain == HeldDrain::STALL_FLUSH) peer.target_up(x);
+  peer.source_up(s);
+
+  // results
+  uint64_t worst = 0, first_new = UINT64_MAX;
+  int within = 0;
+  for (auto &entry : w.new_aw) {
+    worst = std::max(worst, entry.second - sent);
+    first_new = std::min(first_new, entry.second);
+    if (entry.second - sent <= HELD_NEW_BOUND) within++;
+  }
+  bool all_new = w.new_aw.size() == size_t(HELD_NEW_WRITES);
+  sim.note(strf("%s: port %d back %llu cycles after the trigger; new writes on AW at most %llu cycles after they were sent, "
+                "%zu of %d before port %d drained; %zu old writes on AW; %llu peer writes arrived, %llu lost",
+                what.c_str(), s, (unsigned long long)(sent - trigger_cycle), (unsigned long long)worst, new_before_drain,
+                HELD_NEW_WRITES, x, w.old_aw.size(), (unsigned long long)peer.writes_arrived,
+                (unsigned long long)peer.writes_lost));
+
+  std::vector<std::string> problems;
+  if (within < HELD_NEW_WRITES) {
+    std::string last = all_new ? strf("%llu cycles", (unsigned long long)worst) : std::string("never");
+    problems.push_back(strf("%d of %d new host writes of port %d on AW within %llu cycles of being sent (the last one: %s), "
+                            "expected all %d without waiting for port %d, which drained %llu cycles after they were sent",
+                            within, HELD_NEW_WRITES, s, (unsigned long long)HELD_NEW_BOUND, last.c_str(), HELD_NEW_WRITES, x,
+                            (unsigned long long)(drained - sent)));
+  }
+  for (const HeldWatch::Seen &seen : w.old_aw) {
+    bool after = seen.cycle >= trigger_cycle;
+    if (!after && !sim.full_build) continue;
+    std::string when = after ? strf("%llu cycles after the trigger", (unsigned long long)(seen.cycle - trigger_cycle))
+                             : std::string("before the trigger, past the held peer writes");
+    problems.push_back(strf("old host write of port %d at host offset %llxh (%d beats) on AW %s%s, expected none after the "
+                            "trigger",
+                            s, (unsigned long long)(seen.addr - host_base), seen.beats, when.c_str(),
+                            seen.cycle < first_new ? ", ahead of the new link's writes" : ""));
+  }
+  if (!problems.empty()) {
+    std::string all;
+    for (const std::string &p : problems) all += (all.empty() ? "" : "; ") + p;
+    fail(strf("%s: %s", what.c_str(), all.c_str()));
+  }
+
+  // the old writes never land, so memory must keep their bytes unwritten
+  if (sim.full_build)
+    for (uint64_t a = w.old_lo; a < w.old_hi; a++) sim.dma->image.erase(a);
+  check_held_errors(b, trigger, drain, what.c_str());
+}
+
+static void held_test(Sim &sim, HeldTrigger trigger, std::initializer_list<HeldDrain> drains) {
+  P2pBench b(sim, false, HELD_TARGET);
+  DpcModel dpc(sim);
+  HeldWatch w;
+  watch_held(sim, w);
+  sim.cpu->max_writes = 128;
+  regs_set_tx_stall(sim, HELD_TARGET, 0);
+  if (trigger == HeldTrigger::CONTAIN) dpc.set_ctl(HELD_SOURCE, TDY_RC_DPC_TRIGGER_FATAL);
+  for (HeldDrain drain : drains)
+    if (drain == HeldDrain::CONTAIN) dpc.set_ctl(HELD_TARGET, TDY_RC_DPC_TRIGGER_FATAL);
+  int round = 0;
+  for (HeldDrain drain : drains) held_round(b, dpc, w, trigger, drain, round++);
+  dpc.set_ctl(HELD_SOURCE, TDY_RC_DPC_TRIGGER_OFF);
+  dpc.set_ctl(HELD_TARGET, TDY_RC_DPC_TRIGGER_OFF);
+  b.finish();
+}
+
+static void p2p_held_contain(Sim &sim) { held_test(sim, HeldTrigger::CONTAIN, {HeldDrain::CREDITS, HeldDrain::STALL_FLUSH}); }
+
+static RegisterTest reg_p2p_held_contain("p2p_held_contain", p2p_held_contain);
+
+static void p2p_held_linkdown(Sim &sim) { held_test(sim, HeldTrigger::LINK_LOSS, {HeldDrain::CONTAIN, HeldDrain::CREDITS}); }
+
+static RegisterTest reg_p2p_held_linkdown("p2p_held_linkdown", p2p_held_linkdown);
+
 // MODEL SELF-TEST
 // Faults handed straight to the model's hooks, without the block, must each
 // be reported. Runs on both builds; peer routing faults need the full build.
