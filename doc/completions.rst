@@ -69,9 +69,9 @@ An entry is in one of four states.
      - configuration request answered with CRS, waiting to be sent again
      - retry interval, retry limit, flush
    * - Quarantine
-     - request answered before its last byte arrived, completions may
-       still be on the link
-     - one completion-timeout interval, flush
+     - request answered before its last byte arrived, or answered by a
+       flush that left the link up, so completions may still arrive
+     - one completion-timeout interval, flush for link loss or containment
 
 A Pending entry is live for ``tdy_cpl`` unless a CRS retry of it is still
 waiting to be sent. A completion for an entry that is not live is unexpected.
@@ -201,9 +201,13 @@ once, and a completion that loses against a timeout or a flush is discarded.
      - ``RSP_UR``
      - Free
      - none
-   * - flush
+   * - flush for link loss or containment
      - ``i_flush_status``
      - Free
+     - none
+   * - flush with the link up (transmit stall)
+     - ``i_flush_status``
+     - Quarantine
      - none
 
 Configuration, I/O and write requests are answered by a single completion, so a
@@ -256,12 +260,39 @@ Flush
 
 A rise of ``i_flush`` starts a walk over the entries as soon as no walk
 runs, unless ``i_flush`` has fallen again by then. The walk visits one entry
-per cycle whenever the update port is not
-taken by ``tdy_cpl``. Every Pending and CRS-wait entry is answered with the
-``i_flush_status`` sampled when the walk starts, and every entry, quarantined
-ones included, becomes free. A walk takes 64 cycles plus one per completion
-event that arrives during it. While ``i_flush`` stays high, a further walk
-starts only if some entry is not free when the previous one has ended.
+per cycle whenever the update port is not taken by ``tdy_cpl``. Every
+Pending and CRS-wait entry is answered with the ``i_flush_status`` sampled
+when the walk starts. ``i_flush_quarantine``, sampled at the same time,
+decides what the walk leaves behind:
+
+- Low, for a link loss or containment: every entry becomes free,
+  quarantined ones included. The device lost its requests with the link, so
+  no completion for them can arrive.
+- High, for a transmit stall without containment: every entry the walk
+  answers enters quarantine, and free and quarantined entries are left
+  alone. The link stays up, so the device may still answer a request that
+  left before the stall, and a request still held in the transmit register
+  can leave after its answer.
+
+``tdy_port_req`` drives ``i_flush_quarantine`` high while DL_Active holds
+and ``tdy_dpc`` gives a flush status other than ``RSP_CONTAINED``.
+
+A completion that arrives for a quarantined entry is unexpected (Completion
+checks). It is dropped and logged, writes no buffer line and does not end the
+quarantine. The quarantine ends ``L`` ticks after the answer, as after a
+timeout. This also holds with ``i_cto_disable`` set, because a request that
+never reached the device would otherwise hold its tag until the next link
+loss. With the timeout disabled, a completion that comes later than ``L``
+can therefore meet a reused entry, where only the generation check (none in
+5-bit mode) can reject it. Note that the entries of a stalled port stay in
+quarantine for up to ``L`` (50 ms by default), so requests behind the stall
+can find the table full and wait at the head, and ``tdy_axi_out`` answers a
+non-posted write that waits past its limit with SLVERR.
+
+A walk takes 64 cycles plus one per completion event that arrives during it.
+While ``i_flush`` stays high, a further walk starts only if the previous one
+has left work for a walk of the current kind: an open entry when
+``i_flush_quarantine`` is high, any entry that is not free when it is low.
 Nothing is allocated while ``i_flush`` is high, so a flush held through a
 long link-down walks once. ``o_flush_active`` is high while a walk runs, and
 the containment unit waits for it to fall before it clears its busy bit.
@@ -488,6 +519,12 @@ order:
 - a poisoned first split whose later splits arrive after four more requests;
 - two flushes during traffic, with answers checked (requests refused without
   a tag included) and traffic resumed after;
+- a transmit stall flush with the link up over four sent and held reads, in
+  5-bit mode and in 8-bit mode with the timeout disabled. Four reads of the
+  same size and low address bits follow at once and must get other entries,
+  the late completions of the flushed reads must be unexpected and write no
+  line, and the lowest flushed entry must be allocated again after one
+  interval;
 - short first splits followed at once by the next split of the same read,
   which exercises the forwarding of request progress in ``tdy_cpl``;
 - every request type repeated once more right behind the completion that ended
@@ -512,7 +549,9 @@ checks these properties, which ``tdy_tag`` also carries as concurrent
 assertions:
 
 - an entry is never allocated while its request is open, nor within ``L``
-  ticks of a quarantining answer unless a flush ran;
+  ticks of a quarantining answer unless a walk with ``i_flush_quarantine``
+  low ran. Every answer of a walk with ``i_flush_quarantine`` high counts as
+  quarantining;
 - in 10-bit mode the generation is never below 4;
 - every answer closes exactly one open request, or refuses the oldest request
   not yet allocated while a flush runs;
@@ -534,17 +573,17 @@ Results
    * - unit testbench, flop and macro RAM models, seeds 1 to 3
      - ``make unit-tag_cpl``
      - about 41,000 checks per seed, 0 failed
-   * - bounded proof, four entries
-     - ``sby -f formal/tag/tag.sby bmc``
-     - pass at depth 20
-   * - reachability of the proof's cover points
+   * - proof, four entries, k-induction at depth 14
+     - ``sby -f formal/tag/tag.sby kind4``
+     - proved in 44 s
+   * - reachability of the proof's cover points, two entries
      - ``sby -f formal/tag/tag.sby cover``
-     - all six reached by step 15
-   * - unbounded proof (abc pdr)
-     - ``sby -f formal/tag/tag.sby prove``
-     - not converged after 15 minutes (stopped at frame 17)
+     - all seven reached by step 13
+   * - CRS retry sent only for an open request, two entries
+     - ``sby -f formal/tag/tag.sby retry``
+     - holds to depth 16
 
-The cover run reaches a timeout and a later reallocation of the timed-out entry
-within 15 cycles, so depth 20 spans one quarantine at the proof's 2-tick
-limit. Longer CRS retry sequences and the line allocator are covered by
-simulation only.
+The cover run reallocates a timed-out entry by step 13 and an entry
+quarantined by a walk by step 12, so one quarantine at the proof's 2-tick
+limit fits within the induction depth. Longer CRS retry sequences and the
+line allocator are covered by simulation only.

@@ -138,9 +138,18 @@ walk of ``tdy_tag`` through ``o_flush``, whether or not it triggers
 containment. ``tdy_dpc`` delays that request by the two stages of
 ``tdy_err``, so ``o_flush`` pulses three cycles after ``o_stall``. If the
 stall is a trigger, TRIGGER_STATUS is set in that same cycle and the walk
-answers with ``RSP_CONTAINED``. If it is not (TRIGGER_EN 0, the error masked,
-or non-fatal at TRIGGER_EN 1), the walk answers with ``RSP_UR`` and the link
-stays up.
+answers with ``RSP_CONTAINED`` and frees every entry, as for any containment.
+If it is not (TRIGGER_EN 0, the error masked, or non-fatal at TRIGGER_EN 1),
+the walk answers with ``RSP_UR`` and the link stays up.
+
+A device behind a link that stays up keeps the requests it has received, so
+it may still answer them after the walk. The walk of a stall without
+containment therefore quarantines the entries it answers instead of freeing
+them. Their tags stay out of use for one completion-timeout interval (CTO
+US), also while CTO DISABLE is set, and a completion that still arrives for
+one of them is logged as unexpected and dropped (Outstanding requests and
+completions, Flush). A link loss or a containment that follows within that
+interval frees them with its own walk.
 
 Busy and release
 ~~~~~~~~~~~~~~~~

@@ -244,7 +244,8 @@ The read side of ``tdy_rxq`` starts only committed TLPs     as above            
 and its heads pass on only started ones, so no TLP from
 behind the fence reaches ``tdy_ord_rx``
 Reachability: timeout, containment and CRS answers,         ``tdy_tag``, ``tag/cover``  2 entries                       smtbmc yices, cover depth 24   all reached
-refusal, reuse after a timeout, configuration request sent
+refusal, reuse after a timeout and after a quarantining
+walk, configuration request sent
 Reachability: commit, trigger, release while contained,     ``fence/cover``             as the fence proof              smtbmc yices, cover depth 24   all reached
 head output behind a closed fence, overflow trigger, fence
 opening

@@ -60,13 +60,16 @@ module tdy_port_req
   tdy_rsp_status_e                                  upd_status;
 
   // A transmit stall also flushes the tag table through tdy_dpc, so the
-  // requests the queues held are answered now, not at their timeout.
+  // requests the queues held are answered now, not at their timeout. Only a
+  // link loss or containment makes the device drop its requests. After a
+  // stall it may still answer them, so that walk quarantines their tags.
   tdy_tag u_tag (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_tick_1us        (i_tick_1us),
       .i_flush           (~i_dl_up | i_dpc_flush),
       .i_flush_status    (i_dpc_flush_status),
+      .i_flush_quarantine(i_dl_up && (i_dpc_flush_status != RSP_CONTAINED)),
       .o_flush_active    (o_walk_busy),
       .i_np_valid        (i_np_valid),
       .i_np              (i_np),

@@ -9,9 +9,10 @@ module tdy_tag
     input  logic            i_clk,
     input  logic            i_rst_n,
     input  logic            i_tick_1us,
-    input  logic            i_flush,         // answer every outstanding request
-    input  tdy_rsp_status_e i_flush_status,  // RSP_UR on link down, RSP_CONTAINED under DPC
-    output logic            o_flush_active,  // a flush walk is running
+    input  logic            i_flush,             // answer every outstanding request
+    input  tdy_rsp_status_e i_flush_status,      // RSP_UR on link down, RSP_CONTAINED under DPC
+    input  logic            i_flush_quarantine,  // link stays up, answered entries are quarantined
+    output logic            o_flush_active,      // a flush walk is running
 
     input  logic         i_np_valid,   // from tdy_axi_out
     input  tdy_np_req_t  i_np,
@@ -213,11 +214,12 @@ module tdy_tag
 
   // FLUSH WALK
   // A flush request gets one walk, and further walks only while some entry
-  // is taken, so a flush held through a long link-down leaves no walk to run
-  // into the returned link.
+  // is left for a walk of that kind, so a flush held through a long link-down
+  // leaves no walk to run into the returned link.
   logic                              flush_active_r;
   logic            [    ENTRY_W-1:0] flush_ptr_r;
   tdy_rsp_status_e                   flush_status_r;
+  logic                              flush_quar_r;  // walk quarantines what it answers
   logic                              flush_busy;
   logic                              flush_step;
   logic                              flush_start;
@@ -225,18 +227,22 @@ module tdy_tag
   logic                              flush_new;  // request without its walk yet
   logic                              flush_new_r;
   logic                              flush_end;
+  logic                              flush_left;  // some entry for a walk of this kind
   logic            [NUM_ENTRIES-1:0] entry_taken;
+  logic            [NUM_ENTRIES-1:0] entry_open;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_taken[e] = (state_r[e] != ST_FREE);
+      entry_open[e]  = (state_r[e] == ST_PEND) || (state_r[e] == ST_CRS_WAIT);
     end
   end
 
   assign flush_busy = flush_active_r || i_flush;
   assign o_flush_active = flush_active_r;
   assign flush_new = (i_flush && !flush_req_r) || flush_new_r;
-  assign flush_start = !flush_active_r && i_flush && (flush_new || (entry_taken != '0));
+  assign flush_left = i_flush_quarantine ? (entry_open != '0) : (entry_taken != '0);
+  assign flush_start = !flush_active_r && i_flush && (flush_new || flush_left);
   assign flush_step = flush_active_r && !i_upd_valid;
   assign flush_end = flush_step && (flush_ptr_r == ENTRY_W'(NUM_ENTRIES - 1));
   assign flush_active_nxt = flush_start || (flush_active_r && !flush_end);
@@ -246,6 +252,7 @@ module tdy_tag
       flush_active_r <= 1'b0;
       flush_ptr_r <= '0;
       flush_status_r <= RSP_UR;
+      flush_quar_r <= 1'b0;
       flush_req_r <= 1'b0;
       flush_new_r <= 1'b0;
     end else begin
@@ -255,6 +262,7 @@ module tdy_tag
       if (flush_start) begin
         flush_ptr_r <= '0;
         flush_status_r <= i_flush_status;
+        flush_quar_r <= i_flush_quarantine;
       end else if (flush_step) begin
         flush_ptr_r <= flush_ptr_r + ENTRY_W'(1);
       end
@@ -305,34 +313,35 @@ module tdy_tag
   tdy_tag_upd #(
       .NUM_ENTRIES(NUM_ENTRIES)
   ) u_upd (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_upd_valid    (i_upd_valid),
-      .i_upd_entry    (i_upd_entry),
-      .i_upd_gen      (i_upd_gen),
-      .i_upd_crs      (i_upd_crs),
-      .i_upd_status   (i_upd_status),
-      .i_flush_active (flush_active_r),
-      .i_flush_ptr    (flush_ptr_r),
-      .i_flush_status (flush_status_r),
-      .i_scan_valid   (scan_ev_valid),
-      .i_scan_idx     (scan_ev_idx),
-      .i_scan_gen     (scan_ev_gen),
-      .i_scan_kind    (scan_ev_kind),
-      .i_state        (state_r),
-      .i_gen          (gen_r),
-      .i_resend       (resend_r),
-      .i_single       (single_r),
-      .i_vid_read     (vid_read_r),
-      .i_crs_sv_en    (i_bridge.crs_sv_en),
-      .o_valid        (upd_valid),
-      .o_idx          (upd_idx),
-      .o_kind         (upd_kind),
-      .o_apply        (upd_apply),
-      .o_answer       (answer),
-      .o_answer_status(answer_status),
-      .o_to_quarantine(to_quarantine),
-      .o_timeout      (timeout_hit)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_upd_valid       (i_upd_valid),
+      .i_upd_entry       (i_upd_entry),
+      .i_upd_gen         (i_upd_gen),
+      .i_upd_crs         (i_upd_crs),
+      .i_upd_status      (i_upd_status),
+      .i_flush_active    (flush_active_r),
+      .i_flush_ptr       (flush_ptr_r),
+      .i_flush_status    (flush_status_r),
+      .i_flush_quarantine(flush_quar_r),
+      .i_scan_valid      (scan_ev_valid),
+      .i_scan_idx        (scan_ev_idx),
+      .i_scan_gen        (scan_ev_gen),
+      .i_scan_kind       (scan_ev_kind),
+      .i_state           (state_r),
+      .i_gen             (gen_r),
+      .i_resend          (resend_r),
+      .i_single          (single_r),
+      .i_vid_read        (vid_read_r),
+      .i_crs_sv_en       (i_bridge.crs_sv_en),
+      .o_valid           (upd_valid),
+      .o_idx             (upd_idx),
+      .o_kind            (upd_kind),
+      .o_apply           (upd_apply),
+      .o_answer          (answer),
+      .o_answer_status   (answer_status),
+      .o_to_quarantine   (to_quarantine),
+      .o_timeout         (timeout_hit)
   );
 
   // FORWARDING
@@ -400,7 +409,7 @@ module tdy_tag
     if (upd_apply) begin
       unique case (upd_kind)
         // A retry not yet sent is dropped with the request it belongs to
-        EV_END, EV_TIMEOUT: begin
+        EV_END, EV_TIMEOUT, EV_FLUSH: begin
           state_nxt[upd_idx]  = to_quarantine ? ST_QUAR : ST_FREE;
           stamp_nxt[upd_idx]  = now;
           resend_nxt[upd_idx] = 1'b0;
@@ -528,13 +537,11 @@ module tdy_tag
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [NUM_ENTRIES-1:0] open_vec;
   logic [NUM_ENTRIES-1:0] free_all;
   logic [NUM_ENTRIES-1:0] pend_vec;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      open_vec[e] = (state_r[e] == ST_PEND) || (state_r[e] == ST_CRS_WAIT);
       free_all[e] = state_r[e] == ST_FREE;
       pend_vec[e] = state_r[e] == ST_PEND;
     end
@@ -547,10 +554,10 @@ module tdy_tag
 
   // Exactly one answer: only an open entry can be answered, and it closes
   a_answer_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer |-> open_vec[upd_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer |-> entry_open[upd_idx]);
 
   a_answer_closes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer |=> !open_vec[$past(upd_idx)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer |=> !entry_open[$past(upd_idx)]);
 
   a_tag10_generation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -570,9 +577,21 @@ module tdy_tag
   a_one_answer_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(answer && refuse) && !(alloc && refuse));
 
-  // A finished walk leaves every entry free, quarantined ones included
+  // A finished walk leaves no entry open, and every entry free unless it
+  // quarantined what it answered
+  logic walk_clean;
+  logic walk_visit_taken;
+
+  assign walk_clean = (entry_open == '0) && (flush_quar_r || &free_all);
+  assign walk_visit_taken = flush_step && flush_quar_r && entry_taken[flush_ptr_r];
+
   a_flush_empties :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(flush_active_r) |-> &free_all);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(flush_active_r) |-> walk_clean);
+
+  // The device may still answer what a quarantining walk ended
+  a_walk_keeps_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_visit_taken |-> state_nxt[flush_ptr_r] != ST_FREE);
 
   a_tag_free_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_free |-> o_np_ready);
@@ -594,11 +613,12 @@ module tdy_tag
   `define TDY_TAG_PROOF
 `endif
 `ifdef TDY_TAG_PROOF
-  logic [NUM_ENTRIES-1:0] walked_free;  // entries behind the walk are free
+  logic [NUM_ENTRIES-1:0] walked_done;  // entries behind the walk are closed
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      walked_free[e] = (32'(flush_ptr_r) <= e) || (state_r[e] == ST_FREE);
+      walked_done[e] = (32'(flush_ptr_r) <= e) ||
+          (flush_quar_r ? !entry_open[e] : (state_r[e] == ST_FREE));
     end
   end
 
@@ -612,7 +632,7 @@ module tdy_tag
 
   a_walk_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !flush_active_r || (32'(flush_ptr_r) < NUM_ENTRIES && walked_free == '1));
+    !flush_active_r || (32'(flush_ptr_r) < NUM_ENTRIES && walked_done == '1));
   `undef TDY_TAG_PROOF
 `endif
 

@@ -19,6 +19,7 @@ module tdy_tag_upd
     input logic                              i_flush_active,
     input logic            [TAG_ENTRY_W-1:0] i_flush_ptr,
     input tdy_rsp_status_e                   i_flush_status,
+    input logic                              i_flush_quarantine,
 
     // timer scan
     input logic                             i_scan_valid,
@@ -102,9 +103,11 @@ module tdy_tag_upd
           o_answer = o_apply && i_crs_sv_en && i_vid_read[upd_idx];
           o_answer_status = RSP_CRS_VISIBLE;
         end
+        // A walk with the link up leaves quarantined and free entries alone
         EV_FLUSH: begin
-          o_apply  = 1'b1;
           o_answer = (upd_state == ST_PEND) || (upd_state == ST_CRS_WAIT);
+          o_apply = o_answer || !i_flush_quarantine;
+          o_to_quarantine = i_flush_quarantine;
         end
         EV_TIMEOUT: begin
           o_apply = upd_state == ST_PEND;
@@ -140,6 +143,10 @@ module tdy_tag_upd
 
   a_timeout_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout |-> o_answer);
+
+  a_flush_quarantines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_apply && (o_kind == EV_FLUSH) && i_flush_quarantine |-> o_answer && o_to_quarantine);
 `endif
 
 endmodule

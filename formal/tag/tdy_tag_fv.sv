@@ -10,6 +10,7 @@ module tdy_tag_fv
     input logic                              i_tick_1us,
     input logic                              i_flush,
     input tdy_rsp_status_e                   i_flush_status,
+    input logic                              i_flush_quarantine,
     input logic                              i_np_valid,
     input tdy_np_req_t                       i_np,
     input logic                              i_txn_ready,
@@ -32,6 +33,7 @@ module tdy_tag_fv
   localparam int unsigned FLUSH_BOUND = 2 * ENTRIES + 4;
   localparam int unsigned ID_W = 3;  // request numbers, modulo 8
 
+  logic                                          flush_active;
   logic                                          np_ready;
   logic                                          txn_valid;
   tdy_tx_line_t                                  txn;
@@ -61,7 +63,8 @@ module tdy_tag_fv
       .i_tick_1us        (i_tick_1us),
       .i_flush           (i_flush),
       .i_flush_status    (i_flush_status),
-      .o_flush_active    (),
+      .i_flush_quarantine(i_flush_quarantine),
+      .o_flush_active    (flush_active),
       .i_np_valid        (i_np_valid),
       .i_np              (np),
       .o_np_ready        (np_ready),
@@ -151,10 +154,36 @@ module tdy_tag_fv
     end
   end
 
+  // WALK KIND
+  // A walk takes i_flush_quarantine of the cycle before it shows on
+  // o_flush_active, and two walks are at least one cycle apart. An answer
+  // decided in a walk cycle without a completion event is the walk's.
+  logic walk_prev_r;
+  logic walk_quar_prev_r;  // i_flush_quarantine one cycle ago
+  logic walk_quar_r;
+  logic walk_quar;  // the running walk quarantines what it answers
+  logic walk_answer_quar_r;  // o_rsp_valid now comes from such a walk
+
+  assign walk_quar = (flush_active && !walk_prev_r) ? walk_quar_prev_r : walk_quar_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_prev_r <= 1'b0;
+      walk_quar_r <= 1'b0;
+      walk_answer_quar_r <= 1'b0;
+    end else begin
+      walk_prev_r <= flush_active;
+      walk_quar_r <= walk_quar;
+      walk_answer_quar_r <= flush_active && walk_quar && !i_upd_valid;
+    end
+    walk_quar_prev_r <= i_flush_quarantine;
+  end
+
   // REFERENCE STATE
-  // An entry is open from allocation to its answer. After a timeout or a
-  // bad completion it stays on the link until CTO_US ticks have passed,
-  // counted from the cycle the answer was decided (one before o_rsp_valid).
+  // An entry is open from allocation to its answer. After a timeout, a bad
+  // completion or a quarantining walk it stays on the link until CTO_US
+  // ticks have passed, counted from the cycle the answer was decided (one
+  // before o_rsp_valid).
   logic [ENTRIES-1:0]             open_r;
   logic [ENTRIES-1:0][  ID_W-1:0] open_track_r;
   logic [ENTRIES-1:0]             quar_r;
@@ -180,7 +209,7 @@ module tdy_tag_fv
   end
 
   assign answer_quarantines = (rsp.status == RSP_TIMEOUT) || (rsp.status == RSP_POISONED) ||
-      (rsp.status == RSP_MALFORMED);
+      (rsp.status == RSP_MALFORMED) || walk_answer_quar_r;
 
   always_ff @(posedge i_clk) begin
     tick_prev_r  <= i_tick_1us;
@@ -202,8 +231,8 @@ module tdy_tag_fv
           quar_r[e] <= answer_quarantines;
           quar_ticks_r[e] <= QUAR_W'(tick_prev_r) + QUAR_W'(i_tick_1us);
         end
-        // A flush ends every quarantine it walks over
-        if (i_flush || u_dut.flush_active_r) begin
+        // Only a walk for a lost or disabled link ends a quarantine
+        if (flush_active && !walk_quar) begin
           quar_r[e] <= 1'b0;
         end
         if (alloc_valid && 32'(alloc_entry) == e) begin
@@ -246,7 +275,6 @@ module tdy_tag_fv
   logic [        1:0]           up_r;  // cycles since reset, saturating
   logic [   ID_W-1:0]           pending_ids;
   logic [ENTRIES-1:0]           entry_open;
-  logic [ENTRIES-1:0]           entry_free;
   logic [ENTRIES-1:0]           entry_quar;
   logic [ENTRIES-1:0][ID_W-1:0] entry_id;
 
@@ -269,7 +297,6 @@ module tdy_tag_fv
     for (int e = 0; e < ENTRIES; e++) begin
       entry_open[e] = (u_dut.state_r[e] == tdy_tag_pkg::ST_PEND) ||
           (u_dut.state_r[e] == tdy_tag_pkg::ST_CRS_WAIT);
-      entry_free[e] = u_dut.state_r[e] == tdy_tag_pkg::ST_FREE;
       entry_quar[e] = u_dut.state_r[e] == tdy_tag_pkg::ST_QUAR;
       entry_id[e] = open_track_r[e] - alloc_track_r;
     end
@@ -297,8 +324,10 @@ module tdy_tag_fv
       assert (next_track_r == alloc_track_r + pending_ids + ID_W'(u_dut.u_req.head_valid_r) +
               ID_W'(u_dut.u_req.skid_valid_r));
 
-      // A held flush request has a walk running or nothing left to walk
-      assert (flush_run_r == '0 || u_dut.flush_active_r || entry_free == '1);
+      // A held flush request has a walk running or nothing left open
+      assert (flush_run_r == '0 || u_dut.flush_active_r || entry_open == '0);
+      assert (!flush_active || walk_quar == u_dut.flush_quar_r);
+      assert (!(answer_r && walk_answer_quar_r) || entry_quar[answer_idx_r]);
 
       for (int e = 0; e < ENTRIES; e++) begin
         // Open in the reference exactly while open in the table
@@ -336,13 +365,16 @@ module tdy_tag_fv
 
   // REACHABILITY
   logic [ENTRIES-1:0] timed_out_r;
+  logic [ENTRIES-1:0] walk_quarantined_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timed_out_r <= '0;
+      walk_quarantined_r <= '0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (answer_hit[e] && rsp.status == RSP_TIMEOUT) timed_out_r[e] <= 1'b1;
+        if (answer_hit[e] && walk_answer_quar_r) walk_quarantined_r[e] <= 1'b1;
       end
     end
   end
@@ -354,6 +386,7 @@ module tdy_tag_fv
       cover (rsp_valid && rsp.status == RSP_CRS_VISIBLE);
       cover (answer_refused);
       cover (alloc_valid && timed_out_r[alloc_entry[IDX_W-1:0]] && !i_flush);
+      cover (alloc_valid && walk_quarantined_r[alloc_entry[IDX_W-1:0]] && !i_flush);
       cover (txn_valid && i_txn_ready && txn.hdr.dw0.typ == TYPE_CFG0 && live == '0);
     end
   end

@@ -85,6 +85,7 @@ module tb_tag_cpl;
   // DUT PORTS
   logic                                             flush;
   tdy_rsp_status_e                                  flush_status;
+  logic                                             flush_quarantine;
   logic                                             np_valid;
   tdy_np_req_t                                      np;
   logic                                             np_ready;
@@ -131,6 +132,7 @@ module tb_tag_cpl;
       .i_tick_1us        (tick),
       .i_flush           (flush),
       .i_flush_status    (flush_status),
+      .i_flush_quarantine(flush_quarantine),
       .o_flush_active    (),
       .i_np_valid        (np_valid),
       .i_np              (np),
@@ -231,6 +233,7 @@ module tb_tag_cpl;
   int max_open = 80;
   int cur_cto_us = CTO_LONG_US;
   bit in_flush_phase = 1'b0;
+  bit flush_keeps_tags = 1'b0;  // flush answers of sent requests quarantine
   int n_unexpected = 0;
   int n_malformed = 0;
   int n_poisoned = 0;
@@ -767,7 +770,7 @@ module tb_tag_cpl;
   // RESPONDER: checks answers and data, then frees the lines
   function automatic bit quarantines(input Req r, input tdy_rsp_status_e s);
     if (s == RSP_OK || s == RSP_CRS_VISIBLE) return 1'b0;
-    if (in_flush_phase && s == flush_status) return 1'b0;
+    if (in_flush_phase && s == flush_status) return flush_keeps_tags && r.sent;
     if (r.kind != K_MEM_RD && (s == RSP_UR || s == RSP_CA)) return 1'b0;
     if (r.plan == P_CRS_FOREVER) return 1'b0;
     return 1'b1;
@@ -1217,6 +1220,88 @@ module tb_tag_cpl;
     cto_us = TIMER_US_W'(cur_cto_us);
   endtask
 
+  // Transmit stall flush with the link up: four reads sent and held, the
+  // flush answers them, four reads to another address follow at once, and
+  // the old completions arrive before the new ones. The old entries must stay
+  // out of use for one timeout interval, also with the timeout disabled.
+  task automatic stall_flush_late(input int mode, input bit timeout_off);
+    Req old[$];
+    Req fresh[$];
+    Req probe;
+    int writes_before;
+    int start;
+    set_mode(mode);
+    cur_cto_us = 40;
+    cto_us = TIMER_US_W'(cur_cto_us);
+    cto_disable = timeout_off;
+    repeat ((cur_cto_us + 2) * TICK_CYCLES + 80) @(negedge clk);
+    in_flush_phase = 1'b1;
+    flush_keeps_tags = 1'b1;
+    flush_status = RSP_UR;
+
+    for (int i = 0; i < 4; i++) begin
+      Req x;
+      x = new_mem_read(P_LATE, 64, 64);
+      x.addr[11:0] = 12'(i * 64);
+      x = remake(x);
+      x.hold = 1'b1;
+      issue(x);
+      x.expect_status = RSP_UR;
+      old.push_back(x);
+      held.push_back(x);
+    end
+    foreach (old[i]) while (!old[i].sent) @(negedge clk);
+
+    flush = 1'b1;
+    flush_quarantine = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    flush_quarantine = 1'b0;
+    start = cycle;
+    foreach (old[i]) while (!old[i].answered && cycle - start < 400) @(negedge clk);
+    foreach (old[i]) check(old[i].answered, $sformatf("stall flush answers track %0d", old[i].track));
+
+    for (int i = 0; i < 4; i++) begin
+      Req y;
+      y = new_mem_read(P_GOOD, 64, 64);
+      y.addr[11:0] = 12'(i * 64);
+      y = remake(y);
+      y.hold = 1'b1;
+      issue(y);
+      fresh.push_back(y);
+    end
+    foreach (fresh[i]) while (!fresh[i].sent) @(negedge clk);
+    foreach (fresh[i]) begin
+      foreach (old[j]) begin
+        check(fresh[i].tag[5:0] != old[j].tag[5:0], $sformatf(
+              "entry %0d of a flushed read not reused at once", old[j].tag[5:0]));
+      end
+    end
+
+    writes_before = cbuf_writes;
+    release_held();
+    check(cbuf_writes == writes_before, "late completions of flushed reads write no buffer line");
+    foreach (fresh[i]) begin
+      fresh[i].hold = 1'b0;
+      fresh[i].ready_cycle = cycle;
+    end
+    drain("stall flush", 20000);
+    in_flush_phase = 1'b0;
+    flush_keeps_tags = 1'b0;
+
+    // The lowest entry comes back once its quarantine has run out
+    repeat ((cur_cto_us + 2) * TICK_CYCLES + 80) @(negedge clk);
+    probe = new_mem_read(P_GOOD, 4, 4);
+    issue(probe);
+    while (!probe.sent) @(negedge clk);
+    check(probe.tag[5:0] == old[0].tag[5:0], $sformatf(
+          "entry %0d free after the interval, got %0d", old[0].tag[5:0], probe.tag[5:0]));
+    drain("after stall flush", 20000);
+    cto_disable = 1'b0;
+    cur_cto_us = CTO_LONG_US;
+    cto_us = TIMER_US_W'(cur_cto_us);
+  endtask
+
   task automatic flush_during_traffic();
     Req batch[$];
     int unexpected_before;
@@ -1324,6 +1409,7 @@ module tb_tag_cpl;
     foreach (entry_quarantined[e]) entry_quarantined[e] = 1'b0;
     flush = 1'b0;
     flush_status = RSP_UR;
+    flush_quarantine = 1'b0;
     np_valid = 1'b0;
     np = '0;
     line_free_valid = 1'b0;
@@ -1385,6 +1471,11 @@ module tb_tag_cpl;
 
     lines_behind_held();
     check_errors("lines behind held reads");
+
+    stall_flush_late(5, 1'b0);
+    check_errors("stall flush 5-bit");
+    stall_flush_late(8, 1'b1);
+    check_errors("stall flush 8-bit, timeout off");
 
     set_mode(10);
     flush_during_traffic();
