@@ -348,7 +348,13 @@ A completion and a timeout on one tag               exactly one answers the requ
                                                     timeout has answered is logged as unexpected,
                                                     and one checked before the timeout's answer
                                                     reached the tag unit is dropped without a log
-A completion and a link-down flush on one tag       likewise; the flush answers as UR if it wins
+A completion and a link-down flush on one tag       exactly one answers the request, whichever
+                                                    reaches the tag unit's update port first; the
+                                                    flush answers as UR if it wins and frees the
+                                                    entry
+A completion and a transmit stall flush on one tag  likewise, but the entry the flush answers is
+                                                    quarantined, because the device may still
+                                                    answer it
 Two ports on one AXI manager                        work-conserving round robin between the two
                                                     ports' complete bursts; their order is free
 A DPC trigger during a replay                       the replay stops with the link disable; queued
