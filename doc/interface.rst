@@ -329,6 +329,9 @@ Ordering
   in the block until the write's last W beat has arrived and its last TLP is
   queued, so a manager must not make the W data of a write depend on the R
   data of a read it issues after that write's AW to the same port.
+* A configuration or I/O write, like a read, reaches the link after every
+  posted write to its port whose AW handshake came in an earlier cycle.
+  Posted writes whose AW comes later do not hold it.
 * Two requests with the same AXI ID to two different ports complete on the
   link independently, and the block still returns their responses in AXI
   order.

@@ -179,8 +179,8 @@ Module                      Instance     Contents
 ``tdy_axi_out_wr_beat``     ``u_beat``   W queue of 4 beats, strobe masking, beat register,
                                          local writes
 ``tdy_axi_out_wpack``       ``u_wpack``  posted write packer
-``tdy_axi_out_wr_npq``      ``u_npq``    non-posted write slots, per-port queues and their
-                                         wait limit
+``tdy_axi_out_wr_npq``      ``u_npq``    non-posted write slots, per-port queues, their
+                                         wait limit and order against posted writes
 ``tdy_axi_out_wr_bdone``    ``u_bdone``  done events and B responses for ``tdy_axi_out_bord``
 ==========================  ===========  ===================================================
 
@@ -292,7 +292,9 @@ The W channel never waits for a tag:
   once, no TLP;
 * waiting in the queue longer than ``i_tx_stall_us[p]`` microseconds: the
   write leaves the queue with SLVERR and no TLP;
-* the write leaves the queue for ``o_np[p]`` only when the port's request
+* the write leaves the queue for ``o_np[p]`` only when every posted write to
+  its port whose AW handshake came in an earlier cycle has had its last TLP
+  taken by ``o_txp[p]`` (see Order against posted writes), the port's request
   register is empty and ``i_tag_free[p]`` shows that ``tdy_tag`` holds no
   waiting request and has a free entry, so the write gets its tag at once and
   never waits for one outside the queue;
@@ -412,6 +414,25 @@ the set as their writes are queued, so a read at the splitter never waits
 for a later write that takes the same slot. A read that waits holds the
 splitter, and reads behind it wait too, until the write's W beats have
 arrived and its TLPs are queued, which the transmit stall limit bounds.
+
+A configuration or I/O write follows the same rule, but it does not need the
+marks. W beats are taken in AW order, so when the write's beat enters its
+port's queue, every earlier burst has already entered the posted write
+packer and no later one has. The packer ends the bursts of one port in the
+order they entered. We therefore keep per port:
+
+* a count of its bursts in the packer, raised when the last beat of a burst
+  enters and lowered when the burst gets its early response (the last line of
+  its last TLP taken by ``o_txp[p]``, or its marker passed);
+* per queue entry, that count as it stood when the write was queued, less a
+  burst that ends in the same cycle, lowered by one at each burst the port
+  ends until it is zero.
+
+The head of the queue is offered to ``tdy_axi_out_issue`` only while its
+count is zero. A burst whose AW came after the write is never counted, so
+later posted writes cannot hold it, and the wait ends once the earlier bursts
+have been taken by the port. The time spent here counts toward the queue's
+wait limit.
 
 Entry shares
 ~~~~~~~~~~~~

@@ -23,6 +23,11 @@ module tdy_axi_out_wr_npq
     input  logic          [B_SLOT_W-1:0] i_beat_slot,
     output logic                         o_refuse,
 
+    // POSTED BURSTS
+    input logic                 i_post_load,       // last beat of a burst enters the packer
+    input logic [   PORT_W-1:0] i_post_load_port,
+    input logic [NUM_PORTS-1:0] i_post_done,       // last TLP of a burst taken by the port
+
     // NON-POSTED WRITES
     output logic        [NUM_PORTS-1:0] o_wnp_valid,
     output tdy_np_req_t [NUM_PORTS-1:0] o_wnp,
@@ -41,6 +46,10 @@ module tdy_axi_out_wr_npq
   localparam int unsigned NPW_BASE = TRACK_ENTRIES - NPW_SLOTS;
   localparam int unsigned NPQ_W = NPW_SLOT_W + TIMER_US_W + 1 + HDR_W + 32;
   localparam int unsigned SLOT_COUNT_W = $clog2(NPW_PORT_SLOTS + 1);
+  localparam int unsigned NPW_COUNT_W = $clog2(NPW_DEPTH + 1);
+  localparam int unsigned AHEAD_W = $clog2(B_SLOTS + 1);
+  localparam int unsigned ENTRY_W = (NPW_DEPTH > 1) ? $clog2(NPW_DEPTH) : 1;
+  localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(NPW_DEPTH - 1);
 
   // REQUEST
   tdy_tlp_hdr_t np_hdr;
@@ -68,6 +77,7 @@ module tdy_axi_out_wr_npq
   logic [   NUM_PORTS-1:0] npq_push_ready;
   logic [   NUM_PORTS-1:0] npq_valid;
   logic [       NPQ_W-1:0] npq_head       [NUM_PORTS];
+  logic [ NPW_COUNT_W-1:0] npq_count      [NUM_PORTS];
   logic [   NUM_PORTS-1:0] npq_pop;
   logic [   NUM_PORTS-1:0] expire;
   logic [   NUM_PORTS-1:0] rsp_write;
@@ -104,8 +114,17 @@ module tdy_axi_out_wr_npq
     logic         [          31:0] head_data;
     logic         [TIMER_US_W-1:0] waited;
 
-    // Unused FIFO outputs are left open
-    // verilator lint_off PINCONNECTEMPTY
+    // Posted bursts ahead
+    logic                          push_here;
+    logic                          load_here;
+    logic                          done_here;
+    logic         [   AHEAD_W-1:0] in_packer_r;
+    logic         [   AHEAD_W-1:0] push_ahead;
+    logic         [   AHEAD_W-1:0] ahead_r     [NPW_DEPTH];
+    logic         [ NPW_DEPTH-1:0] clear_r;
+    logic         [   ENTRY_W-1:0] tail_r;
+    logic         [   ENTRY_W-1:0] head_r;
+
     tdy_fifo #(
         .WIDTH(NPQ_W),
         .DEPTH(NPW_DEPTH)
@@ -119,9 +138,8 @@ module tdy_axi_out_wr_npq
         .o_pop_valid (npq_valid[p]),
         .o_pop_data  (npq_head[p]),
         .i_pop_ready (npq_pop[p]),
-        .o_count     ()
+        .o_count     (npq_count[p])
     );
-    // verilator lint_on PINCONNECTEMPTY
 
     assign {head_slot, head_stamp, head_cfg, head_hdr, head_data} = npq_head[p];
     assign waited = now_us_r - head_stamp;
@@ -138,7 +156,63 @@ module tdy_axi_out_wr_npq
       o_wnp[p].hdr = head_hdr;
       o_wnp[p].data = head_data;
     end
-    assign o_wnp_valid[p] = npq_valid[p];
+
+    // POSTED WRITES AHEAD
+    // The packer takes bursts in AW order and ends those of one port in the
+    // same order, so the bursts of the port still in the packer when a write
+    // is queued are exactly the posted writes whose AW came first. Each queue
+    // entry counts them down, and the write is offered only at zero.
+    assign push_here  = np_push && (i_beat_port == PORT_W'(p));
+    assign load_here  = i_post_load && (i_post_load_port == PORT_W'(p));
+    assign done_here  = i_post_done[p];
+
+    // A burst loaded in the cycle of the push came after the write, and a
+    // burst ending in that cycle no longer counts
+    assign push_ahead = in_packer_r - AHEAD_W'(done_here);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        in_packer_r <= '0;
+      end else begin
+        in_packer_r <= in_packer_r + AHEAD_W'(load_here) - AHEAD_W'(done_here);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int unsigned e = 0; e < NPW_DEPTH; e++) begin
+          ahead_r[e] <= '0;
+        end
+        clear_r <= '1;
+      end else begin
+        for (int unsigned e = 0; e < NPW_DEPTH; e++) begin
+          if (push_here && (tail_r == ENTRY_W'(e))) begin
+            ahead_r[e] <= push_ahead;
+            clear_r[e] <= (push_ahead == '0);
+          end else if (done_here && !clear_r[e]) begin
+            ahead_r[e] <= ahead_r[e] - 1'b1;
+            clear_r[e] <= (ahead_r[e] == AHEAD_W'(1));
+          end
+        end
+      end
+    end
+
+    // Entry pointers step with the queue
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tail_r <= '0;
+        head_r <= '0;
+      end else begin
+        if (push_here) begin
+          tail_r <= (tail_r == LAST_ENTRY) ? '0 : tail_r + 1'b1;
+        end
+        if (npq_pop[p]) begin
+          head_r <= (head_r == LAST_ENTRY) ? '0 : head_r + 1'b1;
+        end
+      end
+    end
+
+    assign o_wnp_valid[p] = npq_valid[p] && clear_r[head_r];
   end
 
   // SLOT RETURN
@@ -216,6 +290,32 @@ module tdy_axi_out_wr_npq
 
     a_take_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wnp_take[p] |-> o_wnp_valid[p]);
+
+    a_take_after_posted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wnp_take[p] |-> (g_npq[p].ahead_r[g_npq[p].head_r] == '0));
+
+    a_done_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_post_done[p] |-> (g_npq[p].in_packer_r != '0));
+
+    a_packer_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(g_npq[p].in_packer_r) <= B_SLOTS);
+
+    a_entry_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (g_npq[p].tail_r == g_npq[p].head_r) ==
+        ((npq_count[p] == '0) || (32'(npq_count[p]) == NPW_DEPTH)));
+
+    for (genvar e = 0; e < NPW_DEPTH; e++) begin : g_entry_check
+      a_ahead_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_npq[p].ahead_r[e] <= g_npq[p].in_packer_r);
+
+      a_clear_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_npq[p].clear_r[e] == (g_npq[p].ahead_r[e] == '0));
+    end
   end
 
   a_slot_taken :

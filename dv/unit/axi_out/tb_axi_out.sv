@@ -166,6 +166,7 @@ module tb_axi_out;
   int p_rready = 100;
   int p_bready = 100;
   int p_txp = 100;
+  bit [NP-1:0] txp_hold = '0;  // a port's posted queue takes nothing
   int p_np = 100;
   int rsp_delay_max = 40;
 
@@ -946,7 +947,7 @@ module tb_axi_out;
   longint txp_times[$];
 
   always @(negedge clk) begin
-    for (int p = 0; p < NP; p++) txp_ready[p] <= ($urandom_range(0, 99) < p_txp);
+    for (int p = 0; p < NP; p++) txp_ready[p] <= ($urandom_range(0, 99) < p_txp) && !txp_hold[p];
   end
 
   always @(posedge clk) begin
@@ -1360,6 +1361,17 @@ module tb_axi_out;
     return r;
   endfunction
 
+  // One-DW I/O write inside the port's I/O window
+  function automatic req_t io_write(int id, int port, int index);
+    req_t r;
+    r.id = id;
+    r.addr = AXI_IO + 64'(32'h1000 * (port + 1)) + 64'(4 * index);
+    r.len = 0;
+    r.size = 2;
+    r.burst = 1;
+    return r;
+  endfunction
+
   // Full-strobe bursts of 64 beats are cut at the split size, and W and the
   // posted queue run at one beat per cycle
   task automatic test_write_stream();
@@ -1538,11 +1550,19 @@ module tb_axi_out;
   // been taken by the port. A read to another port does not wait for it.
   longint first_np_cycle[NP];
   longint last_txp_cycle[NP];
+  int txp_eops[NP];  // MemWr TLPs taken by the port
+  int first_np_eops[NP];  // MemWr TLPs taken before the first request
 
   always @(posedge clk) begin
     for (int p = 0; p < NP; p++) begin
-      if (rst_n && np_valid[p] && np_ready[p] && first_np_cycle[p] < 0) first_np_cycle[p] = cycle;
-      if (rst_n && txp_valid[p] && txp_ready[p] && txp[p].eop) last_txp_cycle[p] = cycle;
+      if (rst_n && np_valid[p] && np_ready[p] && first_np_cycle[p] < 0) begin
+        first_np_cycle[p] = cycle;
+        first_np_eops[p]  = txp_eops[p];
+      end
+      if (rst_n && txp_valid[p] && txp_ready[p] && txp[p].eop) begin
+        last_txp_cycle[p] = cycle;
+        txp_eops[p]++;
+      end
     end
   end
 
@@ -1571,6 +1591,79 @@ module tb_axi_out;
       check(first_np_cycle[1] > last_txp_cycle[1],
             $sformatf("read to port 1 at cycle %0d passed the write ending at %0d (round %0d)",
                       first_np_cycle[1], last_txp_cycle[1], round));
+    end
+  endtask
+
+  // A configuration or I/O write follows every posted write to its port whose
+  // AW came first. Port 0 takes 34 of 41 one-DW MemWr slowly and then holds
+  // the rest, which all fit in the packer, for 2,000 cycles. A write to
+  // another port and a later posted write to port 0 do not hold it back.
+  task automatic test_np_after_write();
+    setup_config(0);
+    p_txp = 100;
+    p_np  = 100;
+    for (int round = 0; round < 2; round++) begin
+      req_t w, n, other, later;
+      bit n_sent;
+      longint t_release;
+      int eops_start;
+      string what;
+      what = (round == 0) ? "CfgWr0" : "IOWr";
+      w.id = 5;
+      w.addr = AXI_MEM32 + 64'(mem_base(0)) + 64'h6000 + 64'(round * 64);
+      w.len = 40;
+      w.size = 0;
+      w.burst = 1;
+      n = (round == 0) ? cfg_write(5, 0, 8) : io_write(5, 0, 8);
+      other = cfg_write(74, 2, 9 + round);
+      later = mem_read(75, 0, 0);
+      later.addr = AXI_MEM32 + 64'(mem_base(0)) + 64'h7000;
+      later.len = 15;
+      for (int p = 0; p < NP; p++) first_np_cycle[p] = -1;
+      eops_start = txp_eops[0];
+      n_sent = 0;
+      t_release = -1;
+      txp_hold[0] = 1'b1;
+      @(negedge clk);
+      fork
+        begin
+          issue_aw(w);
+          repeat (200) @(negedge clk);
+          issue_aw(n);
+          issue_aw(other);
+          issue_aw(later);
+        end
+        begin
+          send_w(1);
+          send_w(1);
+          n_sent = 1;
+          send_w(1);
+          send_w(1);
+        end
+        begin
+          // One line every 8 cycles, then none
+          repeat (200) @(negedge clk);
+          while (!n_sent || txp_eops[0] - eops_start < 34) begin
+            txp_hold[0] = (cycle % 8 != 0);
+            @(negedge clk);
+          end
+          txp_hold[0] = 1'b1;
+          repeat (2000) @(negedge clk);
+          t_release = cycle;
+          txp_hold[0] = 1'b0;
+        end
+      join
+      drain(5000);
+      $display("np after write: %s to port 0 after %0d of 41 MemWr, %0d cycles after the release",
+               what, first_np_eops[0] - eops_start, first_np_cycle[0] - t_release);
+      check(first_np_eops[0] - eops_start == 41,
+            $sformatf("%s reached o_np after %0d of the 41 earlier MemWr of its port", what,
+                      first_np_eops[0] - eops_start));
+      check(first_np_cycle[0] > t_release && first_np_cycle[0] < last_txp_cycle[0],
+            $sformatf("%s at cycle %0d, release at %0d, later MemWr done at %0d", what,
+                      first_np_cycle[0], t_release, last_txp_cycle[0]));
+      check(first_np_cycle[2] >= 0 && first_np_cycle[2] < t_release,
+            $sformatf("CfgWr0 to port 2 waited for the posted writes of port 0 (%s round)", what));
     end
   endtask
 
@@ -1741,6 +1834,8 @@ module tb_axi_out;
     $display("read after write test done at cycle %0d, %0d errors", cycle, errors);
     test_reset();
     $display("reset test done at cycle %0d, %0d errors", cycle, errors);
+    test_np_after_write();
+    $display("non-posted write order test done at cycle %0d, %0d errors", cycle, errors);
 
     check(exp_np.size() == 0, $sformatf("%0d expected NP requests never seen", exp_np.size()));
     for (int p = 0; p < NP; p++)
