@@ -316,6 +316,7 @@ Weaknesses:
 - The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_first_error`) compare FIRST_ERR and HDR_LOG0 to 3 only while UNC_STATUS equals the expected value and the inbound model holds the first error's header, so neither is compared where a peer test accepts UR as optional (`p2p_r8`, `p2p_source_dpc`). The model takes the first error logged while its expected status is zero, which follows the register rule only because these tests leave every error unmasked and clear the whole status at once.
 - The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - PME_TO_Ack is decoded as message code 1Ah, the code of cocotbext-pcie 0.2.16 (`MsgType.PME_TO_ACK`), because the requirements fix the message encodings to that package's. The PCI Express base specification gives 1Bh, so a device that follows it answers PME_Turn_Off with a message the block does not take for PME_TO_Ack, the wait ends in TO_TIMEOUT after PM_TO_LIMIT, and a 1Bh message with another routing is not logged as malformed. Every other message code of `tdy_pkg` equals both sources. Changing the code needs the customer's word, because the two sources disagree.
+- Found by reading, not by a test: a read takes the set of pending write slots of its port at its AR handshake, but the set starts clearing only when the read reaches the splitter. While the read waits in the decode stages or the command queue, a slot can finish and be taken by a later AW to the same port, and the read then waits for a write whose AW came after it. A manager that makes that write's W data depend on the read's R data would deadlock. Configuration and I/O writes count the posted bursts ahead of them instead, which has no such window.
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The layout list (`syn/pnr_units.txt`) holds both ports' instances of every unit whose parameters follow the link width, the buffer sizes or the room pool, and port 0 alone for the units that differ only in `PORT`. The odd port's units and port 0's room pool have not been laid out on this RTL.
 - The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. Paths joined through unregistered boundaries (`u_axi_out.u_rd.u_share` into `u_refq`, the NP merge of `g_p2p` through the room check of `u_room` into `u_req.u_tag`, the receive buffer's room check into its descriptor push and RAM write, and any other found later) are timed whole only by `make synth`, without wires, and no layout step builds or times the distribution of `i_rst_n` to the units (`doc/implementation.rst`).
