@@ -282,7 +282,18 @@ requester ID, tag width for the tag mode, byte-enable rules, no 4 KB
 crossing, MRRS, and for configuration requests the type, bus, device,
 function, register, byte enables and data. MemWr TLPs must match, in order,
 the greedy cut of each burst into TLPs at splits of min(MPS, 512) bytes that
-the outbound specification gives.
+the outbound specification gives. I/O requests are predicted from the bridge
+I/O windows that the test declares. The endpoint has no I/O space, so an IORd
+or IOWr must reach it with its address, byte enables and data and is then
+answered with the UR mapping.
+
+With ``check_np_order`` set, the model also counts the MemWr TLPs it predicts
+for each port, at the AW handshake, and those that arrive. A memory read,
+configuration request or I/O request must find at its endpoint every MemWr
+of its port whose AW came in an earlier cycle than its own AR or AW. A read
+split is matched to the open reads that cover its address, and the one with
+the fewest earlier writes sets the bound. The option is off by default and
+set by ``np_write_order``.
 Every strobed byte of a write must arrive exactly once and in issue order,
 and every byte of a read must be requested exactly once and no other byte.
 At the end of a test every prediction must have been answered and every
@@ -545,6 +556,21 @@ tick every 4 cycles instead of every 320, and the table says where.
        as the outbound specification gives it, endpoint memory byte by byte
        against the shadow, managers idle
      - outbound memory path, write splitting, read splitting, order per ID
+   * - ``np_write_order``
+     - the endpoints advertise 2 posted headers; on ports 0 and 3 in turn
+       the endpoint stops returning credits, the CPU writes a narrow INCR
+       burst of 41 one-byte beats with AXI ID 5 (41 MemWr, more than the
+       posted queue holds), and 200 cycles later sends with ID 5 a MemRd, a
+       CfgRd0, a CfgWr0 to the device below the port or an IOWr through a
+       bridge I/O window; the CfgWr0 and IOWr cases again with 48 one-DW
+       writes whose AW follows the request's; the credits return 2,000
+       cycles later
+     - exactly 2 MemWr pass during the hold; the request reaches the
+       endpoint once and after all 41 MemWr, and fewer than 16 of the later
+       writes reach it first; the order check of the reference model, every
+       response and TLP as in ``mmio``
+     - non-posted requests behind earlier posted writes (PCIe ordering rule
+       C2a)
    * - ``errors``
      - port 0: reads that get UR (both memory modes), CA, poisoned, dropped
        (timeout 500 µs, fast tick), malformed, 64-byte splits; an unexpected
@@ -635,6 +661,21 @@ tick every 4 cycles instead of every 320, and the table says where.
        at their endpoints within 2,000 cycles while completions of every
        port still wait, and by the reference model; no error logged
      - completions under finite completion credits of the link partner
+   * - ``updatefc_starved``
+     - UPDATEFC_TIMER 4,000 cycles, MPS 512 on the even ports and 256 on the
+       odd ports, AWREADY and WREADY held low; on each port in turn the
+       endpoint sends posted writes until it has no header credit left
+       (4-byte and 128-byte writes), 15 data credits left, one header credit
+       left, or 16 data credits left, and again after the UpdateFC for the
+       writes that reached the staging buffer; AXI resumes 1,000 cycles
+       after a timer expiry
+     - starved cases: the first UpdateFC P on the transmit interface within
+       32 cycles of the last W beat of the first burst; the other cases: no
+       UpdateFC P within 500 cycles of the resume; after each case the
+       endpoint's posted credits come back to exactly the advertised values;
+       host memory by the inbound model, no error logged
+     - immediate UpdateFC of a starved type, CREDITS_RECEIVED on both sides
+       of the starved condition
    * - ``block_reset``
      - traffic on all ports, then ``i_rst_n`` for 16 cycles while the
        endpoints keep their links up, with an AR presented in the first cycle
@@ -1451,6 +1492,10 @@ Test                        State      Notes
 ``ecam_rp``                 passes
 ``ecam_ep``                 passes
 ``mmio``                    passes     7,571 R beats and 24,390 TLPs checked, memory compared
+``np_write_order``          fails      known failure, seeds 1 and 2 on the full build and seed 1 on the
+                                       reduced build: the CfgWr0 and the IOWr reach the endpoint after
+                                       34 of the 41 earlier MemWr on ports 0 and 3, while the MemRd and
+                                       the CfgRd0 wait for all 41; 75,341 cycles, 19 s of CPU
 ``errors``                  passes
 ``late_cpl``                passes     the timed-out entry is quarantined (tag 0C0h, then 041h with 8-bit
                                        tags), and the poisoned read's entry is reused four times before
@@ -1467,6 +1512,13 @@ Test                        State      Notes
 ``cpl_credits_finite``      passes     8,957 cycles (reduced build 8,753), about 3 s of CPU; 128
                                        completions, 16 to 32 per port left the credits used up; the
                                        writes took 262 cycles (reduced build 259)
+``updatefc_starved``        fails      known failure, seeds 1 and 2 on the full build and seed 1 on the
+                                       reduced build: with 4-byte writes the UpdateFC comes 7 or 8
+                                       cycles after the burst on every port, with 128-byte and larger
+                                       writes most starved cases wait for the timer (2,998 cycles after
+                                       the burst) and the others take 34 to 152 cycles; with seed 2 on
+                                       the full build an UpdateFC came 68 cycles after the resume with
+                                       16 data credits left; about 160,000 cycles, 40 s of CPU
 ``block_reset``             passes
 ``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
                                        stall limit

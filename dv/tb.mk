@@ -38,6 +38,10 @@ TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite nak_during
 TB_TESTS += dma_prefix_td
 # An MSI behind a 4 KB write while the managers hold AWREADY low
 TB_TESTS += msi_4k_aw_held
+# Configuration and I/O writes behind earlier posted writes, and the UpdateFC
+# of a starved posted type; both fail on the present RTL
+TB_TESTS += np_write_order updatefc_starved
+TB_KNOWN_FAIL += np_write_order updatefc_starved
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

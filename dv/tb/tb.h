@@ -145,6 +145,7 @@ class MacPort {
   uint64_t tx_corrupted = 0, rx_corrupted = 0, dllps_dropped = 0;
   uint64_t rx_tlp_bytes = 0, tx_tlp_bytes = 0;  // TLP bytes on the wire, token to LCRC
   bool slot_present = true;
+  std::function<void(int, const Packet &, uint64_t)> on_tx;  // every packet from the block, with its first cycle
 
  private:
   struct Timed {
@@ -497,7 +498,8 @@ struct Window {
 struct Bridge {
   uint8_t pri = 0, sec = 0, sub = 0;
   uint64_t mem_base = 1, mem_limit = 0;  // inclusive, empty when base > limit
-  bool mem_en = false, bus_master = false;
+  uint64_t io_base = 1, io_limit = 0;    // inclusive, empty when base > limit
+  bool mem_en = false, bus_master = false, io_en = false;
   int mps = 128, mrrs = 512;
   bool tag10 = false;
   bool ext_tag = true;  // Extended Tag Field Enable resets to 1
@@ -548,6 +550,11 @@ class RefModel {
   uint64_t cfg_retries_seen = 0;
   std::map<std::string, uint64_t> counters;
 
+  // A non-posted request must reach its endpoint after every MemWr of its
+  // port whose AW came in an earlier cycle than its own AW or AR.
+  bool check_np_order = false;
+  std::vector<std::string> order_errors;
+
  private:
   struct Expected {
     std::shared_ptr<AxiTxn> txn;
@@ -558,7 +565,15 @@ class RefModel {
     uint64_t serial = 0;
     Tlp tlp;
     int matched = 0;
+    bool io = false;             // an I/O request, which always sends its TLP
+    uint64_t posted_before = 0;  // MemWr of the port predicted before its AW or AR
   };
+  struct ReadOrder {
+    uint64_t serial = 0;
+    uint64_t lo = 0, hi = 0;  // PCIe bytes, hi exclusive
+    uint64_t posted_before = 0;
+  };
+  void check_order(int port, uint64_t posted_before, const std::string &what);
   void check_beat(Expected &e, const Bytes &data, int resp);
   void close_cfg(const Expected &e);
   void split_burst(int port, const AxiTxn &txn, const Window *win);
@@ -574,6 +589,8 @@ class RefModel {
   std::map<uint64_t, int> pending_read_[NUM_PORTS];
   std::map<uint64_t, int> optional_read_[NUM_PORTS];
   std::deque<CfgExpect> cfg_expect_[NUM_PORTS];
+  std::deque<ReadOrder> read_order_[NUM_PORTS];
+  uint64_t memwr_predicted_[NUM_PORTS] = {}, memwr_seen_[NUM_PORTS] = {};
 };
 
 // INBOUND DMA REFERENCE MODEL

@@ -162,6 +162,7 @@ void MacPort::sample() {
           tx_packet_.bytes.resize(6);
         }
         sim_.trace(p, false, tx_packet_, tx_start_cycle_);
+        if (on_tx) on_tx(p, tx_packet_, tx_start_cycle_);
         if (tx_packet_.dllp) {
           tx_dllps++;
           if (sim_.cycle < cfg.tx_dllps_lost_until || sim_.chance(cfg.dllp_drop_rate)) {

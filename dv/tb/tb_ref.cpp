@@ -20,9 +20,12 @@ void RefModel::reset_model() {
     pending_read_[p].clear();
     optional_read_[p].clear();
     cfg_expect_[p].clear();
+    read_order_[p].clear();
+    memwr_predicted_[p] = memwr_seen_[p] = 0;
   }
   reads_.clear();
   writes_.clear();
+  order_errors.clear();
 }
 
 int RefModel::route_memory(uint64_t pcie_addr) const {
@@ -117,6 +120,7 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
       if (((lanes >> lane) & 1) && (!txn.write || ((txn.wstrb[0] >> lane) & 1))) be |= 1 << (lane % 4);
     CfgExpect expect;
     expect.serial = txn.serial;
+    expect.posted_before = memwr_predicted_[port];
     expect.tlp.type = bus == bridge[port].sec ? 0x04 : 0x05;
     expect.tlp.fmt = txn.write ? 2 : 0;
     expect.tlp.cfg_bus = bus;
@@ -150,6 +154,48 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
       uint64_t lane = txn.addr & ~3ull;
       for (int i = 0; i < 4; i++) p.data[0][(lane + i) % AXI_BYTES] = value >> (8 * i);
     }
+    return p;
+  }
+
+  // I/O
+  // The endpoint model has no I/O space, so an IORd or IOWr that reaches it is
+  // answered UR.
+  if (win->type == 2) {
+    uint64_t taddr = offset + win->translation;
+    if (txn.len != 0 || txn.size > 2) {
+      p.outcome = Outcome::SLVERR;
+      return p;
+    }
+    int port = -1;
+    for (int q = 0; q < NUM_PORTS && port < 0; q++)
+      if (bridge[q].io_en && bridge[q].io_base <= bridge[q].io_limit && taddr < (1ull << 32) && taddr >= bridge[q].io_base &&
+          taddr <= bridge[q].io_limit)
+        port = q;
+    p.outcome = Outcome::UR;
+    if (port < 0) return p;
+    p.port = port;
+    if (contained[port]) {
+      p.outcome = Outcome::SLVERR;
+      return p;
+    }
+    if (!sim_.macs[port]->up() || sim_.eps[port]->dl_state != 3) return p;
+    uint8_t be = 0;
+    uint64_t lanes = beat_lanes(txn, 0);
+    for (int lane = 0; lane < AXI_BYTES; lane++)
+      if (((lanes >> lane) & 1) && (!txn.write || ((txn.wstrb[0] >> lane) & 1))) be |= 1 << (lane % 4);
+    CfgExpect expect;
+    expect.serial = txn.serial;
+    expect.io = true;
+    expect.posted_before = memwr_predicted_[port];
+    expect.tlp.type = 0x02;
+    expect.tlp.fmt = txn.write ? 2 : 0;
+    expect.tlp.addr = taddr & ~3ull;
+    expect.tlp.first_be = be;
+    if (txn.write) {
+      uint64_t lane = txn.addr & ~3ull;
+      for (int i = 0; i < 4; i++) expect.tlp.payload.push_back(txn.wdata[0][(lane + i) % AXI_BYTES]);
+    }
+    cfg_expect_[port].push_back(expect);
     return p;
   }
 
@@ -202,6 +248,9 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
     split_burst(port, txn, win);
     return p;
   }
+  uint64_t first = txn.addr - win->base + win->translation;
+  uint64_t last = (beat_addr(txn, txn.len) | ((1ull << txn.size) - 1)) - win->base + win->translation;
+  read_order_[port].push_back({txn.serial, first, last + 1, memwr_predicted_[port]});
   switch (worst) {
     case Behaviour::UR:
       p.outcome = Outcome::UR;
@@ -250,6 +299,7 @@ void RefModel::split_burst(int port, const AxiTxn &txn, const Window *win) {
         open.last_be = be;
       } else if (be) {
         memwr_expect_[port].push_back({addr, 1, be, 0});
+        memwr_predicted_[port]++;
       }
       previous = be;
     }
@@ -270,6 +320,8 @@ void RefModel::forget_port(int port) {
   pending_write_[port].clear();
   memwr_expect_[port].clear();
   cfg_expect_[port].clear();
+  read_order_[port].clear();
+  memwr_predicted_[port] = memwr_seen_[port] = 0;
   for (auto *queues : {&reads_, &writes_})
     for (auto &id : *queues)
       for (Expected &e : id.second)
@@ -282,6 +334,7 @@ void RefModel::contain_port(int port, Outcome reads) {
   for (auto &entry : pending_read_[port]) optional_read_[port][entry.first] += entry.second;
   pending_read_[port].clear();
   cfg_expect_[port].clear();
+  read_order_[port].clear();
   lossy[port] = true;
   for (auto *queues : {&reads_, &writes_})
     for (auto &id : *queues)
@@ -372,7 +425,9 @@ void RefModel::close_cfg(const Expected &e) {
     if (it->serial == e.txn->serial) {
       bool needed = e.prediction.outcome != Outcome::UR && e.prediction.outcome != Outcome::OK_OR_UR &&
                     e.prediction.outcome != Outcome::SLVERR && e.prediction.outcome != Outcome::OK_OR_SLVERR;
-      if (needed && it->matched == 0)
+      if (it->io && it->matched == 0)
+        sim_.check(false, strf("I/O access to %llx answered without a TLP", (unsigned long long)it->tlp.addr));
+      else if (needed && it->matched == 0)
         sim_.check(false, strf("configuration access to %02x:%02x.%d reg %03x answered without a TLP", it->tlp.cfg_bus,
                                it->tlp.cfg_dev, it->tlp.cfg_fn, it->tlp.cfg_reg));
       queue.erase(it);
@@ -392,6 +447,14 @@ void RefModel::on_r(uint8_t id, const Bytes &data, int resp, bool last) {
   checked_r++;
   if (last || e.beat > e.txn->len) {
     close_cfg(e);
+    if (e.prediction.port >= 0) {
+      auto &order = read_order_[e.prediction.port];
+      for (auto it = order.begin(); it != order.end(); ++it)
+        if (it->serial == e.txn->serial) {
+          order.erase(it);
+          break;
+        }
+    }
     queue.pop_front();
   }
 }
@@ -429,12 +492,18 @@ void RefModel::on_request(int port, const Tlp &tlp) {
     sim_.check(tlp.tag < 32, strf("%s: tag above 31 without Extended Tag Field Enable", what.c_str()));
   TlpKind kind = tlp.kind();
 
-  // CONFIGURATION
-  if (kind >= K_CFG0_RD && kind <= K_CFG1_WR) {
+  // CONFIGURATION AND I/O
+  if (kind >= K_CFG0_RD && kind <= K_IOWR) {
+    bool io = kind == K_IORD || kind == K_IOWR;
     for (CfgExpect &c : cfg_expect_[port]) {
-      bool same = c.tlp.type == tlp.type && c.tlp.fmt == tlp.fmt && c.tlp.cfg_bus == tlp.cfg_bus &&
-                  c.tlp.cfg_dev == tlp.cfg_dev && c.tlp.cfg_fn == tlp.cfg_fn && c.tlp.cfg_reg == tlp.cfg_reg;
+      bool same = c.io == io && c.tlp.type == tlp.type && c.tlp.fmt == tlp.fmt;
+      if (io)
+        same = same && c.tlp.addr == tlp.addr;
+      else
+        same = same && c.tlp.cfg_bus == tlp.cfg_bus && c.tlp.cfg_dev == tlp.cfg_dev && c.tlp.cfg_fn == tlp.cfg_fn &&
+               c.tlp.cfg_reg == tlp.cfg_reg;
       if (!same) continue;
+      if (c.matched == 0) check_order(port, c.posted_before, what);
       sim_.check(tlp.length == 1 && tlp.last_be == 0 && tlp.first_be == c.tlp.first_be,
                  strf("%s: expected length 1 and byte enables %x", what.c_str(), c.tlp.first_be));
       if (tlp.fmt & 2)
@@ -445,7 +514,7 @@ void RefModel::on_request(int port, const Tlp &tlp) {
       if (c.matched++) cfg_retries_seen++;
       return;
     }
-    sim_.check(false, strf("%s: no configuration access expects it", what.c_str()));
+    sim_.check(false, strf("%s: no %s access expects it", what.c_str(), io ? "I/O" : "configuration"));
     return;
   }
 
@@ -473,7 +542,17 @@ void RefModel::on_request(int port, const Tlp &tlp) {
     sim_.check(contiguous_high(tlp.first_be) && contiguous_low(tlp.last_be),
                strf("%s: byte enables must be contiguous", what.c_str()));
   }
+  if (kind == K_MRD) {
+    // Of the open reads that cover this address, the one with the fewest
+    // earlier writes sets the bound, because splits of reads to the same
+    // bytes cannot be told apart.
+    const ReadOrder *bound = nullptr;
+    for (const ReadOrder &r : read_order_[port])
+      if (tlp.addr >= r.lo && tlp.addr < r.hi && (!bound || r.posted_before < bound->posted_before)) bound = &r;
+    if (bound) check_order(port, bound->posted_before, what);
+  }
   if (kind == K_MWR) {
+    memwr_seen_[port]++;
     auto &queue = memwr_expect_[port];
     auto same = [&](const MemWrExpect &w) {
       return w.addr == tlp.addr && w.length == tlp.length && w.first_be == tlp.first_be && w.last_be == tlp.last_be;
@@ -528,6 +607,15 @@ void RefModel::on_request(int port, const Tlp &tlp) {
       return;
     }
   }
+}
+
+void RefModel::check_order(int port, uint64_t posted_before, const std::string &what) {
+  if (!check_np_order || lossy[port] || lenient[port] || memwr_seen_[port] >= posted_before) return;
+  std::string error = strf("%s: reached the endpoint after %llu MemWr TLPs of the port, expected at least %llu (every MemWr "
+                           "whose AW came before its own AW or AR)",
+                           what.c_str(), (unsigned long long)memwr_seen_[port], (unsigned long long)posted_before);
+  order_errors.push_back(error);
+  sim_.check(false, error);
 }
 
 bool RefModel::writes_drained() const {

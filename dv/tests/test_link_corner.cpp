@@ -313,4 +313,222 @@ static void cpl_credits_finite(Sim &sim) {
 
 static RegisterTest reg_cpl_credits_finite("cpl_credits_finite", cpl_credits_finite);
 
+
+// UPDATEFC OF A STARVED POSTED TYPE
+
+constexpr uint32_t SLOW_UPDATEFC = 4000;           // UPDATEFC_TIMER, cycles
+constexpr uint64_t TIMER_PERIOD = SLOW_UPDATEFC + 1;  // the timer counts 0 to UPDATEFC_TIMER
+constexpr uint64_t RESUME_PHASE = 1000;            // AXI resumes this long after a timer expiry
+constexpr uint64_t NEAR_QUIET = 500;               // no UpdateFC this long after the resume while the partner has credit
+
+// From the last W beat of the first burst after the AXI hold to the first
+// beat of the UpdateFC P on the block's transmit interface. That beat frees
+// the burst's staging slot, the next TLP is read out of the receive buffer
+// (at most 9 lines) and returns its credits one cycle after its last line,
+// and the return takes 3 cycles to tdy_dll and is due a cycle later, 14
+// cycles by the posted credit loop of the inbound specification. No Ack or
+// TLP of the block competes with the DLLP here, so 32 cycles leave room for
+// its staging and output.
+constexpr int64_t UPDATEFC_BOUND = 32;
+
+enum class Starve { HEADER, HEADER_WIDE, HEADER_NEAR, DATA, DATA_NEAR };
+
+static const char *starve_name(Starve kind) {
+  switch (kind) {
+    case Starve::HEADER:
+      return "no header credit left";
+    case Starve::HEADER_WIDE:
+      return "no header credit left, 128-byte writes";
+    case Starve::HEADER_NEAR:
+      return "one header credit left";
+    case Starve::DATA:
+      return "15 data credits left";
+    case Starve::DATA_NEAR:
+      return "16 data credits left";
+  }
+  return "?";
+}
+
+struct UpdateFc {
+  uint64_t cycle;
+  uint32_t hdr, data;
+};
+
+// The run ends on the failure with the longest wait, which shows the fault
+// more plainly than a late update that came by chance.
+struct Failure {
+  int64_t wait;
+  std::string what;
+};
+
+// The partner's own view of the block's posted credits
+static int posted_headers_left(const Endpoint &ep) { return uint8_t(ep.peer_hdr_limit[FC_P] - ep.hdr_consumed[FC_P]); }
+static int posted_data_left(const Endpoint &ep) { return int((ep.peer_data_limit[FC_P] - ep.data_consumed[FC_P]) & 0xFFF); }
+
+static bool at_target(const Endpoint &ep, Starve kind) {
+  switch (kind) {
+    case Starve::HEADER:
+    case Starve::HEADER_WIDE:
+      return posted_headers_left(ep) == 0;
+    case Starve::HEADER_NEAR:
+      return posted_headers_left(ep) == 1;
+    case Starve::DATA:
+      return posted_data_left(ep) == 15 && posted_headers_left(ep) > 0;
+    case Starve::DATA_NEAR:
+      return posted_data_left(ep) == 16 && posted_headers_left(ep) > 0;
+  }
+  return false;
+}
+
+// Posted writes that take the partner from its present credits to the
+// target: 4-byte or 128-byte writes for the header cases, writes of MPS and
+// one shorter write for the data cases.
+static void fill_credits(Sim &sim, int port, Starve kind, int mps, uint64_t &offset) {
+  Endpoint &ep = *sim.eps[port];
+  int headers = posted_headers_left(ep), data = posted_data_left(ep);
+  std::vector<int> sizes;
+  if (kind == Starve::HEADER || kind == Starve::HEADER_WIDE || kind == Starve::HEADER_NEAR) {
+    int count = headers - (kind == Starve::HEADER_NEAR ? 1 : 0);
+    sizes.assign(std::max(count, 0), kind == Starve::HEADER_WIDE ? 128 : 4);
+  } else {
+    int spend = data - (kind == Starve::DATA ? 15 : 16);
+    int per_write = mps / 16;
+    sizes.assign(std::max(spend, 0) / per_write, mps);
+    if (spend > 0 && spend % per_write) sizes.push_back(16 * (spend % per_write));
+  }
+  int need = 0;
+  for (int size : sizes) need += (size + 15) / 16;
+  bool header_case = kind == Starve::HEADER || kind == Starve::HEADER_WIDE;
+  if (int(sizes.size()) > headers - (header_case ? 0 : 1) || need > data)
+    fail(strf("port %d: %zu writes of %d data credits do not fit %d headers and %d data credits", port, sizes.size(), need,
+              headers, data));
+  for (int size : sizes) {
+    ep.dma_write(host_pcie(port, offset), random_bytes(sim, size_t(size)));
+    offset += 512;
+  }
+  sim.run_until([&] { return ep.tl_out.empty(); }, 20000, strf("port %d: posted writes sent", port));
+}
+
+static void starve_case(Sim &sim, int port, Starve kind, int mps, const std::vector<UpdateFc> &log,
+                        const std::vector<uint64_t> &w_last, uint64_t &offset, std::vector<Failure> &failures) {
+  Endpoint &ep = *sim.eps[port];
+  std::string name = strf("port %d, %s", port, starve_name(kind));
+  bool starved = kind == Starve::HEADER || kind == Starve::HEADER_WIDE || kind == Starve::DATA;
+
+  // AW and W held while the partner spends its credits. The first bursts
+  // reach the staging buffer and return theirs, which an UpdateFC then
+  // advertises, so the partner fills up again until nothing more comes back.
+  sim.mem->hold_aw_until = sim.mem->hold_w_until = UINT64_MAX;
+  size_t before_fill = log.size();
+  fill_credits(sim, port, kind, mps, offset);
+  uint64_t fill_start = sim.cycle;
+  while (log.size() == before_fill && sim.cycle - fill_start < 4 * SLOW_UPDATEFC + 500) sim.step();
+  sim.step(600);
+  for (int round = 0;; round++) {
+    size_t seen = log.size();
+    fill_credits(sim, port, kind, mps, offset);
+    sim.step(300);
+    if (log.size() == seen && at_target(ep, kind)) break;
+    if (round == 4) fail(strf("%s: the partner does not settle at its target", name.c_str()));
+  }
+  int headers = posted_headers_left(ep), data = posted_data_left(ep);
+  sim.note(strf("%s: partner sent %u posted TLPs and %u data credits, left with %d header and %d data credits", name.c_str(),
+                ep.hdr_consumed[FC_P], ep.data_consumed[FC_P], headers, data));
+
+  // AXI resumes well away from the timer's expiry, taken from the last
+  // UpdateFC, so that an expiry cannot pass for the immediate update.
+  uint64_t last = log.back().cycle;
+  uint64_t resume = last + RESUME_PHASE;
+  while (resume <= sim.cycle) resume += TIMER_PERIOD;
+  sim.step(resume - sim.cycle);
+  sim.mem->hold_aw_until = sim.mem->hold_w_until = sim.cycle;
+  size_t before_resume = log.size(), bursts_before = w_last.size();
+  sim.run_until([&] { return log.size() > before_resume && w_last.size() > bursts_before; }, 2 * SLOW_UPDATEFC,
+                name + ": an UpdateFC P and a burst after AXI resumed");
+  const UpdateFc &first = log[before_resume];
+  uint64_t delay = first.cycle - resume;
+  int64_t after_burst = int64_t(first.cycle) - int64_t(w_last[bursts_before]);
+  sim.note(strf("%s: first UpdateFC P (%u headers, %u data) %llu cycles after AXI resumed, %lld after the first burst's "
+                "last W beat",
+                name.c_str(), first.hdr, first.data, (unsigned long long)delay, (long long)after_burst));
+  std::string error;
+  if (starved && after_burst > UPDATEFC_BOUND)
+    error = strf("%s: first UpdateFC P %lld cycles after the first burst's last W beat (%llu after AXI resumed), expected "
+                 "within %lld (starved partner)",
+                 name.c_str(), (long long)after_burst, (unsigned long long)delay, (long long)UPDATEFC_BOUND);
+  if (!starved && delay < NEAR_QUIET)
+    error = strf("%s: UpdateFC P %llu cycles after AXI resumed, expected none before the timer (partner not starved)",
+                 name.c_str(), (unsigned long long)delay);
+  if (!error.empty()) failures.push_back({std::max<int64_t>(after_burst, 0), error});
+  sim.check(error.empty(), error);
+  wait_dma_idle(sim, 60000);
+
+  std::string updates;
+  for (size_t i = before_fill ? before_fill - 1 : 0; i < log.size(); i++)
+    updates += strf(" %llu (%u, %u)", (unsigned long long)log[i].cycle, log[i].hdr, log[i].data);
+  sim.note(strf("%s: writes from %llu, AXI resumed at %llu, UpdateFC P at%s", name.c_str(), (unsigned long long)fill_start,
+                (unsigned long long)resume, updates.c_str()));
+}
+
+static void updatefc_starved(Sim &sim) {
+  watchdog(sim, 1500000);
+  setup_dma(sim);
+  sim.mem->set_backpressure(1.0, 0);
+  std::vector<UpdateFc> log[NUM_PORTS];
+  std::vector<uint64_t> w_last[NUM_PORTS];
+  auto prior_w_last = sim.mem->on_w_last;
+  sim.mem->on_w_last = [&sim, &w_last, prior_w_last](const MemBurst &burst) {
+    if (prior_w_last) prior_w_last(burst);
+    w_last[burst.port].push_back(sim.cycle);
+  };
+  for (int p = 0; p < NUM_PORTS; p++) {
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_UPDATEFC_TIMER)), SLOW_UPDATEFC);
+    sim.macs[p]->on_tx = [&log](int port, const Packet &packet, uint64_t cycle) {
+      if (!packet.dllp || packet.bytes[0] != DLLP_UPDATE_FC_P) return;
+      uint32_t dw = (uint32_t(packet.bytes[1]) << 16) | (uint32_t(packet.bytes[2]) << 8) | packet.bytes[3];
+      log[port].push_back({cycle, (dw >> 14) & 0xFF, dw & 0xFFF});
+    };
+  }
+
+  // The even ports need MPS 512 to run out of data credits with headers left.
+  int mps[NUM_PORTS], full_headers[NUM_PORTS], full_data[NUM_PORTS];
+  for (int p = 0; p < NUM_PORTS; p++) {
+    mps[p] = p % 2 ? 256 : 512;
+    regs_set_mps(sim, p, mps[p]);
+    full_headers[p] = posted_headers_left(*sim.eps[p]);
+    full_data[p] = posted_data_left(*sim.eps[p]);
+    sim.note(strf("port %d: %d posted headers and %d data credits advertised, MPS %d", p, full_headers[p], full_data[p], mps[p]));
+  }
+
+  std::vector<Failure> failures;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Endpoint &ep = *sim.eps[p];
+    uint64_t offset = 0;
+    for (Starve kind : {Starve::HEADER, Starve::HEADER_WIDE, Starve::DATA, Starve::HEADER_NEAR, Starve::DATA_NEAR}) {
+      starve_case(sim, p, kind, mps[p], log[p], w_last[p], offset, failures);
+
+      // CREDITS_ALLOCATED must come back to exactly the advertised credits
+      // once every write has left the receive buffer.
+      uint64_t start = sim.cycle;
+      auto full = [&] { return posted_headers_left(ep) == full_headers[p] && posted_data_left(ep) == full_data[p]; };
+      while (!full() && sim.cycle - start < 3 * SLOW_UPDATEFC) sim.step();
+      std::string error;
+      if (!full())
+        error = strf("port %d, %s: partner has %d posted headers and %d data credits after every write drained, expected %d and %d",
+                     p, starve_name(kind), posted_headers_left(ep), posted_data_left(ep), full_headers[p], full_data[p]);
+      if (!error.empty()) failures.push_back({0, error});
+      sim.check(error.empty(), error);
+    }
+  }
+  sim.dma->check_memory();
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
+  check_no_errors(sim, "after the starved partners");
+  if (failures.empty()) return;
+  auto worst = std::max_element(failures.begin(), failures.end(),
+                                [](const Failure &a, const Failure &b) { return a.wait < b.wait; });
+  fail(strf("%s (%zu UpdateFC failures)", worst->what.c_str(), failures.size()));
+}
+
+static RegisterTest reg_updatefc_starved("updatefc_starved", updatefc_starved);
+
 }  // namespace tdy
