@@ -138,12 +138,14 @@ Behaviour                   Completion
 ``DROP``                    none
 ``LATE``, ``DELAY``         the normal splits, held for a set number of cycles
 ``MALFORMED``               one CplD whose Length exceeds the Byte Count
-``SPLIT64``                 a split at every 64-byte boundary
+``SPLIT64``                 a split at every 64-byte boundary, held for a set
+                            number of cycles
 ``POISON_FIRST_LATE_REST``  first 64-byte split poisoned at once, rest held
 ==========================  ==================================================
 
 Configuration requests can be answered with CRS a set number of times. The
-endpoint also flags a tag reused while a completion for it is still queued.
+endpoint also flags a tag reused by a requester while a completion for that
+requester ID and tag is still queued.
 
 CPU driver and manager memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,7 +280,8 @@ is updated when a write is issued. Responses are checked exactly once and in
 AXI order per ID, beat by beat on the addressed byte lanes.
 
 Every TLP that reaches an endpoint is checked against the same prediction:
-requester ID, tag width for the tag mode, byte-enable rules, no 4 KB
+requester ID, tag width for the tag mode (non-posted requests only, because
+the tag of a posted request is reserved), byte-enable rules, no 4 KB
 crossing, MRRS, and for configuration requests the type, bus, device,
 function, register, byte enables and data. MemWr TLPs must match, in order,
 the greedy cut of each burst into TLPs at splits of min(MPS, 512) bytes that
@@ -493,8 +496,7 @@ sent on the switch's link with their requester IDs, and peer requests for
 their BARs are routed to them by the switch. The order of requests below
 the switch is judged where they leave the link, because the switch model
 delays requests to its functions but not completions. Each source endpoint draws its
-tags from its own quarter of the 256, because the endpoint's tag check does
-not tell requesters apart.
+tags from its own quarter of the 256.
 A test can also let a read that had left for a target going down get the
 synthesized completion (``answer_left_reads``), and then judges by itself
 which of those reads must get one.

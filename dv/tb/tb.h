@@ -196,7 +196,7 @@ enum class Behaviour { NORMAL, UR, CA, POISON, DROP, LATE, MALFORMED, SPLIT64, D
 struct Region {
   uint64_t lo, hi;  // BAR offsets, hi exclusive
   Behaviour behaviour;
-  uint64_t cycles;  // DELAY and LATE
+  uint64_t cycles;  // DELAY, LATE and SPLIT64
 };
 
 struct FcCredits {
@@ -314,7 +314,8 @@ struct Endpoint {
   uint64_t tlps_in = 0, tlps_dup = 0, tlps_bad = 0, tlps_nullified = 0, naks_sent = 0;
   uint64_t tlps_out = 0, bad_dllps = 0, nullified_sent = 0;
   uint64_t credits_used_up[3] = {};  // TLPs that left no header credit or fewer than 16 data credits
-  std::map<uint16_t, int> tags_open;  // completions still queued per tag
+  std::map<uint32_t, int> tags_open;  // completions still queued per requester ID << 10 | tag
+  static uint32_t transaction(const Tlp &tlp) { return (uint32_t(tlp.requester_id) << 10) | tlp.tag; }
   uint64_t digests_seen = 0, digests_bad = 0, digests_absent = 0;
   void check_digest(const Bytes &tlp);
   std::vector<uint16_t> tags_seen;

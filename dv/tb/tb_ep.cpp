@@ -266,7 +266,7 @@ bool Endpoint::pull(Packet &out) {
   replay.push_back({next_seq, bytes});
   next_seq = (next_seq + 1) % SEQ_MOD;
   if (chosen->second.second) {
-    auto open = tags_open.find(head.tag);
+    auto open = tags_open.find(transaction(head));
     if (open != tags_open.end() && --open->second == 0) tags_open.erase(open);
   }
   tl_out.erase(chosen);
@@ -406,7 +406,7 @@ void Endpoint::receive(const Packet &packet) {
 // TRANSACTION LAYER
 
 void Endpoint::queue_tlp(const Tlp &tlp, uint64_t delay, bool track) {
-  if (track) tags_open[tlp.tag]++;
+  if (track) tags_open[transaction(tlp)]++;
   Bytes bytes = tlp.pack();
   if (tlp.td || tlp.bad_digest || ecrc_send) ecrc_append(bytes, tlp.bad_digest);
   tl_out.emplace(sim.cycle + delay, std::make_pair(bytes, track));
@@ -552,7 +552,7 @@ void Endpoint::handle_request(const Tlp &tlp) {
   if (on_request) on_request(port, tlp);
   bool non_posted = tlp.fc_type() == FC_NP;
   uint16_t completer = completion_id >= 0 ? uint16_t(completion_id) : uint16_t(config[0x19]) << 8;
-  if (non_posted && tags_open.count(tlp.tag))
+  if (non_posted && tags_open.count(transaction(tlp)))
     sim.check(false, strf("port %d: tag %03x reused while its request is open: %s", port, tlp.tag, tlp.str().c_str()));
 
   // CONFIGURATION
@@ -628,7 +628,8 @@ void Endpoint::handle_request(const Tlp &tlp) {
   uint64_t start = tlp.addr, stop = tlp.addr + bytes;
   int remaining = total;
   bool first = true;
-  uint64_t delay = (behaviour == Behaviour::DELAY || behaviour == Behaviour::LATE) ? region->cycles : 0;
+  bool held = behaviour == Behaviour::DELAY || behaviour == Behaviour::LATE || behaviour == Behaviour::SPLIT64;
+  uint64_t delay = held ? region->cycles : 0;
   if (behaviour == Behaviour::MALFORMED) {
     Tlp c = completion_for(tlp, completer, CPL_SC);
     c.fmt = 2;

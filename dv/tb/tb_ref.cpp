@@ -421,11 +421,13 @@ void RefModel::on_request(int port, const Tlp &tlp) {
   std::string what = strf("port %d: %s", port, tlp.str().c_str());
   uint16_t rid = (uint16_t(root_bus) << 8) | (port << 3);
   sim_.check(tlp.requester_id == rid, strf("%s: requester ID, expected %04x", what.c_str(), rid));
-  if (bridge[port].tag10)
+  // The tag of a posted request is reserved, so only non-posted tags are checked.
+  bool non_posted = tlp.fc_type() == FC_NP;
+  if (non_posted && bridge[port].tag10)
     sim_.check((tlp.tag >> 8) != 0, strf("%s: 10-bit tag mode needs Tag[9:8] other than 00b", what.c_str()));
-  else if (bridge[port].ext_tag)
+  else if (non_posted && bridge[port].ext_tag)
     sim_.check(tlp.tag < 256, strf("%s: 10-bit tag without 10-Bit Tag Requester Enable", what.c_str()));
-  else
+  else if (non_posted)
     sim_.check(tlp.tag < 32, strf("%s: tag above 31 without Extended Tag Field Enable", what.c_str()));
   TlpKind kind = tlp.kind();
 

@@ -211,7 +211,7 @@ void PcieSwitch::drain_functions() {
     while (!queue.empty() && queue.begin()->first <= sim_.cycle) {
       Tlp tlp = Tlp::unpack(queue.begin()->second.first);
       if (queue.begin()->second.second) {
-        auto open = function->tags_open.find(tlp.tag);
+        auto open = function->tags_open.find(Endpoint::transaction(tlp));
         if (open != function->tags_open.end() && --open->second == 0) function->tags_open.erase(open);
       }
       queue.erase(queue.begin());

@@ -59,8 +59,7 @@ static uint32_t bridge_window(uint64_t base, uint64_t limit) {
   return uint32_t(((base >> 16) & 0xFFF0) | (((limit >> 16) & 0xFFF0) << 16));
 }
 
-// Each source endpoint draws tags from its own quarter, so that the tag check
-// of a target endpoint does not mix up requests of different sources.
+// Each source endpoint draws tags from its own quarter.
 static void split_tags(Sim &sim) {
   for (int p = 0; p < NUM_PORTS; p++) {
     Endpoint &ep = *sim.eps[p];

@@ -49,7 +49,7 @@ static void p2p_rd_linkdown(Sim &sim) {
   peer.answer_left_reads = true;
   DpcModel dpc(sim);
 
-  // the target endpoint's tag check does not tell requesters apart
+  // the two sources draw tags from separate ranges
   sim.eps[0]->dma_tag_first = 0;
   sim.eps[0]->dma_tag_count = 64;
   sim.eps[3]->dma_tag_first = 192;
