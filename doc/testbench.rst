@@ -571,6 +571,24 @@ tick every 4 cycles instead of every 320, and the table says where.
      - no stale data reaches the CPU, timeout, poisoned and unexpected
        completion logged, tag width per mode; the tag reuse seen is printed
      - review finding R2
+   * - ``stall_flush_tags``
+     - fast tick, TX_STALL 40 µs, containment off, the endpoints of ports 0
+       to 2 advertise 2 posted headers; port 0 with 5-bit tags: four one-line
+       reads at A answered 2,500 cycles late, from 100 cycles later the
+       posted credits held under 24 writes of 256 bytes until the stall
+       flushes have discarded every write, then the credits returned and 50
+       cycles later four one-line reads at B answered 2,000 cycles late;
+       ports 1 and 2 with 8-bit and 10-bit tags: one read at A held 12,000
+       cycles, the same stall, then 6 and 14 reads at B one at a time, 300
+       cycles late and with address[6:0] of A; the endpoint sends the
+       completion of A as soon as a read at B arrives with its tag
+     - the reads at A answered with the UR mapping by a flush that leaves
+       the link up, while the endpoint still holds them; no read at B
+       reaches the endpoint with a tag whose completion the endpoint still
+       holds; every read at B answered once, with B's data or an error and
+       never with the data of A; nothing logged but the stall and unexpected
+       completions
+     - tags of reads flushed by a transmit stall
    * - ``link_err``
      - 256-byte writes and 512-byte reads on ports 0 and 1, first
        error-free, then six passes with one TLP in 500 corrupted in each
@@ -1304,6 +1322,18 @@ tick every 4 cycles instead of every 320, and the table says where.
        CPU read and write by the reference model; in the reduced build UR
        from port 1
      - peer completions into a nearly full completion region
+   * - ``own_read_hold``
+     - MPS 256 and MRRS 4 KB on every port; port 0 and then port 2 for 60 µs
+       each: the endpoints of the other three ports keep six peer reads each
+       open to it (inside one 64-byte block or up to 512 bytes, never across
+       4 KB), and the CPU keeps 12 reads of up to 2 KB and writes of up to
+       256 bytes open to it; the target's endpoint answers each 4 KB page
+       100 to 800 cycles late, in 64-byte or random splits; in the reduced
+       build the CPU alone
+     - no RTL assertion fails (``a_np_hold`` of ``tdy_tag_req`` among them);
+       every CPU request by the reference model; every peer read completed
+       once by the device with its data; no UNC or COR status on any port
+     - own reads and peer reads sharing the room of the completion region
 
 Meeting points
 --------------
@@ -1631,7 +1661,26 @@ Test                        State      Notes
 ``rx_unsupported``          passes     every refused TLP answered with UR, header logs of the first
                                        one on every port, with HDR_LOG3 zero for the 3 DW AtomicOps of
                                        ports 0 and 2
+``stall_flush_tags``        fails      known failure, both builds: in every tag mode a read at B goes
+                                       out with the tag of a flushed read that the endpoint still
+                                       holds (000h to 003h, 0C0h, 100h) and gets OKAY with the data of
+                                       A; 16,681 cycles (reduced build 16,553), about 4 s
+``own_read_hold``           fails      known failure, full build: ``a_np_hold`` of ``tdy_tag_req`` in
+                                       ``g_port[0]`` 7,851 cycles after the traffic starts (seed 2:
+                                       1,732); passes in the reduced build, 46,491 cycles, about 9 s
 ==========================  =========  ================================================================
+
+``stall_flush_tags`` and ``own_read_hold`` were run with seeds 1 and 2 on
+the full build and seed 1 on the reduced build, built at ``TB_OPT=-O1``, and
+their packet traces of seed 1 pass the trace re-check. Before the flush,
+``stall_flush_tags`` finds its reads at A answered with the UR mapping
+while the endpoint holds all of them, the stall logged and the link up. In
+a scratch copy in which the reads at B wait until the endpoint has sent
+every completion of A, the test passes on the full build, with the same
+tags at B and the late completions of A logged as unexpected. In a scratch
+copy of ``own_read_hold`` without peer reads the full build passes with
+seeds 1 and 2, and in one with port 2 alone as the target the assertion
+fails in ``g_port[2]``.
 
 ``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
 were run with seeds 1 to 5 on both builds (``make trace-check

@@ -10,7 +10,7 @@ TB_SEED ?= 1
 TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall enum_model enum_link enum dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch dpc_isolation dpc_fatal_short dpc_linkdown_short msi_4k msi_multi intx pme root_irq ecrc_rx ecrc_gen ecrc_replay hp_events hp_surprise hp_edges hp_reinsert hp_w1c_race hp_switch_insert
 # Known failing tests, as test (both builds) or config/test: run and reported,
 # listed in the README, counted as known failures, not failing the run
-TB_KNOWN_FAIL ?=
+TB_KNOWN_FAIL ?= stall_flush_tags full/own_read_hold
 # Known failing trace checks, as config/test: listed in the README, not failing trace-check
 TB_TRACE_KNOWN_FAIL ?=
 # Peer-to-peer and ACS
@@ -38,6 +38,9 @@ TB_TESTS += acknak_outside_window bad_dllp_dropped cpl_credits_finite nak_during
 TB_TESTS += dma_prefix_td
 # An MSI behind a 4 KB write while the managers hold AWREADY low
 TB_TESTS += msi_4k_aw_held
+# Tags of reads flushed by a transmit stall with the link up, and own reads
+# beside peer reads in the completion region of an even port
+TB_TESTS += stall_flush_tags own_read_hold
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
