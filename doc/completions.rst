@@ -83,6 +83,11 @@ Accepting requests
 ``i_np``. It carries the header and, for a write, one data DW, not a
 transmit line. The request passes through a two-deep input register, so
 ``o_np_ready`` is a register and the unit accepts one request per cycle.
+A request offered on ``i_np_valid`` must stay offered with the same ``i_np``
+until ``o_np_ready`` takes it (``a_np_hold``). In ``tdy_port`` the valid
+passes through the room check of ``tdy_rxq_room``, which keeps an offered
+request's room until it is taken (Inbound receive path, Completion-region
+room).
 ``o_tag_free`` is high when a free entry exists, neither input register
 holds a request and no flush walk runs, so a request offered on the next cycle is allocated without
 waiting. ``tdy_axi_out`` hands over a non-posted write only on it, which keeps

@@ -437,13 +437,32 @@ a read never take more than two lines per block. A 4 KB peer read needs 128
 lines and fits an empty pool. Own reads reach at most 128 lines, so without
 peer reads they never wait for room.
 
-An own read goes to ``tdy_tag`` only while the pool has room for it and for a
-peer read offered to the port in the same cycle, so a stream of own reads
-cannot starve a waiting peer read. A peer read goes to the port only while the
-pool has room for it and one of the 16 peer-read slots is free. Until then it
-waits in the NP merge of ``tdy_p2p`` for its target, the port's own NP requests
-pass it in the transmit NP merge, and posted writes pass it on their own
-streams (Peer-to-peer routing, Room at the target).
+An own read is first offered to ``tdy_tag`` only while the pool has room for
+it and for a peer read offered to the port in the same cycle, so a stream of
+own reads cannot starve a waiting peer read. Once offered, the own read keeps
+its room until ``tdy_tag`` takes it, because the ``tdy_tag`` handshake requires
+valid and payload to be held (Outstanding requests and completions, Accepting
+requests). A peer read goes to the port only while the pool has room for it,
+for an own read already offered and not yet taken, and one of the 16 peer-read
+slots is free. Until then it waits in the NP merge of ``tdy_p2p`` for its
+target, the port's own NP requests pass it in the transmit NP merge, and
+posted writes pass it on their own streams (Peer-to-peer routing, Room at the
+target).
+
+The room of an offered own read is kept in two registers of ``tdy_rxq_room``:
+
+=================  ============================================================
+Register           Content
+=================  ============================================================
+``own_offer_r``    an own request was offered at the last edge and not taken
+``own_hold_r``     2 x its completion-buffer lines, counted against peer reads
+=================  ============================================================
+
+While ``own_offer_r`` is set, ``o_own_ok`` stays high whatever peer read is
+offered. The sum of the reserved room and ``own_hold_r`` never exceeds the
+pool (``a_pool_bound``). ``a_own_offer_held`` of ``tdy_rxq_room`` and
+``a_own_np_held`` of ``tdy_port`` check that an offered own read stays
+offered with the same payload.
 
 Room comes back at these events:
 
@@ -492,11 +511,14 @@ reads of 1 byte to 4 KB at any offset, and with their completions split at
 64 and 128 bytes, errors and reports. Its model holds each read's worst case,
 counted from its own walk over the 64-byte blocks, until its final completion
 is handed over, and checks at every take that the held reads fit 129 lines. It
-checks that own reads alone never wait, that a 4 KB read fits again after each
-phase (nothing leaks), that unanswered reads come back after two timeout
-periods but not while a peer completion is held, that a link loss gives every
-read back only after the old completion has been read, and that a late
-completion gives nothing back twice.
+checks that own reads alone never wait, that an own read offered to a full
+``tdy_tag`` stays offered until taken, that a peer read which fits the pool
+alone but not beside such an own read waits for it (100 lines held, 18
+offered, 24 asked), that a 4 KB read fits again after each phase (nothing
+leaks), that unanswered reads come back after two timeout periods but not
+while a peer completion is held, that a link loss gives every read back only
+after the old completion has been read, and that a late completion gives
+nothing back twice.
 
 Reads and heads
 ~~~~~~~~~~~~~~~

@@ -665,6 +665,12 @@ module tdy_port
   // cycle it is raised.
   a_msi_taken_at_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(msi_wr_valid) |-> msi_wr_ready);
+
+  a_own_np_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_np_valid && own_room_ok && !req_np_ready |=> i_np_valid && own_room_ok && $stable(
+      i_np
+  ));
 `endif
 
 endmodule

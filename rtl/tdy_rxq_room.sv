@@ -112,16 +112,33 @@ module tdy_rxq_room
   logic [NEED_W-1:0] peer_need;
   logic [USED_W-1:0] peer_hold;
   logic slot_free;
+  logic own_offer;
+  logic own_offer_r;  // own request offered to tdy_tag and not taken
+  logic [USED_W-1:0] own_hold_r;  // its room, kept from peer reads
 
   assign used = own_r + peer_r;
   assign peer_need = read_need(i_peer_hdr);
   assign peer_hold = (i_peer_valid && slot_free) ? USED_W'(peer_need) : '0;
 
   // A peer read that is offered keeps its room from the own reads, so a
-  // stream of own reads cannot starve it.
-  assign o_own_ok = (i_own_lines == '0)
+  // stream of own reads cannot starve it. Once an own request is offered to
+  // tdy_tag it keeps its room until taken, because tdy_tag requires valid to
+  // be held, and a peer read that arrives meanwhile waits for the room left.
+  assign o_own_ok = own_offer_r || (i_own_lines == '0)
       || (used + USED_W'({i_own_lines, 1'b0}) + peer_hold <= USED_W'(POOL_LINES));
-  assign o_peer_ok = slot_free && (used + USED_W'(peer_need) <= USED_W'(POOL_LINES));
+  assign o_peer_ok = slot_free && (used + own_hold_r + USED_W'(peer_need) <= USED_W'(POOL_LINES));
+
+  assign own_offer = i_own_valid && o_own_ok && !i_own_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_offer_r <= 1'b0;
+      own_hold_r  <= '0;
+    end else begin
+      own_offer_r <= own_offer;
+      own_hold_r  <= own_offer ? USED_W'({i_own_lines, 1'b0}) : '0;
+    end
+  end
 
   // OWN REQUESTS
   // tdy_tag takes a request into its input stage and later gives it a tag,
@@ -327,7 +344,24 @@ module tdy_rxq_room
   end
 
   a_pool_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(own_r) + 32'(peer_r) <= POOL_LINES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(own_r) + 32'(peer_r) + 32'(own_hold_r) <= POOL_LINES);
+
+  a_own_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_own_valid && !(i_own_ready && o_own_ok) |=> i_own_valid && $stable(
+      i_own_lines
+  ) && $stable(
+      i_own_track
+  ));
+
+  a_own_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_own_valid && o_own_ok && !i_own_ready |=> i_own_valid && o_own_ok);
+
+  a_own_hold_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    own_offer_r |-> own_hold_r == USED_W'({i_own_lines, 1'b0}));
 
   a_peer_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

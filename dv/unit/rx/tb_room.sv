@@ -197,6 +197,8 @@ module tb_room;
   int cpl_rate = 50;
   int max_read = 512;
   bit own_only = 1'b0;
+  bit tag_stall = 1'b0;  // tdy_tag takes nothing
+  bit own_offered = 1'b0;  // offered at the last edge, not taken
 
   // One cycle: drive after the edge, evaluate the model from what was sampled.
   task automatic step();
@@ -204,6 +206,12 @@ module tb_room;
     peer_rd_t rd;
     own_rd_t own;
     @(posedge clk);
+
+    // tdy_tag requires an offered request to stay offered until taken
+    if (own_offered) begin
+      check(own_valid && own_ok_s, "own read held once offered to tdy_tag");
+    end
+    own_offered = own_valid && own_ok_s && !own_ready;
 
     // Results of the edge
     if (own_valid && own_ready && own_ok_s) begin
@@ -242,7 +250,7 @@ module tb_room;
         cbuf_used += own.lines;
       end
     end
-    own_ready <= (tag_head.size() < 2);
+    own_ready <= !tag_stall && (tag_head.size() < 2);
 
     // Lines read out by tdy_axi_out
     line_free_valid <= 1'b0;
@@ -344,6 +352,21 @@ module tb_room;
     end
   endtask
 
+  task automatic offer_peer(input int first_byte, input int bytes);
+    peer_rd_t rd;
+    rd.rid = 16'h0300;
+    rd.tag = next_tag;
+    next_tag = next_tag + 10'd1;
+    rd.first_byte = first_byte;
+    rd.bytes = bytes;
+    rd.need = 2 * blocks(first_byte, bytes);
+    rd.sent = 0;
+    rd.answer = 1'b1;
+    offer = rd;
+    peer_valid <= 1'b1;
+    peer_hdr   <= read_hdr(rd, 1'b0);
+  endtask
+
   // Completion timeout and link loss give back reads the device never answers
   task automatic forget_unanswered();
     peer_rd_t keep[$];
@@ -431,8 +454,35 @@ module tb_room;
     drain();
     expect_empty("sizes_errors_reports");
     error_rate = 0;
-    drop_rate = 0;
-    max_read = 512;
+    drop_rate  = 0;
+    max_read   = 512;
+
+    // An own read that tdy_tag has not yet taken keeps its room when a peer
+    // read arrives that fits the pool alone but not beside it: 100 lines of
+    // a held peer read, 18 of the own read and 24 of the new peer read.
+    begin
+      int taken_before;
+      cpl_rate = 0;
+      offer_peer(0, 3200);
+      for (int c = 0; c < 200 && peer_valid; c++) step();
+      check(peer_held == 100, "offer_held: 100 lines held");
+      tag_stall = 1'b1;
+      repeat (2) step();
+      track_busy[0] = 1'b1;
+      own_valid <= 1'b1;
+      own_lines <= 7'd9;
+      own_track <= '0;
+      step();
+      check(own_offered, "offer_held: own read offered while tdy_tag is full");
+      taken_before = peer_taken;
+      offer_peer(64, 768);
+      repeat (20) step();
+      check(peer_taken == taken_before, "offer_held: peer read waits for the offered own read");
+      tag_stall = 1'b0;
+      drain();
+      check(!own_valid && !peer_valid, "offer_held: both reads taken");
+      expect_empty("offer_held");
+    end
 
     // reads the device never answers come back within two timeout periods,
     // counted while no peer completion is held in the buffer
