@@ -462,7 +462,8 @@ Advertised credits
 For every finite field we keep CREDITS_ALLOCATED, starting at the ADV value
 and advancing by 1 header and ``data_credits`` data credits per return on
 ``i_fc_return``. We also keep CREDITS_RECEIVED, advanced for every TLP that
-ends with ``ok`` = 1, using the type and length in its header:
+ends with ``ok`` = 1, using the type and length in the header of its first
+beat:
 
 ============================================  =====  ==============================
 Header fmt and type                           Type   Data credits
@@ -472,8 +473,13 @@ MRd, MRdLk, IO, Cfg, AtomicOp                 NP     ``ceil(Length / 4)`` with d
 Cpl, CplD, CplLk, CplDLk                      CPL    ``ceil(Length / 4)`` with data
 ============================================  =====  ==============================
 
-Length 0 with data counts as 1024 DWs. A type is starved when the partner has
-no header credit left (allocated = received) or fewer than 16 data credits.
+Length 0 with data counts as 1024 DWs. The partner can use only the limits
+it has been sent, so starvation is judged against the last advertised limits
+(those of InitFC until the first UpdateFC), not against CREDITS_ALLOCATED. A
+type is starved when the partner has no header credit left (the last
+advertised header limit equals CREDITS_RECEIVED) or fewer than 16 data credits
+left (the last advertised data limit less CREDITS_RECEIVED, modulo 4096, is
+below 16).
 
 UpdateFC carries CREDITS_ALLOCATED of a type (0 in an infinite field). Types
 whose two fields are infinite never get an UpdateFC. A finite type gets one:
@@ -483,6 +489,17 @@ whose two fields are infinite never get an UpdateFC. A finite type gets one:
   its last UpdateFC,
 * at every fourth expiry of the timer regardless, so a lost UpdateFC is
   repaired without further returns.
+
+A return is judged on the counts of its own cycle, which include every TLP
+whose last beat left on ``o_rx`` in an earlier cycle. The immediate UpdateFC
+reaches ``o_mac_tx`` within 16 cycles of the return while no Ack, Nak or TLP
+holds the output.
+
+The ``fc_starved`` test of ``make unit-dll`` starves P with writes of 1, 41
+and 64 DWs (once with payload DWs that read as a MemWr header) and NP with
+reads. In some cases a few credits come back before the type starves, which
+must not draw an UpdateFC before the timer. The next return must then draw
+one in that time, carrying CREDITS_ALLOCATED.
 
 Receive buffer overflow is not checked here, because ``tdy_rxq`` reports it.
 

@@ -107,14 +107,16 @@ module tdy_dll_rx
 
   // R0: TLP HEADER DECODE
   // Type and data credits of the TLP, for the received-credit count
+  logic                         r0_tlp_first;
   logic         [          7:0] fmt_type;
   logic         [          9:0] length;
   logic                         has_data;
   tdy_fc_type_e                 r0_fc_type;
   logic         [DATA_FC_W-1:0] r0_credits;
 
+  assign r0_tlp_first = r0_r.sop && !r0_r.dllp;
   assign fmt_type = r0_r.data[39:32];
-  assign length   = {r0_r.data[49:48], r0_r.data[63:56]};
+  assign length = {r0_r.data[49:48], r0_r.data[63:56]};
   assign has_data = tdy_fmt_has_data(fmt_type[7:5]);
 
   always_comb begin
@@ -177,10 +179,14 @@ module tdy_dll_rx
     end
   end
 
+  // Later beats carry payload where the header was, so only a first beat
+  // loads the decode and R1 holds it until the end beat has passed.
   always_ff @(posedge i_clk) begin
     r1_r.seq <= {r0_r.data[19:16], r0_r.data[31:24]};
-    r1_r.fc_type <= r0_fc_type;
-    r1_r.credits <= r0_credits;
+    if (r0_tlp_first) begin
+      r1_r.fc_type <= r0_fc_type;
+      r1_r.credits <= r0_credits;
+    end
     r1_r.beat <= r0_r;
     r2_r.seq <= r1_r.seq;
     r2_r.fc_type <= r1_r.fc_type;
@@ -344,7 +350,7 @@ module tdy_dll_rx
       bad_tlp_r <= 1'b0;
       credit_valid_r <= 1'b0;
     end else begin
-      tlp_start_r <= r0_valid_r && r0_r.sop && !r0_r.dllp;
+      tlp_start_r <= r0_valid_r && r0_tlp_first;
       dllp_valid_r <= r0_valid_r && r0_dllp && dllp_good;
       bad_dllp_r <= r0_valid_r && r0_dllp && !dllp_good;
       bad_tlp_r <= bad_end;
@@ -399,6 +405,15 @@ module tdy_dll_rx
 
   a_dllp_one_beat :
   assert property (@(posedge i_clk) disable iff (clear) r0_valid_r && r0_dllp |-> r0_r.eop);
+
+  logic r1_later_beat;
+  assign r1_later_beat = r1_r.valid && !r1_r.beat.sop;
+
+  a_type_from_first_beat :
+  assert property (@(posedge i_clk) disable iff (clear) r1_later_beat |-> $stable(r1_r.fc_type));
+
+  a_credits_from_first_beat :
+  assert property (@(posedge i_clk) disable iff (clear) r1_later_beat |-> $stable(r1_r.credits));
 
   a_rx_sequence_advances_once :
   assert property (@(posedge i_clk) disable iff (clear) accept |=> next_rcv_seq_r == SEQ_W'($past(

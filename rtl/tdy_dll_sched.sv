@@ -60,7 +60,11 @@ module tdy_dll_sched
   logic [NUM_FC_TYPES-1:0][DATA_FC_W-1:0] alloc_data_r;
   logic [NUM_FC_TYPES-1:0][ HDR_FC_W-1:0] rcvd_hdr_r;  // CREDITS_RECEIVED
   logic [NUM_FC_TYPES-1:0][DATA_FC_W-1:0] rcvd_data_r;
+  logic [NUM_FC_TYPES-1:0][ HDR_FC_W-1:0] sent_hdr_r;  // limits of the last UpdateFC or InitFC
+  logic [NUM_FC_TYPES-1:0][DATA_FC_W-1:0] sent_data_r;
   logic [NUM_FC_TYPES-1:0]                starved_r;
+  logic [NUM_FC_TYPES-1:0]                returned;
+  logic [NUM_FC_TYPES-1:0]                returned_r;
   logic [NUM_FC_TYPES-1:0]                fc_dirty_r;  // credits returned since the last UpdateFC
   logic [NUM_FC_TYPES-1:0]                fc_due_r;
   logic [NUM_FC_TYPES-1:0]                type_finite;
@@ -73,6 +77,11 @@ module tdy_dll_sched
     assign type_finite[t] = (ADV_HDR[t] != '0) || (ADV_DATA[t] != '0);
   end
 
+  for (genvar t = 0; t < NUM_FC_TYPES; t++) begin : g_returned
+    assign returned[t] = i_fc_return.valid && (i_fc_return.fc_type == tdy_fc_type_e'(t))
+        && type_finite[t];
+  end
+
   assign update_expire = active && (update_timer_r >= i_updatefc_timer_cycles);
 
   always_ff @(posedge i_clk) begin
@@ -81,7 +90,10 @@ module tdy_dll_sched
       alloc_data_r <= ADV_DATA;
       rcvd_hdr_r <= '0;
       rcvd_data_r <= '0;
+      sent_hdr_r <= ADV_HDR;
+      sent_data_r <= ADV_DATA;
       starved_r <= '0;
+      returned_r <= '0;
       fc_dirty_r <= '0;
       fc_due_r <= '0;
       update_timer_r <= '0;
@@ -92,27 +104,35 @@ module tdy_dll_sched
         update_rounds_r <= update_rounds_r + 2'd1;
       end
       for (int t = 0; t < NUM_FC_TYPES; t++) begin
-        starved_r[t] <= ((ADV_HDR[t] != '0) && (alloc_hdr_r[t] == rcvd_hdr_r[t]))
+        // Starvation is judged against the limits the partner holds, not
+        // CREDITS_ALLOCATED, which already counts returns still unadvertised.
+        starved_r[t] <= ((ADV_HDR[t] != '0) && (sent_hdr_r[t] == rcvd_hdr_r[t]))
             || ((ADV_DATA[t] != '0)
-                && (DATA_FC_W'(alloc_data_r[t] - rcvd_data_r[t]) < DATA_FC_W'(STARVED_DATA)));
+                && (DATA_FC_W'(sent_data_r[t] - rcvd_data_r[t]) < DATA_FC_W'(STARVED_DATA)));
         if (i_credit_valid && i_credit_type == tdy_fc_type_e'(t)) begin
           rcvd_hdr_r[t]  <= rcvd_hdr_r[t] + HDR_FC_W'(1);
           rcvd_data_r[t] <= rcvd_data_r[t] + i_credit_data;
         end
         if (update_staged[t]) begin
-          fc_dirty_r[t] <= 1'b0;
-          fc_due_r[t]   <= 1'b0;
+          sent_hdr_r[t]  <= alloc_hdr_r[t];
+          sent_data_r[t] <= alloc_data_r[t];
+          fc_dirty_r[t]  <= 1'b0;
+          fc_due_r[t]    <= 1'b0;
         end
         if (update_expire && type_finite[t] && (fc_dirty_r[t] || update_rounds_r == 2'd3)) begin
           fc_due_r[t] <= 1'b1;
         end
-        if (i_fc_return.valid && i_fc_return.fc_type == tdy_fc_type_e'(t) && type_finite[t]) begin
+
+        // A return is held for a cycle to meet the starvation verdict on the
+        // counts of its own cycle, which starved_r shows one cycle late.
+        returned_r[t] <= returned[t];
+        if (starved_r[t] && returned_r[t]) begin
+          fc_due_r[t] <= 1'b1;
+        end
+        if (returned[t]) begin
           alloc_hdr_r[t]  <= alloc_hdr_r[t] + HDR_FC_W'(1);
           alloc_data_r[t] <= alloc_data_r[t] + i_fc_return.data_credits;
           fc_dirty_r[t]   <= 1'b1;
-          if (starved_r[t]) begin
-            fc_due_r[t] <= 1'b1;
-          end
         end
       end
     end
@@ -228,6 +248,20 @@ module tdy_dll_sched
 
   a_acknak_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ack_sent && nak_sent));
+
+  a_due_finite_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fc_due_r & ~type_finite) == '0);
+
+  for (genvar t = 0; t < NUM_FC_TYPES; t++) begin : g_fc_assert
+    // Every credit returned since the last UpdateFC leaves fc_dirty_r set.
+    a_clean_is_advertised :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !fc_dirty_r[t] |-> sent_hdr_r[t] == alloc_hdr_r[t] && sent_data_r[t] == alloc_data_r[t]);
+
+    a_starved_return_due :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !active)
+        starved_r[t] && returned_r[t] |=> fc_due_r[t]);
+  end
 `endif
 
 endmodule

@@ -383,6 +383,13 @@ struct Bench {
   uint64_t retrain_count = 0;
   std::vector<int> dl_states;
 
+  // credit returns of the receive buffer, one a cycle in DL_Active
+  std::deque<uint32_t> fc_returns;
+
+  void return_credits(int type, int data) {
+    fc_returns.push_back((1u << pos::RET_VALID) | (uint32_t(type) << pos::RET_TYPE) | uint32_t(data & 0xFFF));
+  }
+
   explicit Bench(int seed) : rng(seed) {
     context.reset(new VerilatedContext);
     context->randReset(2);
@@ -444,6 +451,7 @@ struct Bench {
     rx_in_packet = false;
     rx_bytes.clear();
     rx_expect_seq = 0;
+    fc_returns.clear();
   }
 
   // PEER TRANSMIT
@@ -927,6 +935,10 @@ struct Bench {
     top->i_link_up = link_up;
     top->i_link_down_expected = link_down_expected;
     top->i_fc_return = 0;
+    if (!fc_returns.empty() && top->o_dl_up) {
+      top->i_fc_return = fc_returns.front();
+      fc_returns.pop_front();
+    }
     top->i_replay_timer_cycles = replay_timer;
     top->i_acknak_timer_cycles = acknak_timer;
     top->i_updatefc_timer_cycles = updatefc_timer;
@@ -1591,6 +1603,98 @@ static void test_fc_orders(Bench& bench) {
   fc_case(bench, "other values", {fc1(FC_P), fc1(FC_NP), fc1(FC_CPL), fc_content(0x40, 9, 90), fc2(FC_P)}, false);
   bench.peer_adv_hdr[FC_P] = 20;
   bench.peer_adv_data[FC_P] = 200;
+}
+
+// STARVED FLOW-CONTROL TYPES
+// The peer sends TLPs of one type up to the limits tdy_dll advertised in
+// InitFC, so it has no header credit or fewer than 16 data credits left.
+// Credits of the first TLPs come back before that point and must not draw an
+// UpdateFC ahead of the timer. One more return after it must draw one at once,
+// carrying the InitFC values plus every credit returned.
+struct StarveCase {
+  const char* name;
+  int type;
+  int early;        // TLPs returned before the type starves
+  int count;        // TLPs sent in all
+  int dwords;       // payload of each, 0 for a MemRd
+  bool next_cycle;  // return in the cycle after the last TLP leaves on o_rx
+  bool decoy;       // every payload DW reads as the DW0 of a 1 DW MemWr
+};
+
+static void starve_case(Bench& bench, const StarveCase& spec) {
+  const int LATENCY = 16;  // cycles from the return to the UpdateFC on o_mac_tx
+  const int type_byte = 0x80 + 0x10 * spec.type;
+  const int credits = (spec.dwords + 3) / 4;
+  bench.updatefc_timer = 4000;
+  bench.start();
+  uint64_t active = bench.cycle;
+  int allocated_hdr = ADV_HDR[spec.type], allocated_data = ADV_DATA[spec.type];
+
+  auto send = [&](int count) {
+    for (int i = 0; i < count; i++) {
+      Bytes tlp = spec.dwords ? make_write(bench.rng, spec.dwords) : make_tlp(bench.rng, 0);
+      for (size_t byte = 12; spec.decoy && byte < tlp.size(); byte += 4) {
+        tlp[byte] = 0x40;
+        tlp[byte + 1] = tlp[byte + 2] = 0x00;
+        tlp[byte + 3] = 0x01;
+      }
+      bench.peer_pending.push_back(tlp);
+    }
+  };
+  auto give_back = [&]() {
+    bench.return_credits(spec.type, credits);
+    allocated_hdr++;
+    allocated_data += credits;
+  };
+
+  send(spec.early);
+  bench.run_until([&] { return bench.rx_delivered == uint64_t(spec.early); }, 4000);
+  for (int i = 0; i < spec.early; i++) give_back();
+  send(spec.count - spec.early);
+  bool delivered = bench.run_until([&] { return bench.rx_delivered == uint64_t(spec.count); }, 4000);
+  if (!delivered)
+    bench.fail("%s: %llu of %d TLPs delivered", spec.name, (unsigned long long)bench.rx_delivered, spec.count);
+  if (!spec.next_cycle) bench.run(20);
+  if (bench.count_dllps_since(active, type_byte))
+    bench.fail("%s: UpdateFC before the return to the starved type and before the timer", spec.name);
+
+  uint64_t mark = bench.cycle;
+  give_back();
+  bench.run(LATENCY);
+  if (bench.cycle >= active + bench.updatefc_timer - 100)
+    bench.fail("%s: ran into the UpdateFC timer, the check proves nothing", spec.name);
+  const Bench::WireDllp* update = nullptr;
+  for (const auto& entry : bench.dllp_log)
+    if (entry.cycle >= mark && int(entry.content >> 24) == type_byte) {
+      update = &entry;
+      break;
+    }
+  if (!update) {
+    bench.fail("%s: no UpdateFC within %d cycles of the return to a starved type", spec.name, LATENCY);
+  } else {
+    printf("  %s: UpdateFC %llu cycles after the return\n", spec.name, (unsigned long long)(update->cycle - mark));
+    int hdr = (update->content >> 14) & 0xFF, data = update->content & 0xFFF;
+    if (hdr != (allocated_hdr & 0xFF) || data != (allocated_data & 0xFFF))
+      bench.fail("%s: UpdateFC carries %d/%d, expected %d/%d", spec.name, hdr, data, allocated_hdr & 0xFF,
+                 allocated_data & 0xFFF);
+  }
+  bench.drain();
+  bench.expect_events({}, {});
+}
+
+static void test_fc_starved(Bench& bench) {
+  // writes of this many DWs until fewer than 16 data credits are left
+  auto data_writes = [](int dwords) { return (ADV_DATA[FC_P] - 16) / ((dwords + 3) / 4) + 1; };
+  const StarveCase cases[] = {
+      {"P header, 4 returned ahead", FC_P, 4, ADV_HDR[FC_P], 1, false, false},
+      {"P data", FC_P, 0, data_writes(64), 64, false, false},
+      {"P data, header-like payload", FC_P, 0, data_writes(64), 64, false, true},
+      {"P data, 2 returned ahead", FC_P, 2, data_writes(64), 64, false, false},
+      {"P data, 41 DW writes", FC_P, 1, data_writes(41), 41, false, false},
+      {"NP header, return at once", FC_NP, 0, ADV_HDR[FC_NP], 0, true, false},
+      {"NP header, 5 returned ahead", FC_NP, 5, ADV_HDR[FC_NP], 0, false, false},
+  };
+  for (const StarveCase& spec : cases) starve_case(bench, spec);
 }
 
 static void test_duplicate(Bench& bench) {
@@ -2456,6 +2560,7 @@ static const TestCase TESTS[] = {
     {"seq_wrap", test_seq_wrap},
     {"bad_dllp", test_bad_dllp},
     {"fc_orders", test_fc_orders},
+    {"fc_starved", test_fc_starved},
     {"duplicate", test_duplicate},
     {"rx_end_sweep", test_rx_end_sweep},
     {"rx_burst", test_rx_burst},
