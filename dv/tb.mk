@@ -45,11 +45,9 @@ TB_KNOWN_FAIL += full/p2p_held_contain full/p2p_held_linkdown
 # Configuration and I/O writes behind earlier posted writes, and the UpdateFC
 # of a starved posted type
 TB_TESTS += np_write_order updatefc_starved
-TB_KNOWN_FAIL += updatefc_starved
 # Tags of reads flushed by a transmit stall with the link up, and own reads
 # beside peer reads in the completion region of an even port
 TB_TESTS += stall_flush_tags own_read_hold
-TB_KNOWN_FAIL += stall_flush_tags full/own_read_hold
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
