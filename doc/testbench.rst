@@ -1558,10 +1558,11 @@ Test                        State      Notes
 ``ecam_rp``                 passes
 ``ecam_ep``                 passes
 ``mmio``                    passes     7,571 R beats and 24,390 TLPs checked, memory compared
-``np_write_order``          fails      known failure, seeds 1 and 2 on the full build and seed 1 on the
-                                       reduced build: the CfgWr0 and the IOWr reach the endpoint after
-                                       34 of the 41 earlier MemWr on ports 0 and 3, while the MemRd and
-                                       the CfgRd0 wait for all 41; 75,341 cycles, 19 s of CPU
+``np_write_order``          passes     the CfgWr0 and the IOWr reach the endpoint after all 41 earlier
+                                       MemWr on ports 0 and 3, like the MemRd and the CfgRd0, and ahead of
+                                       the later writes; 75,597 cycles (reduced build 75,593), seeds 1 and
+                                       2; before the non-posted write queue counted the posted bursts ahead
+                                       of each write, the CfgWr0 and the IOWr came after 34 of the 41
 ``errors``                  passes
 ``late_cpl``                passes     the timed-out entry is quarantined (tag 0C0h, then 041h with 8-bit
                                        tags), and the poisoned read's entry is reused four times before
@@ -1578,13 +1579,12 @@ Test                        State      Notes
 ``cpl_credits_finite``      passes     8,957 cycles (reduced build 8,753), about 3 s of CPU; 128
                                        completions, 16 to 32 per port left the credits used up; the
                                        writes took 262 cycles (reduced build 259)
-``updatefc_starved``        fails      known failure, seeds 1 and 2 on the full build and seed 1 on the
-                                       reduced build: with 4-byte writes the UpdateFC comes 7 or 8
-                                       cycles after the burst on every port, with 128-byte and larger
-                                       writes most starved cases wait for the timer (2,998 cycles after
-                                       the burst) and the others take 34 to 152 cycles; with seed 2 on
-                                       the full build an UpdateFC came 68 cycles after the resume with
-                                       16 data credits left; about 160,000 cycles, 40 s of CPU
+``updatefc_starved``        passes     every starved case gets its UpdateFC P within the 32-cycle bound,
+                                       and no case that is not starved gets one early; 161,820 cycles
+                                       (reduced build 157,819), seeds 1 and 2; before the receive side
+                                       took the credit count from the first beat and starvation was judged
+                                       against the last advertised limits, starved cases with writes of
+                                       128 bytes or more waited for the timer (2,998 cycles)
 ``block_reset``             passes
 ``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
                                        stall limit
@@ -1756,18 +1756,21 @@ Test                        State      Notes
 ``rx_unsupported``          passes     every refused TLP answered with UR, header logs of the first
                                        one on every port, with HDR_LOG3 zero for the 3 DW AtomicOps of
                                        ports 0 and 2
-``stall_flush_tags``        fails      known failure, both builds: in every tag mode a read at B goes
-                                       out with the tag of a flushed read that the endpoint still
-                                       holds (000h to 003h, 0C0h, 100h) and gets OKAY with the data of
-                                       A; 16,681 cycles (reduced build 16,553), about 4 s
-``own_read_hold``           fails      known failure, full build: ``a_np_hold`` of ``tdy_tag_req`` in
-                                       ``g_port[0]`` 7,851 cycles after the traffic starts (seed 2:
-                                       1,732); passes in the reduced build, 46,491 cycles, about 9 s
+``stall_flush_tags``        passes     no tag that the endpoint still holds goes out again and every read
+                                       at B gets its own data or an error in every tag mode; 30,702 cycles
+                                       (reduced build 30,656), seeds 1 and 2; before the stall flush
+                                       quarantined the tags it answered, reads at B reused tags 000h to
+                                       003h, 0C0h and 100h and got OKAY with the data of A
+``own_read_hold``           passes     no assertion fires and every request is answered once; 44,870
+                                       cycles (seed 2: 45,566, reduced build 46,491); before the room pool
+                                       kept an offered own read's room until the tag unit took it,
+                                       ``a_np_hold`` of ``tdy_tag_req`` fired in ``g_port[0]`` 7,851 cycles
+                                       after the traffic started
 ==========================  =========  ================================================================
 
-``stall_flush_tags`` and ``own_read_hold`` were run with seeds 1 and 2 on
-the full build and seed 1 on the reduced build, built at ``TB_OPT=-O1``, and
-their packet traces of seed 1 pass the trace re-check. Before the flush,
+``stall_flush_tags`` and ``own_read_hold`` were first run with seeds 1 and 2
+on the full build and seed 1 on the reduced build, built at ``TB_OPT=-O1``,
+and their packet traces of seed 1 passed the trace re-check. Before the flush,
 ``stall_flush_tags`` finds its reads at A answered with the UR mapping
 while the endpoint holds all of them, the stall logged and the link up. In
 a scratch copy in which the reads at B wait until the endpoint has sent
