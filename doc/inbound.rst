@@ -571,7 +571,7 @@ CPL                        ``o_cpl``                     ``tdy_cpl``
 =========================  ============================  ==================
 
 Every output is registered, and a TLP that has started on an output finishes
-there. Posted outputs carry ``o_*_seq``, the posted sequence number of the
+there, except a peer TLP cut at a link loss (Link down). Posted outputs carry ``o_*_seq``, the posted sequence number of the
 TLP. ``tdy_port`` builds ``tdy_ord_rx`` with ``HOST_RETIRE_EXT`` and
 ``MSI_ISSUE_EXT`` set, so host writes retire at their last B and held MSIs
 end when ``tdy_msg`` reports them issued. The peer outputs go to
@@ -715,6 +715,42 @@ takes and retires its scoreboard slot. ``tdy_inb_chk`` and ``tdy_rxq`` drop a
 partial TLP. Committed TLPs that have not reached a head are erased by
 ``tdy_rxq`` (Receive buffer, Link loss), and the lines already in the head
 queues are discarded here.
+
+Nothing queued before a link loss or a containment leaves the port after it.
+Containment disables the link, so both cases end with ``i_dl_up`` low. The
+host, message and own completion outputs always drain, because their units
+take every line within a bounded time. A peer output is different, as the
+target port may take nothing for as long as its stall timer allows (or
+forever with the timer off). We therefore cut peer TLPs at the loss instead of
+finishing them:
+
+* In the first cycle with ``i_dl_up`` low, a peer line in the P, NP or CPL
+  output register is withdrawn, and the peer valid outputs stay low while the
+  link is down.
+* A peer write or peer completion that has started at the head loses its
+  remaining lines, which the head takes and discards at one line per cycle.
+* The scoreboard slot of a cut peer write retires in the cycle of the cut,
+  not at its last line.
+
+The head thus never waits on ``tdy_p2p`` while the link is down, also behind
+a peer write whose target takes nothing. ``tdy_p2p`` drops or aborts what it
+already holds of the cut TLP (Peer-to-peer routing, Source lost or
+contained). A TLP that started on a host or message output before the loss
+still finishes there.
+
+The lines of the old link at a head are the three of the head queue and at
+most nine more of the TLP that ``tdy_rxq`` was reading, so the head discards
+them within 12 cycles of the loss when the host and message outputs take
+their lines. Note that a line still at a head when ``i_dl_up`` returns is
+dispatched as a TLP of the new link. This can only happen when the link is
+down for fewer cycles than that, or when ``tdy_inb`` or ``tdy_msg`` holds a
+TLP of the old link for longer than the link is down.
+
+The ``rx`` unit tests ``peer_cut_40_0`` and ``peer_cut_300_1`` hold peer
+writes of 4, 64 and 124 bytes at the P head with six host writes behind them,
+take the link down for 40 or 300 cycles, and check that nothing of the old
+link appears afterwards and that four new host writes pass within 200 cycles
+while the peer target still takes nothing.
 
 Latency
 -------

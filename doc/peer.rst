@@ -82,7 +82,8 @@ always one line. I/O, configuration, locked and AtomicOp requests never reach
 The receive ordering rules still apply at the source. In particular a peer
 posted write without RO leaves ``tdy_ord_rx`` only when every earlier host
 write of its port has its B (design review S1), and its scoreboard slot
-retires when ``tdy_p2p`` takes its last line.
+retires when ``tdy_p2p`` takes its last line, or when the write is cut at a
+link loss of its port.
 
 Completions
 ~~~~~~~~~~~
@@ -146,7 +147,8 @@ A target P queue that stops draining holds the source's peer posted writes,
 and through them the P head of the source port, and the reads and
 completions of the source that wait behind those writes. The target's
 transmit stall timer bounds this wait (Transmit queues and arbitration, Stall
-timer).
+timer). The wait ends at once when the source port is lost or contained
+(Source lost or contained).
 
 Room at the target
 ------------------
@@ -167,6 +169,39 @@ answer unit answers it, as for any read refused by a dead target.
 The read's room comes back when its final completion leaves the target's
 buffer, when ``tdy_ord_tx`` reports it on ``i_np_drop``, at a link loss of the
 target or after two completion-timeout periods of the target.
+
+Source lost or contained
+------------------------
+
+A source is lost while ``i_port_up`` is clear or ``i_contained`` is set. Its
+TLPs come from a link that is gone, so nothing of them may reach a target
+afterwards, and the source must not wait on a target that takes nothing.
+``tdy_ord_rx`` of the source cuts the peer TLP it is sending when its link
+goes down (Inbound receive path, Link down), so the rest of that TLP never
+arrives. While the source is lost:
+
+* its three converters are flushed and take every line from their skid
+  buffers, so the source is never held,
+* a merge holding a first line of the source that the target has not taken
+  drops it without an answer, also for a read,
+* a merge inside a TLP of the source that has already started at the target
+  ends it with a cut line, a last line with ``cut`` set. The target queue then
+  discards the TLP with the lines it holds (Transmit queues and arbitration,
+  Queues), so no truncated TLP is ever sent on the target's link,
+* a merge whose register holds the last line of such a TLP still hands it
+  over, as the TLP is then complete,
+* no merge starts a TLP of the source.
+
+The cut line waits in the merge register for the target like any line. It
+holds only the target's own queue, and a source that is back in service
+waits on it only with a new TLP for the same target. Dropped reads get no
+synthesized completion, because their requester is behind the lost link.
+A completion that the source's device sent before the loss may be cut too,
+and its requester then relies on its own completion timeout.
+
+The posted-write counts of a lost source are reloaded every cycle from the
+merges, one for each merge that still holds a TLP of the source other than a
+cut line, so they are right when the source returns.
 
 Access control
 --------------
@@ -334,7 +369,9 @@ Signal                                Dir    Meaning
 
 Every line stream has its own valid and ready. The ready outputs are
 registered. A valid output is held with its line until it is taken, except
-that it falls when its port stops being live.
+that it falls when its port stops being live, and that it falls or turns into
+a cut line when the source of its TLP is lost. An input may withdraw a line
+only while its port is lost.
 
 Assertions
 ----------
@@ -352,6 +389,9 @@ Assertions
   (``a_txp_hold``, ``a_txn_hold``, ``a_txc_hold``, and in each part).
 * A report never meets a full held FIFO (``a_held_no_overflow``), which
   checks the reporting bound above.
+* A lost source has every input ready from the next cycle
+  (``a_lost_source_taken``), and no merge starts a TLP of it
+  (``a_lost_no_start`` in each merge).
 
 Verification
 ------------
@@ -364,8 +404,11 @@ and stream, the posted-write rule against its own counts of writes taken and
 handed, and each synthesized completion field by field from its own Byte
 Count and Lower Address rules. A TLP may be missing only when its target was
 down at some time while it was inside, and an answer only when its
-requester's port was down too. At the end of every test the model must be
-empty.
+requester's port was down too. A TLP may also be missing when its source was
+lost while it was inside, and then needs no answer. The drivers cut the TLP
+they are sending when their port is lost, as ``tdy_ord_rx`` does, and a cut
+line is accepted only for a TLP whose source was lost. At the end of every
+test the model must be empty.
 
 ==========================  ====================================================
 Test                        Stimulus

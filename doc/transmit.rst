@@ -132,6 +132,11 @@ The line counts must be powers of two, at most 128, and at least 16 lines, so
 that the largest TLP (512-byte MPS) fits with a forwarded digest (9 lines). An NP request carries at most one
 DW of data and is always a single line.
 
+A last line with ``cut`` set ends a forwarded TLP whose source port was lost.
+The queue gives back the data lines of that TLP and frees its entry, and the
+TLP is never entered in the FIFO. Because no TLP becomes eligible before its
+last line, nothing of it reaches the link.
+
 A line is accepted while the data RAM has a free line. A first line also needs
 a free entry, counted from the first line to the grant, so the entry FIFO
 never overflows. Payload lines are written as they arrive. Each line is
@@ -157,6 +162,11 @@ the same rule unless its RO attribute is set. Because the three queues feed
 one beat stream in grant order, a TLP that is granted later also appears later
 on ``o_tx``. A NP or CPL that is accepted in the same cycle as the first line
 of a P TLP does not wait for that P.
+
+A forwarded TLP (``peer`` set) counts from its last line instead, because it
+may still be cut before then. Only reads and completions of its own source
+port must stay behind a forwarded write, and ``tdy_p2p`` hands those over
+only after the write's last line.
 
 We implement the rule with counts rather than stamps compared against a wrap
 counter. Every P TLP in the queue owns a slot from its first line until its

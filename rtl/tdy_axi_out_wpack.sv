@@ -497,6 +497,7 @@ module tdy_axi_out_wpack
         txp_r[p].sop   <= r_sop_r;
         txp_r[p].eop   <= r_eop_r;
         txp_r[p].peer  <= 1'b0;
+        txp_r[p].cut   <= 1'b0;
         txp_r[p].hdr   <= r_hdr_r;
         txp_r[p].data  <= line_data;
         txp_bdone_r[p] <= r_bdone_r;

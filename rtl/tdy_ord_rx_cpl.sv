@@ -35,6 +35,7 @@ module tdy_ord_rx_cpl
 
   logic busy_r;
   logic discard_r;
+  logic peer_r;  // the TLP goes to tdy_p2p
   logic out_valid_r;
   tdy_rx_line_t out_r;
 
@@ -47,11 +48,17 @@ module tdy_ord_rx_cpl
   logic retired;
   logic issued;
   logic ido_ok;
+  logic peer;
+  logic out_peer;
 
+  // A peer completion of a lost link is cut like a peer write, because the
+  // requester's port may take nothing. The rest is discarded and the line in
+  // the output register is withdrawn.
   assign start = !busy_r;
   assign ro = i_cpl.desc.hdr.dw0.ro;
   assign ido = i_cpl.desc.hdr.dw0.ido;
-  assign discard = start ? !i_dl_up : discard_r;
+  assign peer = i_cpl.desc.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3};
+  assign discard = start ? !i_dl_up : (discard_r || (peer_r && !i_dl_up));
 
   // JUDGEMENT
   tdy_ord_rx_judge #(
@@ -91,15 +98,19 @@ module tdy_ord_rx_cpl
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       discard_r <= 1'b0;
+      peer_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
       if (take) begin
         busy_r <= !i_cpl.eop;
         discard_r <= discard;
       end
+      if (take && start) begin
+        peer_r <= peer;
+      end
       if (take && !discard) begin
         out_valid_r <= 1'b1;
-      end else if (i_cpl_ready) begin
+      end else if (i_cpl_ready || (out_peer && !i_dl_up)) begin
         out_valid_r <= 1'b0;
       end
     end
@@ -112,7 +123,9 @@ module tdy_ord_rx_cpl
     end
   end
 
-  assign o_cpl_valid = out_valid_r;
+  assign out_peer = out_valid_r
+      && (out_r.desc.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3});
+  assign o_cpl_valid = out_valid_r && !(out_peer && !i_dl_up);
   assign o_cpl = out_r;
 
   assign o_start = start;
@@ -128,9 +141,13 @@ module tdy_ord_rx_cpl
 
   a_cpl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+    o_cpl_valid && !i_cpl_ready |=> (o_cpl_valid && $stable(
       o_cpl
-  ));
+  )) || (out_peer && !i_dl_up));
+
+  a_peer_cpl_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_dl_up |-> !(out_peer && o_cpl_valid) && !(i_cpl_valid && !o_cpl_ready && busy_r && peer_r));
 `endif
 
 endmodule

@@ -64,6 +64,7 @@ module tdy_ord_rx_np
   logic retired;
   logic issued;
   logic ido_ok;
+  logic out_peer;
 
   assign start = !busy_r;
   assign ido   = i_np.desc.hdr.dw0.ido;
@@ -139,7 +140,7 @@ module tdy_ord_rx_np
       end
       if (take && tgt != TGT_DISCARD) begin
         out_valid_r <= 1'b1;
-      end else if (out_ready) begin
+      end else if (out_ready || (out_peer && !i_dl_up)) begin
         out_valid_r <= 1'b0;
       end
     end
@@ -156,8 +157,10 @@ module tdy_ord_rx_np
   end
 
   // OUTPUT REGISTER
+  // A peer read of a lost link is withdrawn, as its target may never take it.
+  assign out_peer = out_valid_r && (out_tgt_r == TGT_PEER);
   assign o_host_rd_valid = out_valid_r && (out_tgt_r == TGT_HOST);
-  assign o_peer_np_valid = out_valid_r && (out_tgt_r == TGT_PEER);
+  assign o_peer_np_valid = out_peer && i_dl_up;
   assign o_ur_valid = out_valid_r && (out_tgt_r == TGT_UR);
   assign o_host_rd = out_r;
   assign o_peer_np = out_r;
@@ -182,9 +185,12 @@ module tdy_ord_rx_np
 
   a_peer_np_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_peer_np_valid && !i_peer_np_ready |=> o_peer_np_valid && $stable(
+    o_peer_np_valid && !i_peer_np_ready |=> (o_peer_np_valid && $stable(
       o_peer_np
-  ));
+  )) || !i_dl_up);
+
+  a_peer_np_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dl_up |=> !out_peer);
 
   a_ur_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

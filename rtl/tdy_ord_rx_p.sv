@@ -57,6 +57,7 @@ module tdy_ord_rx_p
   target_e out_tgt_r;
   tdy_rx_line_t out_r;
   logic [STAMP_W-1:0] out_seq_r;
+  logic cut_r;  // rest of a peer TLP cut by a link loss
 
   logic start;
   logic peer;
@@ -71,6 +72,9 @@ module tdy_ord_rx_p
   logic take;
   logic [STAMP_W-1:0] seq;
   logic retire_now;
+  logic out_peer;
+  logic cut;
+  logic cutting;
 
   assign start = !busy_r;
   assign ro = i_p.desc.hdr.dw0.ro;
@@ -106,6 +110,15 @@ module tdy_ord_rx_p
     end
   end
 
+  // PEER CUT
+  // A target port may take nothing for as long as its stall timer allows, so a
+  // peer write of a lost link is not finished. Its line in the output register
+  // is withdrawn, the rest of it is discarded at the head, and tdy_p2p drops or
+  // aborts what it already took. The slot retires here instead.
+  assign out_peer = out_valid_r && (out_tgt_r == TGT_PEER);
+  assign cut = !i_dl_up && (out_peer || (busy_r && tgt_r == TGT_PEER && !cut_r));
+  assign cutting = busy_r && (cut_r || (tgt_r == TGT_PEER && !i_dl_up));
+
   // HANDSHAKE
   always_comb begin
     case (out_tgt_r)
@@ -116,17 +129,25 @@ module tdy_ord_rx_p
   end
 
   assign out_free = !out_valid_r || out_ready;
-  assign tgt = start ? route_tgt : tgt_r;
+  assign tgt = start ? route_tgt : (cutting ? TGT_DISCARD : tgt_r);
   assign o_p_ready = (start ? gate : 1'b1) && ((tgt == TGT_DISCARD) || out_free);
   assign take = i_p_valid && o_p_ready;
   assign seq = start ? i_issue_seq : seq_r;
-  assign retire_now = !(HOST_RETIRE_EXT && tgt == TGT_HOST) && (tgt != TGT_PEER);
+  assign retire_now = !(HOST_RETIRE_EXT && tgt == TGT_HOST) && (tgt != TGT_PEER) && !cutting;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
-    end else if (take) begin
-      busy_r <= !i_p.eop;
+      cut_r  <= 1'b0;
+    end else begin
+      if (take) begin
+        busy_r <= !i_p.eop;
+      end
+      if (take && i_p.eop) begin
+        cut_r <= 1'b0;
+      end else if (cutting) begin
+        cut_r <= 1'b1;
+      end
     end
   end
 
@@ -143,7 +164,7 @@ module tdy_ord_rx_p
       out_valid_r <= 1'b0;
     end else if (take && tgt != TGT_DISCARD) begin
       out_valid_r <= 1'b1;
-    end else if (out_ready) begin
+    end else if (out_ready || (out_peer && !i_dl_up)) begin
       out_valid_r <= 1'b0;
     end
   end
@@ -158,7 +179,7 @@ module tdy_ord_rx_p
 
   assign o_host_wr_valid = out_valid_r && (out_tgt_r == TGT_HOST);
   assign o_msg_valid = out_valid_r && (out_tgt_r == TGT_MSG);
-  assign o_peer_p_valid = out_valid_r && (out_tgt_r == TGT_PEER);
+  assign o_peer_p_valid = out_peer && i_dl_up;
   assign o_host_wr = out_r;
   assign o_msg = out_r;
   assign o_peer_p = out_r;
@@ -167,14 +188,14 @@ module tdy_ord_rx_p
   assign o_peer_p_seq = out_seq_r;
 
   // SCOREBOARD EVENTS
-  // A peer write retires when tdy_p2p takes its last line.
+  // A peer write retires when tdy_p2p takes its last line, or when it is cut.
   assign o_issue = take && start;
   assign o_issue_host = (tgt == TGT_HOST);
   assign o_issue_msi = take && start && msi && (tgt == TGT_MSG);
   assign o_leave_valid = take && i_p.eop && retire_now;
   assign o_leave_slot = seq[SLOT_W-1:0];
-  assign o_peer_valid = o_peer_p_valid && i_peer_p_ready && o_peer_p.eop;
-  assign o_peer_slot = out_seq_r[SLOT_W-1:0];
+  assign o_peer_valid = (o_peer_p_valid && i_peer_p_ready && o_peer_p.eop) || cut;
+  assign o_peer_slot = out_peer ? out_seq_r[SLOT_W-1:0] : seq_r[SLOT_W-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -200,9 +221,22 @@ module tdy_ord_rx_p
 
   a_peer_p_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_peer_p_valid && !i_peer_p_ready |=> o_peer_p_valid && $stable(
+    o_peer_p_valid && !i_peer_p_ready |=> (o_peer_p_valid && $stable(
       o_peer_p
-  ));
+  )) || !i_dl_up);
+
+  // Nothing of a peer write waits on tdy_p2p while the link is down
+  a_peer_p_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_dl_up |-> !o_peer_p_valid && !(i_p_valid && !o_p_ready && busy_r && tgt_r == TGT_PEER));
+
+  // A cut peer write is counted once, by its cut or by its last line
+  a_peer_cut_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut |-> !(o_peer_p_valid && i_peer_p_ready));
+
+  a_cut_no_leave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cutting |-> !o_leave_valid);
 `endif
 
 endmodule

@@ -92,6 +92,7 @@ module tdy_ord_tx_queue
   tdy_tx_entry_t build_r;
   logic accept;
   logic drop_line;
+  logic abort;
   logic keep_sop;
   logic keep_eop;
   logic write_line;
@@ -107,9 +108,14 @@ module tdy_ord_tx_queue
     end
   end
 
+  // A cut line ends a peer TLP whose source port was lost before its last
+  // line. Nothing of a TLP leaves before its last line is in, so the lines
+  // written so far are given back and the TLP is never entered.
+  assign abort      = accept && i_in.cut && !i_in.sop && !drop_line;
   assign keep_sop   = accept && i_in.sop && !drop_line;
-  assign keep_eop   = accept && i_in.eop && !drop_line;
-  assign write_line = (LINES > 0) && accept && !drop_line && (i_in.sop ? in_stored : stored_r);
+  assign keep_eop   = accept && i_in.eop && !drop_line && !abort;
+  assign write_line = (LINES > 0) && accept && !drop_line && !abort
+      && (i_in.sop ? in_stored : stored_r);
 
   // A flush in the middle of a TLP drops the rest of it, because those lines
   // arrive without a first line.
@@ -156,6 +162,9 @@ module tdy_ord_tx_queue
   always_comb begin
     wptr_nxt = wptr_r + (PTR_W + 1)'(write_line);
     rptr_nxt = i_release ? i_release_ptr[PTR_W:0] : rptr_r;
+    if (abort) begin
+      wptr_nxt = build_r.start[PTR_W:0];
+    end
     if (i_flush) begin
       wptr_nxt = '0;
       rptr_nxt = '0;
@@ -226,7 +235,7 @@ module tdy_ord_tx_queue
   logic ready_nxt;
 
   always_comb begin
-    tlp_count_nxt = tlp_count_r + COUNT_W'(keep_sop) - COUNT_W'(i_pop);
+    tlp_count_nxt = tlp_count_r + COUNT_W'(keep_sop) - COUNT_W'(abort) - COUNT_W'(i_pop);
     if (i_flush || i_drop_queued) begin
       tlp_count_nxt = '0;
     end
@@ -275,8 +284,11 @@ module tdy_ord_tx_queue
   // OUTPUTS
   assign o_in_ready   = ready_r;
   assign o_in_wait    = i_in_valid && !ready_r;
-  assign o_enq        = keep_sop;
-  assign o_enq_ro     = in_hdr.dw0.ro;
+  // A peer TLP is counted for ordering at its last line, as it may still be
+  // cut before then. Only reads and completions of its own source are held
+  // behind it, and tdy_p2p releases those after its last line.
+  assign o_enq        = (i_in.sop ? i_in.peer : build_r.peer) ? keep_eop : keep_sop;
+  assign o_enq_ro     = i_in.sop ? in_hdr.dw0.ro : build_r.hdr.dw0.ro;
   assign o_head_valid = head_valid_r;
   assign o_head       = head_r;
 
@@ -312,6 +324,10 @@ module tdy_ord_tx_queue
 
   a_pop_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && i_drop_queued));
+
+  a_abort_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    abort |-> in_tlp_r && !drop_r && i_in.eop && build_r.peer);
 
   a_first_line_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (i_in.sop != in_tlp_r));

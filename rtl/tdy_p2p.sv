@@ -111,19 +111,27 @@ module tdy_p2p
 
   // PEER POSTED WRITES INSIDE
   // Counted per source and target from the first line taken to the last line
-  // handed to the target or discarded.
+  // handed to the target or discarded. While a source is lost its converters
+  // are flushed, so only a TLP in a merge can still be inside, and the count
+  // is taken from the merges.
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CNT_W-1:0] pend_r;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]            pend_in;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]            pend_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]            pend_merge;
   logic [NUM_PORTS-1:0]                           p_done;
+  logic [NUM_PORTS-1:0]                           p_drop;
+  logic [NUM_PORTS-1:0]                           p_held;
+  logic [NUM_PORTS-1:0][    SRC_W-1:0]            p_owner;
   logic [NUM_PORTS-1:0][    SRC_W-1:0]            p_src;
 
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int t = 0; t < NUM_PORTS; t++) begin
-        pend_in[s][t] = i_peer_p_valid[s] && o_peer_p_ready[s] && i_peer_p[s].sop
+        pend_in[s][t] = i_peer_p_valid[s] && o_peer_p_ready[s] && i_peer_p[s].sop && live[s]
             && (32'(i_peer_p[s].desc.route[PORT_W-1:0]) == t);
-        pend_done[s][t] = p_done[t] && o_txp[t].eop && (32'(p_src[t]) == s);
+        pend_done[s][t] = ((p_done[t] && o_txp[t].eop && !o_txp[t].cut) || p_drop[t])
+            && (32'(p_src[t]) == s);
+        pend_merge[s][t] = p_held[t] && (32'(p_owner[t]) == s);
       end
     end
   end
@@ -134,7 +142,11 @@ module tdy_p2p
     end else begin
       for (int s = 0; s < NUM_PORTS; s++) begin
         for (int t = 0; t < NUM_PORTS; t++) begin
-          pend_r[s][t] <= pend_r[s][t] + CNT_W'(pend_in[s][t]) - CNT_W'(pend_done[s][t]);
+          if (!live[s]) begin
+            pend_r[s][t] <= CNT_W'(pend_merge[s][t] && !pend_done[s][t]);
+          end else begin
+            pend_r[s][t] <= pend_r[s][t] + CNT_W'(pend_in[s][t]) - CNT_W'(pend_done[s][t]);
+          end
         end
       end
     end
@@ -163,6 +175,7 @@ module tdy_p2p
     ) u_p (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (!live[s]),
         .i_valid    (p_in_valid[s]),
         .i_line     (p_in[s]),
         .o_ready    (p_in_ready[s]),
@@ -182,6 +195,7 @@ module tdy_p2p
     ) u_np (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (!live[s]),
         .i_valid    (np_in_valid[s]),
         .i_line     (np_in[s]),
         .o_ready    (np_in_ready[s]),
@@ -201,6 +215,7 @@ module tdy_p2p
     ) u_cpl (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (!live[s]),
         .i_valid    (cpl_in_valid[s]),
         .i_line     (cpl_in[s]),
         .o_ready    (cpl_in_ready[s]),
@@ -264,6 +279,9 @@ module tdy_p2p
   logic [NUM_PORTS-1:0]                np_done;
   logic [NUM_PORTS-1:0]                cpl_done;
   logic [NUM_PORTS-1:0]                cpl_discard;
+  logic [   CPL_IN-1:0]                cpl_src_live;
+
+  assign cpl_src_live = {{NUM_PORTS{1'b1}}, live};
 
   for (genvar t = 0; t < NUM_PORTS; t++) begin : g_merge
     logic         [NUM_PORTS-1:0] p_valid;
@@ -289,6 +307,7 @@ module tdy_p2p
         .i_rst_n        (i_rst_n),
         .i_live         (live[t]),
         .i_block        (1'b0),
+        .i_src_live     (live),
         .i_valid        (p_valid),
         .i_line         (p_cv),
         .o_ready        (p_mg_ready[t]),
@@ -298,7 +317,10 @@ module tdy_p2p
         .o_src          (p_src[t]),
         .o_discard      (),
         .i_discard_ready(1'b1),
-        .o_done         (p_done[t])
+        .o_done         (p_done[t]),
+        .o_drop         (p_drop[t]),
+        .o_owner_held   (p_held[t]),
+        .o_owner        (p_owner[t])
     );
 
     // A read waits while answers for this target are held, so the target's
@@ -310,6 +332,7 @@ module tdy_p2p
         .i_rst_n        (i_rst_n),
         .i_live         (live[t]),
         .i_block        (!held_empty[t]),
+        .i_src_live     (live),
         .i_valid        (np_valid),
         .i_line         (np_cv),
         .o_ready        (np_mg_ready[t]),
@@ -319,7 +342,10 @@ module tdy_p2p
         .o_src          (np_src[t]),
         .o_discard      (np_discard[t]),
         .i_discard_ready(!o_txn[t].sop || refuse_ready[t]),
-        .o_done         (np_done[t])
+        .o_done         (np_done[t]),
+        .o_drop         (),
+        .o_owner_held   (),
+        .o_owner        ()
     );
 
     tdy_p2p_merge #(
@@ -329,6 +355,7 @@ module tdy_p2p
         .i_rst_n        (i_rst_n),
         .i_live         (live[t]),
         .i_block        (1'b0),
+        .i_src_live     (cpl_src_live),
         .i_valid        (cpl_valid),
         .i_line         (cpl_lines),
         .o_ready        (cpl_mg_ready[t]),
@@ -338,7 +365,10 @@ module tdy_p2p
         .o_src          (cpl_src[t]),
         .o_discard      (cpl_discard[t]),
         .i_discard_ready(1'b1),
-        .o_done         (cpl_done[t])
+        .o_done         (cpl_done[t]),
+        .o_drop         (),
+        .o_owner_held   (),
+        .o_owner        ()
     );
   end
 
@@ -442,7 +472,7 @@ module tdy_p2p
             ref_p_out[s][t] <= ref_p_out[s][t] + 1;
           end
         end
-        if (i_peer_np_valid[s] && o_peer_np_ready[s] && i_peer_np[s].sop) begin
+        if (i_peer_np_valid[s] && o_peer_np_ready[s] && i_peer_np[s].sop && live[s]) begin
           int unsigned t;
           t = 32'(i_peer_np[s].desc.route[PORT_W-1:0]) % NUM_PORTS;
           for (int u = 0; u < NUM_PORTS; u++) begin
@@ -450,7 +480,7 @@ module tdy_p2p
           end
           ref_np_wr[s][t] <= ref_np_wr[s][t] + 1;
         end
-        if (i_peer_cpl_valid[s] && o_peer_cpl_ready[s] && i_peer_cpl[s].sop) begin
+        if (i_peer_cpl_valid[s] && o_peer_cpl_ready[s] && i_peer_cpl[s].sop && live[s]) begin
           int unsigned t;
           t = 32'(i_peer_cpl[s].desc.route[PORT_W-1:0]) % NUM_PORTS;
           for (int u = 0; u < NUM_PORTS; u++) begin
@@ -469,6 +499,16 @@ module tdy_p2p
         end
         ref_owed[t] <= ref_owed[t] + int'(i_np_drop_valid[t])
             + int'(refuse_valid[t] && refuse_ready[t]) - int'(ans_done[t]);
+      end
+      // A lost source keeps only what a merge still holds
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (!live[s]) begin
+          for (int t = 0; t < NUM_PORTS; t++) begin
+            ref_p_out[s][t] <= ref_p_in[s][t] - 32'(pend_merge[s][t] && !pend_done[s][t]);
+            ref_np_rd[s][t] <= ref_np_wr[s][t];
+            ref_c_rd[s][t]  <= ref_c_wr[s][t];
+          end
+        end
       end
     end
   end
@@ -496,19 +536,37 @@ module tdy_p2p
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_txp_valid[t] && !i_txp_ready[t]) |=> ((o_txp_valid[t] && $stable(
         o_txp[t]
-    )) || !live[t]));
+    )) || !live[t] || !live[p_src[t]]));
 
     a_txn_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_txn_valid[t] && !i_txn_ready[t]) |=> ((o_txn_valid[t] && $stable(
         o_txn[t]
-    )) || !live[t]));
+    )) || !live[t] || !live[np_src[t]]));
 
     a_txc_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_txc_valid[t] && !i_txc_ready[t]) |=> ((o_txc_valid[t] && $stable(
         o_txc[t]
-    )) || !live[t]));
+    )) || !live[t] || !cpl_src_live[cpl_src[t]]));
+
+    // A source withdraws a line only when it is lost
+    a_p_in_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_peer_p_valid[t] && !o_peer_p_ready[t]) |=> i_peer_p_valid[t] || !live[t]);
+
+    a_np_in_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_peer_np_valid[t] && !o_peer_np_ready[t]) |=> i_peer_np_valid[t] || !live[t]);
+
+    a_cpl_in_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_peer_cpl_valid[t] && !o_peer_cpl_ready[t]) |=> i_peer_cpl_valid[t] || !live[t]);
+
+    // A lost source is never held
+    a_lost_source_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !live[t] |=> o_peer_p_ready[t] && o_peer_np_ready[t] && o_peer_cpl_ready[t]);
 
     a_read_one_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

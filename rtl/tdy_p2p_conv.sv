@@ -9,6 +9,7 @@ module tdy_p2p_conv
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,  // source lost, drop everything and take every line
 
     input  logic         i_valid,
     input  tdy_rx_line_t i_line,
@@ -127,12 +128,12 @@ module tdy_p2p_conv
 
   // OUTPUT AND INPUT HANDSHAKES
   assign waiting  = ORDERED && (snap_r != '0);
-  assign o_valid  = out_valid_r && !(out_r.sop && waiting);
+  assign o_valid  = out_valid_r && !(out_r.sop && waiting) && !i_flush;
   assign o_line   = out_r;
   assign o_target = out_target_r;
   assign out_free = !out_valid_r || (o_valid && i_ready);
-  assign o_ready  = out_free && !tail_pend_r;
-  assign take     = i_valid && o_ready;
+  assign o_ready  = (out_free && !tail_pend_r) || i_flush;
+  assign take     = i_valid && o_ready && !i_flush;
 
   // LINE BUILD
   always_comb begin
@@ -166,7 +167,7 @@ module tdy_p2p_conv
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       in_tlp_r     <= 1'b0;
       first_out_r  <= 1'b0;
       is_4dw_r     <= 1'b0;
@@ -219,7 +220,7 @@ module tdy_p2p_conv
   // writes still inside per target, then counts each one down as it leaves.
   // Writes of one source leave each target in order, so the oldest leave first.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       snap_r <= '0;
     end else begin
       for (int t = 0; t < NUM_PORTS; t++) begin
@@ -244,11 +245,11 @@ module tdy_p2p_conv
 
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable(
+    (o_valid && !i_ready) |=> ((o_valid && $stable(
       o_line
   ) && $stable(
       o_target
-  )));
+  )) || i_flush));
 
   for (genvar t = 0; t < NUM_PORTS; t++) begin : g_assert
     a_snap_within_pend :

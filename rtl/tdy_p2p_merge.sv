@@ -10,6 +10,7 @@ module tdy_p2p_merge
     input logic i_live,   // target in DL_Active and not contained
     input logic i_block,  // start no new TLP
 
+    input  logic         [NUM_IN-1:0] i_src_live,  // source of each input live
     input  logic         [NUM_IN-1:0] i_valid,
     input  tdy_tx_line_t [NUM_IN-1:0] i_line,
     output logic         [NUM_IN-1:0] o_ready,
@@ -20,7 +21,10 @@ module tdy_p2p_merge
     output logic         [IDX_W-1:0] o_src,            // input the output line came from
     output logic                     o_discard,        // output line offered to the discard side
     input  logic                     i_discard_ready,
-    output logic                     o_done            // output line handed or discarded
+    output logic                     o_done,           // output line handed or discarded
+    output logic                     o_drop,           // first line of a lost source dropped
+    output logic                     o_owner_held,     // a TLP of o_owner is inside
+    output logic         [IDX_W-1:0] o_owner
 );
 
   // STATE
@@ -33,27 +37,50 @@ module tdy_p2p_merge
   logic         [ IDX_W-1:0] next_r;  // first input of the next round
 
   logic                      out_free;
+  logic                      drop_first;
+  logic                      abort;
+  tdy_tx_line_t              abort_line;
   logic         [NUM_IN-1:0] cand;
   logic                      pick_valid;
   logic         [ IDX_W-1:0] pick;
   logic                      load;
 
+  // LOST SOURCE
+  // A source that is lost sends no more lines of its TLP. A first line that
+  // the target has not taken is dropped. A TLP that has started at the target
+  // is ended with a cut line, which the target queue discards with the lines
+  // it already holds. A last line already here still goes.
+  assign drop_first = out_valid_r && out_r.sop && !i_src_live[out_src_r];
+  assign abort = locked_r && !i_src_live[owner_r]
+      && (out_valid_r ? (!out_r.sop && !o_done) : 1'b1);
+
+  always_comb begin
+    abort_line      = '0;
+    abort_line.eop  = 1'b1;
+    abort_line.peer = 1'b1;
+    abort_line.cut  = 1'b1;
+    abort_line.hdr  = out_r.hdr;
+  end
+
   // OUTPUT
-  assign o_valid   = out_valid_r && i_live && !dropping_r;
+  assign o_valid   = out_valid_r && i_live && !dropping_r && !drop_first;
   assign o_line    = out_r;
   assign o_src     = out_src_r;
-  assign o_discard = out_valid_r && (!i_live || dropping_r);
+  assign o_discard = out_valid_r && (!i_live || dropping_r) && !drop_first;
   assign o_done    = (o_valid && i_ready) || (o_discard && i_discard_ready);
-  assign out_free  = !out_valid_r || o_done;
+  assign o_drop    = drop_first;
+  assign out_free  = (!out_valid_r || o_done || drop_first) && !abort;
+  assign o_owner_held = (locked_r || (out_valid_r && !out_r.cut)) && !drop_first && !abort;
+  assign o_owner   = locked_r ? owner_r : out_src_r;
 
   // ARBITRATION
   // A grant holds from the first line of a TLP to its last.
   always_comb begin
     cand = '0;
     if (locked_r) begin
-      cand[owner_r] = i_valid[owner_r];
+      cand[owner_r] = i_valid[owner_r] && i_src_live[owner_r];
     end else if (!i_block) begin
-      cand = i_valid;
+      cand = i_valid & i_src_live;
     end
   end
 
@@ -91,7 +118,12 @@ module tdy_p2p_merge
       owner_r     <= '0;
       next_r      <= '0;
     end else begin
-      if (load) begin
+      if (abort) begin
+        out_valid_r <= 1'b1;
+        out_r       <= abort_line;
+        out_src_r   <= owner_r;
+        locked_r    <= 1'b0;
+      end else if (load) begin
         out_valid_r <= 1'b1;
         out_r       <= i_line[pick];
         out_src_r   <= pick;
@@ -100,8 +132,11 @@ module tdy_p2p_merge
         if (i_line[pick].sop) begin
           next_r <= (32'(pick) == NUM_IN - 1) ? '0 : pick + 1'b1;
         end
-      end else if (o_done) begin
+      end else if (o_done || drop_first) begin
         out_valid_r <= 1'b0;
+        if (drop_first) begin
+          locked_r <= 1'b0;
+        end
       end
       // A TLP cut by a target going down loses the rest of its lines, also
       // those that arrive after the target is back.
@@ -128,7 +163,16 @@ module tdy_p2p_merge
       o_line
   ) && $stable(
       o_src
-  )) || !i_live));
+  )) || !i_live || !i_src_live[o_src]));
+
+  // A lost source starts nothing at the target
+  a_lost_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_line.sop |-> i_src_live[o_src]);
+
+  a_cut_from_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_line.cut |-> o_line.eop && !o_line.sop);
 
   a_not_live_no_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_live);

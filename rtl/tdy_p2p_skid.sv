@@ -46,9 +46,6 @@ module tdy_p2p_skid #(
     (o_valid && !i_ready) |=> (o_valid && $stable(
       o_data
   )));
-
-  a_in_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && !o_ready) |=> i_valid);
 `endif
 
 endmodule

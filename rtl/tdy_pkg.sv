@@ -290,6 +290,7 @@ package tdy_pkg;
     logic              sop;
     logic              eop;
     logic              peer;  // peer-routed, retired on leaving the queue
+    logic              cut;   // with eop, the queue discards the TLP, whose source was lost
     tdy_tlp_hdr_t      hdr;
     logic [LINE_W-1:0] data;
   } tdy_tx_line_t;

@@ -466,7 +466,8 @@ module tb_ord_tx #(
   // INPUT ACCEPTANCE
   // A TLP is kept when its first line is taken outside a flush and no flush
   // or stall comes before its last line. A NP or CPL taken in the same cycle
-  // as a P first line does not wait for that P.
+  // as a P first line does not wait for that P. A forwarded P TLP counts from
+  // its last line, because its source may still cut it before then.
   task automatic accept_inputs(input bit flush_event);
     bit p_first;
     p_first = 1'b0;
@@ -487,7 +488,7 @@ module tb_ord_tx #(
             t.p_before  = p_taken[epoch];
             t.p_pending = (p_sent[epoch] < p_taken[epoch]);
             t.p_stamp   = (q == Q_P || (q == Q_CPL && t.ro)) ? 0 : p_taken[epoch];
-            if (q == Q_P) p_first = 1'b1;
+            if (q == Q_P && !in_line[q].peer) p_first = 1'b1;
           end
         end
         taken[q] = 1'b1;
@@ -502,6 +503,7 @@ module tb_ord_tx #(
           line_index[q] = 0;
           if (in_kept[q]) expected[q].push_back(t);
           else dropped_count++;
+          if (in_kept[q] && q == Q_P && in_line[q].peer) p_first = 1'b1;
         end
       end
       if (flush_event && line_index[q] != 0) in_kept[q] = 1'b0;
@@ -941,13 +943,15 @@ module tb_ord_tx #(
   endtask
 
   // The link layer acknowledges nothing, so peer reads wait for its room,
-  // and a link loss then reports every one it holds.
+  // and a link loss then reports every one it holds. No P TLPs are made, as a
+  // read behind a P TLP that the full link layer cannot take would never
+  // reach it.
   task automatic link_full_phase(input int n);
     int unsigned waits_before;
     int unsigned drops_before;
     waits_before = link_full_waits;
     drops_before = link_drops;
-    for (int q = 0; q < NUM_Q; q++) generate_on[q] = 1'b1;
+    for (int q = 0; q < NUM_Q; q++) generate_on[q] = (q != Q_P);
     set_infinite(1);
     for (int i = 0; i < n; i++) begin
       link_ack_pct = 0;

@@ -93,6 +93,7 @@ module tb_p2p;
     int unsigned  data[$];  // payload, then the digest when TD is set
     int           state;
     longint       down_tgt;  // down cycles of the target when taken
+    longint       down_src;  // down cycles of the source when taken
     longint       down_req;  // down cycles of the requester's port when taken
     int           req_port;  // port holding the requester bus, -1 for none
     int unsigned  pidx;  // posted writes of the source taken before this one
@@ -138,6 +139,7 @@ module tb_p2p;
   int unsigned p_passed_read = 0;  // posted writes handed before an earlier waiting read
   int unsigned ro_passed = 0;  // RO completions handed before an earlier posted write
   int unsigned answers = 0;
+  int unsigned cut_seen = 0;
   int unsigned refused_answers = 0;
   int unsigned reported_answers = 0;
   int unsigned delivered[3][N];
@@ -309,8 +311,10 @@ module tb_p2p;
     return 32'(h.dw1[31:16]);
   endfunction
 
+  // A TLP may be lost with its target, and with its source, whose later lines
+  // never come
   function automatic bit may_drop(input tlp_c t);
-    return down_cnt[t.tgt] != t.down_tgt;
+    return down_cnt[t.tgt] != t.down_tgt || down_cnt[t.src] != t.down_src;
   endfunction
 
   // DRIVERS
@@ -331,6 +335,7 @@ module tb_p2p;
     if (cur_line[cls][s] == 0) begin
       t.state = ST_INSIDE;
       t.down_tgt = down_cnt[t.tgt];
+      t.down_src = down_cnt[t.src];
       t.down_req = (t.req_port >= 0) ? down_cnt[t.req_port] : 0;
       t.taken_cycle = cycle;
       if (table_of[cls].exists(t.key)) error($sformatf("key %0h reused in class %0d", t.key, cls));
@@ -477,6 +482,19 @@ module tb_p2p;
     if (!(out_valid[cls][tgt] && out_ready[cls][tgt])) return;
     // answers are the root port's own completions, everything else is forwarded
     if (l.peer != !(cls == C && l.hdr.dw1[31:24] == ROOT_BUS)) error("peer flag wrong");
+    if (l.cut) begin
+      tlp_c t;
+      if (!asm_open[cls][tgt] || l.sop || !l.eop) error("cut line outside a TLP");
+      asm_open[cls][tgt] = 1'b0;
+      if (table_of[cls].exists(key_of(cls, asm_hdr[cls][tgt]))) begin
+        t = table_of[cls][key_of(cls, asm_hdr[cls][tgt])];
+        if (down_cnt[t.src] == t.down_src) error($sformatf("class %0d key %0h cut while its source stayed up", cls, t.key));
+        cut_seen++;
+      end else begin
+        error("cut line of an unknown TLP");
+      end
+      return;
+    end
     if (l.sop) begin
       if (asm_open[cls][tgt]) error($sformatf("class %0d port %0d: first line inside a TLP", cls, tgt));
       asm_open[cls][tgt] = 1'b1;
@@ -547,6 +565,11 @@ module tb_p2p;
       for (int cls = 0; cls < 3; cls++) begin
         for (int s = 0; s < N; s++) begin
           if (cur_tlp[cls][s] != null && cur_line[cls][s] >= cur_lines[cls][s].size()) begin
+            cur_tlp[cls][s] = null;
+          end
+          // The receive ordering of a lost port cuts the TLP it is sending
+          if (cur_tlp[cls][s] != null && cur_line[cls][s] != 0
+              && !(live(s) && up_nxt[s] && !contained_nxt[s])) begin
             cur_tlp[cls][s] = null;
           end
           if (cur_tlp[cls][s] == null && send_q[cls][s].size() != 0) begin
@@ -638,7 +661,8 @@ module tb_p2p;
       foreach (table_of[cls][k]) begin
         tlp_c t = table_of[cls][k];
         if (cls == NP) begin
-          bit req_down = (t.req_port < 0) || (down_cnt[t.req_port] != t.down_req);
+          bit req_down = (t.req_port < 0) || (down_cnt[t.req_port] != t.down_req)
+              || (down_cnt[t.src] != t.down_src);
           if (t.state == ST_INSIDE && !(may_drop(t) && req_down)) begin
             error($sformatf("read %0h to port %0d never handed or answered", k, t.tgt));
           end

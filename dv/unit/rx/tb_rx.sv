@@ -881,6 +881,8 @@ module tb_rx;
   endfunction
 
   int unsigned cpl_peer_seen = 0;
+  bit old_link_gone = 1'b0;  // TLPs committed before the last link loss must not appear
+  int peer_len[3] = '{4, 64, 124};  // bytes of the peer writes of test_peer_cut
 
   function automatic void check_tlp(input int target);
     Tlp t;
@@ -893,6 +895,8 @@ module tb_rx;
       return;
     end
     t = expect_q[target].pop_front();
+    check(!(old_link_gone && t.optional), $sformatf(
+          "tlp %0d of the lost link delivered after the loss", t.id));
     if (t.fc == 2 && t.route != ROUTE_CPL) cpl_peer_seen++;
     beats = (t.bytes.size() + 31) / 32;
     check(got_lines[target].size() == (beats + 1) / 2, $sformatf(
@@ -1012,6 +1016,7 @@ module tb_rx;
     dl_up = 1'b1;
     monitor_on = 1'b1;
     abort_drive = 1'b0;
+    old_link_gone = 1'b0;
   endtask
 
   function automatic bit all_out();
@@ -1481,6 +1486,68 @@ module tb_rx;
     finish_test("held_many_posted", 1'b0);
   endtask
 
+  // A peer write whose target takes nothing is at the P head with host writes
+  // behind it when the link drops. Nothing of the old link may appear after
+  // the loss, and the new link's host writes go at once while the peer target
+  // still takes nothing.
+  task automatic test_peer_cut(input int down_cycles, input bit longest_first);
+    Tlp t;
+    int waited;
+    reset_dut(2'd0);
+    set_ready(100);
+    ready_pct[T_PEER_P] = 0;
+    foreach (peer_len[n]) begin
+      t = mem_req(1'b1, 64'(PEER_MEM_BASE), 1, 1'b0);
+      t.len = 10'(peer_len[longest_first ? 2 - n : n] / 4);
+      t.addr[11:0] = 12'h000;
+      t.ro = 1'b0;
+      pick_be(t);
+      consume(t);
+      send(t, 0);
+    end
+    for (int n = 0; n < 6; n++) begin
+      t = mem_req(1'b1, HOST64_BASE, 1, 1'b1);
+      t.len = 10'd32;
+      t.addr[11:0] = 12'h000;
+      pick_be(t);
+      consume(t);
+      send(t, 0);
+    end
+    idle(100);
+    check(expect_q[T_HOST_WR].size() == 6, "peer_cut: host writes passed the held peer write");
+    @(negedge clk);
+    dl_up = 1'b0;
+    old_link_gone = 1'b1;
+    for (int tg = 0; tg < NUM_TARGETS; tg++) begin
+      foreach (expect_q[tg][i]) expect_q[tg][i].optional = 1'b1;
+    end
+    for (int k = 0; k < 3; k++) begin
+      exp_hdr_ret[k]   = 0;
+      exp_data_ret[k]  = 0;
+      got_hdr_ret[k]   = 0;
+      got_data_ret[k]  = 0;
+      consumed_hdr[k]  = 0;
+      consumed_data[k] = 0;
+    end
+    idle(down_cycles);
+    @(negedge clk);
+    dl_up = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      t = mem_req(1'b1, HOST64_BASE, 16, 1'b1);
+      consume(t);
+      send(t, 1);
+    end
+    waited = 0;
+    while (expect_q[T_HOST_WR].size() != 0 && !expect_q[T_HOST_WR][$].optional && waited < 200) begin
+      idle(1);
+      waited++;
+    end
+    check(expect_q[T_HOST_WR].size() == 0 || expect_q[T_HOST_WR][$].optional, $sformatf(
+          "peer_cut: new host writes still held %0d cycles after the link came back", waited));
+    ready_pct[T_PEER_P] = 100;
+    finish_test($sformatf("peer_cut_%0d_%0d", down_cycles, longest_first), 1'b0);
+  endtask
+
   // CONFIGURATION
   initial begin
     glb_ctl = '0;
@@ -1540,6 +1607,8 @@ module tb_rx;
     test_reset_mid();
     test_acs();
     test_held_many_posted(70016);
+    test_peer_cut(40, 1'b0);
+    test_peer_cut(300, 1'b1);
     $display("completions routed to a peer port: %0d", cpl_peer_seen);
     check(cpl_peer_seen > 20, "too few completions routed by requester bus");
     $display("%0d passed, %0d failed", passed, failed);
