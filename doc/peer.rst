@@ -407,8 +407,9 @@ down at some time while it was inside, and an answer only when its
 requester's port was down too. A TLP may also be missing when its source was
 lost while it was inside, and then needs no answer. The drivers cut the TLP
 they are sending when their port is lost, as ``tdy_ord_rx`` does, and a cut
-line is accepted only for a TLP whose source was lost. At the end of every
-test the model must be empty.
+line is accepted only for a TLP whose source was lost. Each seed must end at
+least one TLP with a cut line at its target (9 to 11 on seeds 1 to 3). At the
+end of every test the model must be empty.
 
 ==========================  ====================================================
 Test                        Stimulus

@@ -1075,6 +1075,11 @@ module tb_p2p;
     end
     finish_test("random", e);
 
+    $display("TLPs of a lost source ended by a cut line: %0d", cut_seen);
+    if (cut_seen == 0) begin
+      failed++;
+      $display("FAIL no TLP of a lost source was cut at its target");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tdy_p2p tests failed");
     $finish;
