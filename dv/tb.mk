@@ -41,7 +41,6 @@ TB_TESTS += msi_4k_aw_held
 # Host writes queued behind a peer write that its target does not take, at a
 # source that is contained or loses its link
 TB_TESTS += p2p_held_contain p2p_held_linkdown
-TB_KNOWN_FAIL += full/p2p_held_contain full/p2p_held_linkdown
 # Configuration and I/O writes behind earlier posted writes, and the UpdateFC
 # of a starved posted type
 TB_TESTS += np_write_order updatefc_starved
