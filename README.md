@@ -317,6 +317,9 @@ Weaknesses:
 - The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - PME_TO_Ack is decoded as message code 1Ah, the code of cocotbext-pcie 0.2.16 (`MsgType.PME_TO_ACK`), because the requirements fix the message encodings to that package's. The PCI Express base specification gives 1Bh, so a device that follows it answers PME_Turn_Off with a message the block does not take for PME_TO_Ack, the wait ends in TO_TIMEOUT after PM_TO_LIMIT, and a 1Bh message with another routing is not logged as malformed. Every other message code of `tdy_pkg` equals both sources. Changing the code needs the customer's word, because the two sources disagree.
 - Found by reading, not by a test: a read takes the set of pending write slots of its port at its AR handshake, but the set starts clearing only when the read reaches the splitter. While the read waits in the decode stages or the command queue, a slot can finish and be taken by a later AW to the same port, and the read then waits for a write whose AW came after it. A manager that makes that write's W data depend on the read's R data would deadlock. Configuration and I/O writes count the posted bursts ahead of them instead, which has no such window.
+- After a transmit stall flush without containment, the tags of the answered requests stay quarantined for one completion-timeout interval (50 ms by default), also with completion timeout disabled, so requests behind the stall can find the port's tags taken. A completion later than that interval is then caught only by the generation check, which 5-bit tags do not have.
+- A peer write or peer completion of a lost or contained source port is cut, not finished: a TLP its target has not started is dropped, and one already started is ended with a cut line that the target's transmit queue discards. A device completion cut this way leaves its requester to its own completion timeout.
+- After a link loss the receive heads discard the old link's lines within about 12 cycles. A line still at a head when DL_Active returns would leave as traffic of the new link, which needs a link down for fewer cycles than that; `tdy_inb` and `tdy_msg` finish a TLP they hold when the link goes down (the `rx` unit test `retrain_1` accepts old TLPs after a one-cycle drop).
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The layout list (`syn/pnr_units.txt`) holds both ports' instances of every unit whose parameters follow the link width, the buffer sizes or the room pool, and port 0 alone for the units that differ only in `PORT`. The odd port's units and port 0's room pool have not been laid out on this RTL.
 - The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. Paths joined through unregistered boundaries (`u_axi_out.u_rd.u_share` into `u_refq`, the NP merge of `g_p2p` through the room check of `u_room` into `u_req.u_tag`, the receive buffer's room check into its descriptor push and RAM write, and any other found later) are timed whole only by `make synth`, without wires, and no layout step builds or times the distribution of `i_rst_n` to the units (`doc/implementation.rst`).
