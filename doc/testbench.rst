@@ -1394,6 +1394,15 @@ tick every 4 cycles instead of every 320, and the table says where.
        peer writes are UR and the old host writes land before the trigger
      - host writes queued behind a peer write that its target does not
        take, at a source that is contained or loses its link
+   * - ``dma_cpl_ro_posted``
+     - the endpoints advertise two posted headers; on ports 0 and 1 the
+       endpoint stops returning credits, the CPU writes eight one-DW MemWr to
+       it, and the endpoint reads 64 bytes of host memory with RO and then 64
+       bytes without RO
+     - two writes reach the endpoint during the hold; the completion with RO
+       arrives before the held writes and the one without RO after all eight;
+       memory and error status by the reference models
+     - an RO completion passing posted writes held by the link
    * - ``own_read_hold``
      - MPS 256 and MRRS 4 KB on every port; port 0 and then port 2 for 60 µs
        each: the endpoints of the other three ports keep six peer reads each
@@ -1761,6 +1770,9 @@ Test                        State      Notes
                                        (reduced build 30,656), seeds 1 and 2; before the stall flush
                                        quarantined the tags it answered, reads at B reused tags 000h to
                                        003h, 0C0h and 100h and got OKAY with the data of A
+``dma_cpl_ro_posted``       passes     on both ports two writes through in the hold, the RO completion
+                                       after those two and the other after all eight; 7,741 cycles
+                                       (reduced build 7,673); hits ``c_ro_cpl_passes_posted`` twice
 ``own_read_hold``           passes     no assertion fires and every request is answered once; 44,870
                                        cycles (seed 2: 45,566, reduced build 46,491); before the room pool
                                        kept an offered own read's room until the tag unit took it,

@@ -47,6 +47,8 @@ TB_TESTS += np_write_order updatefc_starved
 # Tags of reads flushed by a transmit stall with the link up, and own reads
 # beside peer reads in the completion region of an even port
 TB_TESTS += stall_flush_tags own_read_hold
+# Completions with and without RO behind posted writes held by the link
+TB_TESTS += dma_cpl_ro_posted
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -743,4 +743,74 @@ static void dma_random(Sim &sim) {
 
 static RegisterTest reg_dma_random("dma_random", dma_random);
 
+// RO COMPLETIONS PAST HELD POSTED WRITES
+// The endpoint grants two posted headers and returns none while CPU writes
+// wait for them. The completion of its read with RO may pass the held writes,
+// and the completion of its read without RO must wait for them.
+
+constexpr int HELD_WRITES = 8;
+constexpr int POSTED_GRANT = 2;
+
+static void dma_cpl_ro_posted(Sim &sim) {
+  watchdog(sim, 400000);
+  for (auto &ep : sim.eps) {
+    ep->finite_credits = true;
+    ep->advertise[FC_P] = {POSTED_GRANT, 64};
+  }
+  setup_dma(sim);
+  for (int port : {0, 1}) {
+    Endpoint &ep = *sim.eps[port];
+    uint64_t area = port_mem_base(port) + 0x20000;
+    std::string name = strf("port %d", port);
+    sim.run_until([&] { return sim.cpu->idle() && sim.ref->writes_drained() && ep.tl_out.empty(); }, 40000,
+                  name + ": quiet before the hold");
+    sim.step(200);
+    ep.return_credits = false;
+
+    int writes_seen = 0;
+    auto prior_request = ep.on_request;
+    ep.on_request = [&, prior_request](int p, const Tlp &tlp) {
+      if (tlp.kind() == K_MWR && tlp.addr >= area && tlp.addr < area + 0x1000) writes_seen++;
+      if (prior_request) prior_request(p, tlp);
+    };
+    int tag_ro = -1, tag_plain = -1;
+    int writes_at_ro = -1, writes_at_plain = -1;
+    auto prior_cpl = ep.on_completion;
+    ep.on_completion = [&, prior_cpl](int p, const Tlp &tlp) {
+      if (int(tlp.tag) == tag_ro && writes_at_ro < 0) writes_at_ro = writes_seen;
+      if (int(tlp.tag) == tag_plain && writes_at_plain < 0) writes_at_plain = writes_seen;
+      if (prior_cpl) prior_cpl(p, tlp);
+    };
+
+    for (int i = 0; i < HELD_WRITES; i++) axi_write(sim, 5, area + 64 * uint64_t(i), 1, 2, 1.0);
+    sim.step(400);
+    DmaAttr ro;
+    ro.ro = true;
+    tag_ro = ep.dma_read(host_pcie(port, READ_AREA + 0x3040), 64, ro);
+    tag_plain = ep.dma_read(host_pcie(port, READ_AREA + 0x3080), 64);
+    sim.step(2000);
+    int writes_in_hold = writes_seen;
+    bool ro_in_hold = writes_at_ro >= 0;
+    bool plain_in_hold = writes_at_plain >= 0;
+    ep.return_credits = true;
+    sim.run_until([&] { return writes_at_plain >= 0 && writes_seen == HELD_WRITES; }, 20000,
+                  name + ": held writes and the read without RO");
+    ep.on_request = prior_request;
+    ep.on_completion = prior_cpl;
+
+    sim.note(strf("%s: %d of %d writes through in the hold, RO completion after %d writes, plain completion after %d",
+                  name.c_str(), writes_in_hold, HELD_WRITES, writes_at_ro, writes_at_plain));
+    sim.check(tag_ro >= 0 && tag_plain >= 0, name + ": the endpoint had no free tag");
+    sim.check(writes_in_hold == POSTED_GRANT,
+              strf("%s: %d writes reached the endpoint on %d posted credits", name.c_str(), writes_in_hold, POSTED_GRANT));
+    sim.check(ro_in_hold, name + ": the completion with RO waited for the held posted writes, expected it to pass them");
+    sim.check(!plain_in_hold && writes_at_plain == HELD_WRITES,
+              strf("%s: the completion without RO came after %d of %d earlier writes, expected after all", name.c_str(),
+                   writes_at_plain, HELD_WRITES));
+  }
+  finish(sim);
+}
+
+static RegisterTest reg_dma_cpl_ro_posted("dma_cpl_ro_posted", dma_cpl_ro_posted);
+
 }  // namespace tdy
