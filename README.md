@@ -197,7 +197,7 @@ this tree.
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay`, added after the run, hits it 4 times on seed 1 of the full build and passes on both builds, and the coverage step has not run again | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 175 rows (rows drawn for the new and split units included), of which the CI run of commit 6f29e28 had closed 38 and failed none when it was read; rows 170 to 174 had run nowhere before it, and rows 175 to 190 ran in a copy of the tree before the merge | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 174 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented): a run of `bash .ci/run` on commit 1a9edeb, with every core shared with layout and test runs, gave 157 killed, 13 equivalent, 3 survived (row 80 under its waiver, rows 132 and 173 open, see the known issues) and 1 time-out (row 6, an sby proof, after 1,213 s, where it took 296 s on two otherwise free cores in release 1.0) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL of release 1.0: met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
@@ -269,7 +269,7 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
-- Mutant row 132 (`tdy_axi_out_share.sv`, the local class of immediate answers limited to a port's share) survives the `axi_out` unit test since that test gained its phase of configuration and I/O writes behind posted writes, which changes the traffic of the phases after it. On the tree before, the same test stopped at once on the mutant; which check stopped it was not recorded. It is a known open row (`MUTANTS_OPEN`) until a directed test holds more immediate answers than a port's share.
+- Mutant row 132 (`tdy_axi_out_share.sv`, the local class of immediate answers limited to a port's share) survives the `axi_out` unit test since that test gained its phase of configuration and I/O writes behind posted writes, and on the tree before it the same test stopped at once on the mutant. Why the new phase changes that was not found. It is a known open row (`MUTANTS_OPEN`) until a directed test holds more immediate answers than a port's share.
 - Mutant row 173 (`tdy_ord_rx_sb.sv`, the IDO match of a read against a scoreboard write) survives the `rx` unit test, so it is a known open row (`MUTANTS_OPEN`); it needs a test of an IDO read behind a write of the same requester or a proof.
 - The inbound write path still loses cycles on writes that do not start on a 64-byte line: 1.2 to 1.8 cycles per input line for 256 and 512-byte writes at unaligned offsets against one line per cycle (`dv/unit/inb`, tests `line_rate_*`, listed as known failures). A rebuilt write path with a line ring took one line per cycle, but the interrupt-write proof (`formal/msi`, task `wr`) did not close on it within the 15-minute limit, so the release's two-slot staging stays. At x4 rate the write throughput target holds (`dma_wr_tput`).
 - The write path issues at most one AW every two cycles, so streams of 64 and 128-byte bursts are limited by AW; only 256 and 512-byte bursts are measured at the line rate.
