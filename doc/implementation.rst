@@ -612,7 +612,13 @@ beside CI, synthesis, gate-level, regression and unit test runs on the other
 cores. Every figure is of the release RTL. Since then ``tdy_dll_rx``,
 ``tdy_dll_tx``, ``tdy_ecrc_gen`` and ``tdy_inb_chk`` have changed for the
 512-bit datapath, so their rows are of release 1.0 only, and the list has
-them again among the units of the link datapath. ``tdy_dpc``,
+them again among the units of the link datapath. The room pool of port 0
+(``tdy_rxq_room``) was laid out with the odd port's pool size, and the
+transmit line has since gained a cut marker that passes through
+``tdy_tx_merge``, ``tdy_msg``, ``tdy_ord_tx_drop``, ``tdy_p2p_conv``,
+``tdy_p2p_ans`` and ``tdy_p2p_merge``, so their rows are of release 1.0 only
+as well. The units met on the present RTL are listed in the README's results
+table. ``tdy_dpc``,
 ``tdy_axi_out_lcfg``, ``tdy_cfg`` and ``tdy_axi_out_bord`` were laid out
 before the changes of this release to other units.
 
