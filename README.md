@@ -188,7 +188,7 @@ this tree.
 | Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
 | Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
-| The same acceptance figures on the RTL of this tree (ports 0 and 2 on the 512-bit datapath in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds; 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
+| The same acceptance figures on the RTL of the 512-bit datapath (ports 0 and 2 in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds (on this tree, with the repairs of the configuration write order, UpdateFC, stall-flush tags, held own reads and cut peer TLPs, `make tb-test TB_OPT=-O1` passed all 107 tests on both builds, 214 runs, and `dma_cpl_ro_posted`, added after it, passes on both builds; the figures below were not re-read on this tree); 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
 | 512-bit link datapath of the even ports, unit testbenches at `BEAT_W` 512 with the consumer always ready | one 512-bit beat or line per cycle, no periodic bubble | transmit queues and serialiser: 120 beats in 120 cycles for 24 MemWr of 256 bytes, 108 in 108 for 12 CplD of 512 bytes, 647 in 647 for 400 mixed TLPs; ECRC stage 582 in 582 with digests; link layer transmit: no idle cycle on the wire, one input cycle lost only after a TLP whose token and LCRC need one more beat; receive buffer: a line written in every cycle and the heads read within 10 cycles of an ideal one-line-per-cycle reader over 3,000 mixed TLPs; receive ordering dispatch: 1.00 cycles per line at the P, NP and CPL heads; completion builder: at its bound of one cycle per buffer line read; inbound write path: 1.00 for aligned writes, 1.2 to 1.8 for unaligned ones (known issue) | `make unit-ord_tx`, `make unit-ecrc`, `make unit-dll`, `make unit-rxq`, `make unit-rx`, `make unit-inb_rd`, `make unit-inb` |
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
 | Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
