@@ -4,6 +4,15 @@
 
 namespace tdy {
 
+// Byte enables of the one DW that a configuration or I/O access carries
+static uint8_t dw_byte_enables(const AxiTxn &txn) {
+  uint8_t be = 0;
+  uint64_t lanes = beat_lanes(txn, 0);
+  for (int lane = 0; lane < AXI_BYTES; lane++)
+    if (((lanes >> lane) & 1) && (!txn.write || ((txn.wstrb[0] >> lane) & 1))) be |= 1 << (lane % 4);
+  return be;
+}
+
 RefModel::RefModel(Sim &sim) : sim_(sim) {}
 
 void RefModel::reset_model() {
@@ -114,10 +123,7 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
       p.outcome = Outcome::UR;
       return p;
     }
-    uint8_t be = 0;
-    uint64_t lanes = beat_lanes(txn, 0);
-    for (int lane = 0; lane < AXI_BYTES; lane++)
-      if (((lanes >> lane) & 1) && (!txn.write || ((txn.wstrb[0] >> lane) & 1))) be |= 1 << (lane % 4);
+    uint8_t be = dw_byte_enables(txn);
     CfgExpect expect;
     expect.serial = txn.serial;
     expect.posted_before = memwr_predicted_[port];
@@ -179,10 +185,7 @@ Prediction RefModel::predict_raw(const AxiTxn &txn) {
       return p;
     }
     if (!sim_.macs[port]->up() || sim_.eps[port]->dl_state != 3) return p;
-    uint8_t be = 0;
-    uint64_t lanes = beat_lanes(txn, 0);
-    for (int lane = 0; lane < AXI_BYTES; lane++)
-      if (((lanes >> lane) & 1) && (!txn.write || ((txn.wstrb[0] >> lane) & 1))) be |= 1 << (lane % 4);
+    uint8_t be = dw_byte_enables(txn);
     CfgExpect expect;
     expect.serial = txn.serial;
     expect.io = true;
