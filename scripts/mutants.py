@@ -487,7 +487,7 @@ def run(args):
     results.sort(key=lambda item: int(item[0]["id"]))
     counts = {}
     failed = False
-    known_open = {item for item in args.known_open.split(",") if item}
+    known_open = set(re.split(r"[,\s]+", args.known_open.strip())) - {""}
     for row, verdict in results:
         waived = bool(row["waiver"]) and not equivalence_file(row)
         note = f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""
