@@ -504,11 +504,15 @@ def run(args):
         print(f"{len(waivers)} waivers ({','.join(waivers)}), at most 2 allowed")
         failed = True
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
-    # A waived survivor is reported as skipped, every other survivor as failed
+    # A waived survivor is reported as skipped, a survivor of MUTANTS_OPEN as known open,
+    # every other survivor as failed
     passed = counts.get("killed", 0) + counts.get("equivalent", 0)
     skipped = sum(1 for row, verdict in results
                   if verdict == "survived" and row["waiver"] and not equivalence_file(row))
-    print(f"{passed} passed, {len(results) - passed - skipped} failed, {skipped} skipped")
+    still_open = sum(1 for row, verdict in results
+                     if row["id"] in known_open and verdict not in ("killed", "equivalent"))
+    print(f"{passed} passed, {len(results) - passed - skipped - still_open} failed, {skipped} skipped,"
+          f" {still_open} known open")
     return 1 if failed else 0
 
 
