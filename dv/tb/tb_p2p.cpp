@@ -451,7 +451,8 @@ bool PeerModel::on_completion(int port, const Tlp &c) {
         r.next_addr = start + c.payload.size();
       }
       int carried = c.kind() == K_CPLD ? int(c.payload.size()) - (c.lower_addr & 3) : 0;
-      if (c.status != CPL_SC || c.byte_count <= carried) {
+      int remaining = c.byte_count ? c.byte_count : 4096;  // Byte Count 0 stands for 4 KB
+      if (c.status != CPL_SC || remaining <= carried) {
         reads_completed++;
         finish_read(it);
       }
