@@ -1415,6 +1415,89 @@ tick every 4 cycles instead of every 320, and the table says where.
        every CPU request by the reference model; every peer read completed
        once by the device with its data; no UNC or COR status on any port
      - own reads and peer reads sharing the room of the completion region
+   * - ``updatefc_starved_np_cpl``
+     - UPDATEFC_TIMER 4,000 cycles, AXI read latency 600 cycles, ARREADY
+       held low; on port 0 (24 NP header and data credits) and port 1 (12
+       and 12) in turn the endpoint sends one-line MemRd until it has no NP
+       header credit left, or one left, and again after each UpdateFC for
+       the reads that the read path took; AXI resumes 1,000 cycles after an
+       UpdateFC
+     - the type is starved when the partner has no header credit or fewer
+       than 16 data credits left, so on port 1 both cases are starved;
+       starved cases: the first UpdateFC NP within 64 cycles of the first
+       AR handshake after the resume (16 cycles from the return by the link
+       layer specification, the rest for the intake queue, the receive
+       ordering and the one-line buffer read); the case that is not starved:
+       no UpdateFC NP within 500 cycles of the resume; the endpoint's NP
+       credits back to the advertised values after each case; InitFC CPL
+       infinite in both fields and no UpdateFC CPL on any port; memory and
+       errors by the inbound model
+     - immediate UpdateFC of a starved NP type, no UpdateFC of an infinite
+       type
+   * - ``stall_flush_repeat``
+     - fast tick, TX_STALL 40 µs, CTO 3,000 µs (12,000 cycles), containment
+       off, port 0 with 5-bit tags and 2 posted headers at its endpoint;
+       three rounds in a row: eight one-line reads held 5,000 cycles by the
+       endpoint, the posted credits held under 24 writes of 256 bytes until
+       the stall flushes, the credits returned, six reads answered 300
+       cycles late; more reads while the endpoint sends the late
+       completions; after the last quarantine 40 reads held 3,000 cycles
+     - the held reads answered with the UR mapping while the endpoint
+       still holds them and the link stays up; no read reaches the endpoint
+       with the tag of a flushed read that the endpoint still holds; every
+       other read OKAY with its own data, never that of a flushed read;
+       every read answered once; after the quarantine exactly 32 reads at
+       the endpoint at once; nothing logged but the stall and unexpected
+       completions
+     - three transmit stall flushes in a row and the return of every
+       quarantined tag
+   * - ``p2p_cut_then_live``
+     - port 1's endpoint (8 posted and 4 NP headers) holds its credits,
+       TX_STALL of port 1 is 0, 40 CPU writes of 256 bytes and 16 one-line
+       CPU reads fill its P and NP queues; port 0's endpoint sends peer
+       writes of 4, 64 and 124 bytes and four peer reads of 64 bytes to
+       port 1; 300 to 600 cycles later port 0 loses its link for 500
+       cycles; once it is back its endpoint sends four rounds of a peer
+       write, a peer read of it and a second peer write to port 1, eight
+       host writes and reads, and the CPU writes and reads port 0's
+       endpoint; 1,500 cycles later port 1's credits return
+     - no peer TLP of the old link reaches port 1's endpoint; the new peer
+       writes arrive in the order sent and the four new reads arrive once,
+       by the peer model with their data; no completion reaches port 0's
+       endpoint for a read of the old link (their tags are kept out of
+       use); every CPU request and host access by the reference models;
+       nothing logged but SURPRISE_DOWN in port 0; in the reduced build the
+       host and CPU traffic only
+     - peer TLPs queued at a source that loses its link, beside new peer
+       and own traffic
+   * - ``own_peer_room_stress``
+     - MPS 256 and MRRS 4 KB; seeds 1 to 4 take port 1, 3, 0 or 2 as the
+       target for 100 µs: the endpoints of the other three ports keep four
+       peer reads each open to it, a third of them 4 KB, the rest 4 bytes
+       to 1 KB, and the CPU keeps eight reads of 1 to 64 lines open to it,
+       a quarter of them 4 KB; the target's endpoint answers each 4 KB page
+       50 to 600 cycles late, in 64-byte or random splits; in the reduced
+       build the CPU alone
+     - every CPU read answered once by the reference model; every peer read
+       completed once by the device with its data; no UNC or COR status;
+       the traffic drains within the settle time and the watchdog
+     - own reads and peer reads asking for up to the whole completion-region
+       pool
+   * - ``np_write_mixed_ids``
+     - the endpoints advertise 2 posted headers; on ports 0 and 3: with the
+       credits held, a burst of 41 one-byte beats of ID 1, 200 cycles later
+       a CfgWr0 of ID 7, eight one-DW writes of IDs 3 to 5 and four to the
+       neighbour port of ID 2, an IOWr of ID 8 and eight one-DW writes of
+       IDs 1 and 2; then twice with nothing earlier waiting, a CfgWr0 of ID 7
+       or an IOWr of ID 8 followed by 40 writes of 64 bytes of IDs 1 to 4;
+       the credits return 2,000 cycles later
+     - first case: exactly 2 MemWr and no request during the hold, the
+       CfgWr0 after all 41 MemWr of ID 1, the IOWr after those and the
+       eight of IDs 3 to 5; other cases: the request at the endpoint within
+       the hold; the order check of the reference model, every response and
+       TLP as in ``mmio``
+     - non-posted writes behind posted writes of other AXI IDs, not held by
+       later ones
 
 Meeting points
 --------------

@@ -49,6 +49,11 @@ TB_TESTS += np_write_order updatefc_starved
 TB_TESTS += stall_flush_tags own_read_hold
 # Completions with and without RO behind posted writes held by the link
 TB_TESTS += dma_cpl_ro_posted
+# Edges of the repaired rules: the UpdateFC of a starved NP type, repeated stall
+# flushes with 5-bit tags, peer TLPs of a lost link beside new traffic, own and
+# peer reads against the completion-region pool, and configuration and I/O
+# writes among posted writes of other IDs
+TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_peer_room_stress np_write_mixed_ids
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

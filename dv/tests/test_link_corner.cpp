@@ -531,4 +531,162 @@ static void updatefc_starved(Sim &sim) {
 
 static RegisterTest reg_updatefc_starved("updatefc_starved", updatefc_starved);
 
+// UPDATEFC OF A STARVED NON-POSTED TYPE
+
+constexpr uint8_t DLLP_UPDATE_FC_NP = 0x90;
+constexpr uint8_t DLLP_UPDATE_FC_CPL = 0xA0;
+constexpr int NP_READ_LATENCY = 600;  // R data, so no completion meets the update
+
+// From the AR handshake of the first read after the hold to the first beat of
+// the UpdateFC NP. The handshake frees the AR register, the next request moves
+// up from the intake queue of 8 and o_host_rd_ready rises, the receive
+// ordering hands over the NP head and the buffer reads the one line of the
+// next read, whose credit reaches tdy_dll within a few cycles. That is the
+// loop of the posted bound without the staging of a burst, and the link layer
+// sends the immediate UpdateFC within 16 cycles of the return. 64 leaves more
+// than twice that, and the timer is 4,000 cycles away.
+constexpr int64_t UPDATEFC_NP_BOUND = 64;
+
+static int np_headers_left(const Endpoint &ep) { return uint8_t(ep.peer_hdr_limit[FC_NP] - ep.hdr_consumed[FC_NP]); }
+static int np_data_left(const Endpoint &ep) { return int((ep.peer_data_limit[FC_NP] - ep.data_consumed[FC_NP]) & 0xFFF); }
+
+// The starved condition of the link layer specification, from the partner's
+// side: no header credit left, or fewer than 16 data credits left in a finite
+// data field. Reads carry no data, so a data field advertised below 16 keeps
+// the type starved whatever the headers.
+static bool np_starved(const Endpoint &ep) {
+  return np_headers_left(ep) == 0 || (!ep.peer_data_inf[FC_NP] && np_data_left(ep) < 16);
+}
+
+// One-line reads that take the partner to its target of NP header credits
+static void fill_np_credits(Sim &sim, int port, int target, uint64_t &offset) {
+  Endpoint &ep = *sim.eps[port];
+  int count = np_headers_left(ep) - target;
+  for (int i = 0; i < count; i++) {
+    if (ep.dma_read(host_pcie(port, offset), 64) < 0) fail(strf("port %d: no free endpoint tag for a read", port));
+    offset += 0x200;
+  }
+  sim.run_until([&] { return ep.tl_out.empty(); }, 20000, strf("port %d: reads sent", port));
+}
+
+static void starve_np_case(Sim &sim, int port, bool no_header, const std::vector<UpdateFc> &log,
+                           const std::vector<uint64_t> &ar_cycles, uint64_t &offset, std::vector<Failure> &failures) {
+  Endpoint &ep = *sim.eps[port];
+  std::string name = strf("port %d, %s", port, no_header ? "no NP header credit left" : "one NP header credit left");
+  int target = no_header ? 0 : 1;
+
+  // AR held while the partner spends its NP credits. The first reads fill
+  // the read path and return theirs, which the timer then advertises, so the
+  // partner fills up again until nothing more comes back.
+  sim.mem->hold_ar_until = UINT64_MAX;
+  size_t before_fill = log.size();
+  fill_np_credits(sim, port, target, offset);
+  uint64_t fill_start = sim.cycle;
+  while (log.size() == before_fill && sim.cycle - fill_start < 4 * SLOW_UPDATEFC + 500) sim.step();
+  sim.step(600);
+  for (int round = 0;; round++) {
+    fill_np_credits(sim, port, target, offset);
+    sim.step(4 * TIMER_PERIOD + 300);
+    if (np_headers_left(ep) == target) break;
+    if (round == 6) fail(strf("%s: the partner does not settle at %d NP header credits", name.c_str(), target));
+  }
+  bool starved = np_starved(ep);
+  sim.note(strf("%s: partner sent %u NP TLPs, left with %d header and %d data credits, %s", name.c_str(),
+                ep.hdr_consumed[FC_NP], np_headers_left(ep), np_data_left(ep), starved ? "starved" : "not starved"));
+  if (log.empty()) fail(strf("%s: no UpdateFC NP during the fill", name.c_str()));
+
+  // AR resumes well away from the timer's expiry
+  uint64_t resume = log.back().cycle + RESUME_PHASE;
+  while (resume <= sim.cycle) resume += TIMER_PERIOD;
+  sim.step(resume - sim.cycle);
+  size_t before_resume = log.size(), ars_before = ar_cycles.size();
+  sim.mem->hold_ar_until = sim.cycle;
+  sim.run_until([&] { return log.size() > before_resume && ar_cycles.size() > ars_before; }, 2 * SLOW_UPDATEFC,
+                name + ": an UpdateFC NP and an AR after AXI resumed");
+  const UpdateFc &first = log[before_resume];
+  uint64_t delay = first.cycle - resume;
+  int64_t after_ar = int64_t(first.cycle) - int64_t(ar_cycles[ars_before]);
+  sim.note(strf("%s: first UpdateFC NP (%u headers) %llu cycles after AXI resumed, %lld after the first AR", name.c_str(),
+                first.hdr, (unsigned long long)delay, (long long)after_ar));
+  std::string error;
+  if (starved && after_ar > UPDATEFC_NP_BOUND)
+    error = strf("%s: first UpdateFC NP %lld cycles after the first AR handshake (%llu after AXI resumed), expected within "
+                 "%lld (starved partner)",
+                 name.c_str(), (long long)after_ar, (unsigned long long)delay, (long long)UPDATEFC_NP_BOUND);
+  if (!starved && delay < NEAR_QUIET)
+    error = strf("%s: UpdateFC NP %llu cycles after AXI resumed, expected none before the timer (partner not starved)",
+                 name.c_str(), (unsigned long long)delay);
+  if (!error.empty()) failures.push_back({std::max<int64_t>(after_ar, 0), error});
+  sim.check(error.empty(), error);
+  wait_dma_idle(sim, 60000);
+
+  std::string updates;
+  for (size_t i = before_fill ? before_fill - 1 : 0; i < log.size(); i++)
+    updates += strf(" %llu (%u)", (unsigned long long)log[i].cycle, log[i].hdr);
+  sim.note(strf("%s: AXI resumed at %llu, UpdateFC NP at%s", name.c_str(), (unsigned long long)resume, updates.c_str()));
+}
+
+static void updatefc_starved_np_cpl(Sim &sim) {
+  watchdog(sim, 1500000);
+  setup_dma(sim);
+  sim.mem->read_latency_min = sim.mem->read_latency_max = NP_READ_LATENCY;
+  std::vector<UpdateFc> log[NUM_PORTS];
+  std::vector<uint64_t> ar_cycles[NUM_PORTS];
+  uint64_t cpl_updates[NUM_PORTS] = {};
+  auto prior_ar = sim.mem->on_ar;
+  sim.mem->on_ar = [&sim, &ar_cycles, prior_ar](const MemBurst &burst) {
+    if (prior_ar) prior_ar(burst);
+    ar_cycles[burst.port].push_back(sim.cycle);
+  };
+  for (int p = 0; p < NUM_PORTS; p++) {
+    sim.apb->write(uint16_t(TDY_RC_PORT_REG(p, TDY_RC_PORT_UPDATEFC_TIMER)), SLOW_UPDATEFC);
+    sim.macs[p]->on_tx = [&log, &cpl_updates](int port, const Packet &packet, uint64_t cycle) {
+      if (!packet.dllp) return;
+      if (packet.bytes[0] == DLLP_UPDATE_FC_CPL) cpl_updates[port]++;
+      if (packet.bytes[0] != DLLP_UPDATE_FC_NP) return;
+      uint32_t dw = (uint32_t(packet.bytes[1]) << 16) | (uint32_t(packet.bytes[2]) << 8) | packet.bytes[3];
+      log[port].push_back({cycle, (dw >> 14) & 0xFF, dw & 0xFFF});
+    };
+  }
+
+  // Completion credits are infinite in both fields, so no UpdateFC CPL is due.
+  for (int p = 0; p < NUM_PORTS; p++) {
+    const Endpoint &ep = *sim.eps[p];
+    sim.check(ep.peer_hdr_inf[FC_CPL] && ep.peer_data_inf[FC_CPL],
+              strf("port %d: InitFC CPL advertised finite completion credits", p));
+    sim.check(!ep.peer_hdr_inf[FC_NP], strf("port %d: InitFC NP advertised infinite NP header credits", p));
+    sim.note(strf("port %d: %d NP header and %d data credits advertised", p, np_headers_left(ep), np_data_left(ep)));
+  }
+
+  std::vector<Failure> failures;
+  uint64_t offset = 0x100000;
+  for (int p : {0, 1}) {
+    Endpoint &ep = *sim.eps[p];
+    int full = np_headers_left(ep);
+    for (bool no_header : {true, false}) {
+      starve_np_case(sim, p, no_header, log[p], ar_cycles[p], offset, failures);
+      uint64_t start = sim.cycle;
+      while (np_headers_left(ep) != full && sim.cycle - start < 3 * SLOW_UPDATEFC) sim.step();
+      std::string error;
+      if (np_headers_left(ep) != full)
+        error = strf("port %d: partner has %d NP header credits after every read was answered, expected %d", p,
+                     np_headers_left(ep), full);
+      if (!error.empty()) failures.push_back({0, error});
+      sim.check(error.empty(), error);
+    }
+  }
+  for (int p = 0; p < NUM_PORTS; p++)
+    sim.check(cpl_updates[p] == 0, strf("port %d: %llu UpdateFC CPL sent for infinite completion credits", p,
+                                        (unsigned long long)cpl_updates[p]));
+  sim.dma->check_memory();
+  for (int p = 0; p < NUM_PORTS; p++) sim.dma->check_errors(p);
+  check_no_errors(sim, "after the starved partners");
+  if (failures.empty()) return;
+  auto worst = std::max_element(failures.begin(), failures.end(),
+                                [](const Failure &a, const Failure &b) { return a.wait < b.wait; });
+  fail(strf("%s (%zu UpdateFC failures)", worst->what.c_str(), failures.size()));
+}
+
+static RegisterTest reg_updatefc_starved_np_cpl("updatefc_starved_np_cpl", updatefc_starved_np_cpl);
+
 }  // namespace tdy

@@ -1546,6 +1546,178 @@ static void p2p_held_linkdown(Sim &sim) { held_test(sim, HeldTrigger::LINK_LOSS,
 
 static RegisterTest reg_p2p_held_linkdown("p2p_held_linkdown", p2p_held_linkdown);
 
+// PEER TLPS OF A LOST LINK, THEN NEW TRAFFIC
+// Port 1's partner holds every credit while CPU writes and reads fill its P
+// and NP queues, so the peer writes and reads of port 0 to port 1 wait on
+// their way. Port 0 then loses its link and comes back, and sends new peer
+// writes and reads to port 1 and host traffic of its own. Port 1's device
+// must see only the new peer TLPs, in order and with their data, and port 0's
+// device gets no completion for the reads of the lost link.
+
+constexpr int CUT_SOURCE = 0;
+constexpr int CUT_TARGET = 1;
+constexpr int CUT_CPU_WRITES = 40;
+constexpr int CUT_CPU_READS = 16;
+constexpr int CUT_OLD_READS = 4;
+constexpr int CUT_NEW_ROUNDS = 4;
+constexpr uint64_t CUT_OLD_AREA = 0x0000;   // inside the write area of port 0 in port 1's BAR
+constexpr uint64_t CUT_NEW_AREA = 0x2000;
+constexpr uint64_t CUT_OLD_READ_BLOCK = BLOCKS - 1;  // a spare block, never written
+constexpr uint64_t CUT_HOLD_AFTER_NEW = 1500;
+
+static void p2p_cut_then_live(Sim &sim) {
+  watchdog(sim, 1000000);
+  P2pBench b(sim, false, CUT_TARGET);
+  PeerModel &peer = *b.peer;
+  sim.cpu->max_writes = 128;
+  regs_set_tx_stall(sim, CUT_TARGET, 0);
+  const int s = CUT_SOURCE, x = CUT_TARGET;
+  Endpoint &source = *sim.eps[s];
+  Endpoint &target = *sim.eps[x];
+  const Requester &from = requester_on(b, s);
+  const Target &to = b.targets[target_of_port(b, x)];
+  const uint64_t area = b.area(to, from);
+  const uint64_t old_lo = area + CUT_OLD_AREA, old_hi = area + CUT_NEW_AREA;
+  const uint64_t old_read_lo = area + WRITE_AREA + BLOCK * CUT_OLD_READ_BLOCK, old_read_hi = old_read_lo + BLOCK;
+  const uint16_t requester = b.requester_id(from);
+  const std::string what = strf("link loss of port %d with peer TLPs to port %d held", s, x);
+
+  // peer TLPs of port 0 at port 1's device
+  struct Arrival {
+    bool write;
+    uint64_t addr;
+    uint64_t cycle;
+  };
+  std::vector<Arrival> arrivals;
+  auto prior_request = target.on_request;
+  target.on_request = [&, prior_request](int p, const Tlp &tlp) {
+    if ((tlp.kind() == K_MWR || tlp.kind() == K_MRD) && tlp.requester_id == requester)
+      arrivals.push_back({tlp.kind() == K_MWR, tlp.addr, sim.cycle});
+    if (prior_request) prior_request(p, tlp);
+  };
+
+  // completions at port 0's device for the reads of the lost link
+  std::set<uint16_t> old_tags;
+  uint64_t trigger_cycle = UINT64_MAX;
+  std::vector<std::string> old_answers;
+  auto prior_completion = source.on_completion;
+  source.on_completion = [&, prior_completion](int p, const Tlp &tlp) {
+    if (sim.cycle >= trigger_cycle && tlp.requester_id == requester && old_tags.count(tlp.tag))
+      old_answers.push_back(strf("%s %llu cycles after the link loss", tlp.str().c_str(),
+                                 (unsigned long long)(sim.cycle - trigger_cycle)));
+    if (prior_completion) prior_completion(p, tlp);
+  };
+
+  // port 1's queues full
+  target.return_credits = false;
+  int writes_answered = 0;
+  for (int i = 0; i < CUT_CPU_WRITES; i++) {
+    auto txn = axi_write(sim, 0x50, port_mem_base(x) + 0x10000 + 0x100 * uint64_t(i), 4, 6, 1.0);
+    txn->done = [&writes_answered](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &) { writes_answered++; };
+  }
+  for (int i = 0; i < CUT_CPU_READS; i++) axi_read(sim, uint8_t(0x58 + i % 4), port_mem_base(x) + 0x20000 + 0x40 * uint64_t(i), 1, 6);
+  sim.step(1500);
+  if (writes_answered >= CUT_CPU_WRITES) fail(strf("%s: every CPU write to port %d was taken, so its P queue is not full", what.c_str(), x));
+
+  // peer TLPs of the old link
+  // In the reduced build they have no peer route and are refused at once.
+  uint64_t arrived_before = peer.writes_arrived;
+  b.write(from, old_lo, 4);
+  b.write(from, old_lo + 0x100, 64);
+  for (int i = 0; i < CUT_OLD_READS; i++) {
+    old_tags.insert(uint16_t(b.read(from, old_read_lo + 0x40 * uint64_t(i), 64)));
+    if (i == 1) b.write(from, old_lo + 0x200, 124);
+  }
+  sim.step(sim.rand_range(300, 600));
+  if (!arrivals.empty())
+    fail(strf("testbench: %s: %zu peer TLPs reached port %d while its partner held its credits", what.c_str(),
+              arrivals.size(), x));
+  sim.check(peer.writes_arrived == arrived_before, strf("%s: peer writes arrived during the hold", what.c_str()));
+
+  // link loss of the source
+  trigger_cycle = sim.cycle;
+  sim.macs[s]->drop_link(HELD_LINK_HOLD);
+  sim.dma->forget_port(s);
+  sim.dma->lenient[s] = true;
+  peer.source_down(s);
+  wait_port_back(sim, s, what);
+  sim.step(300);
+  sim.dma->lenient[s] = false;
+  peer.source_up(s);
+  // the old tags stay out of use, so a late completion names only an old read
+  for (uint16_t tag : old_tags) source.dma_tag_busy[tag] = true;
+  uint64_t back = sim.cycle;
+
+  // new peer traffic and the source's own traffic
+  std::vector<uint64_t> new_writes;
+  for (int round = 0; round < CUT_NEW_ROUNDS; round++) {
+    uint64_t block = area + CUT_NEW_AREA + 0x400 * uint64_t(round);
+    int bytes = int(sim.rand_range(4, 256)) & ~3;
+    b.write(from, block, bytes);
+    b.read(from, block, bytes);
+    b.write(from, block + 0x200, 32);
+    if (!sim.full_build) continue;
+    new_writes.push_back(block);
+    new_writes.push_back(block + 0x200);
+  }
+  host_traffic(b, s, 8);
+  for (int i = 0; i < 4; i++) {
+    axi_write(sim, 0x70, port_mem_base(s) + 0x60000 + 0x100 * uint64_t(i), 2, 6, 1.0);
+    axi_read(sim, 0x71, port_mem_base(s) + 0x68000 + 0x100 * uint64_t(i), 2, 6);
+  }
+  sim.step(CUT_HOLD_AFTER_NEW);
+  target.return_credits = true;
+
+  // settle
+  wait_idle(sim, SETTLE);
+  sim.run_until([&] { return sim.ref->writes_drained(); }, SETTLE, "CPU writes to reach both endpoints");
+  wait_dma_idle(sim, SETTLE);
+  peer.wait_idle(SETTLE);
+  sim.step(2000);
+  target.on_request = prior_request;
+  source.on_completion = prior_completion;
+  for (uint16_t tag : old_tags) source.dma_tag_busy[tag] = false;
+
+  // results
+  std::vector<std::string> problems;
+  std::vector<uint64_t> writes_seen;
+  int new_reads = 0;
+  for (const Arrival &a : arrivals) {
+    bool old = (a.addr >= old_lo && a.addr < old_hi) || (a.addr >= old_read_lo && a.addr < old_read_hi);
+    if (old)
+      problems.push_back(strf("peer %s of the lost link at offset %llxh reached port %d %llu cycles after port %d lost its link "
+                              "(%llu after it was back), expected none",
+                              a.write ? "write" : "read", (unsigned long long)(a.addr - area), x,
+                              (unsigned long long)(a.cycle - trigger_cycle), s, (unsigned long long)(a.cycle - back)));
+    else if (a.write)
+      writes_seen.push_back(a.addr);
+    else
+      new_reads++;
+  }
+  if (writes_seen != new_writes) {
+    std::string seen_list, want_list;
+    for (uint64_t addr : writes_seen) seen_list += strf(" %llxh", (unsigned long long)(addr - area));
+    for (uint64_t addr : new_writes) want_list += strf(" %llxh", (unsigned long long)(addr - area));
+    problems.push_back(strf("new peer writes reached port %d at offsets%s, expected%s in that order", x, seen_list.c_str(),
+                            want_list.c_str()));
+  }
+  if (sim.full_build && new_reads != CUT_NEW_ROUNDS)
+    problems.push_back(strf("%d new peer reads reached port %d, expected %d", new_reads, x, CUT_NEW_ROUNDS));
+  for (const std::string &answer : old_answers)
+    problems.push_back(strf("port %d's device got %s for a read of the lost link, expected no completion", s, answer.c_str()));
+  sim.note(strf("%s: port %d back %llu cycles after the loss; %zu peer TLPs of port %d reached port %d, %zu old reads, %s", what.c_str(),
+                s, (unsigned long long)(back - trigger_cycle), arrivals.size(), s, x, old_tags.size(), peer.summary().c_str()));
+  if (!problems.empty()) {
+    std::string all;
+    for (const std::string &p : problems) all += (all.empty() ? "" : "; ") + p;
+    fail(strf("%s: %s", what.c_str(), all.c_str()));
+  }
+  check_held_errors(b, HeldTrigger::LINK_LOSS, HeldDrain::CREDITS, what.c_str());
+  b.finish();
+}
+
+static RegisterTest reg_p2p_cut_then_live("p2p_cut_then_live", p2p_cut_then_live);
+
 // MODEL SELF-TEST
 // Faults handed straight to the model's hooks, without the block, must each
 // be reported. Runs on both builds; peer routing faults need the full build.
