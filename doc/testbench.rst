@@ -1437,11 +1437,12 @@ tick every 4 cycles instead of every 320, and the table says where.
    * - ``stall_flush_repeat``
      - fast tick, TX_STALL 40 µs, CTO 3,000 µs (12,000 cycles), containment
        off, port 0 with 5-bit tags and 2 posted headers at its endpoint;
-       three rounds in a row: eight one-line reads held 5,000 cycles by the
-       endpoint, the posted credits held under 24 writes of 256 bytes until
-       the stall flushes, the credits returned, six reads answered 300
-       cycles late; more reads while the endpoint sends the late
-       completions; after the last quarantine 40 reads held 3,000 cycles
+       three rounds in a row, the third with CTO DISABLE set: eight one-line
+       reads held 5,000 cycles by the endpoint, the posted credits held
+       under 24 writes of 256 bytes until the stall flushes, the credits
+       returned, six reads answered 300 cycles late; more reads while the
+       endpoint sends the late completions; 1,000 cycles after the last
+       quarantine has ended, 40 reads held 3,000 cycles
      - the held reads answered with the UR mapping while the endpoint
        still holds them and the link stays up; no read reaches the endpoint
        with the tag of a flushed read that the endpoint still holds; every
@@ -1456,18 +1457,23 @@ tick every 4 cycles instead of every 320, and the table says where.
        TX_STALL of port 1 is 0, 40 CPU writes of 256 bytes and 16 one-line
        CPU reads fill its P and NP queues; port 0's endpoint sends peer
        writes of 4, 64 and 124 bytes and four peer reads of 64 bytes to
-       port 1; 300 to 600 cycles later port 0 loses its link for 500
-       cycles; once it is back its endpoint sends four rounds of a peer
+       port 1; 300 to 600 cycles later port 0 loses its link for 500 cycles
+       (first round) or is contained by software and released (second
+       round); once it is back its endpoint sends four sets of a peer
        write, a peer read of it and a second peer write to port 1, eight
        host writes and reads, and the CPU writes and reads port 0's
-       endpoint; 1,500 cycles later port 1's credits return
-     - no peer TLP of the old link reaches port 1's endpoint; the new peer
-       writes arrive in the order sent and the four new reads arrive once,
-       by the peer model with their data; no completion reaches port 0's
-       endpoint for a read of the old link (their tags are kept out of
-       use); every CPU request and host access by the reference models;
-       nothing logged but SURPRISE_DOWN in port 0; in the reduced build the
-       host and CPU traffic only
+       endpoint; 1,500 cycles later port 1's credits return. A third round
+       leaves port 1's credits flowing and takes port 0's link down 20 to
+       200 cycles after the first of 24 peer writes of 256 bytes reaches
+       port 1
+     - first two rounds: no peer TLP from before the event reaches port 1's
+       endpoint, and no completion reaches port 0's endpoint for a read
+       from before it (their tags are kept out of use); every round: the
+       new peer writes arrive in the order sent and the four new reads once,
+       every peer TLP that arrives is whole and in order, by the peer model
+       with its data; every CPU request and host access by the reference
+       models; nothing logged but SURPRISE_DOWN and UR in port 0; in the
+       reduced build the peer requests are UR
      - peer TLPs queued at a source that loses its link, beside new peer
        and own traffic
    * - ``own_peer_room_stress``
@@ -1861,6 +1867,27 @@ Test                        State      Notes
                                        kept an offered own read's room until the tag unit took it,
                                        ``a_np_hold`` of ``tdy_tag_req`` fired in ``g_port[0]`` 7,851 cycles
                                        after the traffic started
+``updatefc_starved_np_cpl`` passes     port 0: the starved case's UpdateFC NP 10 cycles after the first
+                                       AR, the other case's at the timer (2,999 cycles after the resume);
+                                       port 1 advertises 12 NP data credits, so both of its cases are
+                                       starved, and both updates come 9 cycles after the first AR; no
+                                       UpdateFC CPL; 123,517 cycles (reduced build 123,514), seeds 1 and 2
+``stall_flush_repeat``      passes     32 reads at the endpoint at once after the quarantine, tags 00h to
+                                       1Fh, no tag reused while the endpoint held a flushed read; 24,341
+                                       cycles (reduced build 24,282), seeds 1 and 2
+``p2p_cut_then_live``       passes     12 new peer TLPs and none from before the event in the first two
+                                       rounds; in the streaming round 11 of 29 arrivals came before the
+                                       loss and 6 more from before it came after it, whole and in order;
+                                       24,233 cycles (reduced build 23,926), seeds 1 to 4
+``own_peer_room_stress``    passes     seeds 1 to 4 (ports 1, 3, 0, 2): 94 to 178 peer reads and 17 to 24
+                                       own reads, every one answered once; the slowest own read waited
+                                       17,580 to 32,408 cycles for room, against 4,370 in the reduced
+                                       build without peer reads; 38,554 to 41,853 cycles
+``np_write_mixed_ids``      passes     the CfgWr0 after all 41 earlier MemWr of ID 1, the IOWr after those
+                                       and all eight of IDs 3 to 5; with nothing earlier waiting the
+                                       request reaches the endpoint 67 to 69 cycles after its write ahead
+                                       of 40 later bursts; 33,082 cycles (reduced build 33,079), seeds 1
+                                       and 2
 ==========================  =========  ================================================================
 
 ``stall_flush_tags`` and ``own_read_hold`` were first run with seeds 1 and 2
@@ -1874,6 +1901,20 @@ tags at B and the late completions of A logged as unexpected. In a scratch
 copy of ``own_read_hold`` without peer reads the full build passes with
 seeds 1 and 2, and in one with port 2 alone as the target the assertion
 fails in ``g_port[2]``.
+
+``updatefc_starved_np_cpl``, ``stall_flush_repeat``, ``p2p_cut_then_live``,
+``own_peer_room_stress`` and ``np_write_mixed_ids`` were run on the full
+build with seeds 1 and 2 (``p2p_cut_then_live`` and ``own_peer_room_stress``
+with seeds 1 to 4) and on the reduced build with seed 1, built at
+``TB_OPT=-O1``, and every packet trace passed the re-check. Three of their
+checks were seen to fail in scratch copies without the condition they guard,
+before the second and third rounds of ``p2p_cut_then_live`` and the CTO
+DISABLE round of ``stall_flush_repeat`` were added. Without the link loss of
+``p2p_cut_then_live`` the held peer writes and reads of port 0
+reach port 1 once its credits return. With the capacity reads started at
+once after the third flush, ``stall_flush_repeat`` finds at most 24 reads at
+the endpoint. With 41 earlier one-byte writes ahead of the request,
+``np_write_mixed_ids`` finds the CfgWr0 at the endpoint only after the hold.
 
 ``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
 were run with seeds 1 to 5 on both builds (``make trace-check

@@ -1549,10 +1549,13 @@ static RegisterTest reg_p2p_held_linkdown("p2p_held_linkdown", p2p_held_linkdown
 // PEER TLPS OF A LOST LINK, THEN NEW TRAFFIC
 // Port 1's partner holds every credit while CPU writes and reads fill its P
 // and NP queues, so the peer writes and reads of port 0 to port 1 wait on
-// their way. Port 0 then loses its link and comes back, and sends new peer
-// writes and reads to port 1 and host traffic of its own. Port 1's device
-// must see only the new peer TLPs, in order and with their data, and port 0's
-// device gets no completion for the reads of the lost link.
+// their way. Port 0 then loses its link (first round) or is contained by
+// software (second round) and comes back, and sends new peer writes and reads
+// to port 1 and host traffic of its own. Port 1's device must see only the
+// new peer TLPs, in order and with their data, and port 0's device gets no
+// completion for the reads from before the event. A third round takes port
+// 0's link down while its peer writes stream to port 1, so a TLP can be cut
+// on its way, and port 1's device must see whole TLPs only.
 
 constexpr int CUT_SOURCE = 0;
 constexpr int CUT_TARGET = 1;
@@ -1560,98 +1563,114 @@ constexpr int CUT_CPU_WRITES = 40;
 constexpr int CUT_CPU_READS = 16;
 constexpr int CUT_OLD_READS = 4;
 constexpr int CUT_NEW_ROUNDS = 4;
-constexpr uint64_t CUT_OLD_AREA = 0x0000;   // inside the write area of port 0 in port 1's BAR
-constexpr uint64_t CUT_NEW_AREA = 0x2000;
-constexpr uint64_t CUT_OLD_READ_BLOCK = BLOCKS - 1;  // a spare block, never written
+constexpr uint64_t CUT_ROUND_STRIDE = 0x4000;  // inside the write area of port 0 in port 1's BAR
+constexpr uint64_t CUT_NEW_AREA = 0x2000;      // from the round's base, the old writes below it
 constexpr uint64_t CUT_HOLD_AFTER_NEW = 1500;
+constexpr int CUT_STREAM_WRITES = 24;  // 256 bytes each, inside the old area of a round
 
-static void p2p_cut_then_live(Sim &sim) {
-  watchdog(sim, 1000000);
-  P2pBench b(sim, false, CUT_TARGET);
+namespace {
+
+struct CutArrival {
+  bool write;
+  uint64_t addr;
+  uint64_t cycle;
+};
+
+struct CutWatch {
+  std::vector<CutArrival> arrivals;
+  std::set<uint16_t> old_tags;
+  uint64_t trigger = UINT64_MAX;
+  std::vector<std::string> old_answers;
+};
+
+}  // namespace
+
+static void cut_round(P2pBench &b, DpcModel &dpc, CutWatch &w, HeldTrigger trigger, bool stream, int round) {
+  Sim &sim = b.sim;
   PeerModel &peer = *b.peer;
-  sim.cpu->max_writes = 128;
-  regs_set_tx_stall(sim, CUT_TARGET, 0);
   const int s = CUT_SOURCE, x = CUT_TARGET;
   Endpoint &source = *sim.eps[s];
   Endpoint &target = *sim.eps[x];
   const Requester &from = requester_on(b, s);
   const Target &to = b.targets[target_of_port(b, x)];
   const uint64_t area = b.area(to, from);
-  const uint64_t old_lo = area + CUT_OLD_AREA, old_hi = area + CUT_NEW_AREA;
-  const uint64_t old_read_lo = area + WRITE_AREA + BLOCK * CUT_OLD_READ_BLOCK, old_read_hi = old_read_lo + BLOCK;
-  const uint16_t requester = b.requester_id(from);
-  const std::string what = strf("link loss of port %d with peer TLPs to port %d held", s, x);
-
-  // peer TLPs of port 0 at port 1's device
-  struct Arrival {
-    bool write;
-    uint64_t addr;
-    uint64_t cycle;
-  };
-  std::vector<Arrival> arrivals;
-  auto prior_request = target.on_request;
-  target.on_request = [&, prior_request](int p, const Tlp &tlp) {
-    if ((tlp.kind() == K_MWR || tlp.kind() == K_MRD) && tlp.requester_id == requester)
-      arrivals.push_back({tlp.kind() == K_MWR, tlp.addr, sim.cycle});
-    if (prior_request) prior_request(p, tlp);
-  };
-
-  // completions at port 0's device for the reads of the lost link
-  std::set<uint16_t> old_tags;
-  uint64_t trigger_cycle = UINT64_MAX;
-  std::vector<std::string> old_answers;
-  auto prior_completion = source.on_completion;
-  source.on_completion = [&, prior_completion](int p, const Tlp &tlp) {
-    if (sim.cycle >= trigger_cycle && tlp.requester_id == requester && old_tags.count(tlp.tag))
-      old_answers.push_back(strf("%s %llu cycles after the link loss", tlp.str().c_str(),
-                                 (unsigned long long)(sim.cycle - trigger_cycle)));
-    if (prior_completion) prior_completion(p, tlp);
-  };
+  const uint64_t base = area + CUT_ROUND_STRIDE * uint64_t(round);
+  const uint64_t old_lo = base;
+  const uint64_t old_read_lo = area + WRITE_AREA + BLOCK * uint64_t(BLOCKS - 1 - round);
+  const std::string what = strf("%s of port %d with peer TLPs to port %d %s",
+                                trigger == HeldTrigger::CONTAIN ? "containment" : "link loss", s, x,
+                                stream ? "streaming" : "held");
+  w.arrivals.clear();
+  w.old_tags.clear();
+  w.old_answers.clear();
+  w.trigger = UINT64_MAX;
 
   // port 1's queues full
-  target.return_credits = false;
+  target.return_credits = stream;
   int writes_answered = 0;
-  for (int i = 0; i < CUT_CPU_WRITES; i++) {
-    auto txn = axi_write(sim, 0x50, port_mem_base(x) + 0x10000 + 0x100 * uint64_t(i), 4, 6, 1.0);
+  for (int i = 0; i < (stream ? 0 : CUT_CPU_WRITES); i++) {
+    auto txn = axi_write(sim, 0x50, port_mem_base(x) + 0x10000 * uint64_t(round + 1) + 0x100 * uint64_t(i), 4, 6, 1.0);
     txn->done = [&writes_answered](const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &) { writes_answered++; };
   }
-  for (int i = 0; i < CUT_CPU_READS; i++) axi_read(sim, uint8_t(0x58 + i % 4), port_mem_base(x) + 0x20000 + 0x40 * uint64_t(i), 1, 6);
+  for (int i = 0; i < (stream ? 0 : CUT_CPU_READS); i++)
+    axi_read(sim, uint8_t(0x58 + i % 4), port_mem_base(x) + 0x40000 + 0x1000 * uint64_t(round) + 0x40 * uint64_t(i), 1, 6);
   sim.step(1500);
-  if (writes_answered >= CUT_CPU_WRITES) fail(strf("%s: every CPU write to port %d was taken, so its P queue is not full", what.c_str(), x));
+  if (!stream && writes_answered >= CUT_CPU_WRITES)
+    fail(strf("%s: every CPU write to port %d was taken, so its P queue is not full", what.c_str(), x));
 
-  // peer TLPs of the old link
-  // In the reduced build they have no peer route and are refused at once.
+  // peer TLPs from before the event; in the reduced build they have no peer
+  // route and are refused at once
   uint64_t arrived_before = peer.writes_arrived;
   b.write(from, old_lo, 4);
   b.write(from, old_lo + 0x100, 64);
   for (int i = 0; i < CUT_OLD_READS; i++) {
-    old_tags.insert(uint16_t(b.read(from, old_read_lo + 0x40 * uint64_t(i), 64)));
+    w.old_tags.insert(uint16_t(b.read(from, old_read_lo + 0x40 * uint64_t(i), 64)));
     if (i == 1) b.write(from, old_lo + 0x200, 124);
   }
-  sim.step(sim.rand_range(300, 600));
-  if (!arrivals.empty())
+  if (stream) {
+    // writes of 256 bytes that stream to port 1, and the loss during them
+    for (int i = 0; i < CUT_STREAM_WRITES; i++) b.write(from, old_lo + 0x400 + 0x100 * uint64_t(i), 256);
+    if (sim.full_build) sim.run_until([&] { return !w.arrivals.empty(); }, SETTLE, what + ": first peer TLP at port 1");
+    sim.step(sim.rand_range(20, 200));
+  } else {
+    sim.step(sim.rand_range(300, 600));
+  }
+  if (!stream && !w.arrivals.empty())
     fail(strf("testbench: %s: %zu peer TLPs reached port %d while its partner held its credits", what.c_str(),
-              arrivals.size(), x));
-  sim.check(peer.writes_arrived == arrived_before, strf("%s: peer writes arrived during the hold", what.c_str()));
+              w.arrivals.size(), x));
+  if (!stream)
+    sim.check(peer.writes_arrived == arrived_before, strf("%s: peer writes arrived during the hold", what.c_str()));
+  size_t arrived_at_event = w.arrivals.size();
 
-  // link loss of the source
-  trigger_cycle = sim.cycle;
-  sim.macs[s]->drop_link(HELD_LINK_HOLD);
+  // the event at the source, release and retrain
+  w.trigger = sim.cycle;
+  if (trigger == HeldTrigger::CONTAIN) {
+    dpc.sw_trigger(s);
+    sim.ref->contained[s] = true;
+  } else {
+    sim.macs[s]->drop_link(HELD_LINK_HOLD);
+  }
   sim.dma->forget_port(s);
   sim.dma->lenient[s] = true;
   peer.source_down(s);
+  if (trigger == HeldTrigger::CONTAIN) {
+    dpc.wait_not_busy(s, 20000);
+    dpc.check_status(s, "after the trigger");
+    sim.check(dpc.release(s), strf("port %d: BUSY at the release", s));
+    sim.ref->contained[s] = false;
+  }
   wait_port_back(sim, s, what);
-  sim.step(300);
+  sim.step(stream ? 1000 : 300);
   sim.dma->lenient[s] = false;
   peer.source_up(s);
   // the old tags stay out of use, so a late completion names only an old read
-  for (uint16_t tag : old_tags) source.dma_tag_busy[tag] = true;
+  for (uint16_t tag : w.old_tags) source.dma_tag_busy[tag] = true;
   uint64_t back = sim.cycle;
 
   // new peer traffic and the source's own traffic
   std::vector<uint64_t> new_writes;
-  for (int round = 0; round < CUT_NEW_ROUNDS; round++) {
-    uint64_t block = area + CUT_NEW_AREA + 0x400 * uint64_t(round);
+  for (int i = 0; i < CUT_NEW_ROUNDS; i++) {
+    uint64_t block = base + CUT_NEW_AREA + 0x400 * uint64_t(i);
     int bytes = int(sim.rand_range(4, 256)) & ~3;
     b.write(from, block, bytes);
     b.read(from, block, bytes);
@@ -1662,8 +1681,9 @@ static void p2p_cut_then_live(Sim &sim) {
   }
   host_traffic(b, s, 8);
   for (int i = 0; i < 4; i++) {
-    axi_write(sim, 0x70, port_mem_base(s) + 0x60000 + 0x100 * uint64_t(i), 2, 6, 1.0);
-    axi_read(sim, 0x71, port_mem_base(s) + 0x68000 + 0x100 * uint64_t(i), 2, 6);
+    uint64_t offset = 0x60000 + 0x1000 * uint64_t(round) + 0x100 * uint64_t(i);
+    axi_write(sim, 0x70, port_mem_base(s) + offset, 2, 6, 1.0);
+    axi_read(sim, 0x71, port_mem_base(s) + offset + 0x8000, 2, 6);
   }
   sim.step(CUT_HOLD_AFTER_NEW);
   target.return_credits = true;
@@ -1674,21 +1694,28 @@ static void p2p_cut_then_live(Sim &sim) {
   wait_dma_idle(sim, SETTLE);
   peer.wait_idle(SETTLE);
   sim.step(2000);
-  target.on_request = prior_request;
-  source.on_completion = prior_completion;
-  for (uint16_t tag : old_tags) source.dma_tag_busy[tag] = false;
+  for (uint16_t tag : w.old_tags) source.dma_tag_busy[tag] = false;
 
   // results
   std::vector<std::string> problems;
   std::vector<uint64_t> writes_seen;
   int new_reads = 0;
-  for (const Arrival &a : arrivals) {
-    bool old = (a.addr >= old_lo && a.addr < old_hi) || (a.addr >= old_read_lo && a.addr < old_read_hi);
+  size_t old_arrivals = 0;
+  for (const CutArrival &a : w.arrivals) {
+    bool old = false;
+    for (int r = 0; r <= round; r++) {
+      uint64_t lo = area + CUT_ROUND_STRIDE * uint64_t(r), read_lo = area + WRITE_AREA + BLOCK * uint64_t(BLOCKS - 1 - r);
+      old = old || (a.addr >= lo && a.addr < lo + CUT_NEW_AREA) || (a.addr >= read_lo && a.addr < read_lo + BLOCK);
+    }
+    old_arrivals += old ? 1 : 0;
+    // A streaming TLP that port 1's queue holds whole may still leave after
+    // the event. The peer model checks that those are whole and in order.
+    if (old && stream) continue;
     if (old)
-      problems.push_back(strf("peer %s of the lost link at offset %llxh reached port %d %llu cycles after port %d lost its link "
-                              "(%llu after it was back), expected none",
+      problems.push_back(strf("peer %s from before the event at offset %llxh reached port %d %llu cycles after it (%llu after "
+                              "port %d was back), expected none",
                               a.write ? "write" : "read", (unsigned long long)(a.addr - area), x,
-                              (unsigned long long)(a.cycle - trigger_cycle), s, (unsigned long long)(a.cycle - back)));
+                              (unsigned long long)(a.cycle - w.trigger), (unsigned long long)(a.cycle - back), s));
     else if (a.write)
       writes_seen.push_back(a.addr);
     else
@@ -1703,16 +1730,56 @@ static void p2p_cut_then_live(Sim &sim) {
   }
   if (sim.full_build && new_reads != CUT_NEW_ROUNDS)
     problems.push_back(strf("%d new peer reads reached port %d, expected %d", new_reads, x, CUT_NEW_ROUNDS));
-  for (const std::string &answer : old_answers)
-    problems.push_back(strf("port %d's device got %s for a read of the lost link, expected no completion", s, answer.c_str()));
-  sim.note(strf("%s: port %d back %llu cycles after the loss; %zu peer TLPs of port %d reached port %d, %zu old reads, %s", what.c_str(),
-                s, (unsigned long long)(back - trigger_cycle), arrivals.size(), s, x, old_tags.size(), peer.summary().c_str()));
+  for (const std::string &answer : w.old_answers)
+    if (!stream) problems.push_back(strf("port %d's device got %s for a read from before the event, expected no completion", s,
+                            answer.c_str()));
+  sim.note(strf("%s: port %d back %llu cycles after the event; %zu peer TLPs of port %d reached port %d (%zu before the "
+                "event, %zu from before it in all), %zu old reads, %zu of them answered after the event; %s",
+                what.c_str(), s, (unsigned long long)(back - w.trigger), w.arrivals.size(), s, x, arrived_at_event,
+                old_arrivals, w.old_tags.size(), w.old_answers.size(), peer.summary().c_str()));
   if (!problems.empty()) {
     std::string all;
     for (const std::string &p : problems) all += (all.empty() ? "" : "; ") + p;
     fail(strf("%s: %s", what.c_str(), all.c_str()));
   }
-  check_held_errors(b, HeldTrigger::LINK_LOSS, HeldDrain::CREDITS, what.c_str());
+  check_held_errors(b, trigger, HeldDrain::CREDITS, what.c_str());
+}
+
+static void p2p_cut_then_live(Sim &sim) {
+  watchdog(sim, 1000000);
+  P2pBench b(sim, false, CUT_TARGET);
+  DpcModel dpc(sim);
+  sim.cpu->max_writes = 128;
+  regs_set_tx_stall(sim, CUT_TARGET, 0);
+  Endpoint &source = *sim.eps[CUT_SOURCE];
+  Endpoint &target = *sim.eps[CUT_TARGET];
+  const uint16_t requester = b.requester_id(requester_on(b, CUT_SOURCE));
+
+  // peer TLPs of port 0 at port 1's device, and completions at port 0's
+  // device for the reads from before the event
+  CutWatch w;
+  auto prior_request = target.on_request;
+  target.on_request = [&sim, &w, requester, prior_request](int p, const Tlp &tlp) {
+    if ((tlp.kind() == K_MWR || tlp.kind() == K_MRD) && tlp.requester_id == requester)
+      w.arrivals.push_back({tlp.kind() == K_MWR, tlp.addr, sim.cycle});
+    if (prior_request) prior_request(p, tlp);
+  };
+  auto prior_completion = source.on_completion;
+  source.on_completion = [&sim, &w, requester, prior_completion](int p, const Tlp &tlp) {
+    if (sim.cycle >= w.trigger && tlp.requester_id == requester && w.old_tags.count(tlp.tag))
+      w.old_answers.push_back(
+          strf("%s %llu cycles after the event", tlp.str().c_str(), (unsigned long long)(sim.cycle - w.trigger)));
+    if (prior_completion) prior_completion(p, tlp);
+  };
+
+  cut_round(b, dpc, w, HeldTrigger::LINK_LOSS, false, 0);
+  dpc.set_ctl(CUT_SOURCE, TDY_RC_DPC_TRIGGER_FATAL);
+  cut_round(b, dpc, w, HeldTrigger::CONTAIN, false, 1);
+  dpc.set_ctl(CUT_SOURCE, TDY_RC_DPC_TRIGGER_OFF);
+  cut_round(b, dpc, w, HeldTrigger::LINK_LOSS, true, 2);
+  target.on_request = prior_request;
+  source.on_completion = prior_completion;
+  dpc.set_ctl(CUT_SOURCE, TDY_RC_DPC_TRIGGER_OFF);
   b.finish();
 }
 

@@ -244,9 +244,10 @@ static RegisterTest reg_stall_flush_tags("stall_flush_tags", stall_flush_tags);
 // Port 0 runs with 5-bit tags. In each of three rounds eight reads are held
 // by the device, a posted stall flushes them with the link up, and reads of
 // another area follow while the device still holds the flushed ones, which
-// it answers late but within the quarantine. Once the last quarantine has
-// ended the port must again carry 32 reads at the device at once, the whole
-// 5-bit tag space, and every read of the test is answered once.
+// it answers late but within the quarantine. The third round runs with CTO
+// DISABLE set. Once the last quarantine has ended the port must again carry
+// 32 reads at the device at once, the whole 5-bit tag space, and every read
+// of the test is answered once.
 
 constexpr int REPEAT_PORT = 0;
 constexpr int REPEAT_ROUNDS = 3;
@@ -366,6 +367,11 @@ static void stall_flush_repeat(Sim &sim) {
   uint64_t follow_offset = AREA_FOLLOW;
   uint64_t last_flush = 0;
   for (int r = 0; r < REPEAT_ROUNDS; r++) {
+    // The last round runs with completion timeouts disabled, which must not
+    // keep its tags in quarantine.
+    if (r == REPEAT_ROUNDS - 1)
+      sim.apb->write(uint16_t(TDY_RC_PORT_REG(port, TDY_RC_PORT_CTO)), REPEAT_CTO_US | TDY_RC_PORT_CTO_DISABLE_MASK);
+
     // reads held by the device
     size_t held_before = held.size();
     std::set<uint32_t> before(held);
@@ -428,6 +434,7 @@ static void stall_flush_repeat(Sim &sim) {
   regs_set_tx_stall(sim, port, 0);
   uint32_t unc = regs_unc_status(sim, port);
   sim.check(!(unc & ~(TDY_RC_UNC_UNEXPECTED_CPL | TDY_RC_UNC_TX_STALL)), strf("UNC_STATUS %08x after the rounds", unc));
+  sim.note(strf("UNC_STATUS %08x after the rounds", unc));
   regs_clear_status(sim, port);
   size_t tags_before = tags_seen.size();
   deep->on = true;
@@ -442,8 +449,8 @@ static void stall_flush_repeat(Sim &sim) {
   sim.note(strf("%d reads after the quarantine: at most %d at the device at once, tags%s", REPEAT_DEEP_READS, open_max,
                 tag_list.c_str()));
   if (open_max != TAGS_5BIT)
-    problems.push_back(strf("after three stall flushes and the end of their quarantine, at most %d reads at the device at "
-                            "once with %zu distinct tags, expected %d (every 5-bit tag)",
+    problems.push_back(strf("after three stall flushes (the last with CTO DISABLE set) and the end of their quarantine, at "
+                            "most %d reads at the device at once with %zu distinct tags, expected %d (every 5-bit tag)",
                             open_max, deep_tags.size(), TAGS_5BIT));
 
   // one answer each, and never the data of another read
@@ -464,6 +471,7 @@ static void stall_flush_repeat(Sim &sim) {
   sim.note(strf("%d reads tracked by the test, %zu MRd sent", follow_total, tags_seen.size()));
   unc = regs_unc_status(sim, port);
   sim.check(unc == 0, strf("UNC_STATUS %08x after the reads of the quarantine's end", unc));
+  regs_set_cto(sim, port, REPEAT_CTO_US);
   ep.on_request = prior;
   ep.regions.clear();
   if (!problems.empty()) {
