@@ -1822,15 +1822,11 @@ Test                        State      Notes
                                        their target's completion region it failed with UNC_RX_OVERFLOW
                                        on port 2 and eight peer reads left without their completions
                                        (it passed with the peer reads left out)
-``p2p_held_contain``        fails      known failure of the full build, seeds 1 and 2: none of the
-                                       four new writes is on AW before port 1 drains (the last 1,618
-                                       cycles after it was sent), and the old write at host offset
-                                       30000h (2 beats) goes on AW 2,100 cycles after the trigger,
-                                       ahead of them; the test stops in its first round
-``p2p_held_linkdown``       fails      known failure of the full build, seeds 1 and 2: as
-                                       ``p2p_held_contain``, the new writes on AW 1,525 cycles after
-                                       they were sent (25 cycles after port 1 is contained) and the
-                                       old write at 30000h 2,126 cycles after the link loss
+``p2p_held_contain``        passes     seed 1 on both builds (``make tb-test``): no host write sent
+                                       before the trigger on AW, the four new writes on AW before
+                                       port 1 drains
+``p2p_held_linkdown``       passes     seed 1 on both builds (``make tb-test``), as
+                                       ``p2p_held_contain``
 
 ``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
                                        with the two-bit link epoch, D2)
