@@ -1456,17 +1456,13 @@ module tb_axi_out;
       end
     join_any
     if (!done) begin
-      fail($sformatf("AR to port %0d held for more than %0d cycles", port_of(r), limit));
+      fail($sformatf("AR of ID %0d to %h held for more than %0d cycles", r.id, r.addr, limit));
       abort = 1;
       wait (done);
       abort = 0;
     end
     if (cycle - t0 > ar_wait_worst) ar_wait_worst = cycle - t0;
   endtask
-
-  function automatic int port_of(req_t r);
-    return int'((r.addr - AXI_MEM32) >> 24) - 16;
-  endfunction
 
   task automatic test_port_share();
     int extra, refused_id_reads;
@@ -1541,6 +1537,57 @@ module tb_axi_out;
     repeat (100) @(negedge clk);
 
     // The port answers again: its held reads end, then the refused ones of the same IDs
+    rsp_hold[0] = 1'b0;
+    drain(50000);
+  endtask
+
+  // Immediate answers have no limit of their own. Held behind a read of their
+  // ID at a port that does not answer, they may fill the reserve of reads
+  // without a TLP and every shared entry, which is more than a port's share,
+  // and AR still takes each of them at once.
+  localparam int PORT_RESERVE = 32;
+  localparam int LOCAL_ROOM = READ_ENTRIES - NP * PORT_RESERVE;  // 96 shared and 16 reserved
+  localparam int HELD_IDS = 4;
+
+  task automatic test_held_answers();
+    req_t r;
+    bit others_done;
+    setup_config(0);
+    stall_us[0] = '0;
+    rsp_hold[0] = 1'b1;
+
+    // One read per ID waits at port 0, within the port's reserve
+    ar_wait_worst = 0;
+    @(negedge clk);
+    for (int i = 0; i < HELD_IDS; i++) issue_ar_timed(mem_read(150 + i, 0, i), 0, 200);
+
+    // DECERR answers of the same IDs stay in the tracker behind them
+    for (int i = 0; i < LOCAL_ROOM; i++) begin
+      r = mem_read(150 + i % HELD_IDS, 0, 0);
+      r.addr = 64'h10;
+      issue_ar_timed(r, 0, SHARE_AR_LIMIT);
+    end
+    $display("held answers: %0d DECERR reads held behind port 0, worst AR wait %0d cycles",
+             LOCAL_ROOM, ar_wait_worst);
+
+    // Reads to the other ports still use their reserves
+    for (int i = 0; i < 24; i++) begin
+      issue_ar_timed(mem_read(160 + i % 8, 1 + i % 3, 64 + i), 0, SHARE_AR_LIMIT);
+    end
+    others_done = 0;
+    for (int t = 0; t < 3000 && !others_done; t++) begin
+      @(posedge clk);
+      others_done = 1;
+      for (int id = 160; id < 168; id++) if (exp_r[id].size() != 0) others_done = 0;
+    end
+    check(others_done, "reads to ports 1 to 3 held behind the held answers");
+    for (int id = 150; id < 150 + HELD_IDS; id++) begin
+      check(exp_r[id].size() == 1 + LOCAL_ROOM / HELD_IDS,
+            $sformatf("ID %0d has %0d R beats left while its read at port 0 is held", id,
+                      exp_r[id].size()));
+    end
+
+    // The port answers again: its reads end, then the answers in ID order
     rsp_hold[0] = 1'b0;
     drain(50000);
   endtask
@@ -1836,6 +1883,8 @@ module tb_axi_out;
     $display("reset test done at cycle %0d, %0d errors", cycle, errors);
     test_np_after_write();
     $display("non-posted write order test done at cycle %0d, %0d errors", cycle, errors);
+    test_held_answers();
+    $display("held answers test done at cycle %0d, %0d errors", cycle, errors);
 
     check(exp_np.size() == 0, $sformatf("%0d expected NP requests never seen", exp_np.size()));
     for (int p = 0; p < NP; p++)
