@@ -650,8 +650,10 @@ compared. Directed parts cover a port without tags next to busy ports, the
 non-posted write queue with its wait limit, a port that stops answering with
 reads piling up past its share while reads to the other ports keep flowing
 (280 refused reads behind its held IDs, the last 24 past the refusal queue,
-each taken on AR within 40 cycles),
-a read whose AR comes while an earlier write to its port still waits for its
+each taken on AR within 40 cycles), immediate answers held behind reads at
+a port that stops answering past a port's share (112 DECERR reads, each taken
+on AR within 40 cycles, reads to the other ports still ending), a read whose
+AR comes while an earlier write to its port still waits for its
 W beats, reset in mid-traffic and the latencies above, and 64-beat bursts with
 full strobes at three split sizes (TLP count, and one W beat and one posted
 line per cycle).

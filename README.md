@@ -269,7 +269,6 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
-- Mutant row 132 (`tdy_axi_out_share.sv`, the local class of immediate answers limited to a port's share) survives the `axi_out` unit test since that test gained its phase of configuration and I/O writes behind posted writes, and on the tree before it the same test stopped at once on the mutant. Why the new phase changes that was not found. It is a known open row (`MUTANTS_OPEN`) until a directed test holds more immediate answers than a port's share.
 - Mutant row 173 (`tdy_ord_rx_sb.sv`, the IDO match of a read against a scoreboard write) survives the `rx` unit test, so it is a known open row (`MUTANTS_OPEN`); it needs a test of an IDO read behind a write of the same requester or a proof.
 - The inbound write path still loses cycles on writes that do not start on a 64-byte line: 1.2 to 1.8 cycles per input line for 256 and 512-byte writes at unaligned offsets against one line per cycle (`dv/unit/inb`, tests `line_rate_*`, listed as known failures). A rebuilt write path with a line ring took one line per cycle, but the interrupt-write proof (`formal/msi`, task `wr`) did not close on it within the 15-minute limit, so the release's two-slot staging stays. At x4 rate the write throughput target holds (`dma_wr_tput`).
 - The write path issues at most one AW every two cycles, so streams of 64 and 128-byte bursts are limited by AW; only 256 and 512-byte bursts are measured at the line rate.
