@@ -457,6 +457,57 @@ module tb_ord_rx;
     check(seen[T_HOST_RD] == 1, "IDO read held");
     finish("ido_completion");
 
+    // An IDO read waits only for the writes of its requester that have no B
+    // yet. A write whose B has come no longer holds it, even while an earlier
+    // write keeps the retirement pointer back.
+    start("ido_read");
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0300);
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0400);
+    offer_np(ROUTE_HOST_READ, 1'b1, 16'h0500, 8'd2);
+    wait_cycles(8);
+    check(seen[T_HOST_RD] == 1, "IDO read held by other requesters");
+
+    // Non-posted writes are answered with UR and never wait, IDO or not
+    offer_np(ROUTE_UR, 1'b1, 16'h0400, 8'd2);
+    np_line.desc.hdr.dw0.fmt = FMT_3DW_DATA;
+    np_line.desc.hdr.dw0.typ = TYPE_FETCH_ADD;
+    wait_cycles(8);
+    check(seen[T_UR] == 1, "IDO non-posted write held");
+
+    // Held write of the same requester
+    offer_np(ROUTE_HOST_READ, 1'b1, 16'h0400, 8'd2);
+    wait_cycles(20);
+    check(seen[T_HOST_RD] == 1, "IDO read passed a write of its requester without its B");
+    retire(0);
+    wait_cycles(10);
+    check(seen[T_HOST_RD] == 1, "IDO read released by the B of another requester");
+    retire(1);
+    wait_cycles(10);
+    check(seen[T_HOST_RD] == 2 && last_id[T_HOST_RD] == 16'h0400, "IDO read not released");
+    check(retire_seq == 8'd2, "retirement pointer after both B");
+
+    // Same requester done, an earlier write of another requester still open
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0300);
+    put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0400);
+    retire(3);
+    wait_cycles(6);
+    check(retire_seq == 8'd2, "retirement pointer passed a write without its B");
+    offer_np(ROUTE_HOST_READ, 1'b1, 16'h0400, 8'd4);
+    wait_cycles(8);
+    check(seen[T_HOST_RD] == 3 && last_id[T_HOST_RD] == 16'h0400,
+          "IDO read held by a write of its requester that has its B");
+    offer_cpl(1'b0, 1'b1, 16'h0400, 8'd4);
+    wait_cycles(8);
+    check(seen[T_CPL] == 1, "IDO completion held by a write of its completer that has its B");
+    offer_np(ROUTE_HOST_READ, 1'b1, 16'h0300, 8'd4);
+    wait_cycles(20);
+    check(seen[T_HOST_RD] == 3, "IDO read passed a write of its requester behind a done slot");
+    retire(2);
+    wait_cycles(10);
+    check(seen[T_HOST_RD] == 4 && last_id[T_HOST_RD] == 16'h0300, "IDO read not released");
+    check(retire_seq == 8'd4, "retirement pointer did not cover the done slots");
+    finish("ido_read");
+
     // Writes behind a held MSI: RO passes, no RO waits for the MSI issue
     start("msi_hold");
     put_p(ROUTE_HOST_WRITE, 1'b0, 16'h0100);
