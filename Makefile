@@ -375,7 +375,7 @@ model:
 # is four times the cycles of its test's passing run where that run counts them.
 # Rows that survive their test or have not been closed, each a line of the
 # README's known issues: run and reported, not failing the run
-MUTANTS_OPEN ?= 173
+MUTANTS_OPEN ?=
 
 MUTANTS_TOP_TESTS := $(sort $(shell sed -n 's/.*\ttop:\([a-z0-9_]*\)\t.*/\1/p' dv/mutants/mutants.tsv))
 

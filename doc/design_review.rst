@@ -101,7 +101,7 @@ covers the finding, or says that none does yet.
      - high
      - An IDO completion waits for earlier scoreboard writes whose requester
        ID equals its Completer ID.
-     - ``rx`` unit test ``ido_completion``; ``inb`` unit test
+     - ``rx`` unit tests ``ido_completion`` and ``ido_read``; ``inb`` unit test
        ``tb_ord_ido``; top-level ``dma_prodcons_ido``
    * - R8
      - Peer reads from port 0 were queued in port 1's transmit NP queue when

@@ -269,7 +269,6 @@ Missed or unmeasured targets:
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
 
 Weaknesses:
-- Mutant row 173 (`tdy_ord_rx_sb.sv`, the IDO match of a read against a scoreboard write) survives the `rx` unit test, so it is a known open row (`MUTANTS_OPEN`); it needs a test of an IDO read behind a write of the same requester or a proof.
 - The inbound write path still loses cycles on writes that do not start on a 64-byte line: 1.2 to 1.8 cycles per input line for 256 and 512-byte writes at unaligned offsets against one line per cycle (`dv/unit/inb`, tests `line_rate_*`, listed as known failures). A rebuilt write path with a line ring took one line per cycle, but the interrupt-write proof (`formal/msi`, task `wr`) did not close on it within the 15-minute limit, so the release's two-slot staging stays. At x4 rate the write throughput target holds (`dma_wr_tput`).
 - The write path issues at most one AW every two cycles, so streams of 64 and 128-byte bursts are limited by AW; only 256 and 512-byte bursts are measured at the line rate.
 - The receive buffer is a 1R1W RAM at both widths, 32 `fakeregfile_128x64` macros on an even port and 16 on an odd port, where the single-port buffer of release 1.0 used two `fakeram7_256x256` macros.
