@@ -319,6 +319,8 @@ Weaknesses:
 - After a transmit stall flush without containment, the tags of the answered requests stay quarantined for one completion-timeout interval (50 ms by default), also with completion timeout disabled, so requests behind the stall can find the port's tags taken. A completion later than that interval is then caught only by the generation check, which 5-bit tags do not have.
 - A peer write or peer completion of a lost or contained source port is cut, not finished: a TLP its target has not started is dropped, and one already started is ended with a cut line that the target's transmit queue discards. A device completion cut this way leaves its requester to its own completion timeout.
 - After a link loss the receive heads discard the old link's lines within about 12 cycles. A line still at a head when DL_Active returns would leave as traffic of the new link, which needs a link down for fewer cycles than that; `tdy_inb` and `tdy_msg` finish a TLP they hold when the link goes down (the `rx` unit test `retrain_1` accepts old TLPs after a one-cycle drop).
+- Peer reads into a port can keep its own reads waiting for completion-region room for as long as peer traffic lasts: in `own_peer_room_stress` (seeds 1 to 4) the slowest own read of up to 4 KB waited 17,580 to 32,408 cycles, the whole traffic window, against 4,370 without peer reads. No bound is specified.
+- The odd ports advertise 12 non-posted data credits, fewer than the 16 of the starvation rule, so their non-posted type always counts as starved and every returned non-posted credit sends an UpdateFC at once (`updatefc_starved_np_cpl` measured 9 to 10 cycles after the AR that frees it).
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The layout list (`syn/pnr_units.txt`) holds both ports' instances of every unit whose parameters follow the link width, the buffer sizes or the room pool, and port 0 alone for the units that differ only in `PORT`. The odd port's units and port 0's room pool have not been laid out on this RTL.
 - The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. Paths joined through unregistered boundaries (`u_axi_out.u_rd.u_share` into `u_refq`, the NP merge of `g_p2p` through the room check of `u_room` into `u_req.u_tag`, the receive buffer's room check into its descriptor push and RAM write, and any other found later) are timed whole only by `make synth`, without wires, and no layout step builds or times the distribution of `i_rst_n` to the units (`doc/implementation.rst`).
