@@ -188,7 +188,7 @@ this tree.
 | Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
 | Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
-| The same acceptance figures on the RTL of the 512-bit datapath (ports 0 and 2 in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds (on this tree, with the repairs of the configuration write order, UpdateFC, stall-flush tags, held own reads and cut peer TLPs, `make tb-test TB_OPT=-O1` passed all 107 tests on both builds, 214 runs, and `dma_cpl_ro_posted`, added after it, passes on both builds; the figures below were not re-read on this tree); 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
+| The same acceptance figures on the RTL of the 512-bit datapath (ports 0 and 2 in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds (on this tree, with the repairs of the configuration write order, UpdateFC, stall-flush tags, held own reads and cut peer TLPs, a run of `bash .ci/run` on commit 1559597 passed all 113 tests on both builds, 226 runs; the figures below were not re-read on this tree); 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
 | 512-bit link datapath of the even ports, unit testbenches at `BEAT_W` 512 with the consumer always ready | one 512-bit beat or line per cycle, no periodic bubble | transmit queues and serialiser: 120 beats in 120 cycles for 24 MemWr of 256 bytes, 108 in 108 for 12 CplD of 512 bytes, 647 in 647 for 400 mixed TLPs; ECRC stage 582 in 582 with digests; link layer transmit: no idle cycle on the wire, one input cycle lost only after a TLP whose token and LCRC need one more beat; receive buffer: a line written in every cycle and the heads read within 10 cycles of an ideal one-line-per-cycle reader over 3,000 mixed TLPs; receive ordering dispatch: 1.00 cycles per line at the P, NP and CPL heads; completion builder: at its bound of one cycle per buffer line read; inbound write path: 1.00 for aligned writes, 1.2 to 1.8 for unaligned ones (known issue) | `make unit-ord_tx`, `make unit-ecrc`, `make unit-dll`, `make unit-rxq`, `make unit-rx`, `make unit-inb_rd`, `make unit-inb` |
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
 | Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
@@ -196,8 +196,8 @@ this tree.
 | Tag exclusivity (4 entries), containment fence (8 buffer lines, check stage and receive buffer both at 256 bits and both at 512 bits), 7 ordering properties | proved | proved, k-induction and `abc pdr`; the fence at 256 bits in 20 s and at 512 bits in 18 s on one core each | `make formal` (`fence/prove`, `fence/prove_wide`, `fence/cover`, `fence/cover_wide` for the fence) |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (CI run of commit 6f29e28): 99.5 % of 5,946 lines and 98.9 % of 2,498 branches, every unit at 95.7 % or more, 396 of 413 cover points hit, 16 unreachable, and `c_nak_during_replay` of the link layer not hit by the fixed seeds, so that run failed its coverage step; `nak_during_replay`, added after the run, hits it 4 times on seed 1 of the full build and passes on both builds, and the coverage step has not run again | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 174 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented): a run of `bash .ci/run` on commit 1a9edeb, with every core shared with layout and test runs, gave 157 killed, 13 equivalent, 3 survived (row 80 under its waiver, rows 132 and 173 open, see the known issues) and 1 time-out (row 6, an sby proof, after 1,213 s, where it took 296 s on two otherwise free cores in release 1.0) | `make mutants` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit 1559597): 99.6 % of 6,031 lines and 99.1 % of 2,548 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 174 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented): a run of `bash .ci/run` on commit 1559597 gave 159 killed, 14 equivalent and 1 survived under its waiver (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL of release 1.0: met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
@@ -206,44 +206,47 @@ this tree.
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL of release 1.0: 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 30 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[0].u_ans`, 9,055 cells, +1,137.6 / +99.3), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[1].u_ans`, 9,068 cells, +1,139.3 / +103.6), `tdy_p2p_merge` (`g_p2p.u_p2p.g_merge[0].u_np`, 3,765 cells, +1,044.2 / +76.7); no unit missed; 2 units were running when the runner was stopped at 05:02 to leave the cores to CI (`doc/implementation.rst`). Four of these units changed for the 512-bit datapath (`tdy_dll_rx`, `tdy_dll_tx`, `tdy_ecrc_gen`, `tdy_inb_chk`), and `tdy_rxq_room` of port 0 was laid out with the odd port's pool; the transmit line gained a cut marker that passes through `tdy_tx_merge`, `tdy_msg`, `tdy_ord_tx_drop`, `tdy_p2p_conv`, `tdy_p2p_ans` and `tdy_p2p_merge`, so the figures of all these are of release 1.0 only. On the RTL of this tree (runs of 2026-12-22 and 2026-12-23, read at 03:58 UTC on 2026-12-23, two or three units at a time on two cores each): 29 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_tx.u_txc_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_txp_merge` (5,901, +487.2 / +95.1), `g_port[0].u_port.u_ctl.u_msg` (8,349, +1,181.3 / +85.7), `g_port[0].u_port.u_tx.u_ord_tx.u_np_drop` (10,684, +977.7 / +88.6), `g_port[1].u_port.u_dll.u_tx` (29,421, +723.7 / +50.3), `g_p2p.u_p2p.g_conv[0].u_p` (7,509, +1,080.0 / +94.6), `g_p2p.u_p2p.g_conv[0].u_np` (8,134, +1,056.5 / +99.2), `g_p2p.u_p2p.g_conv[0].u_cpl` (8,114, +1,071.4 / +88.6), `g_p2p.u_p2p.g_ans[0].u_ans` (9,058, +1,137.9 / +100.8), `g_p2p.u_p2p.g_ans[1].u_ans` (9,080, +1,143.9 / +102.6), `g_p2p.u_p2p.g_merge[0].u_np` (4,458, +990.6 / +99.2), `g_p2p.u_p2p.g_merge[0].u_cpl` (8,349, +810.9 / +103.0), `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue` (11,131, +933.9 / +77.7), `g_port[1].u_port.u_tx.u_ord_tx.u_np_queue` (11,199, +965.9 / +93.5), `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue` (19,906, +985.0 / +53.0), `g_port[1].u_port.u_tx.u_ord_tx.u_p_queue` (19,590, +948.4 / +60.2), `u_axi_out.u_rd.u_hdr` (1,788, +412.0 / +80.6), `g_port[1].u_port.u_dll.u_out` (1,588, +993.9 / +78.1), `u_axi_out.u_rd.u_split` (7,269, +774.4 / +74.9), `g_port[1].u_port.u_rx.u_rxq.u_wr` (4,853, +576.1 / +73.9), `u_axi_out.u_rd.u_free` (11,006, +1,107.2 / +104.0), `g_port[1].u_port.u_rx.u_rxq.u_rd` (2,141, +361.3 / +103.9), `u_axi_out.u_wr.u_npq` (7,728, +616.3 / +85.3), `g_port[0].u_port.u_dll.u_rx` (20,699, +765.8 / +53.1), `g_port[0].u_port.u_dll.u_sched` (1,630, +874.5 / +71.2), `g_port[1].u_port.u_dll.u_rx` (11,445, +821.9 / +59.1), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[0].u_port.u_tx.u_txn_merge` (4,336, +602.0 / +98.6). `g_port[1].u_port.u_dll.u_tx` missed hold at BC by 2.2 ps in its first attempt (pins on M4 to M7) and met in its second (pins on M4 and M5, hold at BC +12.6 ps). Both `u_cpl_queue` and `g_port[0].u_port.u_inb.u_rd.u_cplgen` were stopped in their first attempt at 03:58 to leave the cores to CI | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
-| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; all passed | `bash .ci/run` |
+| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; on this tree 28.6 minutes on 8 otherwise idle cores (commit 1559597, `env -i`, empty HOME); all passed | `bash .ci/run` |
 
 ### Coverage by unit
 
-Lines and branches of each unit, from the unit tests and the top-level tests of one CI run on this release's RTL merged (`make coverage`). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
+Lines and branches of each unit, from the unit tests and the top-level tests of one run of `bash .ci/run` on this tree merged (`make coverage`, commit 1559597). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
 
 | Unit | Lines | Lines hit | Branches | Branches hit |
 |---|---|---|---|---|
 | macro models | 18 | 100.0% | 12 | 100.0% |
 | `tdy_axi_mst` | 50 | 100.0% | 21 | 100.0% |
-| `tdy_axi_out` | 1,149 | 99.3% | 461 | 99.3% |
+| `tdy_axi_out` | 1,172 | 99.2% | 474 | 98.9% |
 | `tdy_cfg` | 236 | 100.0% | 82 | 100.0% |
 | `tdy_cpl` | 217 | 100.0% | 79 | 100.0% |
 | `tdy_crc16` | 3 | 100.0% | 0 | none |
 | `tdy_crc32` | 35 | 100.0% | 15 | 100.0% |
-| `tdy_dll` | 524 | 99.6% | 217 | 98.6% |
+| `tdy_dll` | 557 | 100.0% | 219 | 99.1% |
 | `tdy_dpc` | 58 | 100.0% | 22 | 100.0% |
-| `tdy_ecrc_gen` | 82 | 100.0% | 43 | 100.0% |
+| `tdy_ecrc_gen` | 94 | 100.0% | 43 | 100.0% |
 | `tdy_err` | 140 | 100.0% | 51 | 100.0% |
 | `tdy_fifo` | 17 | 100.0% | 15 | 100.0% |
+| `tdy_fifo_pair` | 14 | 100.0% | 6 | 100.0% |
 | `tdy_fifo_ram` | 21 | 100.0% | 16 | 100.0% |
 | `tdy_id_list` | 24 | 100.0% | 15 | 100.0% |
-| `tdy_inb` | 628 | 98.1% | 270 | 97.4% |
-| `tdy_inb_chk` | 318 | 98.7% | 149 | 96.6% |
+| `tdy_inb` | 640 | 99.5% | 274 | 98.9% |
+| `tdy_inb_chk` | 318 | 99.1% | 149 | 97.3% |
+| `tdy_mac_pack` | 70 | 100.0% | 21 | 100.0% |
+| `tdy_mac_unpack` | 55 | 100.0% | 18 | 100.0% |
 | `tdy_msg` | 253 | 100.0% | 112 | 100.0% |
-| `tdy_ord_rx` | 189 | 99.5% | 101 | 99.0% |
-| `tdy_ord_tx` | 348 | 100.0% | 152 | 99.3% |
-| `tdy_p2p` | 307 | 99.7% | 97 | 97.9% |
-| `tdy_port` | 2 | 100.0% | 4 | 100.0% |
+| `tdy_ord_rx` | 191 | 99.5% | 113 | 99.1% |
+| `tdy_ord_tx` | 364 | 100.0% | 160 | 99.4% |
+| `tdy_p2p` | 332 | 99.7% | 106 | 98.1% |
+| `tdy_port` | 10 | 100.0% | 4 | 100.0% |
 | `tdy_ram_1p` | 5 | 100.0% | 4 | 100.0% |
 | `tdy_ram_1r1w` | 8 | 100.0% | 6 | 100.0% |
 | `tdy_rc` | 1 | 100.0% | 0 | none |
 | `tdy_regs` | 229 | 96.5% | 126 | 97.6% |
-| `tdy_rxq` | 294 | 100.0% | 144 | 97.9% |
-| `tdy_rxq_room` | 100 | 99.0% | 46 | 95.7% |
-| `tdy_tag` | 437 | 99.5% | 162 | 98.8% |
+| `tdy_rxq` | 318 | 100.0% | 156 | 99.4% |
+| `tdy_rxq_room` | 107 | 100.0% | 50 | 100.0% |
+| `tdy_tag` | 441 | 99.5% | 164 | 98.8% |
 | `tdy_tx_merge` | 33 | 100.0% | 15 | 100.0% |
-| all | 5,726 | 99.3% | 2,437 | 98.7% |
+| all | 6,031 | 99.6% | 2,548 | 99.1% |
 
 ## Known issues
 
@@ -263,7 +266,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time on 8 cores was not measured on the release tree; its last measurement (15.4 minutes) is of a tree before the last formal runs and the line allocator were added. The 2-core figure was taken with two cores to the run but the machine's memory shared with layout and gate-level runs, part of the time in swap.
+- CI time on 2 cores was not measured on this tree. Its 8-core time (28.6 minutes) is nearly twice that of the tree the 2-core figure (59.0 minutes) was taken on, so the 2-core run may pass the 100-minute margin. That figure was taken with two cores to the run but the machine's memory shared with layout and gate-level runs, part of the time in swap.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (95.3 % is the lowest seen, in `dpc_fatal_short` on the reduced build).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
