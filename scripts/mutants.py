@@ -487,6 +487,7 @@ def run(args):
     results.sort(key=lambda item: int(item[0]["id"]))
     counts = {}
     failed = False
+    still_open = 0
     known_open = set(re.split(r"[,\s]+", args.known_open.strip())) - {""}
     for row, verdict in results:
         waived = bool(row["waiver"]) and not equivalence_file(row)
@@ -497,7 +498,9 @@ def run(args):
                 " (known open row closed: take it off MUTANTS_OPEN)"
         print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}{note}")
         counts[verdict] = counts.get(verdict, 0) + 1
-        if not closed and row["id"] not in known_open:
+        if not closed and row["id"] in known_open:
+            still_open += 1
+        elif not closed:
             failed = True
     waivers = [row["id"] for row in rows if row["waiver"] and not equivalence_file(row)]
     if len(waivers) > 2:
@@ -509,8 +512,6 @@ def run(args):
     passed = counts.get("killed", 0) + counts.get("equivalent", 0)
     skipped = sum(1 for row, verdict in results
                   if verdict == "survived" and row["waiver"] and not equivalence_file(row))
-    still_open = sum(1 for row, verdict in results
-                     if row["id"] in known_open and verdict not in ("killed", "equivalent"))
     print(f"{passed} passed, {len(results) - passed - skipped - still_open} failed, {skipped} skipped,"
           f" {still_open} known open")
     return 1 if failed else 0
