@@ -1348,6 +1348,20 @@ static void check_held_errors(P2pBench &b, HeldTrigger trigger, HeldDrain drain,
   }
 }
 
+// The source port is contained by software or loses its link, and the models
+// drop what it had outstanding
+static void source_event(Sim &sim, DpcModel &dpc, PeerModel &peer, int s, HeldTrigger trigger) {
+  if (trigger == HeldTrigger::CONTAIN) {
+    dpc.sw_trigger(s);
+    sim.ref->contained[s] = true;
+  } else {
+    sim.macs[s]->drop_link(HELD_LINK_HOLD);
+  }
+  sim.dma->forget_port(s);
+  sim.dma->lenient[s] = true;
+  peer.source_down(s);
+}
+
 static void held_round(P2pBench &b, DpcModel &dpc, HeldWatch &w, HeldTrigger trigger, HeldDrain drain, int round) {
   Sim &sim = b.sim;
   PeerModel &peer = *b.peer;
@@ -1402,15 +1416,7 @@ static void held_round(P2pBench &b, DpcModel &dpc, HeldWatch &w, HeldTrigger tri
   // trigger at the source
   uint64_t trigger_cycle = sim.cycle;
   w.trigger = trigger_cycle;
-  if (trigger == HeldTrigger::CONTAIN) {
-    dpc.sw_trigger(s);
-    sim.ref->contained[s] = true;
-  } else {
-    sim.macs[s]->drop_link(HELD_LINK_HOLD);
-  }
-  sim.dma->forget_port(s);
-  sim.dma->lenient[s] = true;
-  peer.source_down(s);
+  source_event(sim, dpc, peer, s, trigger);
   sim.note(strf("%s: trigger at the source, %s", what.c_str(), peer.summary().c_str()));
 
   // release and retrain
@@ -1644,15 +1650,7 @@ static void cut_round(P2pBench &b, DpcModel &dpc, CutWatch &w, HeldTrigger trigg
 
   // the event at the source, release and retrain
   w.trigger = sim.cycle;
-  if (trigger == HeldTrigger::CONTAIN) {
-    dpc.sw_trigger(s);
-    sim.ref->contained[s] = true;
-  } else {
-    sim.macs[s]->drop_link(HELD_LINK_HOLD);
-  }
-  sim.dma->forget_port(s);
-  sim.dma->lenient[s] = true;
-  peer.source_down(s);
+  source_event(sim, dpc, peer, s, trigger);
   if (trigger == HeldTrigger::CONTAIN) {
     dpc.wait_not_busy(s, 20000);
     dpc.check_status(s, "after the trigger");

@@ -22,18 +22,22 @@ constexpr uint64_t ROOM_SETTLE = 60000;
 // splits, so own and peer reads compete for the room of the target's
 // completion region. Port 0 is the target first, then port 2.
 
+// Every page of the read areas gets its own delay and split
+static void page_regions(Sim &sim, Endpoint &device, int pages, int min_delay, int max_delay) {
+  device.regions.clear();
+  for (uint64_t area : {PEER_READ_AREA, CPU_READ_AREA})
+    for (int page = 0; page < pages; page++) {
+      uint64_t lo = area + PAGE_BYTES * uint64_t(page);
+      Behaviour split = sim.chance(0.5) ? Behaviour::SPLIT64 : Behaviour::DELAY;
+      device.regions.push_back({lo, lo + PAGE_BYTES, split, sim.rand_range(min_delay, max_delay)});
+    }
+}
+
 static void room_traffic(Sim &sim, PeerModel &peer, int target) {
   Endpoint &device = *sim.eps[target];
   const uint64_t base = port_mem_base(target);
 
-  // every page of the read areas gets its own delay and split
-  device.regions.clear();
-  for (uint64_t area : {PEER_READ_AREA, CPU_READ_AREA})
-    for (int page = 0; page < ROOM_PAGES; page++) {
-      uint64_t lo = area + PAGE_BYTES * uint64_t(page);
-      Behaviour split = sim.chance(0.5) ? Behaviour::SPLIT64 : Behaviour::DELAY;
-      device.regions.push_back({lo, lo + PAGE_BYTES, split, sim.rand_range(100, 800)});
-    }
+  page_regions(sim, device, ROOM_PAGES, 100, 800);
 
   // peer reads inside one 64-byte block or up to 512 bytes, never across 4 KB
   uint64_t peer_sent = 0;
@@ -137,13 +141,7 @@ constexpr int STRESS_PAGES = 32;
 static void room_stress(Sim &sim, PeerModel &peer, int target) {
   Endpoint &device = *sim.eps[target];
   const uint64_t base = port_mem_base(target);
-  device.regions.clear();
-  for (uint64_t area : {PEER_READ_AREA, CPU_READ_AREA})
-    for (int page = 0; page < STRESS_PAGES; page++) {
-      uint64_t lo = area + PAGE_BYTES * uint64_t(page);
-      Behaviour split = sim.chance(0.5) ? Behaviour::SPLIT64 : Behaviour::DELAY;
-      device.regions.push_back({lo, lo + PAGE_BYTES, split, sim.rand_range(50, 600)});
-    }
+  page_regions(sim, device, STRESS_PAGES, 50, 600);
 
   // a third of the peer reads whole pages, the rest from 4 bytes to 1 KB
   uint64_t peer_sent = 0, peer_bytes = 0;
