@@ -7,7 +7,7 @@ from pathlib import Path
 
 # Black boxes whose outputs are registered read data
 REGISTERED = ("tdy_ram_1p$", "tdy_ram_1r1w$", "fake")
-SEQUENTIAL = re.compile(r"\$_(S?DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|DFFSR|DFFSRE|DLATCH|SR)_")
+SEQUENTIAL = re.compile(r"\$_(\w*DFF|DLATCH|SR_|FF_)")
 
 FLOP = "flops"
 
