@@ -174,7 +174,8 @@ pnr-report:
 	python3 syn/pnr_report.py --table $(PNR_LIST) $(PNR_ROOT)
 
 # Unit outputs of the layout build that no flip-flop drives, and the units they
-# feed, in $(PNR_BOUND_DIR)/report.txt and table.rst. The two checks at the end
+# feed, in $(PNR_BOUND_DIR)/report.txt and as a table in doc/pnr_bound.rst. The
+# two checks at the end
 # are known cases: the room check of u_room is combinational, the interrupt of
 # u_dpc is a flip-flop.
 PNR_BOUND_DIR ?= $(abspath $(BUILD))/pnr_bound
@@ -187,6 +188,7 @@ pnr-bound:
 	python3 syn/bound.py $(PNR_BOUND_DIR)
 	grep -q '^g_port\[p\]\.u_port\.u_room | o_own_ok | i_' $(PNR_BOUND_DIR)/report.txt
 	! grep -q '^g_port\[p\]\.u_port\.u_ctl\.u_dpc | o_irq ' $(PNR_BOUND_DIR)/report.txt
+	cp $(PNR_BOUND_DIR)/table.rst doc/pnr_bound.rst
 
 # GATE-LEVEL CHECKS (release step, outside CI)
 # The layout build's netlist from the same per-unit synthesis, every unit's

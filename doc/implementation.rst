@@ -507,1191 +507,9 @@ through its port:
 - ``u_free`` ``o_avail`` through ``u_split`` ``o_entry_take`` back into
   ``u_free``: +1,697, +775 and +1,789 ps, +1,611 ps joined
 
-The table below is the output of ``make pnr-bound`` on this release.
+The full table of ``make pnr-bound`` is generated into ``doc/pnr_bound.rst``:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Output
-     - Combinational from
-     - Feeds
-   * - ``u_axi_out``
-     - o_s_awready
-     - u_bord.o_alloc_ready, u_wr.o_aw_ready
-     - block output o_s_awready
-   * - ``u_axi_out``
-     - o_s_wready
-     - u_wr.o_s_wready, flops
-     - block output o_s_wready
-   * - ``u_axi_out``
-     - ar_accept
-     - i_s_arvalid (block), u_rd.o_ar_ready
-     - u_axi_out.u_ar_dec.i_valid, u_axi_out.u_rd.u_split.i_ar_accept
-   * - ``u_axi_out``
-     - aw_accept
-     - i_s_awvalid (block), u_bord.o_alloc_ready, u_wr.o_aw_ready
-     - u_axi_out.u_aw_dec.i_valid, u_axi_out.u_bord.i_alloc_valid, u_axi_out.u_wr.u_cmd.i_aw_accept
-   * - ``u_axi_out``
-     - wpend_port
-     - flops
-     - u_axi_out.u_rd.u_split.i_wpend
-   * - ``u_axi_out``
-     - u_wr.i_s_wvalid
-     - i_s_wvalid (block), flops
-     - u_axi_out.u_wr.u_beat.i_s_wvalid
-   * - ``g_mgr[0].u_mst``
-     - o_aw_ready
-     - i_aw_valid, i_m_awready (block), flops
-     - g_port[0].u_port.u_inb.u_wr.i_aw_ready, g_port[1].u_port.u_inb.u_wr.i_aw_ready
-   * - ``g_mgr[0].u_mst``
-     - o_w_ready
-     - i_m_wready (block), i_w_valid, flops
-     - g_port[0].u_port.u_inb.u_wr.i_w_ready, g_port[1].u_port.u_inb.u_wr.i_w_ready
-   * - ``g_mgr[0].u_mst``
-     - o_ar_ready
-     - i_ar_valid, i_m_arready (block), flops
-     - g_port[0].u_port.u_inb.u_rd.u_split.i_ar_ready, g_port[1].u_port.u_inb.u_rd.u_split.i_ar_ready
-   * - ``g_p2p.u_p2p``
-     - o_txp_valid
-     - i_contained, i_port_up, flops
-     - g_port[0].u_port.u_tx.u_txp_merge.i_valid, g_port[1].u_port.u_tx.u_txp_merge.i_valid
-   * - ``g_p2p.u_p2p``
-     - o_peer_np_ready
-     - flops
-     - g_port[0].u_port.u_rx.u_ord_rx.i_peer_np_ready, g_port[1].u_port.u_rx.u_ord_rx.i_peer_np_ready
-   * - ``g_p2p.u_p2p``
-     - o_peer_cpl_ready
-     - flops
-     - g_port[0].u_port.u_rx.i_peer_cpl_ready, g_port[1].u_port.u_rx.i_peer_cpl_ready
-   * - ``g_p2p.u_p2p``
-     - o_busy
-     - g_ans[0].u_ans.o_busy, g_ans[1].u_ans.o_busy, g_merge[0].u_cpl.o_discard, g_merge[0].u_cpl.o_src, g_merge[0].u_cpl.o_valid, g_merge[1].u_cpl.o_discard, g_merge[1].u_cpl.o_src, g_merge[1].u_cpl.o_valid
-     - g_port[0].u_port.u_ctl.u_dpc.i_p2p_busy, g_port[1].u_port.u_ctl.u_dpc.i_p2p_busy
-   * - ``g_p2p.u_p2p``
-     - ans_ready
-     - g_merge[0].u_cpl.o_ready, g_merge[1].u_cpl.o_ready
-     - g_p2p.u_p2p.g_ans[0].u_ans.i_ready, g_p2p.u_p2p.g_ans[1].u_ans.i_ready
-   * - ``g_p2p.u_p2p``
-     - refuse_valid
-     - g_merge[0].u_np.o_discard, g_merge[0].u_np.o_line, g_merge[1].u_np.o_discard, g_merge[1].u_np.o_line
-     - g_p2p.u_p2p.g_ans[0].u_ans.i_refuse_valid, g_p2p.u_p2p.g_ans[1].u_ans.i_refuse_valid
-   * - ``g_p2p.u_p2p``
-     - g_conv[0].u_cpl.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_flush, g_p2p.u_p2p.g_conv[0].u_np.i_flush, g_p2p.u_p2p.g_conv[0].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - cpl_in
-     - i_peer_cpl, flops
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_line, g_p2p.u_p2p.g_conv[1].u_cpl.i_line
-   * - ``g_p2p.u_p2p``
-     - pend_done
-     - i_contained, i_port_up, i_txp_ready, flops
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_pend_done, g_p2p.u_p2p.g_conv[0].u_np.i_pend_done, g_p2p.u_p2p.g_conv[1].u_cpl.i_pend_done, g_p2p.u_p2p.g_conv[1].u_np.i_pend_done
-   * - ``g_p2p.u_p2p``
-     - cpl_cv_ready
-     - g_merge[0].u_cpl.o_ready, g_merge[1].u_cpl.o_ready
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_ready, g_p2p.u_p2p.g_conv[1].u_cpl.i_ready
-   * - ``g_p2p.u_p2p``
-     - cpl_in_valid
-     - i_peer_cpl_valid, flops
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_valid, g_p2p.u_p2p.g_conv[1].u_cpl.i_valid
-   * - ``g_p2p.u_p2p``
-     - g_conv[0].u_np.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_flush, g_p2p.u_p2p.g_conv[0].u_np.i_flush, g_p2p.u_p2p.g_conv[0].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - np_in
-     - i_peer_np, flops
-     - g_p2p.u_p2p.g_conv[0].u_np.i_line, g_p2p.u_p2p.g_conv[1].u_np.i_line
-   * - ``g_p2p.u_p2p``
-     - np_cv_ready
-     - g_merge[0].u_np.o_ready, g_merge[1].u_np.o_ready
-     - g_p2p.u_p2p.g_conv[0].u_np.i_ready, g_p2p.u_p2p.g_conv[1].u_np.i_ready
-   * - ``g_p2p.u_p2p``
-     - np_in_valid
-     - i_peer_np_valid, flops
-     - g_p2p.u_p2p.g_conv[0].u_np.i_valid, g_p2p.u_p2p.g_conv[1].u_np.i_valid
-   * - ``g_p2p.u_p2p``
-     - g_conv[0].u_p.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[0].u_cpl.i_flush, g_p2p.u_p2p.g_conv[0].u_np.i_flush, g_p2p.u_p2p.g_conv[0].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - p_cv_ready
-     - i_contained, i_port_up, i_txp_ready, g_conv[0].u_p.o_target, g_conv[0].u_p.o_valid, g_conv[1].u_p.o_target, g_conv[1].u_p.o_valid, flops
-     - g_p2p.u_p2p.g_conv[0].u_p.i_ready, g_p2p.u_p2p.g_conv[1].u_p.i_ready
-   * - ``g_p2p.u_p2p``
-     - g_conv[1].u_cpl.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[1].u_cpl.i_flush, g_p2p.u_p2p.g_conv[1].u_np.i_flush, g_p2p.u_p2p.g_conv[1].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - g_conv[1].u_np.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[1].u_cpl.i_flush, g_p2p.u_p2p.g_conv[1].u_np.i_flush, g_p2p.u_p2p.g_conv[1].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - g_conv[1].u_p.i_flush
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_conv[1].u_cpl.i_flush, g_p2p.u_p2p.g_conv[1].u_np.i_flush, g_p2p.u_p2p.g_conv[1].u_p.i_flush
-   * - ``g_p2p.u_p2p``
-     - cpl_src_live[1:0] of 4
-     - i_contained, i_port_up
-     - g_p2p.u_p2p.g_merge[0].u_cpl.i_live, g_p2p.u_p2p.g_merge[0].u_cpl.i_src_live, g_p2p.u_p2p.g_merge[0].u_np.i_live, g_p2p.u_p2p.g_merge[0].u_np.i_src_live, g_p2p.u_p2p.g_merge[1].u_cpl.i_live, g_p2p.u_p2p.g_merge[1].u_cpl.i_src_live, g_p2p.u_p2p.g_merge[1].u_np.i_live, g_p2p.u_p2p.g_merge[1].u_np.i_src_live
-   * - ``g_p2p.u_p2p``
-     - g_merge[0].u_cpl.i_valid
-     - g_ans[0].u_ans.o_dest, g_ans[0].u_ans.o_valid, g_ans[1].u_ans.o_dest, g_ans[1].u_ans.o_valid, g_conv[0].u_cpl.o_target, g_conv[0].u_cpl.o_valid, g_conv[1].u_cpl.o_target, g_conv[1].u_cpl.o_valid
-     - g_p2p.u_p2p.g_merge[0].u_cpl.i_valid
-   * - ``g_p2p.u_p2p``
-     - g_merge[0].u_np.i_block
-     - g_ans[0].u_ans.o_held_empty
-     - g_p2p.u_p2p.g_merge[0].u_np.i_block
-   * - ``g_p2p.u_p2p``
-     - g_merge[0].u_np.i_discard_ready
-     - g_ans[0].u_ans.o_refuse_ready, g_merge[0].u_np.o_line
-     - g_p2p.u_p2p.g_merge[0].u_np.i_discard_ready
-   * - ``g_p2p.u_p2p``
-     - g_merge[0].u_np.i_valid
-     - g_conv[0].u_np.o_target, g_conv[0].u_np.o_valid, g_conv[1].u_np.o_target, g_conv[1].u_np.o_valid
-     - g_p2p.u_p2p.g_merge[0].u_np.i_valid
-   * - ``g_p2p.u_p2p``
-     - g_merge[1].u_cpl.i_valid
-     - g_ans[0].u_ans.o_dest, g_ans[0].u_ans.o_valid, g_ans[1].u_ans.o_dest, g_ans[1].u_ans.o_valid, g_conv[0].u_cpl.o_target, g_conv[0].u_cpl.o_valid, g_conv[1].u_cpl.o_target, g_conv[1].u_cpl.o_valid
-     - g_p2p.u_p2p.g_merge[1].u_cpl.i_valid
-   * - ``g_p2p.u_p2p``
-     - g_merge[1].u_np.i_block
-     - g_ans[1].u_ans.o_held_empty
-     - g_p2p.u_p2p.g_merge[1].u_np.i_block
-   * - ``g_p2p.u_p2p``
-     - g_merge[1].u_np.i_discard_ready
-     - g_ans[1].u_ans.o_refuse_ready, g_merge[1].u_np.o_line
-     - g_p2p.u_p2p.g_merge[1].u_np.i_discard_ready
-   * - ``g_p2p.u_p2p``
-     - g_merge[1].u_np.i_valid
-     - g_conv[0].u_np.o_target, g_conv[0].u_np.o_valid, g_conv[1].u_np.o_target, g_conv[1].u_np.o_valid
-     - g_p2p.u_p2p.g_merge[1].u_np.i_valid
-   * - ``g_port[p].u_port``
-     - o_np_ready
-     - u_req.o_np_ready, u_room.o_own_ok
-     - u_axi_out.u_rd.u_issue.i_np_ready
-   * - ``g_port[p].u_port``
-     - o_peer_txn_ready
-     - u_room.o_peer_ok, u_tx.o_peer_txn_ready
-     - g_p2p.u_p2p.g_merge[p].u_np.i_ready
-   * - ``g_port[p].u_port``
-     - u_req.i_np_valid
-     - i_np_valid, u_room.o_own_ok
-     - g_port[p].u_port.u_req.u_tag.i_np_valid
-   * - ``g_port[p].u_port``
-     - u_room.i_peer_take
-     - i_peer_txn_valid, u_room.o_peer_ok, u_tx.o_peer_txn_ready
-     - g_port[p].u_port.u_room.i_peer_take
-   * - ``g_port[p].u_port``
-     - u_rx.i_fence_close
-     - u_ctl.o_dpc_fence_close, u_req.o_fence_close
-     - g_port[p].u_port.u_rx.u_chk.i_fence_close
-   * - ``g_port[p].u_port``
-     - u_tx.i_link_take
-     - u_dll.o_tx_ready, u_tx.o_tx, u_tx.o_tx_valid
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_link_take
-   * - ``g_port[p].u_port``
-     - u_tx.i_peer_txn_valid
-     - i_peer_txn_valid, u_room.o_peer_ok
-     - g_port[p].u_port.u_tx.u_txn_merge.i_valid
-   * - ``u_axi_out.u_lcfg``
-     - o_rd_take
-     - i_rd_valid, i_wr_valid, flops
-     - u_axi_out.u_rd.u_hdr.i_lrd_ready
-   * - ``u_axi_out.u_lcfg``
-     - o_rd_done
-     - i_lcfg_ready, i_lcfg_rsp_valid, flops
-     - u_axi_out.u_rd.u_answer.i_lrd_done, u_axi_out.u_rd.u_entry.i_lrd_done, u_axi_out.u_rret.i_ldata_we
-   * - ``u_axi_out.u_lcfg``
-     - o_rd_data
-     - i_lcfg_rdata, flops
-     - u_axi_out.u_rret.i_ldata
-   * - ``u_axi_out.u_lcfg``
-     - o_wr_take
-     - i_rd_valid, i_wr_valid, flops
-     - u_axi_out.u_wr.u_beat.i_lwr_ready
-   * - ``u_axi_out.u_lcfg``
-     - o_wr_done[7] of 8
-     - i_lcfg_ready, i_lcfg_rsp_valid, flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_rd``
-     - append_answer
-     - u_split.o_p1_cmd, u_split.o_p1_valid
-     - u_axi_out.u_rd.u_answer.i_append_answer, u_axi_out.u_rd.u_entry.i_append_answer
-   * - ``u_axi_out.u_rd``
-     - release_class
-     - i_release_port, i_release_tlp
-     - u_axi_out.u_rd.u_share.i_release_class
-   * - ``u_axi_out.u_rret``
-     - o_pick
-     - i_sendable, flops
-     - u_axi_out.u_rd.u_answer.i_pick, u_axi_out.u_rd.u_entry.i_pick
-   * - ``u_axi_out.u_rret``
-     - o_release
-     - flops
-     - u_axi_out.u_rd.u_entry.i_release, u_axi_out.u_rd.u_refq.i_release
-   * - ``u_axi_out.u_rret``
-     - o_rid
-     - flops
-     - block output o_s_rid
-   * - ``u_axi_out.u_rret``
-     - o_rdata
-     - flops
-     - block output o_s_rdata
-   * - ``u_axi_out.u_rret``
-     - o_rresp
-     - flops
-     - block output o_s_rresp
-   * - ``u_axi_out.u_rret``
-     - o_rlast
-     - flops
-     - block output o_s_rlast
-   * - ``u_axi_out.u_rret``
-     - o_rvalid
-     - flops
-     - block output o_s_rvalid
-   * - ``u_axi_out.u_wr``
-     - u_npq.i_post_load
-     - u_beat.o_pack_last, u_beat.o_pack_valid, u_wpack.o_beat_ready
-     - u_axi_out.u_wr.u_npq.i_post_load
-   * - ``g_port[p].u_port.u_ctl``
-     - o_link_retrain
-     - i_dll_retrain, u_cfg.o_link_disable, u_cfg.o_link_retrain, u_dpc.o_link_disable
-     - block output o_link_retrain
-   * - ``g_port[p].u_port.u_ctl``
-     - o_link_hot_reset
-     - u_cfg.o_hot_reset, u_cfg.o_link_disable, u_dpc.o_link_disable
-     - block output o_link_hot_reset
-   * - ``g_port[p].u_port.u_ctl``
-     - o_link_disable
-     - u_cfg.o_link_disable, u_dpc.o_link_disable
-     - block output o_link_disable
-   * - ``g_port[p].u_port.u_ctl``
-     - o_irq
-     - u_dpc.o_irq, u_err.o_irq
-     - u_regs.i_port_irq
-   * - ``g_port[0].u_port.u_ctl``
-     - o_dll_link_up
-     - i_link_up (block), u_cfg.o_link_disable, u_dpc.o_link_disable
-     - g_port[0].u_port.g_wide.u_pack.i_link_up, g_port[0].u_port.g_wide.u_unpack.i_link_up, g_port[0].u_port.u_dll.u_ctl.i_link_up, g_port[0].u_port.u_dll.u_out.i_link_up, g_port[0].u_port.u_dll.u_rx.i_link_up, g_port[0].u_port.u_dll.u_sched.i_link_up
-   * - ``g_port[p].u_port.u_ctl``
-     - o_link_down_expected
-     - i_slot_present (block), u_cfg.o_hot_reset, u_cfg.o_link_disable, u_dpc.o_link_disable
-     - g_port[p].u_port.u_dll.u_ctl.i_link_down_expected
-   * - ``g_port[p].u_port.u_ctl``
-     - dpc_reason
-     - i_chk_dpc_reason, i_chk_dpc_trigger
-     - g_port[p].u_port.u_ctl.u_dpc.i_chk_reason
-   * - ``g_port[p].u_port.u_ctl``
-     - dpc_trigger
-     - i_chk_dpc_trigger, i_cpl_fence_close
-     - g_port[p].u_port.u_ctl.u_dpc.i_chk_trigger
-   * - ``g_port[p].u_port.u_dll``
-     - u_peer.i_take
-     - i_tx, i_tx_valid, u_tx.o_tx_ready
-     - g_port[p].u_port.u_dll.u_peer.i_take
-   * - ``g_port[0].u_port.u_dll``
-     - u_tx.i_mac_taken
-     - i_mac_tx_ready, u_out.o_mac_tx_valid
-     - g_port[0].u_port.u_dll.u_tx.i_mac_taken
-   * - ``g_port[p].u_port.u_inb``
-     - o_idle
-     - u_rd.o_idle, u_wr.o_idle
-     - g_port[p].u_port.u_ctl.u_dpc.i_inb_idle
-   * - ``g_port[p].u_port.u_req``
-     - u_tag.i_flush
-     - i_dl_up, i_dpc_flush
-     - g_port[p].u_port.u_req.u_tag.i_flush
-   * - ``g_port[p].u_port.u_req``
-     - u_tag.i_flush_quarantine
-     - i_dl_up, i_dpc_flush_status
-     - g_port[p].u_port.u_req.u_tag.i_flush_quarantine
-   * - ``g_port[p].u_port.u_room``
-     - o_own_ok
-     - i_own_lines, i_peer_hdr, i_peer_valid, flops
-     - g_port[p].u_port (own logic)
-   * - ``g_port[p].u_port.u_room``
-     - o_peer_ok
-     - i_peer_hdr, flops
-     - g_port[p].u_port (own logic)
-   * - ``g_port[p].u_port.u_rx``
-     - o_peer_cpl_valid
-     - u_ord_rx.o_cpl, u_ord_rx.o_cpl_valid
-     - g_p2p.u_p2p.i_peer_cpl_valid
-   * - ``g_port[p].u_port.u_rx``
-     - o_cpl_valid
-     - u_ord_rx.o_cpl, u_ord_rx.o_cpl_valid
-     - g_port[p].u_port.u_req.u_cpl.i_cpl_valid
-   * - ``g_port[p].u_port.u_rx``
-     - o_cpl_taken
-     - i_dl_up, u_ord_rx.o_cpl_ready, u_rxq.o_cpl, u_rxq.o_cpl_valid
-     - g_port[p].u_port.u_dll.u_peer.i_answer
-   * - ``g_port[p].u_port.u_rx``
-     - o_cpl_in
-     - u_rxq.o_cpl_in_route, u_rxq.o_cpl_in_valid
-     - g_port[p].u_port.u_room.i_cpl_in_valid
-   * - ``g_port[p].u_port.u_rx``
-     - o_cpl_left
-     - u_rxq.o_cpl_left, u_rxq.o_cpl_left_valid
-     - g_port[p].u_port.u_room.i_cpl_left_valid
-   * - ``g_port[p].u_port.u_rx``
-     - rx_cpl_ready
-     - i_cpl_ready, i_peer_cpl_ready, u_ord_rx.o_cpl
-     - g_port[p].u_port.u_rx.u_ord_rx.i_cpl_ready
-   * - ``g_port[p].u_port.u_tx``
-     - tx_flush
-     - i_contained, i_dl_up
-     - g_port[p].u_port.u_tx.g_ecrc_gen.u_ecrc_gen.i_flush, g_port[p].u_port.u_tx.u_ord_tx.i_flush, g_port[p].u_port.u_tx.u_txc_merge.i_flush, g_port[p].u_port.u_tx.u_txn_merge.i_flush, g_port[p].u_port.u_tx.u_txp_merge.i_flush
-   * - ``g_port[1].u_port.u_ctl``
-     - o_dll_link_up
-     - i_link_up (block), u_cfg.o_link_disable, u_dpc.o_link_disable
-     - g_port[1].u_port.u_dll.u_ctl.i_link_up, g_port[1].u_port.u_dll.u_out.i_link_up, g_port[1].u_port.u_dll.u_rx.i_link_up, g_port[1].u_port.u_dll.u_sched.i_link_up
-   * - ``g_port[1].u_port.u_dll``
-     - u_tx.i_mac_taken
-     - i_mac_tx_ready (block), u_out.o_mac_tx_valid
-     - g_port[1].u_port.u_dll.u_tx.i_mac_taken
-   * - ``u_axi_out.u_rd.u_answer``
-     - o_pick_status
-     - i_pick, flops
-     - u_axi_out.u_rret.i_pick_status
-   * - ``u_axi_out.u_rd.u_answer``
-     - o_pick_line_base
-     - i_pick, flops
-     - u_axi_out.u_rret.i_pick_line_base
-   * - ``u_axi_out.u_rd.u_answer``
-     - o_pick_lines
-     - i_pick, flops
-     - u_axi_out.u_rret.i_pick_lines
-   * - ``u_axi_out.u_rd.u_entry``
-     - o_sendable
-     - i_head, flops
-     - u_axi_out.u_rret.i_sendable
-   * - ``u_axi_out.u_rd.u_entry``
-     - o_pick_id
-     - i_pick, flops
-     - u_axi_out.u_rret.i_pick_id
-   * - ``u_axi_out.u_rd.u_entry``
-     - o_release_id
-     - i_release_entry, flops
-     - u_axi_out.u_rd.u_list.i_release_id, u_axi_out.u_rd.u_refq.i_release_id
-   * - ``u_axi_out.u_rd.u_free``
-     - o_avail
-     - flops
-     - u_axi_out.u_rd.u_split.i_entry_avail
-   * - ``u_axi_out.u_rd.u_free``
-     - o_entry
-     - flops
-     - u_axi_out.u_rd.u_split.i_entry_next
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_lrd_valid
-     - flops
-     - u_axi_out.u_lcfg.i_rd_valid
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_lrd_entry
-     - flops
-     - u_axi_out.u_lcfg.i_rd_entry
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_lrd[45:32] of 47
-     - flops
-     - u_axi_out.u_lcfg.i_rd
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_lrd_port
-     - flops
-     - u_axi_out.u_lcfg.i_rd_port
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_rinfo_we
-     - i_p1_valid, i_redo_valid
-     - u_axi_out.u_rret.i_rinfo_we
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_rinfo_entry
-     - i_p1_entry, i_redo_entry, i_redo_valid
-     - u_axi_out.u_rret.i_rinfo_entry
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_rinfo
-     - i_p1_cmd, i_p1_end, i_p1_last, i_p1_start, i_redo_rinfo, i_redo_valid
-     - u_axi_out.u_rret.i_rinfo
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_issue
-     - i_p1_cmd, i_p1_valid
-     - u_axi_out.u_rd.u_issue.i_append
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_issue_req[139:128,125,122:120,105:88,84:83,71:0] of 140
-     - i_glb_ctl, i_p1_cmd, i_p1_end, i_p1_start
-     - u_axi_out.u_rd.u_issue.i_append_req
-   * - ``u_axi_out.u_rd.u_hdr``
-     - o_beats
-     - i_p1_cmd, i_p1_end, i_p1_start
-     - u_axi_out.u_rd.u_refq.i_push_beats
-   * - ``u_axi_out.u_rd.u_issue``
-     - o_wnp_take
-     - i_np_ready, i_tag_free, i_wnp_valid, flops
-     - u_axi_out.u_wr.u_npq.i_wnp_take
-   * - ``u_axi_out.u_rd.u_refq``
-     - o_release_free
-     - i_push, i_push_anchor, i_release, i_release_entry, flops
-     - u_axi_out.u_rd.u_entry.i_release_free, u_axi_out.u_rd.u_free.i_release, u_axi_out.u_rd.u_list.i_release, u_axi_out.u_rd.u_share.i_release
-   * - ``u_axi_out.u_rd.u_refq``
-     - o_anchor_valid
-     - i_entry_append, i_entry_append_id, i_query_id, i_release, i_release_entry, flops
-     - u_axi_out.u_rd.u_split.i_anchor_valid
-   * - ``u_axi_out.u_rd.u_refq``
-     - o_anchor_entry
-     - i_entry_append, i_entry_append_entry, i_entry_append_id, i_query_id, flops
-     - u_axi_out.u_rd.u_split.i_anchor_entry
-   * - ``u_axi_out.u_rd.u_refq``
-     - o_rec_avail
-     - flops
-     - u_axi_out.u_rd.u_split.i_rec_avail
-   * - ``u_axi_out.u_rd.u_refq``
-     - o_rec_next
-     - flops
-     - u_axi_out.u_rd.u_split.i_rec_next
-   * - ``u_axi_out.u_rd.u_share``
-     - o_room_ok
-     - i_class, i_splits, flops
-     - u_axi_out.u_rd.u_split.i_room_ok
-   * - ``u_axi_out.u_rd.u_split``
-     - o_entry_take
-     - i_anchor_valid, i_entry_avail, i_hold, i_lrd_count, i_rec_avail, i_refuse, i_room_ok, flops
-     - u_axi_out.u_rd.u_free.i_take, u_axi_out.u_rd.u_share.i_take
-   * - ``u_axi_out.u_rd.u_split``
-     - o_go
-     - i_anchor_valid, i_entry_avail, i_hold, i_lrd_count, i_rec_avail, i_refuse, i_room_ok, flops
-     - u_axi_out.u_rd.u_share.i_go
-   * - ``u_axi_out.u_rd.u_split``
-     - o_tlp
-     - i_refuse, flops
-     - u_axi_out.u_rd.u_share.i_tlp
-   * - ``u_axi_out.u_rd.u_split``
-     - o_class
-     - i_refuse, flops
-     - u_axi_out.u_rd.u_share.i_class
-   * - ``u_axi_out.u_rd.u_split``
-     - o_port
-     - flops
-     - u_axi_out.u_rd.u_share.i_port
-   * - ``u_axi_out.u_rd.u_split``
-     - o_query_id
-     - flops
-     - u_axi_out.u_rd.u_refq.i_query_id
-   * - ``u_axi_out.u_rd.u_split``
-     - o_rec_take
-     - i_anchor_valid, i_entry_avail, i_hold, i_lrd_count, i_rec_avail, i_refuse, i_room_ok, flops
-     - u_axi_out.u_rd.u_refq.i_rec_take
-   * - ``u_axi_out.u_wr.u_bdone``
-     - o_bdone[47:42,39:34,31:25,23:17,15:10,7:2] of 56
-     - i_expire, i_expire_bslot, i_post_slot, i_post_valid, i_rsp, i_rsp_bslot, i_rsp_cfg_class, i_rsp_write, i_ur_cfg_slverr, i_ur_mem_slverr
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_s_wready
-     - flops
-     - u_axi_out (own logic)
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_lwr_valid
-     - flops
-     - u_axi_out.u_lcfg.i_wr_valid
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_cmd_pop
-     - i_cmd, i_cmd_valid, i_lwr_ready, i_pack_ready, flops
-     - u_axi_out.u_wr.u_cmd.i_head_pop
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_valid
-     - i_cmd, i_cmd_valid, i_lwr_ready, flops
-     - u_axi_out.u_wr (own logic), u_axi_out.u_wr.u_wpack.i_beat_valid
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_data
-     - flops
-     - u_axi_out.u_wr.u_wpack.i_beat_data
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_strb
-     - i_cmd, flops
-     - u_axi_out.u_wr.u_wpack.i_beat_strb
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_addr
-     - i_cmd, flops
-     - u_axi_out.u_wr.u_wpack.i_beat_addr
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_port
-     - i_cmd
-     - u_axi_out.u_wr.u_npq.i_post_load_port, u_axi_out.u_wr.u_wpack.i_beat_port
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_slot
-     - i_cmd_slot
-     - u_axi_out.u_wr.u_wpack.i_beat_slot
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_mps
-     - i_bridge, i_cmd, flops
-     - u_axi_out.u_wr.u_wpack.i_beat_mps
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_wide
-     - i_cmd
-     - u_axi_out.u_wr.u_wpack.i_beat_wide
-   * - ``u_axi_out.u_wr.u_beat``
-     - o_pack_last
-     - i_cmd, flops
-     - u_axi_out.u_wr (own logic), u_axi_out.u_wr.u_wpack.i_beat_last
-   * - ``u_axi_out.u_wr.u_cmd``
-     - o_head
-     - flops
-     - u_axi_out.u_wr.u_beat.i_cmd, u_axi_out.u_wr.u_npq.i_post_load_port, u_axi_out.u_wr.u_wpack.i_beat_addr, u_axi_out.u_wr.u_wpack.i_beat_port
-   * - ``u_axi_out.u_wr.u_cmd``
-     - o_head_valid
-     - flops
-     - u_axi_out.u_wr.u_beat.i_cmd_valid
-   * - ``u_axi_out.u_wr.u_cmd``
-     - o_head_slot
-     - flops
-     - u_axi_out.u_wr.u_beat.i_cmd_slot, u_axi_out.u_wr.u_wpack.i_beat_slot
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_wnp_valid
-     - flops
-     - u_axi_out.u_rd.u_issue.i_wnp_valid
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_wnp[361:357,337:335,310:303,299:298,282:249,214:183,178:174,154:152,127:120,116:115,99:66,31:0] of 366
-     - flops
-     - u_axi_out.u_rd.u_issue.i_wnp
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_refuse
-     - i_beat_kind, i_beat_port, i_beat_valid, flops
-     - u_axi_out.u_wr.u_bdone.i_refuse
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_rsp_write
-     - i_rsp, i_rsp_valid
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_rsp_bslot
-     - i_rsp, flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_rsp_cfg_class
-     - i_rsp, flops
-     - u_axi_out.u_wr.u_bdone.i_rsp_cfg_class
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_expire
-     - i_tx_stall_us, i_wnp_take, flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_wr.u_npq``
-     - o_expire_bslot
-     - flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``u_axi_out.u_wr.u_wpack``
-     - o_beat_ready
-     - flops
-     - u_axi_out.u_wr (own logic), u_axi_out.u_wr.u_beat.i_pack_ready
-   * - ``u_axi_out.u_wr.u_wpack``
-     - o_done_valid
-     - i_txp_ready, flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done, u_axi_out.u_wr.u_npq.i_post_done
-   * - ``u_axi_out.u_wr.u_wpack``
-     - o_done_slot
-     - i_txp_ready, flops
-     - u_axi_out (own logic), u_axi_out.u_bord.i_done
-   * - ``g_p2p.u_p2p.g_ans[p].u_ans``
-     - o_busy
-     - i_refuse_valid, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_ans[p].u_ans``
-     - o_valid
-     - flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_ans[p].u_ans``
-     - o_refuse_ready
-     - i_ready, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_ans[p].u_ans``
-     - o_held_empty
-     - flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_cpl``
-     - o_valid
-     - i_flush, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_cpl``
-     - o_ready
-     - i_flush, i_ready, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_np``
-     - o_valid
-     - i_flush, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_np``
-     - o_ready
-     - i_flush, i_ready, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_p``
-     - o_valid
-     - i_flush, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_conv[p].u_p``
-     - o_ready
-     - i_flush, i_ready, flops
-     - g_p2p.u_p2p.g_in[p].u_p_skid.i_ready
-   * - ``g_p2p.u_p2p.g_in[p].u_p_skid``
-     - o_valid
-     - i_valid, flops
-     - g_p2p.u_p2p.g_conv[p].u_p.i_valid
-   * - ``g_p2p.u_p2p.g_in[p].u_p_skid``
-     - o_ready
-     - flops
-     - g_p2p.u_p2p (own logic), g_port[p].u_port.u_rx.u_ord_rx.i_peer_p_ready
-   * - ``g_p2p.u_p2p.g_in[p].u_p_skid``
-     - o_data
-     - i_data, flops
-     - g_p2p.u_p2p.g_conv[p].u_p.i_line
-   * - ``g_p2p.u_p2p.g_merge[p].u_cpl``
-     - o_valid
-     - i_live, i_src_live, flops
-     - g_p2p.u_p2p (own logic), g_port[p].u_port.u_tx.u_txc_merge.i_valid
-   * - ``g_p2p.u_p2p.g_merge[p].u_cpl``
-     - o_ready
-     - i_block, i_discard_ready, i_live, i_ready, i_src_live, i_valid, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_merge[p].u_cpl``
-     - o_discard
-     - i_live, i_src_live, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_merge[p].u_np``
-     - o_valid
-     - i_live, i_src_live, flops
-     - g_port[p].u_port.i_peer_txn_valid, g_port[p].u_port.u_room.i_peer_valid
-   * - ``g_p2p.u_p2p.g_merge[p].u_np``
-     - o_ready
-     - i_block, i_discard_ready, i_live, i_ready, i_src_live, i_valid, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_p2p.u_p2p.g_merge[p].u_np``
-     - o_discard
-     - i_live, i_src_live, flops
-     - g_p2p.u_p2p (own logic)
-   * - ``g_port[p].u_port.u_ctl.u_cfg``
-     - o_msg[12,1:0] of 97
-     - i_lcfg, i_lcfg_valid, flops
-     - g_port[p].u_port.u_ctl.u_msg.i_cfg
-   * - ``g_port[p].u_port.u_ctl.u_dpc``
-     - o_flush_status[0] of 3
-     - flops
-     - g_port[p].u_port.u_req.i_dpc_flush_status, g_port[p].u_port.u_req.u_tag.i_flush_status
-   * - ``g_port[p].u_port.u_ctl.u_msg``
-     - o_intx[0] of 4
-     - flops
-     - block output o_intx
-   * - ``g_port[0].u_port.u_ctl.u_msg``
-     - o_txp[643:642,638:636,634:632,608:600,582,580:578,576,9:0] of 644
-     - flops
-     - g_port[0].u_port.u_tx.u_txp_merge.i_line
-   * - ``g_port[p].u_port.u_ctl.u_msg``
-     - o_msg_ready
-     - flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_msg_ready
-   * - ``g_port[p].u_port.u_ctl.u_msg``
-     - o_sts[1] of 3
-     - flops
-     - u_regs.i_msg_sts
-   * - ``g_port[p].u_port.u_ctl.u_msg``
-     - o_cfg[1] of 34
-     - i_cfg, flops
-     - g_port[p].u_port.u_ctl.u_cfg.i_msg
-   * - ``g_port[p].u_port.u_dll.u_ctl``
-     - o_active
-     - flops
-     - g_port[p].u_port.u_dll.u_peer.i_active, g_port[p].u_port.u_dll.u_rx.i_active, g_port[p].u_port.u_dll.u_tx.i_active
-   * - ``g_port[p].u_port.u_dll.u_ctl``
-     - o_acknak_valid
-     - i_dllp_type, i_dllp_valid, flops
-     - g_port[p].u_port.u_dll.u_tx.i_acknak_valid
-   * - ``g_port[p].u_port.u_dll.u_ctl``
-     - o_acknak_nak
-     - i_dllp_type, i_dllp_valid
-     - g_port[p].u_port.u_dll.u_tx.i_acknak_nak
-   * - ``g_port[p].u_port.u_dll.u_dllp_crc``
-     - o_crc
-     - i_data
-     - g_port[p].u_port.u_dll.u_sched.i_stage_crc
-   * - ``g_port[0].u_port.u_dll.u_out``
-     - o_staged_taken
-     - i_mac_tx_ready, i_staged, flops
-     - g_port[0].u_port.u_dll.u_sched.i_staged_taken
-   * - ``g_port[0].u_port.u_dll.u_out``
-     - o_beat_pop
-     - i_beat_valid, i_mac_tx_ready, i_staged, flops
-     - g_port[0].u_port.u_dll.u_tx.i_beat_pop
-   * - ``g_port[p].u_port.u_dll.u_peer``
-     - o_report_valid
-     - i_hold, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_link_drop_valid
-   * - ``g_port[p].u_port.u_dll.u_peer``
-     - o_report[119:115,109:108,105:64,38:34] of 128
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.i_link_drop, g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_link_drop
-   * - ``g_port[p].u_port.u_dll.u_rx``
-     - o_ack_due
-     - i_acknak_timer_cycles, flops
-     - g_port[p].u_port.u_dll.u_sched.i_ack_due
-   * - ``g_port[p].u_port.u_dll.u_rx``
-     - o_acknak_seq
-     - flops
-     - g_port[p].u_port.u_dll.u_sched.i_acknak_seq
-   * - ``g_port[p].u_port.u_dll.u_sched``
-     - o_ack_sent
-     - i_ack_due, i_dl_state, i_nak_due, flops
-     - g_port[p].u_port.u_dll.u_rx.i_ack_sent
-   * - ``g_port[p].u_port.u_dll.u_sched``
-     - o_nak_sent
-     - i_dl_state, i_nak_due, flops
-     - g_port[p].u_port.u_dll.u_rx.i_nak_sent
-   * - ``g_port[p].u_port.u_dll.u_sched``
-     - o_stage_content
-     - i_ack_due, i_acknak_seq, i_dl_state, i_nak_due, flops
-     - g_port[p].u_port.u_dll.u_dllp_crc.i_data
-   * - ``g_port[0].u_port.u_dll.u_tx``
-     - o_beat[519:518,515:0] of 520
-     - flops
-     - g_port[0].u_port.u_dll.u_out.i_beat
-   * - ``g_port[p].u_port.u_dll.u_tx``
-     - o_beat_valid
-     - flops
-     - g_port[p].u_port.u_dll.u_out.i_beat_valid
-   * - ``g_port[p].u_port.u_inb.u_rd``
-     - o_idle
-     - u_cplgen.o_idle, u_rbeat.o_r_valid, u_req.o_idle, u_slot.o_idle, u_split.o_idle
-     - g_port[p].u_port.u_inb (own logic)
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_aw_valid
-     - i_contained, i_dl_up, flops
-     - g_mgr[0].u_mst.i_aw_valid
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_w_valid
-     - flops
-     - g_mgr[0].u_mst.i_w_valid
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_w
-     - flops
-     - g_mgr[0].u_mst.i_w
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_err_evt[128] of 178
-     - flops
-     - g_port[p].u_port.u_inb (own logic)
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_host_wr_ready
-     - i_contained, i_dl_up, i_host_wr, flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_host_wr_ready
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_msi_wr_ready
-     - flops
-     - g_port[p].u_port.u_ctl.u_msg.i_msi_wr_ready
-   * - ``g_port[p].u_port.u_inb.u_wr``
-     - o_idle
-     - flops
-     - g_port[p].u_port.u_inb (own logic)
-   * - ``g_port[p].u_port.u_req.u_cpl``
-     - o_cbuf_data
-     - flops
-     - u_axi_out.u_rret.i_cbuf_data
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_np_ready
-     - i_dl_up, i_host_rd_ready, i_np, i_np_retired, i_np_stamp, i_peer_np_ready, i_ur_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq.i_np_ready, g_port[p].u_port.u_rx.u_rxq.u_head.i_ready
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_peer_p_valid
-     - i_dl_up, flops
-     - g_p2p.u_p2p.i_peer_p_valid, g_p2p.u_p2p.g_in[p].u_p_skid.i_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_peer_np_valid
-     - i_dl_up, flops
-     - g_p2p.u_p2p.i_peer_np_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_host_wr_valid
-     - flops
-     - g_port[p].u_port.u_inb.u_wr.i_host_wr_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_host_rd_valid
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_req.i_host_rd_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_ur_valid
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_cplgen.i_ur_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_msg_valid
-     - flops
-     - g_port[p].u_port.u_ctl.u_msg.i_msg_valid
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_cpl_valid
-     - i_dl_up, flops
-     - g_port[p].u_port.u_rx (own logic)
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_cpl_ready
-     - i_cpl, i_cpl_ready, i_cpl_retired, i_cpl_stamp, i_dl_up, flops
-     - g_port[p].u_port.u_rx (own logic), g_port[p].u_port.u_rx.u_rxq.i_cpl_ready, g_port[p].u_port.u_rx.u_rxq.u_head.i_ready
-   * - ``g_port[p].u_port.u_rx.u_ord_rx``
-     - o_p_ready
-     - i_dl_up, i_host_wr_ready, i_msg_ready, i_p, i_peer_p_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq.u_head.i_ready
-   * - ``g_port[p].u_port.u_rx.u_rxq``
-     - first_leave
-     - i_cpl_ready, i_np_ready, u_head.o_line, u_head.o_valid
-     - g_port[p].u_port.u_rx.u_rxq.u_mark.i_first_leave
-   * - ``g_port[p].u_port.u_rx.u_rxq``
-     - u_mark.i_push
-     - u_desc.o_push_ready, u_wr.o_dq_push
-     - g_port[p].u_port.u_rx.u_rxq.u_mark.i_push
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_arb.i_cpl_free
-     - u_order.o_cpl_free
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_cpl_free
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_arb.i_hold
-     - i_dl_up, i_flush, u_timer.o_stall
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_hold
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_arb.i_np_free
-     - u_order.o_np_free
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_np_free
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - drop_queued
-     - i_dl_up, i_flush, u_timer.o_stall
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_drop_queued, g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_drop_queued, g_port[p].u_port.u_tx.u_ord_tx.u_np_queue.i_drop_queued, g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_drop_queued
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - hard_flush
-     - i_dl_up, i_flush
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_flush, g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_hard_flush, g_port[p].u_port.u_tx.u_ord_tx.u_np_queue.i_flush, g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_flush, g_port[p].u_port.u_tx.u_ord_tx.u_ser.i_flush, g_port[p].u_port.u_tx.u_ord_tx.u_timer.i_hard_flush
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_np_drop.i_accept
-     - i_txn_valid, u_np_queue.o_in_ready
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_accept
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_np_drop.i_link_drop[4:0] of 54
-     - i_link_drop
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_link_drop
-   * - ``g_port[p].u_port.u_tx.u_ord_tx``
-     - u_order.i_clear
-     - i_dl_up, i_flush, u_timer.o_stall
-     - g_port[p].u_port.u_tx.u_ord_tx.u_order.i_clear
-   * - ``g_port[p].u_port.u_tx.u_txc_merge``
-     - o_valid
-     - i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_in_valid
-   * - ``g_port[p].u_port.u_tx.u_txc_merge``
-     - o_ready
-     - i_ready, i_valid, flops
-     - g_p2p.u_p2p.g_merge[p].u_cpl.i_ready, g_port[p].u_port.u_inb.u_rd.u_cplgen.i_txc_ready
-   * - ``g_port[p].u_port.u_tx.u_txc_merge``
-     - o_line
-     - i_line, i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_in
-   * - ``g_port[p].u_port.u_tx.u_txn_merge``
-     - o_valid
-     - i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.i_txn_valid, g_port[p].u_port.u_tx.u_ord_tx.u_np_queue.i_in_valid
-   * - ``g_port[p].u_port.u_tx.u_txn_merge``
-     - o_ready
-     - i_ready, i_valid, flops
-     - g_port[p].u_port (own logic), g_port[p].u_port.u_req.u_tag.i_txn_ready
-   * - ``g_port[p].u_port.u_tx.u_txn_merge``
-     - o_line
-     - i_line, i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_line, g_port[p].u_port.u_tx.u_ord_tx.u_np_queue.i_in
-   * - ``g_port[p].u_port.u_tx.u_txp_merge``
-     - o_valid
-     - i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_in_valid
-   * - ``g_port[p].u_port.u_tx.u_txp_merge``
-     - o_ready
-     - i_ready, i_valid, flops
-     - g_p2p.u_p2p.i_txp_ready, g_port[p].u_port.u_ctl.u_msg.i_txp_ready, u_axi_out.u_wr.u_wpack.i_txp_ready
-   * - ``g_port[p].u_port.u_tx.u_txp_merge``
-     - o_line
-     - i_line, i_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_in
-   * - ``g_port[1].u_port.u_ctl.u_msg``
-     - o_txp[643:642,638:636,634:632,608:600,595,582,580:578,576,9:0] of 644
-     - flops
-     - g_port[1].u_port.u_tx.u_txp_merge.i_line
-   * - ``g_port[1].u_port.u_dll.u_out``
-     - o_staged_taken
-     - i_mac_tx_ready (block), i_staged, flops
-     - g_port[1].u_port.u_dll.u_sched.i_staged_taken
-   * - ``g_port[1].u_port.u_dll.u_out``
-     - o_beat_pop
-     - i_beat_valid, i_mac_tx_ready (block), i_staged, flops
-     - g_port[1].u_port.u_dll.u_tx.i_beat_pop
-   * - ``g_port[1].u_port.u_dll.u_tx``
-     - o_beat[519:518,514:512,255:0] of 520
-     - flops
-     - g_port[1].u_port.u_dll.u_out.i_beat
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_txc_valid
-     - flops
-     - g_port[p].u_port.u_tx.u_txc_merge.i_valid
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_txc[643:642,639:0] of 644
-     - flops
-     - g_port[p].u_port.u_tx.u_txc_merge.i_line
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_ur_ready
-     - i_down, flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_ur_ready
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_idle
-     - flops
-     - g_port[p].u_port.u_inb.u_rd (own logic)
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_req_ready
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_split.i_req_ready
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_err_clear
-     - i_done_line, i_down, i_err_line, i_err_pending, flops
-     - g_port[p].u_port.u_inb.u_rd.u_slot.i_err_clear
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_rd_en
-     - i_done_line, i_down, i_err_line, i_err_pending, flops
-     - g_port[p].u_port.u_inb.u_rd.u_rbeat.i_rd_en
-   * - ``g_port[p].u_port.u_inb.u_rd.u_cplgen``
-     - o_rd_addr
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_rbeat.i_rd_addr
-   * - ``g_port[p].u_port.u_inb.u_rd.u_req``
-     - o_host_rd_ready
-     - flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_host_rd_ready
-   * - ``g_port[p].u_port.u_inb.u_rd.u_req``
-     - o_idle
-     - flops
-     - g_port[p].u_port.u_inb.u_rd (own logic)
-   * - ``g_port[p].u_port.u_inb.u_rd.u_req``
-     - o_head[214:129,127:0] of 215
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_cplgen.i_req, g_port[p].u_port.u_inb.u_rd.u_split.i_head
-   * - ``g_port[p].u_port.u_inb.u_rd.u_req``
-     - o_head_valid
-     - flops
-     - g_port[p].u_port.u_inb.u_rd.u_split.i_head_valid
-   * - ``g_port[p].u_port.u_inb.u_rd.u_req``
-     - o_head_dead
-     - i_contained, i_dl_up, flops
-     - g_port[p].u_port.u_inb.u_rd.u_cplgen.i_req, g_port[p].u_port.u_inb.u_rd.u_split.i_head_dead
-   * - ``g_port[p].u_port.u_inb.u_rd.u_slot``
-     - o_idle
-     - flops
-     - g_port[p].u_port.u_inb.u_rd (own logic)
-   * - ``g_port[p].u_port.u_inb.u_rd.u_slot``
-     - o_r_line
-     - i_r_slot, flops
-     - g_port[p].u_port.u_inb.u_rd.u_rbeat.i_r_line
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_idle
-     - i_line_tail, i_scan_ptr, flops
-     - g_port[p].u_port.u_inb.u_rd (own logic)
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_issue
-     - i_ar_ready, i_head, i_head_dead, i_head_valid, i_line_tail, i_max_burst, i_req_ready, i_scan_ptr, flops
-     - g_port[p].u_port.u_inb.u_rd.u_slot.i_issue
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_head_pop
-     - i_ar_ready, i_head, i_head_dead, i_head_valid, i_line_tail, i_max_burst, i_req_ready, i_scan_ptr, flops
-     - g_port[p].u_port.u_inb.u_rd.u_req.i_head_pop
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_issue_len
-     - i_head, i_max_burst, flops
-     - g_port[p].u_port.u_inb.u_rd.u_slot.i_issue_len
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_req_valid
-     - i_ar_ready, i_head, i_head_dead, i_head_valid, i_line_tail, i_max_burst, i_req_ready, i_scan_ptr, flops
-     - g_port[p].u_port.u_inb.u_rd.u_cplgen.i_req_valid
-   * - ``g_port[p].u_port.u_inb.u_rd.u_split``
-     - o_req
-     - i_head, i_head_dead, i_head_valid, flops
-     - g_port[p].u_port.u_inb.u_rd.u_cplgen.i_req
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_desc``
-     - o_push_ready
-     - flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic), g_port[p].u_port.u_rx.u_rxq.u_wr.i_dq_push_ready
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_desc``
-     - o_pop_valid
-     - flops
-     - g_port[p].u_port.u_rx.u_rxq.u_rd.i_dq_valid
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_desc``
-     - o_pop_entry[65:53,43:0] of 66
-     - flops
-     - g_port[p].u_port.u_rx.u_rxq.u_rd.i_dq_entry
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_desc``
-     - o_pop_stamp
-     - flops
-     - g_port[p].u_port.u_rx.u_rxq.u_rd.i_dq_stamp
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_head``
-     - o_valid
-     - flops
-     - g_port[p].u_port.u_rx (own logic), g_port[p].u_port.u_rx.u_ord_rx.i_cpl_valid, g_port[p].u_port.u_rx.u_ord_rx.i_np_valid, g_port[p].u_port.u_rx.u_ord_rx.i_p_valid, g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_head``
-     - o_cpl_left
-     - i_ram_rdata, i_rd_entry, i_rd_region, i_rd_sop, flops
-     - g_port[p].u_port.u_room.i_cpl_left_hdr, g_port[p].u_port.u_rx (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_head``
-     - o_line
-     - flops
-     - g_port[p].u_port.u_dll.u_peer.i_answer_hdr, g_port[p].u_port.u_rx (own logic), g_port[p].u_port.u_rx.u_ord_rx.i_cpl, g_port[p].u_port.u_rx.u_ord_rx.i_np, g_port[p].u_port.u_rx.u_ord_rx.i_p, g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_head``
-     - o_cpl_left_valid
-     - i_rd_eop, i_rd_old, i_rd_region, i_rd_valid
-     - g_port[p].u_port.u_rx (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_head``
-     - o_stamp
-     - flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_cpl_stamp, g_port[p].u_port.u_rx.u_ord_rx.i_np_stamp
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_mark``
-     - o_retired
-     - flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_cpl_retired, g_port[p].u_port.u_rx.u_ord_rx.i_np_retired
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_mark``
-     - o_issued
-     - flops
-     - g_port[p].u_port.u_rx.u_ord_rx.i_cpl_issued, g_port[p].u_port.u_rx.u_ord_rx.i_np_issued
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_rd``
-     - o_dq_pop
-     - i_dl_up, i_dq_valid, i_head_count, flops
-     - g_port[p].u_port.u_rx.u_rxq.u_desc.i_pop, g_port[p].u_port.u_rx.u_rxq.u_mark.i_read_start
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_rd``
-     - o_ram_re
-     - i_dl_up, i_dq_valid, i_head_count, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_rd``
-     - o_ram_raddr
-     - i_dl_up, i_dq_valid, i_head_count, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_drop
-     - i_beat, i_beat_valid, i_commit, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq.u_fc.i_drop
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_cpl_in_valid
-     - i_beat, i_beat_valid, i_commit, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_cpl_in_route
-     - i_desc
-     - g_port[p].u_port.u_rx (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_ram_we
-     - i_beat, i_beat_valid, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_ram_waddr
-     - i_beat, i_beat_valid, i_desc, i_dl_up, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[0].u_port.u_rx.u_rxq.u_wr``
-     - o_ram_wdata
-     - i_beat
-     - g_port[0].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_dq_push
-     - i_beat, i_beat_valid, i_commit, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic), g_port[p].u_port.u_rx.u_rxq.u_desc.i_push
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_dq_entry
-     - i_beat, i_beat_valid, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq.u_desc.i_push_entry
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_store
-     - i_beat, i_beat_valid, i_commit, i_desc, i_dl_up, i_dq_push_ready, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic)
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_region
-     - i_beat, i_beat_valid, i_desc, i_dl_up, flops
-     - g_port[p].u_port.u_rx.u_rxq (own logic), g_port[p].u_port.u_rx.u_rxq.u_fc.i_drop_region
-   * - ``g_port[p].u_port.u_rx.u_rxq.u_wr``
-     - o_drop_credits
-     - i_desc
-     - g_port[p].u_port.u_rx.u_rxq.u_fc.i_drop_credits
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_arb``
-     - o_grant
-     - i_cpl_free, i_credit_ok, i_head, i_head_valid, i_hold, i_job_ready, i_np_free, i_peer_room, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_pop, g_port[p].u_port.u_tx.u_ord_tx.u_credit.i_grant, g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_grant_np, g_port[p].u_port.u_tx.u_ord_tx.u_np_queue.i_pop, g_port[p].u_port.u_tx.u_ord_tx.u_order.i_grant, g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_pop, g_port[p].u_port.u_tx.u_ord_tx.u_timer.i_grant
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_arb``
-     - o_job_valid
-     - i_cpl_free, i_credit_ok, i_head, i_head_valid, i_hold, i_job_ready, i_np_free, i_peer_room, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_grant, g_port[p].u_port.u_tx.u_ord_tx.u_ser.i_job_valid
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_arb``
-     - o_job
-     - i_cpl_free, i_credit_ok, i_head, i_head_valid, i_hold, i_job_ready, i_np_free, i_peer_room, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_ser.i_job
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue``
-     - o_in_wait
-     - i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_timer.i_in_wait
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue``
-     - o_enq
-     - i_drop_queued, i_flush, i_in, i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_order.i_enq
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue``
-     - o_enq_ro
-     - i_in, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_order.i_enq_ro
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_credit``
-     - o_credit_ok
-     - i_data_credits, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_credit_ok
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_drop``
-     - o_link_owe
-     - flops
-     - g_port[p].u_port.u_dll.u_peer.i_take_owe
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_drop``
-     - o_link_hold
-     - flops
-     - g_port[p].u_port.u_dll.u_peer.i_hold
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_drop``
-     - o_link_owe_read
-     - flops
-     - g_port[p].u_port.u_dll.u_peer.i_take_hdr
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_drop``
-     - o_peer_room
-     - i_link_free, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_peer_room
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_queue``
-     - o_in_wait
-     - i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_timer.i_in_wait
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_np_queue``
-     - o_enq
-     - i_drop_queued, i_flush, i_in, i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_np_drop.i_enq, g_port[p].u_port.u_tx.u_ord_tx.u_order.i_enq
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_p_queue``
-     - o_in_wait
-     - i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_timer.i_in_wait
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_p_queue``
-     - o_enq
-     - i_drop_queued, i_flush, i_in, i_in_valid, flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_order.i_enq
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_job_ready
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_arb.i_job_ready
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_p_rd_en
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_rd_en
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_cpl_rd_en
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_rd_en
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_p_release
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_release
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_cpl_release
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_release
-   * - ``g_port[p].u_port.u_tx.u_ord_tx.u_ser``
-     - o_release_ptr
-     - flops
-     - g_port[p].u_port.u_tx.u_ord_tx.u_cpl_queue.i_release_ptr, g_port[p].u_port.u_tx.u_ord_tx.u_p_queue.i_release_ptr
-   * - ``g_port[1].u_port.u_rx.u_rxq.u_wr``
-     - o_ram_wdata
-     - i_beat, i_beat_valid, i_dl_up, flops
-     - g_port[1].u_port.u_rx.u_rxq (own logic)
+.. include:: pnr_bound.rst
 
 Running the list
 ~~~~~~~~~~~~~~~~
@@ -1735,9 +553,13 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
 Units
 ~~~~~
 
-Only the first port is listed. The second port's instances are the same
-modules with the same parameters, apart from ``PORT``, which sets the port
-number in the configuration header and selects the own port's bridge.
+The even port (``g_port[0]``) runs the 512-bit link datapath with 32 KB
+replay and receive buffers, and the odd port (``g_port[1]``) the 256-bit one
+with 16 KB and a smaller room pool. Both ports are listed for every unit whose
+parameters follow the link width, the buffer sizes or the room pool. The
+other units of the second port are the same modules with the same parameters,
+apart from ``PORT``, which sets the port number in the configuration header
+and selects the own port's bridge, so only port 0 is listed for them.
 Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
 ``g_mgr[1].u_mst`` is the same module with the same parameters. Where a
 parent has several instances of one module with the same parameters (the
