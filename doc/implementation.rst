@@ -340,29 +340,176 @@ a unit has a maximum delay of 900 ps, which leaves 2.2 ns inside as at the top
 level, and a minimum delay of 50 ps, a clock-to-output with no route. There is
 no false path and no multicycle path.
 
-These budgets hold where the neighbour registers its output or input. Several
-boundaries are not registered, so a path can run through two or three units
-in one cycle:
-
-- ``u_axi_out.u_rd.u_share`` to ``u_axi_out.u_rd.u_refq`` (the worst path of
-  ``make synth``)
-- the NP merge of ``g_p2p`` through the room check of ``u_room``
-  (``o_own_ok``, ``o_peer_ok``) into the input register of ``u_req.u_tag``
-- the room check of the receive buffer's write side (``u_rxq.u_wr``) into the
-  descriptor push (``u_rxq.u_desc``) and the RAM write
-
-These are the joined paths found by reading the RTL, and the list may not be
-complete. A joined path is timed whole only by ``make synth`` of the full
-build, which has no wires. The unit layouts do not cover it, and neither do
-they cover the distribution of ``i_rst_n`` to the unit instances, which no
-layout step builds or times. Inside a unit the reset input is timed as a data
-input with the same budget.
+These budgets hold where the neighbour registers its output or input. Many
+boundaries are not registered, so a path can run through two or more units in
+one cycle. The next section lists every such boundary. A joined path is timed
+whole only by ``make synth`` of the full build, which has no wires. The unit
+layouts do not cover it, and neither do they cover the distribution of
+``i_rst_n`` to the unit instances, which no layout step builds or times.
+Inside a unit the reset input is timed as a data input with the same budget.
 
 The port delays are taken from the clock at one of the unit's own
 flip-flops, because its neighbours hang on the same clock tree. Taken from
 the clock port, every short input path would miss hold by the whole
 insertion delay of the tree, and the hold repair of ``tdy_axi_out_rret`` ran
 out of buffers that way.
+
+Unregistered boundaries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-bound`` lists every unit output of the layout build that is not
+driven straight from a flip-flop. It reads the RTL as ``syn/synth.tcl`` does
+(``PNR_PARAMS``, ``rtl/tdy_rc.f``, read_slang) and keeps one module for each
+unit of ``syn/pnr_units.txt``. A listed path stands for the same path at every
+index of its generate loops, so ``g_port[1]``, ``g_mgr[1]`` and the second
+converters and merges of ``g_p2p`` count as units as well. Every other
+instance is flattened into the unit above it. ``syn/bound.tcl`` takes each
+unit down to single-bit gates and flip-flops, with nothing optimised across a
+unit boundary, and ``syn/bound.py`` follows every output bit back through the
+gates. The RAM wrappers and macros are black boxes whose read data counts as a
+flip-flop. The run takes about 7 minutes on one core and 0.9 GB.
+
+The check decides, for every output bit, whether a flip-flop drives it
+through wires alone. Every other bit is listed, grouped by port, with what its
+logic reaches: inputs of the unit, its flip-flops, or, for a parent, outputs
+of its children. A row without flops is a pure path through the unit from its
+inputs. The glue logic of a parent counts as a unit of its own. Its outputs
+are listed under the parent, and so are the nets it drives into its children,
+by the parent's name for the net. Feeds follows the net through every parent
+whose logic there is only wires, to the units that read it and the input port
+by which they read it. A parent's glue is given as its own logic. Rows that
+differ only in the port are given once, with ``[p]`` for the port. Constant
+outputs and the 31 output groups that feed nothing are left out. The target
+fails unless ``o_own_ok`` of ``u_room`` comes out combinational and the
+registered ``o_irq`` of ``u_dpc`` does not come out at all.
+
+The check finds unregistered boundaries. It does not time them, and it
+matches a fed input to the outputs behind it by port name, not by bit.
+
+On the layout build it lists 462 output groups of 144 units, 294 rows with
+the ports merged. 82 rows are driven through logic after flip-flops alone,
+129 from both flip-flops and inputs, and 83 from inputs alone (for a parent,
+the outputs of its children count as inputs). The block's
+own ports are crossed at these boundaries:
+
+- the ready outputs of ``g_mgr[0].u_mst`` (``o_aw_ready``, ``o_w_ready``,
+  ``o_ar_ready``), combinational from ``i_m_awready``, ``i_m_wready`` and
+  ``i_m_arready``
+- the AW and W ready and the accept glue of ``u_axi_out``, from
+  ``i_s_awvalid``, ``i_s_wvalid`` and ``i_s_arvalid``
+- the R channel of ``u_axi_out.u_rret``, read through the FIFO's read
+  multiplexer, and ``o_intx[0]`` of ``u_msg``
+- ``o_link_retrain``, ``o_link_hot_reset`` and ``o_link_disable`` from the
+  glue of ``u_ctl``, which also takes ``i_link_up`` and ``i_slot_present``
+  into the link layer
+- ``i_mac_tx_ready`` of the odd port, through ``u_dll.u_out`` and the glue
+  of ``u_dll``
+
+The joined paths fall into these groups. Slacks are those of the worst WC
+path from or to the port in the routed unit, read with OpenSTA
+(``report_checks``) from the netlist and parasitics of the units that met
+(``build/pnr/<unit>/results``). Against the
+900-ps port budgets, every unregistered boundary that a path crosses costs
+1,325 ps of the summed slack of its segments: two units joined once meet when
+their two slacks add up to at least 1,325 ps, with the wire between them and
+the clock skew left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Joined path
+     - WC slack of the laid-out segments
+     - Not laid out
+   * - NP merge of ``g_p2p`` through the room check of ``u_room`` and the
+       glue of ``u_port`` into ``u_req.u_tag`` (``i_np_valid``), into
+       ``u_txn_merge`` and the NP queue, and back as ``o_peer_txn_ready``
+     - ``g_merge[0].u_np`` ``o_valid`` +1,071 ps; ``u_room``
+       ``i_peer_valid`` to ``o_own_ok`` +562 ps, ``i_peer_hdr`` to
+       ``o_peer_ok`` +125 ps (+113 ps in port 1); ``u_txn_merge``
+       ``i_valid`` to ``o_line`` +602 ps; ``u_np_queue`` ``i_in`` to
+       ``o_enq`` +934 ps
+     - ``u_tag``, whose path from ``i_np_valid`` needs +1,017 ps with the
+       glue of ``u_port`` in it; ``u_order``
+   * - Read split of ``u_axi_out.u_rd``: ``u_free``, ``u_share`` and
+       ``u_refq`` into ``u_split`` and back into them (``o_entry_take``,
+       ``o_go``, ``o_rec_take``), ``u_split`` into ``u_refq`` by
+       ``o_query_id``, ``u_hdr`` into ``u_rret`` and ``u_issue``
+     - ``u_free`` ``o_avail`` +1,697 ps; ``u_split`` ``i_room_ok`` +911 ps,
+       ``o_rec_take`` +774 ps; ``u_hdr`` ``i_p1_end`` to ``o_rinfo`` +412 ps
+     - ``u_share`` (met on release 1.0), ``u_refq``, ``u_rret``, ``u_issue``
+   * - Read return of ``u_axi_out``: ``u_entry`` ``o_sendable`` into
+       ``u_rret`` ``o_pick`` into ``u_entry`` and ``u_answer`` and back;
+       ``o_release`` into ``u_refq`` ``o_release_free``
+     - none
+     - ``u_entry``, ``u_answer``, ``u_rret``, ``u_refq``
+   * - Outbound writes: ``u_cmd`` into ``u_beat`` into ``u_wpack`` and
+       ``u_npq``, ``u_wpack`` ``o_beat_ready`` back into ``u_beat``,
+       ``u_npq`` with ``u_issue`` (``o_wnp_valid``, ``o_wnp_take``,
+       ``o_expire``), the B path into ``u_bord``
+     - ``u_npq`` ``i_tx_stall_us`` to ``o_expire`` +616 ps,
+       ``o_rsp_bslot`` +874 ps
+     - ``u_cmd``, ``u_beat``, ``u_wpack``, ``u_bdone``, ``u_issue``
+   * - Receive buffer: room check of ``u_rxq.u_wr`` into the descriptor push,
+       the RAM write and ``u_fc``; ``u_desc`` ``o_push_ready`` back into
+       ``u_wr``; ``u_rd`` into the descriptor pop and the RAM read;
+       ``u_head`` into ``u_ord_rx`` and its ready back into ``u_head``
+     - ``u_rxq.u_wr`` (port 1) ``o_dq_push`` +576 ps, ``o_ram_we`` +650 ps,
+       ``o_ram_wdata`` +595 ps, ``i_dq_push_ready`` +776 ps; ``u_rxq.u_rd``
+       (port 1) ``o_dq_pop`` +361 ps
+     - ``u_desc``, ``u_head``, ``u_mark``, ``u_ord_rx``, the glue and RAM of
+       ``u_rxq``
+   * - Transmit merges: sources into ``u_txp_merge``, ``u_txn_merge`` and
+       ``u_txc_merge`` into the ordering queues, and their ready back to
+       ``u_msg``, ``u_wpack``, ``u_cplgen`` and ``g_p2p``; the arbiter of
+       ``u_ord_tx`` from ``u_credit``, ``u_np_drop``, ``u_ser`` and the glue
+     - ``u_txp_merge`` ``i_valid`` to ``o_line`` +487 ps, ``o_ready``
+       +775 ps; ``u_p_queue`` ``o_enq`` +1,006 ps; ``u_cpl_queue``
+       ``o_enq`` +961 ps; ``u_np_drop`` ``o_peer_room`` +978 ps
+     - ``u_arb``, ``u_credit``, ``u_ser``, ``u_order``, ``u_timer``
+   * - Peer-to-peer: converters, merges and answer units through the glue of
+       ``u_p2p``, and ``u_ord_rx`` into the posted skid
+     - ``g_merge[0].u_cpl`` ``o_ready`` +811 ps; ``g_conv[0].u_np``
+       ``o_ready`` +1,056 ps; ``g_ans`` ``o_refuse_ready`` +1,138 ps;
+       ``g_in[0].u_p_skid`` ``o_data`` +1,198 ps
+     - the glue of ``u_p2p``
+   * - Link layer: ``u_dll.u_rx`` ``o_ack_due`` into ``u_sched`` into
+       ``u_dllp_crc`` and back into ``u_sched``; ``u_ctl`` into ``u_tx``;
+       ``u_out`` into ``u_tx`` and ``u_sched``; ``u_peer`` with
+       ``u_np_drop``
+     - ``u_dll.u_rx`` ``o_ack_due`` +766 ps (+822 ps in port 1);
+       ``u_sched`` ``i_ack_due`` +921 ps, ``o_stage_content`` +875 ps;
+       ``u_dll.u_out`` (port 1) ``o_beat_pop`` +994 ps
+     - ``u_dllp_crc`` (met on release 1.0), ``u_ctl``, ``u_peer``
+   * - Inbound requests: ``g_mgr[0].u_mst`` ready into ``u_inb.u_wr`` and
+       ``u_inb.u_rd.u_split``; ``u_req``, ``u_cplgen`` and ``u_split`` among
+       each other and into ``u_slot`` and ``u_rbeat``; the idle glue of
+       ``u_inb`` into ``u_dpc``
+     - none
+     - ``u_mst`` (met on release 1.0), ``u_inb.u_wr``, ``u_split``,
+       ``u_req``, ``u_cplgen``, ``u_slot``
+   * - Port control: ``u_cfg`` and ``u_msg`` configuration handshake,
+       ``u_dpc`` ``o_flush_status`` through the glue of ``u_req`` into
+       ``u_tag``, the ready of ``u_msg``, ``u_inb.u_wr`` and ``u_cplgen``
+       into ``u_ord_rx``
+     - ``u_msg`` ``i_cfg`` to ``o_cfg`` +1,181 ps, ``o_msg_ready`` +1,972 ps
+     - ``u_cfg`` and ``u_dpc`` (met on release 1.0), ``u_tag``
+
+Where every segment of a joined path has met, the sum gives an estimate of
+the whole path. It errs on the safe side, because each slack is the worst
+through its port:
+
+- ``u_dll.u_tx`` ``o_beat_valid`` through ``u_dll.u_out`` ``o_beat_pop``
+  back into ``u_tx`` (port 1): +1,940, +994 and +1,905 ps, +2,189 ps joined
+- ``u_dll.u_out`` ``o_staged_taken`` (port 1) into ``u_sched`` as laid out
+  for port 0: +1,062 and +2,105 ps, +1,842 ps joined
+- ``u_sched`` ``o_ack_sent`` into ``u_dll.u_rx`` (port 0): +1,067 and
+  +1,953 ps, +1,695 ps joined
+- ``u_free`` ``o_avail`` through ``u_split`` ``o_entry_take`` back into
+  ``u_free``: +1,697, +775 and +1,789 ps, +1,611 ps joined
+
+The full table of ``make pnr-bound`` is generated into ``doc/pnr_bound.rst``:
+
+.. include:: pnr_bound.rst
 
 Running the list
 ~~~~~~~~~~~~~~~~
@@ -406,9 +553,13 @@ cores each (two by default). Progress goes to ``build/pnr/all.log``.
 Units
 ~~~~~
 
-Only the first port is listed. The second port's instances are the same
-modules with the same parameters, apart from ``PORT``, which sets the port
-number in the configuration header and selects the own port's bridge.
+The even port (``g_port[0]``) runs the 512-bit link datapath with 32 KB
+replay and receive buffers, and the odd port (``g_port[1]``) the 256-bit one
+with 16 KB and a smaller room pool. Both ports are listed for every unit whose
+parameters follow the link width, the buffer sizes or the room pool. The
+other units of the second port are the same modules with the same parameters,
+apart from ``PORT``, which sets the port number in the configuration header
+and selects the own port's bridge, so only port 0 is listed for them.
 Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
 ``g_mgr[1].u_mst`` is the same module with the same parameters. Where a
 parent has several instances of one module with the same parameters (the
