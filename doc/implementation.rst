@@ -114,28 +114,28 @@ reports that it does not support ``ifnone`` with an edge-sensitive path in the
 flip-flops' specify blocks, which it ignores. Timing checks are off, so the
 delayed data and clock nets of the flip-flops follow their inputs.
 
-Verilator does not take the cell models, because one module instance per
-cell is too slow to verilate at this size: ``tdy_axi_out_wpack`` alone
-(67,101 cells) had not finished after 16 minutes. Instead,
-``dv/gate/logic.tcl`` reads each unit's netlist into Yosys with the same
-Liberty files that synthesis mapped to, read with their cell functions
+Verilator does not take the cell models, because one module instance per cell
+is too slow to verilate at this size: ``tdy_axi_out_wpack`` alone (67,101
+cells, before its split into stages) had not finished after 16 minutes.
+Instead, ``dv/gate/logic.tcl`` reads each unit's netlist into Yosys with the
+same Liberty files that synthesis mapped to, read with their cell functions
 (``read_liberty -ignore_miss_func``), and flattens the cells into the unit.
 Each cell becomes the gates of its Liberty function and each flip-flop an
 ``always`` block. Child units and RAM macros stay instances, so the hierarchy
 and the macro models are those of the netlist. The script fails if any ASAP7
-cell is left as an instance, for example a cell without a function, and
-it removes only unused nets and the unused inverted state of the flip-flops.
-No logic is optimised or substituted.
+cell is left as an instance, for example a cell without a function, and it
+removes only unused nets and the unused inverted state of the flip-flops. No
+logic is optimised or substituted.
 
-Verilator then needs about 9 KB per cell while it verilates (610 MB and
-50 seconds of CPU for the layout build's ``tdy_axi_out_wpack``, 64,575
-cells), so a model of the whole layout netlist needs about 12 GB. Its
+Verilator then needs about 9 KB per cell while it verilates (610 MB and 50
+seconds of CPU for the layout build's ``tdy_axi_out_wpack`` before its split,
+64,575 cells), so a model of the whole layout netlist needs about 12 GB. Its
 hierarchical mode does not lower that figure, because the first run and the
 run of every block both read every source file. Every C++ file of the model
 includes the class header that declares every net. With half the netlist at
 gate level that header is 13 MB and takes 7.7 of the 10.4 seconds of CPU that
-one file of the RTL model's split needs, so the gate-level model is split
-into files ten times larger (``--output-split 40000``).
+one file of the RTL model's split needs, so the gate-level model is split into
+files ten times larger (``--output-split 40000``).
 
 ``make gate-cells`` checks that these functions are the functions of the
 cell models. For every cell type in the netlist, ``dv/gate/cellcheck.py``
@@ -488,9 +488,10 @@ are ``tdy_port``, ``tdy_port_req``, ``tdy_p2p``, ``tdy_axi_out_wr``,
 where they pass the limit when they are reached, ``tdy_port_ctl``,
 ``tdy_port_tx``, ``tdy_port_rx``, ``tdy_inb`` and ``tdy_axi_out``). The
 glue of ``tdy_port_req`` and ``tdy_inb`` is one or two gates. The own logic of
-``tdy_axi_out_wr``, ``tdy_axi_out_rd`` and ``tdy_inb_rd`` has moved into
-children of their own, so those three parents are instances, wires and a few
-cells (see ``doc/outbound.rst`` and ``doc/inbound_dma.rst``), and
+``tdy_axi_out_wr``, ``tdy_axi_out_rd``, ``tdy_axi_out_wpack`` and
+``tdy_inb_rd`` has moved into children of their own, so those four parents
+are instances, wires and a few cells (see ``doc/outbound.rst`` and
+``doc/inbound_dma.rst``), and
 ``tdy_rxq`` is split along its write side, read side, descriptor and head
 queues (see ``doc/inbound.rst``). The split units have not been laid out yet.
 
@@ -507,6 +508,45 @@ Instance          Stage                   Cells
 ``u_bdone``       write completions           33
 ``u_wpack``       posted write packer     63,716
 ================  ======================  ======
+
+The posted write packer is itself split into its scan stage, the two banks of
+its beat buffer and its line stage, so that no part passes 30,000 cells. Its
+parent keeps no logic of its own. ``make pnr-synth`` of each part gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+   * - ``u_axi_out.u_wr.u_wpack.u_scan``
+     - ``tdy_axi_out_wpack_scan``
+     - 3,822
+   * - ``u_axi_out.u_wr.u_wpack.g_bank[b].u_bank`` (each)
+     - ``tdy_axi_out_wpack_bank``
+     - 21,562
+   * - ``u_axi_out.u_wr.u_wpack.u_line``
+     - ``tdy_axi_out_wpack_line``
+     - 16,056
+
+The parts come to 63,002 cells with both banks. The whole packer gave 63,749
+cells in the same flow just before the split. Each bank is 4,096 bits of
+flip-flops, at the RAM wrapper's macro threshold, and one more read register
+of 512 bits. The two banks are the same module with the same parameters, so
+the layout list has only ``g_bank[0]``.
+
+Most outputs of the parts come straight from flip-flops. These do not,
+because each acts in the cycle in which it is decided:
+
+- the bank write enables of ``u_scan``, from the beat handshake and strobes;
+- the bank read enable, the read row of bank 0 (the read pointer plus its
+  low bit), the beats freed and the descriptor pop of ``u_line``, from the
+  head descriptor and the state of the realign stage;
+- the head of the descriptor queue in ``u_scan``, through the read
+  multiplexer of its four entries.
+
+The ports of ``tdy_axi_out_wpack`` keep their timing, with ``o_beat_ready``,
+``o_done_valid`` and ``o_done_slot`` from logic as before.
 
 The own logic of ``tdy_axi_out_rd`` (62,477 cells in the layout netlist) has
 moved into five children that follow the stages of a read (see

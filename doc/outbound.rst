@@ -178,7 +178,8 @@ Module                      Instance     Contents
 ``tdy_axi_out_wr_cmd``      ``u_cmd``    AW credit, queue of 4 decoded commands
 ``tdy_axi_out_wr_beat``     ``u_beat``   W queue of 4 beats, strobe masking, beat register,
                                          local writes
-``tdy_axi_out_wpack``       ``u_wpack``  posted write packer
+``tdy_axi_out_wpack``       ``u_wpack``  posted write packer, in stages of its own (see
+                                         Posted memory writes)
 ``tdy_axi_out_wr_npq``      ``u_npq``    non-posted write slots, per-port queues, their
                                          wait limit and order against posted writes
 ``tdy_axi_out_wr_bdone``    ``u_bdone``  done events and B responses for ``tdy_axi_out_bord``
@@ -262,6 +263,21 @@ The packer is a pipeline:
    ``f`` from lanes ``f`` to 15 of beat ``n`` and lanes 0 to ``f-1`` of beat
    ``n+1``, a 16-way DW multiplexer per lane, and loads the port's output
    register.
+
+``tdy_axi_out_wpack`` only connects its stages:
+
+============================  ====================  ===============================================
+Module                        Instance              Contents
+============================  ====================  ===============================================
+``tdy_axi_out_wpack_scan``    ``u_scan``            scan stage, descriptor queue, buffer write
+                                                    pointer and fill count
+``tdy_axi_out_wpack_bank``    ``g_bank[b].u_bank``  one bank of the beat buffer
+``tdy_axi_out_wpack_line``    ``u_line``            buffer read pointer, issue and realign stages,
+                                                    output registers of every port
+============================  ====================  ===============================================
+
+The line stage reports the beats it frees in each cycle, and the scan stage
+counts them against its writes to hold the fill count of the buffer.
 
 A TLP is only issued once its last beat has been scanned, because its Length
 and Last BE travel on the first line. A TLP of 512 bytes touches at most 9

@@ -14,6 +14,10 @@ package tdy_axi_out_pkg;
   localparam int unsigned BEATS_W = 9;  // beats of one split, up to 256
   localparam int unsigned REFUSALS = 256;  // refused reads held outside the tracker
   localparam int unsigned REFUSAL_W = $clog2(REFUSALS);
+  localparam int unsigned WPACK_BEATS = 16;  // beat buffer of the posted write packer
+  localparam int unsigned WPACK_LINES = 8;  // lines of a 512-byte TLP
+  localparam int unsigned WPACK_LINES_W = $clog2(WPACK_LINES + 1);
+  localparam int unsigned WPACK_SPAN_W = $clog2(WPACK_LINES + 2);  // beats one TLP touches
 
   localparam logic [1:0] AXI_OKAY = 2'b00;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
@@ -57,6 +61,22 @@ package tdy_axi_out_pkg;
     logic               last;       // last split of the burst
     logic               tlp;        // entry counts in its port's share
   } tdy_out_rinfo_t;
+
+  // Posted write TLP cut by the packer's scan stage
+  typedef struct packed {
+    logic                         marker;    // last beat of a burst without a TLP
+    logic                         bdone;     // last TLP of the burst
+    logic [PORT_W-1:0]            port;
+    logic [B_SLOT_W-1:0]          slot;
+    logic [AXI_ADDR_W-PAGE_W-1:0] addr_hi;
+    logic [PAGE_W-3:0]            first;     // first DW in the page
+    logic [LEN_W-1:0]             length;
+    logic [3:0]                   first_be;
+    logic [3:0]                   last_be;
+    logic [WPACK_SPAN_W-1:0]      span;
+    logic                         shared;    // the next TLP starts in the last beat
+    logic [WPACK_LINES_W-1:0]     lines;
+  } tdy_out_wdesc_t;
 
   // Completion of one write response slot
   typedef struct packed {

@@ -31,549 +31,74 @@ module tdy_axi_out_wpack
     output logic [NUM_PORTS-1:0][B_SLOT_W-1:0] o_done_slot
 );
 
-  localparam int unsigned DW_IDX_W = $clog2(LINE_DWORDS);
-  localparam int unsigned PAGE_DW_W = PAGE_W - 2;
-  localparam int unsigned PAGE_LINE_W = PAGE_W - 6;
-  localparam int unsigned ADDR_HI_W = AXI_ADDR_W - PAGE_W;
-  localparam logic [2:0] MAX_SPLIT = 3'd2;  // 512 bytes
-  localparam int unsigned MAX_LINES = 8;
-  localparam int unsigned LINES_W = $clog2(MAX_LINES + 1);
-  localparam int unsigned SPAN_W = $clog2(MAX_LINES + 2);
-  localparam int unsigned BUF_DEPTH = 16;
-  localparam int unsigned BUF_PTR_W = $clog2(BUF_DEPTH);
-  localparam int unsigned BANK_DEPTH = BUF_DEPTH / 2;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int unsigned BUF_COUNT_W = $clog2(BUF_DEPTH + 1);
-  localparam int unsigned DESC_DEPTH = 4;
-  localparam int unsigned DESC_W = 2 + PORT_W + B_SLOT_W + ADDR_HI_W + PAGE_DW_W + LEN_W + 8 +
-      SPAN_W + 1 + LINES_W;
+  localparam int unsigned BANK_ADDR_W = $clog2(WPACK_BEATS / 2);
 
-  // BEAT SCAN
-  // Run rules per DW, as for a single beat, plus the link from DW 15 of the
-  // previous beat into DW 0. A run that reaches DW 15 and may go on stays
-  // open, and the next beat decides where it ends.
-  logic                   open_valid_r;
-  logic [  PAGE_DW_W-1:0] open_first_r;
-  logic [            3:0] open_first_be_r;
-  logic [            3:0] open_last_be_r;
-  logic                   open_next;
+  // SCAN AND DESCRIPTORS
+  logic           [            1:0] bank_write;
+  logic           [BANK_ADDR_W-1:0] write_row;
+  logic           [            1:0] buf_free;
+  logic                             desc_valid;
+  tdy_out_wdesc_t                   desc;
+  logic                             desc_pop;
 
-  logic [            2:0] split_code;
-  logic [            2:0] split_mask;  // beats of one split, minus one
-  logic                   in_edge;
-  logic                   in_next_edge;
-  logic [LINE_DWORDS-1:0] in_used;
-  logic [LINE_DWORDS-1:0] in_extend;
-  logic [LINE_DWORDS-1:0] in_join;
-  logic [LINE_DWORDS-1:0] in_link;
-  logic [LINE_DWORDS-1:0] in_start;
-  logic [LINE_DWORDS-1:0] in_end;
-  logic                   in_chain_out;
-  logic                   in_close_prev;
-  logic                   in_open_out;
-  logic [   DW_IDX_W-1:0] in_top_start;
-
-  assign split_code   = (i_beat_mps > MAX_SPLIT) ? MAX_SPLIT : i_beat_mps;
-  assign split_mask   = 3'((4'd2 << split_code) - 4'd1);
-  assign in_edge      = (i_beat_addr[8:6] & split_mask) == 3'd0;
-  assign in_next_edge = (i_beat_addr[8:6] & split_mask) == split_mask;
-
-  always_comb begin
-    for (int unsigned d = 0; d < LINE_DWORDS; d++) begin
-      logic [3:0] be;
-      be = i_beat_strb[4*d+:4];
-      in_used[d] = (be != 4'b0000);
-      in_extend[d] = be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000};
-      in_join[d] = be inside {4'b1111, 4'b0111, 4'b0011, 4'b0001};
-    end
-
-    in_link[0] = open_next && in_join[0] && !in_edge;
-    for (int unsigned d = 1; d < LINE_DWORDS; d++) begin
-      in_link[d] = in_extend[d-1] && in_join[d];
-    end
-    in_chain_out = in_extend[LINE_DWORDS-1] && i_beat_wide && !i_beat_last && !in_next_edge;
-
-    for (int unsigned d = 0; d < LINE_DWORDS; d++) begin
-      in_start[d] = in_used[d] && !in_link[d];
-      if (d == LINE_DWORDS - 1) begin
-        in_end[d] = in_used[d] && !in_chain_out;
-      end else begin
-        in_end[d] = in_used[d] && !in_link[d+1];
-      end
-    end
-
-    in_close_prev = open_next && !in_link[0];
-    in_open_out   = in_used[LINE_DWORDS-1] && !in_end[LINE_DWORDS-1];
-    in_top_start  = '0;
-    for (int unsigned d = 0; d < LINE_DWORDS; d++) begin
-      if (in_start[d]) in_top_start = DW_IDX_W'(d);
-    end
-  end
-
-  // SCAN REGISTER
-  logic                   s_valid_r;
-  logic [LINE_DWORDS-1:0] s_start_r;  // runs not yet cut
-  logic [LINE_DWORDS-1:0] s_end_r;
-  logic                   s_close_prev_r;  // the open run ended at DW 15 of the previous beat
-  logic                   s_marker_r;  // last beat without a TLP
-  logic                   s_open_out_r;
-  logic                   s_open_new_r;
-  logic [   DW_IDX_W-1:0] s_top_start_r;
-  logic [ LINE_BYTES-1:0] s_strb_r;
-  logic [PAGE_LINE_W-1:0] s_line_r;
-  logic [  ADDR_HI_W-1:0] s_addr_hi_r;
-  logic [     PORT_W-1:0] s_port_r;
-  logic [   B_SLOT_W-1:0] s_slot_r;
-  logic                   s_last_r;
-  logic                   s_retire;
-  logic                   s_load;
-  logic                   buf_push;
-  logic [BUF_COUNT_W-1:0] buf_count_r;
-
-  assign open_next    = s_valid_r ? s_open_out_r : open_valid_r;
-  assign o_beat_ready = (!s_valid_r || s_retire) && (32'(buf_count_r) < BUF_DEPTH);
-  assign s_load       = i_beat_valid && o_beat_ready;
-  assign buf_push     = s_load && (in_used != '0);
-
-  // Cut events, one per cycle
-  logic                   desc_push_ready;
-  logic [   DW_IDX_W-1:0] end_pick;
-  logic [   DW_IDX_W-1:0] start_pick;
-  logic                   from_start;
-  logic [LINE_DWORDS-1:0] ends_left;
-  logic [LINE_DWORDS-1:0] starts_left;
-  logic                   ev_tlp;
-  logic                   ev_valid;
-  logic                   ev_final;
-  logic                   ev_go;
-
-  always_comb begin
-    end_pick = '0;
-    for (int d = LINE_DWORDS - 1; d >= 0; d--) begin
-      if (s_end_r[d]) end_pick = DW_IDX_W'(d);
-    end
-    start_pick = '0;
-    for (int d = LINE_DWORDS - 1; d >= 0; d--) begin
-      if (s_start_r[d]) start_pick = DW_IDX_W'(d);
-    end
-    from_start  = !s_close_prev_r && (s_start_r != '0) && (start_pick <= end_pick);
-
-    ends_left   = s_end_r;
-    starts_left = s_start_r;
-    if (!s_close_prev_r) begin
-      ends_left[end_pick] = 1'b0;
-      if (from_start) starts_left[start_pick] = 1'b0;
-    end
-
-    ev_tlp   = s_valid_r && (s_close_prev_r || (s_end_r != '0));
-    ev_valid = ev_tlp || (s_valid_r && s_marker_r);
-    ev_final = s_close_prev_r ? (s_end_r == '0) : (ends_left == '0);
-  end
-
-  assign ev_go    = ev_valid && desc_push_ready;
-  assign s_retire = s_valid_r && (!ev_valid || (ev_go && ev_final));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s_valid_r    <= 1'b0;
-      open_valid_r <= 1'b0;
-    end else begin
-      if (s_load) begin
-        s_valid_r <= 1'b1;
-      end else if (s_retire) begin
-        s_valid_r <= 1'b0;
-      end
-      if (s_retire) begin
-        open_valid_r <= s_open_out_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s_load) begin
-      s_start_r      <= in_start;
-      s_end_r        <= in_end;
-      s_close_prev_r <= in_close_prev;
-      s_marker_r     <= i_beat_last && !in_close_prev && (in_end == '0);
-      s_open_out_r   <= in_open_out;
-      s_open_new_r   <= in_open_out && (in_start != '0);
-      s_top_start_r  <= in_top_start;
-      s_strb_r       <= i_beat_strb;
-      s_line_r       <= i_beat_addr[PAGE_W-1:6];
-      s_addr_hi_r    <= i_beat_addr[AXI_ADDR_W-1:PAGE_W];
-      s_port_r       <= i_beat_port;
-      s_slot_r       <= i_beat_slot;
-      s_last_r       <= i_beat_last;
-    end else if (ev_go) begin
-      s_close_prev_r <= 1'b0;
-      if (!s_close_prev_r) begin
-        s_end_r   <= ends_left;
-        s_start_r <= starts_left;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s_retire) begin
-      open_last_be_r <= s_strb_r[LINE_BYTES-4+:4];
-      if (s_open_new_r) begin
-        open_first_r    <= {s_line_r, s_top_start_r};
-        open_first_be_r <= s_strb_r[4*s_top_start_r+:4];
-      end
-    end
-  end
-
-  // TLP DESCRIPTOR
-  logic [PAGE_DW_W-1:0] cut_first;
-  logic [PAGE_DW_W-1:0] cut_last;
-  logic [          3:0] cut_first_be;
-  logic [          3:0] cut_last_be;
-  logic [    LEN_W-1:0] cut_length;
-  logic [   SPAN_W-1:0] cut_span;
-  logic [  LINES_W-1:0] cut_lines;
-  logic                 cut_shared;  // the next TLP starts in the same beat
-  logic [   DESC_W-1:0] cut_desc;
-
-  always_comb begin
-    if (s_close_prev_r) begin
-      cut_first    = open_first_r;
-      cut_first_be = open_first_be_r;
-      cut_last     = {s_line_r - 1'b1, 4'hF};
-      cut_last_be  = open_last_be_r;
-      cut_shared   = 1'b0;
-    end else begin
-      cut_first    = from_start ? {s_line_r, start_pick} : open_first_r;
-      cut_first_be = from_start ? s_strb_r[4*start_pick+:4] : open_first_be_r;
-      cut_last     = {s_line_r, end_pick};
-      cut_last_be  = s_strb_r[4*end_pick+:4];
-      cut_shared   = (starts_left != '0);
-    end
-    if (cut_last == cut_first) begin
-      cut_last_be = 4'b0000;
-    end
-    cut_length = LEN_W'(cut_last - cut_first) + 1'b1;
-    cut_span = SPAN_W'(cut_last[PAGE_DW_W-1:4] - cut_first[PAGE_DW_W-1:4]) + 1'b1;
-    cut_lines = LINES_W'((cut_length + LEN_W'(15)) >> 4);
-    cut_desc = {
-      !ev_tlp,
-      s_last_r && ev_final,
-      s_port_r,
-      s_slot_r,
-      s_addr_hi_r,
-      cut_first,
-      cut_length,
-      cut_first_be,
-      cut_last_be,
-      cut_span,
-      cut_shared,
-      cut_lines
-    };
-  end
-
-  logic                 desc_valid;
-  logic [   DESC_W-1:0] desc;
-  logic                 desc_pop;
-  logic                 d_marker;
-  logic                 d_bdone;
-  logic [   PORT_W-1:0] d_port;
-  logic [ B_SLOT_W-1:0] d_slot;
-  logic [ADDR_HI_W-1:0] d_addr_hi;
-  logic [PAGE_DW_W-1:0] d_first;
-  logic [    LEN_W-1:0] d_length;
-  logic [          3:0] d_first_be;
-  logic [          3:0] d_last_be;
-  logic [   SPAN_W-1:0] d_span;
-  logic                 d_shared;
-  logic [  LINES_W-1:0] d_lines;
-
-  // Unused FIFO outputs are left open
-  // verilator lint_off PINCONNECTEMPTY
-  tdy_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
-  ) u_desc_fifo (
+  tdy_axi_out_wpack_scan u_scan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(ev_valid),
-      .i_push_data (cut_desc),
-      .o_push_ready(desc_push_ready),
-      .o_pop_valid (desc_valid),
-      .o_pop_data  (desc),
-      .i_pop_ready (desc_pop),
-      .o_count     ()
+      .i_beat_valid(i_beat_valid),
+      .o_beat_ready(o_beat_ready),
+      .i_beat_strb (i_beat_strb),
+      .i_beat_addr (i_beat_addr),
+      .i_beat_port (i_beat_port),
+      .i_beat_slot (i_beat_slot),
+      .i_beat_mps  (i_beat_mps),
+      .i_beat_wide (i_beat_wide),
+      .i_beat_last (i_beat_last),
+      .o_bank_write(bank_write),
+      .o_write_row (write_row),
+      .i_free      (buf_free),
+      .o_desc_valid(desc_valid),
+      .o_desc      (desc),
+      .i_desc_pop  (desc_pop)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign {d_marker, d_bdone, d_port, d_slot, d_addr_hi, d_first, d_length, d_first_be, d_last_be,
-          d_span, d_shared, d_lines} = desc;
 
   // BEAT BUFFER
   // Even and odd beats sit in separate banks, so the two beats that feed
   // one line are read in the same cycle.
-  logic [BUF_PTR_W-1:0] wr_ptr_r;
-  logic [BUF_PTR_W-1:0] rd_ptr_r;
-  logic [          1:0] buf_free;
-  logic [   LINE_W-1:0] bank_rdata[2];
-  logic                 issue;
+  logic                        bank_read;
+  logic [1:0][BANK_ADDR_W-1:0] read_row;
+  logic [1:0][     LINE_W-1:0] bank_data;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [BANK_ADDR_W-1:0] read_addr;
-
-    // The odd pointer reads the next beat from the even bank one row up
-    assign read_addr = rd_ptr_r[BUF_PTR_W-1:1] + BANK_ADDR_W'((b == 0) && rd_ptr_r[0]);
-
-    tdy_ram_1r1w #(
-        .WIDTH(LINE_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_we   (buf_push && (wr_ptr_r[0] == 1'(b))),
-        .i_waddr(wr_ptr_r[BUF_PTR_W-1:1]),
-        .i_wdata(i_beat_data),
-        .i_re   (issue && !d_marker),
-        .i_raddr(read_addr),
-        .o_rdata(bank_rdata[b])
+    tdy_axi_out_wpack_bank u_bank (
+        .i_clk       (i_clk),
+        .i_write     (bank_write[b]),
+        .i_write_row (write_row),
+        .i_write_data(i_beat_data),
+        .i_read      (bank_read),
+        .i_read_row  (read_row[b]),
+        .o_read_data (bank_data[b])
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r    <= '0;
-      buf_count_r <= '0;
-    end else begin
-      if (buf_push) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
-      end
-      buf_count_r <= buf_count_r + BUF_COUNT_W'(buf_push) - BUF_COUNT_W'(buf_free);
-    end
-  end
-
-  // LINE ISSUE
-  // Line n of a TLP takes beats rd_ptr and rd_ptr + 1. Beats before the last
-  // one of the TLP are freed line by line, and the last one is kept when the
-  // next TLP starts in it.
-  logic         [LINES_W-1:0] line_r;
-  logic                       issue_last;
-  logic         [        1:0] advance;
-  logic                       r_ready;
-  tdy_tlp_hdr_t               issue_hdr;
-
-  assign issue      = desc_valid && r_ready;
-  assign issue_last = d_marker || (line_r == d_lines - 1'b1);
-  assign desc_pop   = issue && issue_last;
-
-  always_comb begin
-    if (d_marker) begin
-      advance = 2'd0;
-    end else if (issue_last) begin
-      advance = 2'(d_span - SPAN_W'(d_lines)) + 2'(!d_shared);
-    end else begin
-      advance = 2'd1;
-    end
-    buf_free = issue ? advance : 2'd0;
-    issue_hdr = tdy_out_req_hdr(
-      KIND_MEM,
-      {
-        d_addr_hi, d_first, 2'b00
-      },
-      d_length,
-      d_first_be,
-      d_last_be,
-      tdy_out_rid(
-        i_root_bus, d_port
-      ),
-      1'b1
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_r   <= '0;
-      rd_ptr_r <= '0;
-    end else if (issue) begin
-      line_r   <= issue_last ? '0 : line_r + 1'b1;
-      rd_ptr_r <= rd_ptr_r + BUF_PTR_W'(advance);
-    end
-  end
-
-  // REALIGN STAGE
-  logic                        r_valid_r;
-  logic                        r_marker_r;
-  logic         [  PORT_W-1:0] r_port_r;
-  logic         [B_SLOT_W-1:0] r_slot_r;
-  logic                        r_sop_r;
-  logic                        r_eop_r;
-  logic                        r_bdone_r;
-  logic         [DW_IDX_W-1:0] r_shift_r;
-  logic                        r_odd_r;  // the first beat of the line is in the odd bank
-  tdy_tlp_hdr_t                r_hdr_r;
-  logic                        r_go;
-
-  assign r_ready = !r_valid_r || r_go;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-    end else if (r_ready) begin
-      r_valid_r <= issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      r_marker_r <= d_marker;
-      r_port_r   <= d_port;
-      r_slot_r   <= d_slot;
-      r_sop_r    <= (line_r == '0);
-      r_eop_r    <= issue_last;
-      r_bdone_r  <= d_bdone && issue_last;
-      r_shift_r  <= d_first[DW_IDX_W-1:0];
-      r_odd_r    <= rd_ptr_r[0];
-      r_hdr_r    <= issue_hdr;
-    end
-  end
-
-  // Lane i takes DW shift + i of the pair of beats
-  logic [LINE_W-1:0] low_beat;
-  logic [LINE_W-1:0] high_beat;
-  logic [LINE_W-1:0] line_data;
-
-  assign low_beat  = r_odd_r ? bank_rdata[1] : bank_rdata[0];
-  assign high_beat = r_odd_r ? bank_rdata[0] : bank_rdata[1];
-
-  always_comb begin
-    for (int unsigned i = 0; i < LINE_DWORDS; i++) begin
-      line_data[32*i+:32] = '0;
-      for (int unsigned k = 0; k < LINE_DWORDS; k++) begin
-        if (r_shift_r == DW_IDX_W'(k)) begin
-          if (i + k < LINE_DWORDS) begin
-            line_data[32*i+:32] = low_beat[32*(i+k)+:32];
-          end else begin
-            line_data[32*i+:32] = high_beat[32*(i+k-LINE_DWORDS)+:32];
-          end
-        end
-      end
-    end
-  end
-
-  // POSTED OUTPUT REGISTERS
-  // A marker waits for an empty register, so its done event never meets the
-  // done event of an accepted line on the same port.
-  tdy_tx_line_t                 txp_r       [NUM_PORTS];
-  logic         [NUM_PORTS-1:0] txp_valid_r;
-  logic         [NUM_PORTS-1:0] txp_bdone_r;
-  logic         [ B_SLOT_W-1:0] txp_slot_r  [NUM_PORTS];
-  logic         [NUM_PORTS-1:0] txp_free;
-  logic                         r_port_free;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      txp_free[p] = !txp_valid_r[p] || i_txp_ready[p];
-    end
-    r_port_free = r_marker_r ? !txp_valid_r[r_port_r] : txp_free[r_port_r];
-  end
-
-  assign r_go = r_valid_r && r_port_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txp_valid_r <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (i_txp_ready[p]) begin
-          txp_valid_r[p] <= 1'b0;
-        end
-        if (r_go && !r_marker_r && (r_port_r == PORT_W'(p))) begin
-          txp_valid_r[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (r_go && !r_marker_r && (r_port_r == PORT_W'(p))) begin
-        txp_r[p].sop   <= r_sop_r;
-        txp_r[p].eop   <= r_eop_r;
-        txp_r[p].peer  <= 1'b0;
-        txp_r[p].cut   <= 1'b0;
-        txp_r[p].hdr   <= r_hdr_r;
-        txp_r[p].data  <= line_data;
-        txp_bdone_r[p] <= r_bdone_r;
-        txp_slot_r[p]  <= r_slot_r;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic marker_here;
-      marker_here = r_go && r_marker_r && (r_port_r == PORT_W'(p));
-      o_txp_valid[p] = txp_valid_r[p];
-      o_txp[p] = txp_r[p];
-      o_done_valid[p] = (txp_valid_r[p] && i_txp_ready[p] && txp_bdone_r[p]) || marker_here;
-      o_done_slot[p] = marker_here ? r_slot_r : txp_slot_r[p];
-    end
-  end
-
-`ifndef SYNTHESIS
-  // ASSERTIONS
-  a_buf_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buf_push |-> 32'(buf_count_r) < BUF_DEPTH);
-
-  a_buf_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) BUF_COUNT_W'(buf_free) <= buf_count_r);
-
-  a_cut_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ev_go && ev_tlp |-> (32'(cut_length) <= 16 * MAX_LINES) &&
-      (32'(cut_first) + 32'(cut_length) <= 1024));
-
-  a_cut_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ev_go && ev_tlp |-> (cut_span == SPAN_W'(cut_lines)) || (cut_span == SPAN_W'(cut_lines) + 1'b1));
-
-  a_cut_be :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ev_go && ev_tlp && (cut_length != LEN_W'(1)) |-> cut_first_be[3] && cut_last_be[0]);
-
-  a_cut_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ev_go && ev_tlp && (cut_length == LEN_W'(1)) |-> (cut_last_be == 4'b0000) &&
-      (cut_first_be != 4'b0000));
-
-  a_start_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_retire |-> (((ev_go ? starts_left : s_start_r) &
-      ~(LINE_DWORDS'(s_open_new_r) << s_top_start_r)) == '0));
-
-  a_done_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_go && r_marker_r |-> !txp_valid_r[r_port_r]);
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    logic in_tlp_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        in_tlp_r <= 1'b0;
-      end else if (o_txp_valid[p] && i_txp_ready[p]) begin
-        in_tlp_r <= !o_txp[p].eop;
-      end
-    end
-
-    a_txp_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txp_valid[p] && !i_txp_ready[p] |=> o_txp_valid[p] && $stable(
-        o_txp[p]
-    ));
-
-    a_txp_framing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txp_valid[p] |-> (o_txp[p].sop == !in_tlp_r));
-  end
-`endif
+  // LINES TO THE POSTED QUEUES
+  tdy_axi_out_wpack_line #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_line (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_root_bus  (i_root_bus),
+      .i_desc_valid(desc_valid),
+      .i_desc      (desc),
+      .o_desc_pop  (desc_pop),
+      .o_bank_read (bank_read),
+      .o_read_row  (read_row),
+      .i_bank_data (bank_data),
+      .o_free      (buf_free),
+      .o_txp_valid (o_txp_valid),
+      .o_txp       (o_txp),
+      .i_txp_ready (i_txp_ready),
+      .o_done_valid(o_done_valid),
+      .o_done_slot (o_done_slot)
+  );
 
 endmodule

@@ -21,6 +21,9 @@ tdy_axi_out_refq.sv
 tdy_axi_out_rr.sv
 tdy_axi_out_rret.sv
 tdy_axi_out_share.sv
+tdy_axi_out_wpack_scan.sv
+tdy_axi_out_wpack_bank.sv
+tdy_axi_out_wpack_line.sv
 tdy_axi_out_wpack.sv
 tdy_axi_out_wr_cmd.sv
 tdy_axi_out_wr_beat.sv

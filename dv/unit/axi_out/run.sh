@@ -12,7 +12,8 @@ SOURCES="rtl/tdy_pkg.sv rtl/tdy_axi_out_pkg.sv rtl/tdy_fifo.sv rtl/tdy_ram_1r1w.
   rtl/tdy_axi_out_refq.sv rtl/tdy_axi_out_issue.sv rtl/tdy_axi_out_rd_split.sv \
   rtl/tdy_axi_out_rd_free.sv rtl/tdy_axi_out_rd_hdr.sv rtl/tdy_axi_out_rd_entry.sv \
   rtl/tdy_axi_out_rd_answer.sv rtl/tdy_axi_out_rd.sv \
-  rtl/tdy_axi_out_rret.sv rtl/tdy_axi_out_wpack.sv rtl/tdy_axi_out_wr.sv \
+  rtl/tdy_axi_out_rret.sv rtl/tdy_axi_out_wpack_scan.sv rtl/tdy_axi_out_wpack_bank.sv \
+  rtl/tdy_axi_out_wpack_line.sv rtl/tdy_axi_out_wpack.sv rtl/tdy_axi_out_wr.sv \
   rtl/tdy_axi_out_lcfg.sv \
   rtl/tdy_axi_out_wr_cmd.sv rtl/tdy_axi_out_wr_beat.sv rtl/tdy_axi_out_wr_npq.sv rtl/tdy_axi_out_wr_bdone.sv \
   rtl/tdy_id_list.sv rtl/tdy_axi_out_bord.sv rtl/tdy_axi_out.sv dv/unit/tb_watchdog.sv dv/unit/axi_out/tb_axi_out.sv"
