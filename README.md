@@ -156,6 +156,7 @@ runs the test command, `make ci`.
 | `make flops` | flop bits of the full build per module and instance (outside CI) |
 | `make synth` | synthesis of the full build unit by unit with the ASAP7 cells and RAM macros, timed with OpenSTA at the slow corner (outside CI) |
 | `make pnr-all`, `make pnr-report` | every unit of the two-port layout build through the stock OpenROAD flow in the background, resuming where it stopped, and the table of results (outside CI) |
+| `make pnr-bound` | every unit output of the two-port layout build that no flip-flop drives, what drives it and the units it feeds, in `build/pnr_bound/report.txt` and `doc/pnr_bound.rst` (outside CI) |
 | `make gate-netlist`, `make gate-cells` | the layout build's netlist from the same per-unit synthesis, and a check of the cell functions used for simulation against the ASAP7 cell models (outside CI) |
 | `make gate-x`, `make gate-test` | reset X check of a synthesized unit instance, or of the whole netlist, in Icarus, and the top-level smoke test with listed units (or all) at gate level (outside CI) |
 
@@ -261,7 +262,7 @@ Not done or not run:
 - The units split out of `tdy_rxq`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx` and `tdy_dll`, and every unit of the 512-bit datapath, have not been laid out. The split parents are instances and wires with a few cells each.
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
 - Layout: 44 of the 108 units of `syn/pnr_units.txt` are laid out and met on RTL that this tree still has: 14 from release 1.0 (`tdy_dpc`, `tdy_err`, `tdy_axi_out_lcfg`, `tdy_axi_out_bord`, `tdy_cfg`, `tdy_dll_peer`, `tdy_crc16`, both `tdy_axi_out_dec`, `tdy_regs`, `tdy_axi_mst`, `tdy_axi_out_rret`, `tdy_axi_out_share`, `tdy_p2p_skid`) and the 30 of this tree in the results table. Of the units that the ordering, credit, tag, room and peer-cut repairs changed, these are not laid out on this RTL: port 1's `u_cpl_queue` (missed hold at BC by 17.2 ps in its first attempt, second attempt not run), `u_inb.u_rd.u_cplgen` (stopped in its first attempt), `u_req.u_tag`, `u_rx.u_ord_rx` and `u_axi_out.u_wr.u_wpack` (63,716 cells, not split), nor the glue of the parents they sit in (`tdy_p2p`, `tdy_port`, `tdy_port_req`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx`). The others have not run, because a unit of up to 29,000 cells took 8 to 110 minutes on two cores, most of it in detailed routing, and the machine's memory lets two or three run at once. Each session runs the list again because its runs end with it.
-- Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and more time than a working session gives, so they are laid out through their parts. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, `tdy_axi_out_rd` and `tdy_rxq`) are laid out through their children. The own logic of `tdy_rxq`, `tdy_axi_out_rd` (62,477 cells in release 1.0), `tdy_axi_out_wr` (24,745), `tdy_inb_rd` (29,175), `tdy_ord_tx` and `tdy_dll` has moved into children of their own, so each of these parents is instances, wires and a few cells (`doc/implementation.rst`); the glue of the other parents is 1,159 cells in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part, measured on release 1.0. `tdy_axi_out_wpack` (63,716 cells) has not been split.
+- Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and more time than a working session gives, so they are laid out through their parts. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, `tdy_axi_out_rd` and `tdy_rxq`) are laid out through their children. The own logic of `tdy_rxq`, `tdy_axi_out_rd` (62,477 cells in release 1.0), `tdy_axi_out_wr` (24,745), `tdy_inb_rd` (29,175), `tdy_ord_tx` and `tdy_dll` has moved into children of their own, so each of these parents is instances, wires and a few cells (`doc/implementation.rst`); the glue of the other parents is 1,159 cells in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part, measured on release 1.0. The own logic of `tdy_axi_out_wpack` (63,749 cells whole) has moved into children as well: the scan stage (3,822 cells), two beat-buffer banks (21,562 each, one listed for layout) and the line stage (16,056), counted by `make pnr-synth`.
 - Toggle coverage is not in CI and its cost is not measured.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
@@ -276,7 +277,6 @@ Weaknesses:
 - The write path issues at most one AW every two cycles, so streams of 64 and 128-byte bursts are limited by AW; only 256 and 512-byte bursts are measured at the line rate.
 - The receive buffer is a 1R1W RAM at both widths, 32 `fakeregfile_128x64` macros on an even port and 16 on an odd port, where the single-port buffer of release 1.0 used two `fakeram7_256x256` macros.
 - The layout build keeps the receive buffers at 16 KB (odd port) and 32 KB (even port), because the credits of either width do not fit 4 KB, and its 4 KB replay buffers (128 lines of 256 bits, 64 of 512) are smaller than the largest TLP, which such a build could never send.
-- In the receive buffer, the write side's room check feeds the descriptor push and the RAM write, and the read side's pick feeds the RAM read address, without a register between the units.
 - The transmit unpacker drops the MAC beats it holds when the link goes down; its unit tests keep the link up, so only the top-level `link_loss`, `intx`, `meet_dpc_out_burst` and `p2p_source_dpc` cover that drop.
 - The `rxq` unit test does not check `o_cpl_old` or the retired and issued marks.
 - `tdy_dll_tx` (658 lines) and `tdy_inb_cplgen` (626 lines) are past the 600-line guide.
@@ -326,7 +326,16 @@ Weaknesses:
 - The odd ports advertise 12 non-posted data credits, fewer than the 16 of the starvation rule, so their non-posted type always counts as starved and every returned non-posted credit sends an UpdateFC at once (`updatefc_starved_np_cpl` measured 9 to 10 cycles after the AR that frees it).
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The layout list (`syn/pnr_units.txt`) holds both ports' instances of every unit whose parameters follow the link width, the buffer sizes or the room pool, and port 0 alone for the units that differ only in `PORT`. Both room pools and, of the odd port's units, `u_dll.u_rx`, `u_dll.u_tx`, `u_dll.u_out`, `u_rxq.u_wr`, `u_rxq.u_rd` and the `u_np_queue` and `u_p_queue` of its transmit ordering have been laid out and met on this RTL, and its `u_cpl_queue` missed in its first attempt; its other units have not been laid out.
-- The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. Paths joined through unregistered boundaries (`u_axi_out.u_rd.u_share` into `u_refq`, the NP merge of `g_p2p` through the room check of `u_room` into `u_req.u_tag`, the receive buffer's room check into its descriptor push and RAM write, and any other found later) are timed whole only by `make synth`, without wires, and no layout step builds or times the distribution of `i_rst_n` to the units (`doc/implementation.rst`).
+- The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. `make pnr-bound` lists every unit output of the layout build that no flip-flop drives: 294 rows with the ports merged, 83 of them pure paths from inputs to outputs (`doc/pnr_bound.rst`). The paths joined through them are timed whole only by `make synth`, without wires, and the unit layouts do not cover them. They run through:
+  - the NP merge of `g_p2p`, the room check of `u_room` and the glue of `u_port` into `u_req.u_tag`, `u_txn_merge` and the NP queue;
+  - the read split of `u_axi_out.u_rd` (`u_free`, `u_share` and `u_refq` into `u_split` and back, `u_hdr` into `u_rret` and `u_issue`) and its read return (`u_entry`, `u_rret`, `u_answer`, `u_refq`);
+  - the outbound write units (`u_cmd`, `u_beat`, the parts of `u_wpack`, `u_npq`, `u_issue`, `u_bdone`, `u_bord`);
+  - the receive buffer (`u_rxq.u_wr` into the descriptor push, the RAM write and `u_fc`, `u_rd` into the pop and RAM read, `u_head` with `u_ord_rx`);
+  - the transmit merges into the ordering queues and the arbiter of `u_ord_tx`, and the converters, merges and answer units of `g_p2p` through its glue;
+  - the link layer (`u_dll.u_rx` into `u_sched` and `u_dllp_crc`, and `u_ctl`, `u_out` and `u_peer` into `u_tx`, `u_sched` and `u_np_drop`);
+  - the inbound request units with the AXI managers, and port control (`u_cfg` with `u_msg`, `u_dpc` into `u_tag`);
+  - at the block's ports, the managers' ready outputs, the accept logic and R channel of the AXI subordinate, and the link-control outputs.
+  Where every segment of a joined path has been laid out and met, `doc/implementation.rst` adds up the segments' slacks as an estimate (for example +1,611 ps for `u_free` through `u_split` back into `u_free`); no joined path is timed with its wires. The glue of the parents that are laid out only through their parts lies on several of these paths and is in no laid-out unit. No layout step builds or times the distribution of `i_rst_n` to the units.
 - Several port units (`tdy_inb_rd`, `tdy_inb_chk`, `tdy_inb_cplgen`, `tdy_cfg`, `tdy_msg`, the `tdy_port` parts, `tdy_p2p_ans`) differ per port in a constant, so `make synth` maps them once per port.
 
 ## Documents
