@@ -658,6 +658,19 @@ W beats, reset in mid-traffic and the latencies above, and 64-beat bursts with
 full strobes at three split sizes (TLP count, and one W beat and one posted
 line per cycle).
 
+In random traffic the testbench counts, per port, every split that may still
+hold an entry: from its AR to its last R beat, and for the last split of a
+read also until the refused reads of its ID that may be queued behind it have
+ended. A read must be taken when that count plus its own splits is at most
+96. Any other read may be refused, and it may be taken only if its splits and
+those of earlier taken reads that had not ended by its first request or R
+beat come to at most 96. A refused read must send no request and return SLVERR with zero data
+on every beat. A non-posted write may be refused only while its port has 4
+earlier non-posted writes, or all ports 16, without their B response, or
+while its port's wait limit is set. The last random phase sends all traffic
+to one port with answers delayed by up to 600 cycles, which takes that port
+past its share.
+
 .. code-block:: sh
 
    dv/unit/axi_out/run.sh

@@ -144,15 +144,15 @@ module tb_axi_out;
   );
 
   // CHECK HELPERS
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
-  endtask
+  endfunction
 
-  task automatic check(input bit ok, input string msg);
+  function automatic void check(input bit ok, input string msg);
     checks++;
     if (!ok) fail(msg);
-  endtask
+  endfunction
 
   // TEST CONFIGURATION
   localparam logic [63:0] AXI_MEM32 = 64'h0000_0040_0000_0000;
@@ -169,6 +169,7 @@ module tb_axi_out;
   bit [NP-1:0] txp_hold = '0;  // a port's posted queue takes nothing
   int p_np = 100;
   int rsp_delay_max = 40;
+  int crowd_port = -1;  // every random request goes to this port
 
   function automatic logic [31:0] mem_base(int p);
     return 32'h1000_0000 + 32'(p) * 32'h0100_0000;
@@ -405,15 +406,25 @@ module tb_axi_out;
     logic [63:0] mask;
     logic [1:0] resp;
     bit last;
+    int read;  // serial of its read in the share model
+    int entry;  // share entry whose split ends at this beat, or -1
+    bit open;  // the read may also be refused
   } rbeat_t;
 
   rbeat_t exp_r[int][$];  // per ID, beats in order
   typedef struct {
     logic [1:0] resp;
-    string np_key;  // non-posted write, may be refused with SLVERR
+    string np_key;  // non-posted write
+    int np_port;
+    bit may_refuse;  // its port's slots or all slots may be held, or it may expire
   } bexp_t;
   bexp_t exp_b[int][$];
   int np_refused = 0;
+  // Non-posted writes that may hold a slot, counted from W until B
+  localparam int NP_SLOTS = 16;
+  localparam int NP_PORT_SLOTS = 4;
+  int np_held[NP];
+  int np_held_all = 0;
   longint b_cycle[int];
   int exp_np[string];  // expected non-posted requests per port and header
   typedef struct {
@@ -433,6 +444,253 @@ module tb_axi_out;
   function automatic string np_key(int port, tdy_tlp_hdr_t hdr, int lines, int lane, bit is_cfg,
                                    bit vid, logic [31:0] data);
     return $sformatf("%0d %032h %0d %0d %0d %0d %08h", port, hdr, lines, lane, is_cfg, vid, data);
+  endfunction
+
+  // READ SHARE MODEL
+  // The splitter decides a refusal some cycles after the AR, and entries may
+  // leave in between, so the test keeps two counts. share_held counts every
+  // entry that may still be held at the AR: a split from its AR to its last R
+  // beat, and the last split of a read until the refused or undecided reads
+  // of its ID that may be queued behind it have ended. A read that fits under
+  // it must be taken. Any other read is open and may be refused, but it may
+  // be taken only if it also fits over the entries of earlier taken reads
+  // whose splits had not ended by its first request or R beat.
+  localparam int PORT_SHARE = 96;  // 64 tags and one 4 KB burst of 128-byte splits
+  localparam int AR_MODEL = 0, AR_TAKEN = 1, AR_REFUSED = 2;
+  localparam int READ_TAKEN = 0, READ_REFUSED = 1, READ_OPEN = 2, READ_EITHER = 3;
+
+  typedef struct {
+    int port;
+    int read;
+    bit done;  // its split's last beat seen
+  } share_entry_t;
+
+  typedef struct {
+    int id;
+    int port;
+    int splits;
+    int state;
+    int lower;  // entries of earlier taken reads at its first request or R beat
+    bit sent;  // a request that only this read can have sent was seen
+    bit may_take;
+    bit may_refuse;
+    string keys[$];  // requests of an open read
+    int entries[$];
+    int leaving[$];  // entries that leave at its last beat
+  } share_read_t;
+
+  share_entry_t share_entry[int];
+  share_read_t share_read[int];
+  int share_next_entry = 0;
+  int share_next_read = 0;
+  int share_held[NP];
+  int id_tail[int];  // newest read of an ID still streaming
+  int share_opened = 0;
+  int share_refused = 0;
+  int share_either = 0;
+  // Requests of open reads are not matched to a read, only counted by header
+  int open_keys[string];  // headers of undecided open reads
+  int np_slack[string];  // open reads that could not be told apart on R
+  int np_owed[string];  // requests seen beyond the expected ones
+
+  function automatic void count_add(ref int counts[string], input string k, input int n);
+    if (counts.exists(k)) n += counts[k];
+    if (n == 0) counts.delete(k);
+    else counts[k] = n;
+  endfunction
+
+  function automatic int count_of(ref int counts[string], input string k);
+    return counts.exists(k) ? counts[k] : 0;
+  endfunction
+
+  function automatic void share_release(int e);
+    if (share_entry.exists(e)) begin
+      share_held[share_entry[e].port]--;
+      share_entry.delete(e);
+    end
+  endfunction
+
+  // Entries of earlier taken reads that are certainly still held
+  function automatic int share_lower(int s);
+    int n = 0;
+    foreach (share_entry[e]) begin
+      if (share_entry[e].port == share_read[s].port && !share_entry[e].done &&
+          share_entry[e].read < s && share_read.exists(share_entry[e].read) &&
+          (share_read[share_entry[e].read].state == READ_TAKEN ||
+           share_read[share_entry[e].read].sent))
+        n++;
+    end
+    return n;
+  endfunction
+
+  // A read that takes entries ends the chain of its ID, a read that may be
+  // refused moves the chain behind itself
+  function automatic int share_add_read(int id, int port, int splits, bit tlp, int how);
+    int s;
+    int tail;
+    s = share_next_read++;
+    share_read[s].id = id;
+    share_read[s].port = port;
+    share_read[s].splits = splits;
+    share_read[s].lower = -1;
+    share_read[s].sent = 0;
+    share_read[s].may_take = 1;
+    share_read[s].may_refuse = 1;
+    if (!tlp) begin
+      share_read[s].state = READ_TAKEN;
+    end else if (how == AR_TAKEN) begin
+      check(share_held[port] + splits <= PORT_SHARE, $sformatf(
+            "read of ID %0d expected taken with %0d entries of port %0d's share held, %0d splits",
+            id, share_held[port], port, splits));
+      share_read[s].state = READ_TAKEN;
+    end else if (how == AR_REFUSED) begin
+      check(share_held[port] + splits > PORT_SHARE, $sformatf(
+            "read of ID %0d expected refused with %0d entries of port %0d's share held, %0d splits",
+            id, share_held[port], port, splits));
+      share_read[s].state = READ_REFUSED;
+    end else if (share_held[port] + splits <= PORT_SHARE) begin
+      share_read[s].state = READ_TAKEN;
+    end else begin
+      share_read[s].state = READ_OPEN;
+      share_opened++;
+    end
+    if (tlp && share_read[s].state != READ_REFUSED) begin
+      for (int i = 0; i < splits; i++) begin
+        int e = share_next_entry++;
+        share_entry[e].port = port;
+        share_entry[e].read = s;
+        share_entry[e].done = 0;
+        share_read[s].entries.push_back(e);
+      end
+      share_held[port] += splits;
+    end
+
+    tail = id_tail.exists(id) ? id_tail[id] : -1;
+    if (tail >= 0 && tlp && share_read[s].state != READ_TAKEN) begin
+      share_read[s].leaving = share_read[tail].leaving;
+      share_read[tail].leaving.delete();
+    end
+    if (tlp && share_read[s].state != READ_REFUSED)
+      share_read[s].leaving.push_back(share_read[s].entries[splits-1]);
+    id_tail[id] = s;
+    return s;
+  endfunction
+
+  function automatic void share_split_end(int s, int e);
+    if (!share_entry.exists(e)) return;
+    share_entry[e].done = 1;
+    if (e != share_read[s].entries[share_read[s].splits-1]) share_release(e);
+  endfunction
+
+  // One beat of an open read, compared with its answer and with a refusal
+  function automatic void share_open_beat(rbeat_t b, logic [1:0] resp, logic [511:0] data,
+                                          bit last);
+    bit as_taken = (resp == b.resp);
+    bit as_refused = (resp == 2'b10);
+    int s = b.read;
+    for (int k = 0; k < 64; k++) begin
+      if (b.mask[k] && data[8*k+:8] !== b.data[8*k+:8]) as_taken = 0;
+      if (b.mask[k] && data[8*k+:8] !== 8'h00) as_refused = 0;
+    end
+    if (share_read[s].lower < 0) share_read[s].lower = share_lower(s);
+    check(last == b.last, $sformatf("R id %0d last %0d expected %0d", share_read[s].id, last,
+                                    b.last));
+    if (share_read[s].may_take && !as_taken && share_read[s].may_refuse && !as_refused)
+      fail($sformatf("R id %0d resp %0d is neither the answer of the read nor a refusal",
+                     share_read[s].id, resp));
+    share_read[s].may_take &= as_taken;
+    share_read[s].may_refuse &= as_refused;
+  endfunction
+
+  // The last beat decides an open read. A refused one must not have sent its
+  // requests, and one that R cannot tell apart may have sent them.
+  function automatic void share_read_end(int s);
+    int id = share_read[s].id;
+    if (share_read[s].state == READ_OPEN) begin
+      if (share_read[s].may_take && (share_read[s].sent || !share_read[s].may_refuse)) begin
+        share_read[s].state = READ_TAKEN;
+        check(share_read[s].lower + share_read[s].splits <= PORT_SHARE, $sformatf(
+              "read of ID %0d taken with %0d entries of port %0d's share held, %0d splits", id,
+              share_read[s].lower, share_read[s].port, share_read[s].splits));
+        foreach (share_read[s].keys[i]) begin
+          string k = share_read[s].keys[i];
+          count_add(open_keys, k, -1);
+          if (count_of(np_owed, k) > 0) count_add(np_owed, k, -1);
+          else count_add(exp_np, k, 1);
+        end
+      end else begin
+        share_read[s].state = share_read[s].may_take ? READ_EITHER : READ_REFUSED;
+        if (share_read[s].may_take) share_either++;
+        else share_refused++;
+        foreach (share_read[s].keys[i]) begin
+          string k = share_read[s].keys[i];
+          count_add(open_keys, k, -1);
+          if (share_read[s].may_take) count_add(np_slack, k, 1);
+          if (count_of(np_owed, k) > count_of(open_keys, k) + count_of(np_slack, k)) begin
+            fail($sformatf("refused read of ID %0d sent request %s", id, k));
+            count_add(np_owed, k, -1);
+          end
+        end
+        if (share_read[s].state == READ_REFUSED)
+          foreach (share_read[s].entries[i]) share_release(share_read[s].entries[i]);
+      end
+    end
+    foreach (share_read[s].leaving[i]) share_release(share_read[s].leaving[i]);
+    if (id_tail.exists(id) && id_tail[id] == s) id_tail.delete(id);
+    share_read.delete(s);
+  endfunction
+
+  // The one open read that expects this request was taken
+  function automatic void share_sent(string k);
+    foreach (share_read[s]) begin
+      if (share_read[s].state == READ_OPEN && !share_read[s].sent) begin
+        foreach (share_read[s].keys[i]) begin
+          if (share_read[s].keys[i] == k) begin
+            share_read[s].sent = 1;
+            if (share_read[s].lower < 0) share_read[s].lower = share_lower(s);
+            return;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // A request that no taken read expects belongs to an open read
+  function automatic bit np_expected(string k);
+    if (count_of(exp_np, k) > 0) begin
+      count_add(exp_np, k, -1);
+      return 1;
+    end
+    if (count_of(np_owed, k) < count_of(open_keys, k) + count_of(np_slack, k)) begin
+      count_add(np_owed, k, 1);
+      if (np_owed[k] == 1 && count_of(open_keys, k) == 1 && count_of(np_slack, k) == 0)
+        share_sent(k);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Once every read has ended, each request of an open read is accounted for
+  function automatic void share_settled();
+    foreach (np_owed[k])
+      check(np_owed[k] <= count_of(np_slack, k), $sformatf("request %s of a refused read", k));
+    for (int p = 0; p < NP; p++)
+      check(share_held[p] == 0, $sformatf("share model: %0d entries of port %0d still held",
+                                          share_held[p], p));
+    check(share_entry.size() == 0 && share_read.size() == 0 && open_keys.size() == 0,
+          "share model: reads left open");
+    np_owed.delete();
+    np_slack.delete();
+  endfunction
+
+  function automatic void share_clear();
+    share_entry.delete();
+    share_read.delete();
+    id_tail.delete();
+    open_keys.delete();
+    np_slack.delete();
+    np_owed.delete();
+    for (int p = 0; p < NP; p++) share_held[p] = 0;
   endfunction
 
   function automatic logic [1:0] map_status(tdy_rsp_status_e st, bit cfg_class, output bit ones,
@@ -458,15 +716,14 @@ module tb_axi_out;
   // Expected splits and beats of one read
   // A refused read is answered SLVERR with zero data and sends no request
   task automatic expect_read(int id, logic [63:0] addr, int len, int size, int burst,
-                             bit refused = 0);
+                             int how = AR_MODEL);
     dec_t d;
     longint start, aligned, stop, split_size;
+    string keys[$];
+    longint split_end[$];
+    bit tlp;
+    int serial, split;
     d = ref_decode(addr, len, size, burst);
-    if (refused) begin
-      d.kind = K_ANSWER;
-      d.resp = 2'b10;
-      d.ones = 0;
-    end
     start = longint'(addr[11:0]);
     aligned = start & ~((longint'(1) << size) - 1);
     if (d.kind inside {K_IO, K_CFG0, K_CFG1, K_LOCAL}) stop = aligned + (longint'(1) << size);
@@ -497,11 +754,29 @@ module tb_axi_out;
         a = {d.taddr[63:12], 12'(s)};
         is_cfg = d.kind inside {K_CFG0, K_CFG1};
         vid = is_cfg && (s >> 2) == 0 && fbe[1:0] == 2'b11;
-        exp_np[np_key(d.port, ref_hdr(d.kind, d.port, a, int'((ld >> 2) - (s >> 2) + 1), fbe, lbe, 0),
-                      int'((ld >> 6) - (s >> 6) + 1), int'(s % 64), is_cfg, vid, 0)]++;
+        keys.push_back(np_key(d.port, ref_hdr(d.kind, d.port, a, int'((ld >> 2) - (s >> 2) + 1),
+                                              fbe, lbe, 0),
+                              int'((ld >> 6) - (s >> 6) + 1), int'(s % 64), is_cfg, vid, 0));
+        split_end.push_back(e);
         s = e;
       end
     end
+
+    // Share of the port
+    tlp = keys.size() != 0;
+    serial = share_add_read(id, d.port, keys.size(), tlp, how);
+    if (share_read[serial].state == READ_TAKEN) begin
+      foreach (keys[i]) exp_np[keys[i]]++;
+    end else if (share_read[serial].state == READ_OPEN) begin
+      share_read[serial].keys = keys;
+      foreach (keys[i]) open_keys[keys[i]]++;
+    end else if (share_read[serial].state == READ_REFUSED) begin
+      d.kind = K_ANSWER;
+      d.resp = 2'b10;
+      d.ones = 0;
+      split_end.delete();
+    end
+    split = 0;
 
     // Beats
     for (int i = 0; i <= len; i++) begin
@@ -514,6 +789,17 @@ module tb_axi_out;
       for (longint k = lo; k < hi; k++) b.mask[k] = 1'b1;
       b.last = (i == len);
       b.data = '0;
+      b.read = serial;
+      b.open = share_read[serial].state == READ_OPEN;
+      b.entry = -1;
+      if (split < split_end.size()) begin
+        longint next;
+        next = aligned + longint'(i + 1) * (longint'(1) << size);
+        if (i == len || next >= split_end[split]) begin
+          b.entry = share_read[serial].entries[split];
+          split++;
+        end
+      end
       if (d.kind == K_ANSWER) begin
         b.resp = d.resp;
         b.data = d.ones ? '1 : '0;
@@ -688,6 +974,7 @@ module tb_axi_out;
     r.size = $urandom_range(0, 6);
     r.burst = 1;
     p = $urandom_range(0, NP - 1);
+    if (crowd_port >= 0) p = crowd_port;
     target = $urandom_range(0, 99);
     if (target < 40) begin
       r.addr = AXI_MEM32 + 64'(mem_base(p)) + 64'($urandom_range(0, 32'h3FFFF));
@@ -772,7 +1059,7 @@ module tb_axi_out;
 
   bit abort = 0;  // reset in progress, drop the transfer being driven
 
-  task automatic issue_ar(req_t r, bit refused = 0);
+  task automatic issue_ar(req_t r, int how = AR_MODEL);
     arid = IDW'(r.id);
     araddr = r.addr;
     arlen = 8'(r.len);
@@ -781,7 +1068,7 @@ module tb_axi_out;
     arvalid = 1'b1;
     while (!arready && !abort) @(negedge clk);
     if (!abort) begin
-      expect_read(r.id, r.addr, r.len, r.size, r.burst, refused);
+      expect_read(r.id, r.addr, r.len, r.size, r.burst, how);
       @(negedge clk);
     end
     arvalid = 1'b0;
@@ -801,6 +1088,8 @@ module tb_axi_out;
       rec.d = ref_decode(r.addr, r.len, r.size, r.burst);
       rec.b.resp = write_resp(rec.d, r.addr);
       rec.b.np_key = "";
+      rec.b.np_port = 0;
+      rec.b.may_refuse = 0;
       rec.id = r.id;
       exp_b[r.id].push_back(rec.b);
       rec.b_index = exp_b[r.id].size() - 1 + b_popped[r.id];
@@ -852,6 +1141,11 @@ module tb_axi_out;
         int idx;
         idx = rec.b_index - b_popped[rec.id];
         exp_b[rec.id][idx].np_key = last_np_key;
+        exp_b[rec.id][idx].np_port = rec.d.port;
+        exp_b[rec.id][idx].may_refuse = np_held[rec.d.port] >= NP_PORT_SLOTS ||
+          np_held_all >= NP_SLOTS || stall_us[rec.d.port] != 0;
+        np_held[rec.d.port]++;
+        np_held_all++;
       end
       if (w_gaps) repeat ($urandom_range(0, 1)) @(negedge clk);
       wdata = dt[b];
@@ -906,18 +1200,26 @@ module tb_axi_out;
       end else begin
         rbeat_t b;
         b = exp_r[int'(rid)].pop_front();
-        check(rresp == b.resp, $sformatf("R id %0d resp %0d expected %0d", rid, rresp, b.resp));
-        check(rlast == b.last, $sformatf("R id %0d last %0d expected %0d", rid, rlast, b.last));
-        if (rresp == b.resp) begin
-          for (int k = 0; k < 64; k++) begin
-            if (b.mask[k] && rdata[8*k+:8] !== b.data[8*k+:8]) begin
-              fail($sformatf("R id %0d byte %0d is %02h expected %02h", rid, k, rdata[8*k+:8],
-                             b.data[8*k+:8]));
-              break;
+        if (b.open) begin
+          share_open_beat(b, rresp, rdata, rlast);
+        end else begin
+          check(rresp == b.resp, $sformatf("R id %0d resp %0d expected %0d", rid, rresp, b.resp));
+          check(rlast == b.last, $sformatf("R id %0d last %0d expected %0d", rid, rlast, b.last));
+          if (rresp == b.resp) begin
+            for (int k = 0; k < 64; k++) begin
+              if (b.mask[k] && rdata[8*k+:8] !== b.data[8*k+:8]) begin
+                fail($sformatf("R id %0d byte %0d is %02h expected %02h", rid, k, rdata[8*k+:8],
+                               b.data[8*k+:8]));
+                break;
+              end
             end
           end
         end
-        if (b.last) outstanding_r--;
+        if (b.entry >= 0) share_split_end(b.read, b.entry);
+        if (b.last) begin
+          share_read_end(b.read);
+          outstanding_r--;
+        end
       end
     end
     if (rst_n && bvalid && bready) begin
@@ -929,12 +1231,20 @@ module tb_axi_out;
         b_popped[int'(bid)]++;
         b_cycle[int'(bid)] = cycle;
         // A refused non-posted write never reached tdy_tag
-        if (e.np_key != "" && bresp == 2'b10 && exp_np.exists(e.np_key)) begin
+        if (e.np_key != "" && exp_np.exists(e.np_key)) begin
+          // A write whose request never came was refused
+          check(bresp == 2'b10 && e.may_refuse, $sformatf(
+                "B id %0d resp %0d for a write to port %0d that sent no request and had a slot",
+                bid, bresp, e.np_port));
           np_refused++;
           exp_np[e.np_key]--;
           if (exp_np[e.np_key] == 0) exp_np.delete(e.np_key);
         end else begin
           check(bresp == e.resp, $sformatf("B id %0d resp %0d expected %0d", bid, bresp, e.resp));
+        end
+        if (e.np_key != "") begin
+          np_held[e.np_port]--;
+          np_held_all--;
         end
         outstanding_b--;
       end
@@ -1030,12 +1340,7 @@ module tb_axi_out;
         h = np[p].hdr;
         k = np_key(p, h, int'(np[p].lines), int'(np[p].lane), np[p].is_cfg, np[p].vid_read,
                    np[p].data);
-        if (!exp_np.exists(k) || exp_np[k] == 0) begin
-          fail($sformatf("unexpected NP request %s", k));
-        end else begin
-          exp_np[k]--;
-          if (exp_np[k] == 0) exp_np.delete(k);
-        end
+        if (!np_expected(k)) fail($sformatf("unexpected NP request %s", k));
         if (h.dw0.typ == TYPE_CFG0 || h.dw0.typ == TYPE_CFG1) a = {36'h0, h.dw2[31:16], h.dw2[11:2], 2'b00};
         else if (h.dw0.fmt[0]) a = {h.dw2, h.dw3};
         else a = {32'h0, h.dw2};
@@ -1163,6 +1468,7 @@ module tb_axi_out;
     repeat (50) @(posedge clk);
     check(outstanding_r == 0 && outstanding_b == 0,
           $sformatf("drain: %0d reads and %0d writes still open", outstanding_r, outstanding_b));
+    if (outstanding_r == 0) share_settled();
   endtask
 
   task automatic phase(int reads, int writes);
@@ -1318,8 +1624,11 @@ module tb_axi_out;
     aw_q.delete();
     outstanding_r = 0;
     outstanding_b = 0;
+    share_clear();
+    np_held_all = 0;
     for (int p = 0; p < NP; p++) begin
       exp_txp[p].delete();
+      np_held[p] = 0;
       txp_line[p] = 0;
       pend[p].delete();
       line_ptr[p] = 0;
@@ -1435,7 +1744,6 @@ module tb_axi_out;
   // tracker. A read whose splits do not fit in what is left of the share is
   // answered SLVERR at once without a TLP, in AXI order per ID, so AR never
   // waits for the port and reads to the other ports keep flowing.
-  localparam int PORT_SHARE = 96;  // 64 tags and one 4 KB burst of 128-byte splits
   localparam int READ_ENTRIES = TRACKS - 16;
   localparam int SHARE_AR_LIMIT = 40;  // AR handshake with the command queue full of refusals
 
@@ -1448,7 +1756,7 @@ module tb_axi_out;
     done = 0;
     fork
       begin
-        issue_ar(r, refused);
+        issue_ar(r, refused ? AR_REFUSED : AR_TAKEN);
         done = 1;
       end
       begin
@@ -1886,12 +2194,27 @@ module tb_axi_out;
     test_held_answers();
     $display("held answers test done at cycle %0d, %0d errors", cycle, errors);
 
+    // Random traffic to one port with slow answers, which takes it past its share
+    setup_config(1);
+    crowd_port = $urandom_range(0, NP - 1);
+    port_up[crowd_port] = 1'b1;
+    contained[crowd_port] = 1'b0;
+    bridge[crowd_port].mem_en = 1'b1;
+    bridge[crowd_port].mrrs = 3'd0;
+    p_rready = $urandom_range(50, 100);
+    rsp_delay_max = 600;
+    phase(150, 40);
+    crowd_port = -1;
+    $display("crowded port phase done at cycle %0d, %0d errors", cycle, errors);
+
     check(exp_np.size() == 0, $sformatf("%0d expected NP requests never seen", exp_np.size()));
     for (int p = 0; p < NP; p++)
       check(exp_txp[p].size() == 0, $sformatf("port %0d: %0d MemWr never seen", p,
                                                exp_txp[p].size()));
     check(frees_expected.size() == 0, "line frees missing");
     $display("non-posted writes refused: %0d", np_refused);
+    $display("reads past the share: %0d open, %0d refused, %0d either on R", share_opened,
+             share_refused, share_either);
     foreach (seen[k]) $display("  %-28s %0d", k, seen[k]);
     // Visible CRS needs a Vendor ID read that draws it, so fewer are asked for
     foreach (required[i])
