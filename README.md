@@ -281,7 +281,7 @@ Weaknesses:
 - The `rxq` unit test does not check `o_cpl_old` or the retired and issued marks.
 - `tdy_dll_tx` (658 lines) and `tdy_inb_cplgen` (626 lines) are past the 600-line guide.
 - `tb_ord_tx` fails its peer-read count check in the link-full phase on seed 4 ("link layer holds 15 peer reads, not 16"), also on the RTL of release 1.0; its script runs seeds 1 to 3.
-- Mutant row 143 survived in `tdy_axi_out_rd_answer` and its line was then removed when the answer table got a single gated write strobe, so it is retired as line-gone, not killed or proved equivalent.
+- Retired mutant row 143 survived in `tdy_axi_out_rd_answer` and its line was then removed when the answer table got a single gated write strobe, so it is retired as line-gone, not killed or proved equivalent.
 - Mutant row 41 (`tdy_msg.sv`, an MSI write request dropped without its handshake) is killed by its unit test but survives the whole top-level suite, `msi_4k_aw_held` included, because it cannot show at the ports. The fault drops a request only when the write path is not ready in the cycle it is raised. `formal/msi` proves without a depth bound that `tdy_msg` raises an interrupt write only while none is held (`msi/msg`) and that `tdy_inb_wr` is ready whenever none is held, under the AXI handshake rules and with every host input free (`msi/wr`). The row stays killed by the `msg` unit test in the table, because the fault is not equivalent in `tdy_msg` alone. The proof covers `tdy_inb_wr` as the port sees it. The rule that a B comes only after its write's AW and last W beat is assumed of `tdy_axi_mst` and the interconnect, not proved. `a_msi_taken_at_once` of `tdy_port` still checks the premise in every top-level run.
 - The inbound reference model classifies memory requests only and takes every message for malformed, so a top-level test that sends messages and checks error registers must set its own expectations (`rx_unsupported` does).
 - A TLP whose STP length is two DWs longer than the DWs received, with its end on a full beat, is checked against the ECRC digest left from the TLP before it, so it is logged as an ECRC error or as malformed depending on that TLP (mutant row 101 is proved equivalent only for beat streams whose length agrees).
