@@ -290,6 +290,7 @@ Weaknesses:
 - At most 256 refused reads wait outside the tracker; past that they take entries of the class of reads without a TLP, and once those are full AR waits until the earliest held read of their IDs ends, at the latest at that port's completion timeout.
 - Immediate answers (DECERR, UR, SLVERR for a contained port or a bad shape) still take a tracker entry each, and one that shares an ID with reads held at a port that stopped answering keeps it until those reads end. `imm_behind_held` covers a DECERR, a bad shape and a master abort behind reads held to their completion timeout, and every read entry but the 32 kept for the stopped port taken after them; the SLVERR of a contained port is not covered there.
 - A read to a healthy port that shares its ID with reads held at a port that stopped answering keeps its completion-buffer lines (up to 8) until those reads end. Other reads of the healthy port take the remaining lines wherever they lie (`imm_behind_held` passes), but eight such reads of 8 lines would fill its buffer, and its reads would then wait until the held reads end, which with completion timeout disabled (bit 31 of `PORT_CTO`) is never. This is found by reading the design, and no test holds that many. With completion timeout disabled, the CPU's own reads to the silent endpoint never end either. The 95 % target of the other ports is measured by `rd_tracker_share`, whose reads share no ID between the ports.
+- In random traffic the `axi_out` unit test can only bound the share count, because the splitter decides a refusal some cycles after the AR. A read near its port's limit of 96 entries may be refused or taken there, so a limit one above 96 is caught only by the directed share phase (a limit one below is caught by both).
 - Refused reads behind one tracker entry are streamed one at a time, about 5 to 6 cycles each, and the splitter pauses a cycle for each; neither cost is measured.
 - The refusal queue relies on the timing of the read splitter around it (pushes at least two cycles apart, the query ID held from the load cycle, the split stage idle in the cycle after a pop, no second last beat of an entry within two cycles of its pop), and none of these rules has a fallback in logic. The read splitter and R engine meet them in a bounded proof only (`make formal`, `refq/bmc`, depth 36, one port, 2 IDs, 48 read entries), and there every refusal comes from the wait limit: a refusal at a port's share limit and one with no free record (`REFUSALS` is a package constant, 256) are out of reach at that size. The rules' assertions in `tdy_axi_out_refq` sit in its simulation section, which sby does not read (`read_slang` defines `SYNTHESIS`), so the harness restates them.
 - The per-ID newest-entry and queue-tail tables and the free-record FIFO of the refusal queue (2,048 bits each) stay in flip-flops, because the RAM wrappers keep every array of 4,096 bits or less in flip-flops.
