@@ -30,7 +30,11 @@ does.
   the mutated file, with one variant and one seed and with the unit step's
   own flags. It compiles one file at a time and outside make's job server,
   because a row stopped at its first failure is killed with its process group,
-  and a compile killed that way would never give its job token back.
+  and a compile killed that way would never give its job token back. Like the
+  unit step, it gives Verilator no ``-j``, because ``-j N`` also joins the
+  model's C++ files into N files, and the one file of a row built with
+  ``-j 1`` misses the cache as a whole (the ``tb_rx`` model of row 15 then
+  compiled in 76 seconds instead of 10).
 * The top-level models are written in C++ files of 40,000 statements
   (``TB_SPLIT`` in ``dv/tb.mk``). Every file first loads the root class's
   precompiled header (about 100 MB), so ten times fewer files than at 4,000

@@ -371,14 +371,19 @@ def run_unit(row, workdir, build_jobs, full, profile, no_cov):
     is the unit's gold_profile."""
     script = os.path.join(workdir, "dv", "unit", row["test"], "run.sh")
     folder = os.path.join(os.path.abspath(workdir), "build", "unit", row["test"])
-    # Only the models that contain the mutated file are built. The build folder
-    # and the flags are the unit step's own, so the compiler cache serves every
-    # file that the fault leaves alone.
-    # A unit row compiles one file at a time and outside make's job server,
-    # because a run stopped at its first failure is killed with its process
-    # group, and a compile killed that way never hands its job token back.
-    env = dict(os.environ, BUILD_DIR=folder, JOBS=build_jobs or "1", MUTATED=row["file"])
+    # Only the models that contain the mutated file are built, with the unit
+    # step's flags, so the compiler cache serves every C++ file that the fault
+    # leaves alone. JOBS stays empty as in the unit step, because Verilator's
+    # -j N also joins the model's C++ files into N files, and a joined file
+    # that holds the fault misses the cache as a whole.
+    # A unit row compiles outside make's job server, because a run stopped at
+    # its first failure is killed with its process group, and a compile killed
+    # that way never hands its job token back. It compiles one file at a time
+    # unless build_jobs is given.
+    env = dict(os.environ, BUILD_DIR=folder, JOBS="", MUTATED=row["file"])
     env.pop("MAKEFLAGS", None)
+    if build_jobs:
+        env["MAKEFLAGS"] = f"-j{build_jobs}"
     if row["test"] in no_cov:
         env.update(UNIT_VFLAGS="", UNIT_COV="")
     stop_early, cycles = profile
