@@ -34,7 +34,10 @@ does.
   unit step, it gives Verilator no ``-j``, because ``-j N`` also joins the
   model's C++ files into N files, and the one file of a row built with
   ``-j 1`` misses the cache as a whole (the ``tb_rx`` model of row 15 then
-  compiled in 76 seconds instead of 10).
+  compiled in 76 seconds instead of 10). A fault that adds or removes a
+  variable changes a class header of the model, which every file includes
+  through the precompiled header, so such a row still recompiles every file
+  (row 159 of ``axi_out``, 65 seconds).
 * The top-level models are written in C++ files of 40,000 statements
   (``TB_SPLIT`` in ``dv/tb.mk``). Every file first loads the root class's
   precompiled header (about 100 MB), so ten times fewer files than at 4,000
