@@ -267,7 +267,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time on 2 cores was not measured on this tree. Its 8-core time (28.6 minutes) is nearly twice that of the tree the 2-core figure (59.0 minutes) was taken on, so the 2-core run may pass the 100-minute margin. That figure was taken with two cores to the run but the machine's memory shared with layout and gate-level runs, part of the time in swap.
+- CI time on 2 cores was not measured on this tree. The unit mutant rows now reuse the unit step's compiled C++ files: run two at a time on the same loaded machine, the 62 rows of `rx` and `axi_out` took 2,920 row-seconds instead of 4,546, with the same verdicts. With the six top-level rows unchanged, the mutant step is estimated at about an hour on 2 cores, so the whole 2-core run may still come close to the 100-minute margin.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (95.3 % is the lowest seen, in `dpc_fatal_short` on the reduced build).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
