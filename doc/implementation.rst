@@ -494,6 +494,11 @@ the clock skew left out.
      - ``u_msg`` ``i_cfg`` to ``o_cfg`` +1,181 ps, ``o_msg_ready`` +1,972 ps
      - ``u_cfg`` and ``u_dpc`` (met on release 1.0), ``u_tag``
 
+The slacks were read before ``u_inb.u_rd.u_cplgen``, ``u_rx.u_ord_rx``,
+port 1's ``u_cpl_queue`` and the scan and line units of the split
+``u_wpack`` were laid out. They have met since, and their port slacks are not
+in the table.
+
 Where every segment of a joined path has met, the sum gives an estimate of
 the whole path. It errs on the safe side, because each slack is the worst
 through its port:
