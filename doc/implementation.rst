@@ -386,9 +386,9 @@ registered ``o_irq`` of ``u_dpc`` does not come out at all.
 The check finds unregistered boundaries. It does not time them, and it
 matches a fed input to the outputs behind it by port name, not by bit.
 
-On the layout build it lists 462 output groups of 144 units, 294 rows with
-the ports merged. 82 rows are driven through logic after flip-flops alone,
-129 from both flip-flops and inputs, and 83 from inputs alone (for a parent,
+On the layout build it lists 469 output groups of 148 units, 301 rows with
+the ports merged. 85 rows are driven through logic after flip-flops alone,
+133 from both flip-flops and inputs, and 83 from inputs alone (for a parent,
 the outputs of its children count as inputs). The block's
 own ports are crossed at these boundaries:
 

@@ -41,6 +41,18 @@ def bit_ranges(indices):
     return ",".join(reversed(ranges))
 
 
+def add_sources(row, found):
+    """Adds what a cone reaches (flops, unit inputs, child outputs) to a row."""
+    for item in found:
+        if item == FLOP:
+            row["flops"] = True
+        elif item[0] == "in":
+            row["inputs"].add(item[1])
+        else:
+            row["children"].add(f"{item[1]}.{item[2]}")
+            row["child_bits"].add(item[3])
+
+
 class Module:
     """Boundary summary of one unit, from its gate-level JSON."""
 
@@ -161,14 +173,7 @@ class Module:
                 if not found:
                     continue
                 row["bits"].append(index)
-                for item in found:
-                    if item == FLOP:
-                        row["flops"] = True
-                    elif item[0] == "in":
-                        row["inputs"].add(item[1])
-                    else:
-                        row["children"].add(f"{item[1]}.{item[2]}")
-                        row["child_bits"].add(item[3])
+                add_sources(row, found)
             if row["bits"]:
                 self.rows[port] = row
 
@@ -202,14 +207,7 @@ class Module:
                         continue
                     row["bits"].append(wire_index)
                     row["nets"].append(bit)
-                    for item in found:
-                        if item == FLOP:
-                            row["flops"] = True
-                        elif item[0] == "in":
-                            row["inputs"].add(item[1])
-                        else:
-                            row["children"].add(f"{item[1]}.{item[2]}")
-                            row["child_bits"].add(item[3])
+                    add_sources(row, found)
 
 
 class Design:
