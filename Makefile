@@ -117,7 +117,7 @@ PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) NUM_CORE
   PNR_MACRO_LIBS="$(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR_ASAP7)/lib/NLDM/$(macro).lib)" \
   $(PNR_SETTINGS)
 
-.PHONY: pnr pnr-synth pnr-resume pnr-report pnr-all pnr-all-stop
+.PHONY: pnr pnr-synth pnr-resume pnr-report pnr-all pnr-all-stop pnr-list-check
 pnr:
 	rm -rf $(PNR_DIR)
 	$(MAKE) pnr-resume
@@ -155,7 +155,7 @@ PNR_MEMORY_GB ?= 12
 # Clock time (any form date -d reads) at which every step of the list stops
 # because the session ends; an attempt stopped there resumes at the next call.
 PNR_DEADLINE ?=
-pnr-all:
+pnr-all: pnr-list-check
 	mkdir -p $(PNR_ROOT)
 	! ( test -f $(PNR_ROOT)/all.pid && kill -0 $$(cat $(PNR_ROOT)/all.pid) 2> /dev/null )
 	setsid nohup python3 syn/pnr_all.py --list $(PNR_LIST) --root $(PNR_ROOT) --runs $(PNR_RUNS) \
@@ -163,6 +163,14 @@ pnr-all:
 	  $(if $(PNR_DEADLINE),--deadline $$(date -d '$(PNR_DEADLINE)' +%s)) $(PNR_ALL_ARGS) >> $(PNR_ROOT)/all.log 2>&1 < /dev/null & \
 	  echo $$! > $(PNR_ROOT)/all.pid
 	@echo "layout list running, pid $$(cat $(PNR_ROOT)/all.pid), log $(PNR_ROOT)/all.log"
+
+# Every unit listed for port 0 whose parameters other than PORT differ on
+# port 1 must be listed for port 1 as well
+pnr-list-check:
+	mkdir -p $(PNR_ROOT)
+	slang -q -D SYNTHESIS -F $(RTL_F) -F rtl/macros.f --top tdy_rc $(addprefix -G ,$(PNR_PARAMS)) \
+	  --ast-json $(PNR_ROOT)/ports.json --ast-json-scope 'tdy_rc.g_port[0]' --ast-json-scope 'tdy_rc.g_port[1]'
+	python3 syn/pnr_ports.py $(PNR_ROOT)/ports.json syn/pnr_units.txt
 
 # Stops the list runner and the units it started; they resume on the next pnr-all.
 pnr-all-stop:
