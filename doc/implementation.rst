@@ -560,11 +560,15 @@ Units
 
 The even port (``g_port[0]``) runs the 512-bit link datapath with 32 KB
 replay and receive buffers, and the odd port (``g_port[1]``) the 256-bit one
-with 16 KB and a smaller room pool. Both ports are listed for every unit whose
-parameters follow the link width, the buffer sizes or the room pool. The
-other units of the second port are the same modules with the same parameters,
-apart from ``PORT``, which sets the port number in the configuration header
-and selects the own port's bridge, so only port 0 is listed for them.
+with 16 KB, a smaller room pool and fewer advertised credits. Both ports are
+listed for every unit whose parameters follow the link width, the buffer
+sizes, the room pool or the advertised credits. The other units of the second
+port are the same modules with the same parameters, apart from ``PORT``,
+which sets the port number in the configuration header and selects the own
+port's bridge, so only port 0 is listed for them. ``make pnr-list-check``,
+which ``make pnr-all`` runs first, reads the parameters that slang elaborates
+for both ports of the layout build and fails when a unit listed for port 0
+gets others than ``PORT`` on port 1 and is not listed there.
 Of the two manager bridges only ``g_mgr[0].u_mst`` is listed, because
 ``g_mgr[1].u_mst`` is the same module with the same parameters. Where a
 parent has several instances of one module with the same parameters (the
