@@ -424,12 +424,20 @@ arriving. Every AW marks its response slot as pending from its handshake
 until its decode shows no posted memory write or the last line of its last
 TLP has been taken by ``o_txp``. Once decoded, the mark names the write's
 port. An AR takes the set of pending slots of its handshake cycle with it
-through the decode, and the splitter does not split a read that sends a TLP
-while any of those slots is still pending for the read's port. Slots leave
-the set as their writes are queued, so a read at the splitter never waits
-for a later write that takes the same slot. A read that waits holds the
-splitter, and reads behind it wait too, until the write's W beats have
-arrived and its TLPs are queued, which the transmit stall limit bounds.
+through the decode and the command queue, and the splitter does not split a
+read that sends a TLP while any of those slots is still pending for the
+read's port. A read that waits holds the splitter, and reads behind it wait
+too, until the write's W beats have arrived and its TLPs are queued, which
+the transmit stall limit bounds.
+
+A slot is given to a new AW once its write has been answered on B, possibly
+while a read that carries it is still decoded or queued. In every cycle,
+each set in the decode stages, the command queue and the splitter drops the
+slots whose mark is clear, and a new AW only takes a slot whose mark is
+clear. No set therefore holds a slot that a later AW has taken, and a read
+never waits for a write whose AW came after its AR, whatever that write
+waits for. The sets of the command queue are kept in flip-flops beside its
+FIFO for this reason.
 
 A configuration or I/O write follows the same rule, but it does not need the
 marks. W beats are taken in AW order, so when the write's beat enters its

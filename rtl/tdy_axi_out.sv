@@ -102,7 +102,9 @@ module tdy_axi_out
   // POSTED WRITE ORDER
   // Every AW marks its response slot until its decode shows no posted write
   // or its last TLP has been taken by the port. An AR carries the marks of
-  // its cycle, so an AW in the same cycle does not count as earlier.
+  // its handshake cycle and drops each one as it clears. An AW in the same
+  // cycle therefore does not count as earlier, nor does a later AW that
+  // takes a freed slot.
   logic           [    B_SLOTS-1:0]              wpend_r;
   logic           [    B_SLOTS-1:0]              wdec_r;
   logic           [     PORT_W-1:0]              wport_r      [B_SLOTS];
@@ -176,6 +178,7 @@ module tdy_axi_out
       .i_valid         (ar_accept),
       .i_id            (i_s_arid),
       .i_side          (wpend_r),
+      .i_side_keep     (wpend_r),
       .i_addr          (i_s_araddr),
       .i_len           (i_s_arlen),
       .i_size          (i_s_arsize),
@@ -207,6 +210,7 @@ module tdy_axi_out
       .i_valid         (aw_accept),
       .i_id            (i_s_awid),
       .i_side          (aw_slot),
+      .i_side_keep     ('1),
       .i_addr          (i_s_awaddr),
       .i_len           (i_s_awlen),
       .i_size          (i_s_awsize),
@@ -265,6 +269,7 @@ module tdy_axi_out
       .i_cmd           (ar_cmd),
       .i_cmd_wait      (ar_cmd_wait),
       .i_wpend         (wpend_port),
+      .i_wpend_all     (wpend_r),
       .i_glb_ctl       (i_glb_ctl),
       .i_bridge        (i_bridge),
       .o_np_valid      (o_np_valid),
@@ -474,6 +479,10 @@ module tdy_axi_out
   ) && $stable(
       i_s_wlast
   ));
+
+  // A mark never rises while an AR carries it
+  a_aw_slot_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_accept |-> !wpend_r[aw_slot]);
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_s_awready && !o_s_wready && !o_s_arready);

@@ -10,9 +10,10 @@ module tdy_axi_out_dec
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                  i_valid,  // AXI address handshake
+    input logic                  i_valid,      // AXI address handshake
     input logic [      ID_W-1:0] i_id,
-    input logic [    SIDE_W-1:0] i_side,   // carried unchanged
+    input logic [    SIDE_W-1:0] i_side,
+    input logic [    SIDE_W-1:0] i_side_keep,  // side bits kept at each stage
     input logic [AXI_ADDR_W-1:0] i_addr,
     input logic [           7:0] i_len,
     input logic [           2:0] i_size,
@@ -102,7 +103,7 @@ module tdy_axi_out_dec
   always_ff @(posedge i_clk) begin
     if (valid0_r) begin
       id1_r        <= id0_r;
-      side1_r      <= side0_r;
+      side1_r      <= side0_r & i_side_keep;
       addr1_r      <= addr0_r;
       len1_r       <= len0_r;
       size1_r      <= size0_r;
@@ -153,7 +154,7 @@ module tdy_axi_out_dec
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
       id2_r        <= id1_r;
-      side2_r      <= side1_r;
+      side2_r      <= side1_r & i_side_keep;
       taddr2_r     <= taddr_nxt;
       len2_r       <= len1_r;
       size2_r      <= size1_r;
@@ -225,7 +226,7 @@ module tdy_axi_out_dec
   always_ff @(posedge i_clk) begin
     if (valid2_r) begin
       id3_r        <= id2_r;
-      side3_r      <= side2_r;
+      side3_r      <= side2_r & i_side_keep;
       taddr3_r     <= taddr2_r;
       len3_r       <= len2_r;
       size3_r      <= size2_r;
@@ -348,7 +349,7 @@ module tdy_axi_out_dec
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
       id4_r   <= id3_r;
-      side4_r <= side3_r;
+      side4_r <= side3_r & i_side_keep;
       cmd4_r  <= cmd_nxt;
     end
   end

@@ -19,8 +19,9 @@ module tdy_axi_out_rd
     input  tdy_out_cmd_t               i_cmd,
     input  logic         [B_SLOTS-1:0] i_cmd_wait,   // posted writes whose AW came first
 
-    // POSTED WRITES STILL TO BE QUEUED, PER PORT
-    input logic [NUM_PORTS-1:0][B_SLOTS-1:0] i_wpend,
+    // POSTED WRITES STILL TO BE QUEUED
+    input logic [NUM_PORTS-1:0][B_SLOTS-1:0] i_wpend,     // per port
+    input logic [  B_SLOTS-1:0]              i_wpend_all, // any port
 
     input tdy_glb_ctl_t                    i_glb_ctl,
     input tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,
@@ -121,6 +122,7 @@ module tdy_axi_out_rd
       .i_cmd         (i_cmd),
       .i_cmd_wait    (i_cmd_wait),
       .i_wpend       (i_wpend),
+      .i_wpend_all   (i_wpend_all),
       .i_bridge      (i_bridge),
       .i_entry_avail (entry_avail),
       .i_entry_next  (entry_next),

@@ -22,8 +22,9 @@ module tdy_axi_out_rd_split
     input  tdy_out_cmd_t               i_cmd,
     input  logic         [B_SLOTS-1:0] i_cmd_wait,   // posted writes whose AW came first
 
-    // POSTED WRITES STILL TO BE QUEUED, PER PORT
-    input logic [NUM_PORTS-1:0][B_SLOTS-1:0] i_wpend,
+    // POSTED WRITES STILL TO BE QUEUED
+    input logic [NUM_PORTS-1:0][B_SLOTS-1:0] i_wpend,     // per port
+    input logic [  B_SLOTS-1:0]              i_wpend_all, // any port
 
     input tdy_bridge_cfg_t [NUM_PORTS-1:0] i_bridge,
 
@@ -108,23 +109,60 @@ module tdy_axi_out_rd_split
   // Unused FIFO outputs are left open
   // verilator lint_off PINCONNECTEMPTY
   tdy_fifo #(
-      .WIDTH($bits(tdy_out_cmd_t) + ID_W + B_SLOTS),
+      .WIDTH($bits(tdy_out_cmd_t) + ID_W),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
       .i_push_valid(i_cmd_valid),
-      .i_push_data ({i_cmd_wait, i_cmd_id, i_cmd}),
+      .i_push_data ({i_cmd_id, i_cmd}),
       .o_push_ready(cmd_push_ready),
       .o_pop_valid (cmd_valid),
-      .o_pop_data  ({cmd_wait, cmd_id, cmd}),
+      .o_pop_data  ({cmd_id, cmd}),
       .i_pop_ready (cmd_pop),
       .o_count     ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign o_query_id = cmd_id;
+
+  // WRITE WAITS OF QUEUED COMMANDS
+  // Every queued wait drops the slots whose pending mark has cleared, in
+  // every cycle, so a slot freed and taken by a later AW is never waited for.
+  // The waits sit in flops beside the FIFO for that reason.
+  localparam int unsigned CMD_PTR_W = $clog2(CMD_DEPTH);
+  localparam logic [CMD_PTR_W-1:0] CMD_LAST = CMD_PTR_W'(CMD_DEPTH - 1);
+
+  logic [  B_SLOTS-1:0] wait_r      [CMD_DEPTH];
+  logic [CMD_PTR_W-1:0] wait_wptr_r;
+  logic [CMD_PTR_W-1:0] wait_rptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_wptr_r <= '0;
+      wait_rptr_r <= '0;
+    end else begin
+      if (i_cmd_valid) begin
+        wait_wptr_r <= (wait_wptr_r == CMD_LAST) ? '0 : wait_wptr_r + 1'b1;
+      end
+      if (cmd_pop) begin
+        wait_rptr_r <= (wait_rptr_r == CMD_LAST) ? '0 : wait_rptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned e = 0; e < CMD_DEPTH; e++) begin
+      if (i_cmd_valid && (wait_wptr_r == CMD_PTR_W'(e))) begin
+        wait_r[e] <= i_cmd_wait & i_wpend_all;
+      end else begin
+        wait_r[e] <= wait_r[e] & i_wpend_all;
+      end
+    end
+  end
+
+  assign cmd_wait = wait_r[wait_rptr_r];
 
   // SPLITTER
   logic                        split_busy_r;
@@ -308,6 +346,15 @@ module tdy_axi_out_rd_split
   // ASSERTIONS
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_push_ready);
+
+  a_wait_ptrs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_valid == !((wait_wptr_r == wait_rptr_r) && cmd_push_ready));
+
+  a_wait_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid |-> ((cmd_wait & ~$past(
+      i_wpend_all
+  )) == '0));
 
   a_refuse_before_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

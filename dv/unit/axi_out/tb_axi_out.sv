@@ -2092,6 +2092,104 @@ module tb_axi_out;
           "%0d of %0d writes refused with every slot free", np_refused - refused_before, 4 * NP));
   endtask
 
+  // A read waits only for the posted writes whose AW came before its AR, also
+  // when such a write ends while the read is still decoded or queued and a
+  // later AW takes its response slot. The later write's W beats are held
+  // until the read has its data, which the AXI ordering rules allow.
+  localparam int REUSE_LIMIT = 2000;
+
+  task automatic wait_bresp(int id, string what);
+    longint t0;
+    t0 = cycle;
+    while (exp_b[id].size() != 0 && cycle - t0 < REUSE_LIMIT) @(negedge clk);
+    check(exp_b[id].size() == 0, $sformatf("slot reuse: no B for %s", what));
+  endtask
+
+  task automatic wait_read(int id, string what);
+    longint t0;
+    t0 = cycle;
+    while (exp_r[id].size() != 0 && cycle - t0 < REUSE_LIMIT) @(negedge clk);
+    check(exp_r[id].size() == 0, $sformatf(
+          "slot reuse: %s has no data %0d cycles after the later AW", what, REUSE_LIMIT));
+  endtask
+
+  task automatic test_read_slot_reuse();
+    req_t first, other, later, read_other, read;
+    logic [63:0] base;
+    setup_config(0);
+    p_rready = 100;
+    p_bready = 100;
+    p_txp = 100;
+    p_np = 100;
+    rsp_delay_max = 40;
+    base = AXI_MEM32 + 64'(mem_base(1)) + 64'h2_0000;
+    first.id = 'h21;
+    first.addr = base;
+    first.len = 3;
+    first.size = 6;
+    first.burst = 1;
+    later = first;
+    later.id = 'h24;
+    later.addr = base + 64'h400;
+    read = mem_read('h23, 1, 0);
+    read.addr = base + 64'h1800;
+
+    // Queued read: the read ahead of it waits at the splitter for a write to
+    // port 2 whose W beats follow those of the first write
+    other = mem_read('h25, 2, 0);
+    other.addr = AXI_MEM32 + 64'(mem_base(2)) + 64'h2_0000;
+    read_other = mem_read('h22, 2, 0);
+    read_other.addr = other.addr + 64'h1000;
+    @(negedge clk);
+    issue_aw(first);
+    issue_aw(other);
+    issue_ar(read_other);
+    issue_ar(read);
+    send_w(1);
+    wait_bresp('h21, "the first write");
+    issue_aw(later);
+    send_w(1);
+    wait_read('h23, "the queued read");
+    send_w(1);
+    drain(5000);
+
+    // Read in the decode stages: the first write's last line is released
+    // from 4 cycles before the AR to 11 cycles after it
+    for (int offset = 0; offset < 16; offset++) begin
+      longint t_first;
+      first.addr = base + 64'(offset * 256);
+      read.addr = base + 64'h1800 + 64'(offset * 64);
+      later.addr = base + 64'h4000 + 64'(offset * 256);
+      for (int p = 0; p < NP; p++) first_np_cycle[p] = -1;
+      txp_hold[1] = 1'b1;
+      @(negedge clk);
+      issue_aw(first);
+      send_w(1);
+      repeat (20) @(negedge clk);
+      fork
+        begin
+          repeat (offset) @(negedge clk);
+          txp_hold[1] = 1'b0;
+        end
+        begin
+          repeat (4) @(negedge clk);
+          issue_ar(read);
+        end
+      join
+      wait_bresp('h21, $sformatf("the first write (offset %0d)", offset));
+      t_first = last_txp_cycle[1];
+      issue_aw(later);
+      wait_read('h23, $sformatf("the read (offset %0d)", offset));
+      if (exp_r['h23].size() == 0) begin
+        check(first_np_cycle[1] > t_first, $sformatf(
+              "slot reuse: read at cycle %0d passed the earlier write ending at %0d (offset %0d)",
+              first_np_cycle[1], t_first, offset));
+      end
+      send_w(1);
+      drain(5000);
+    end
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after reset
   task automatic test_reset();
     int ready_seen;
@@ -2206,6 +2304,8 @@ module tb_axi_out;
     phase(150, 40);
     crowd_port = -1;
     $display("crowded port phase done at cycle %0d, %0d errors", cycle, errors);
+    test_read_slot_reuse();
+    $display("slot reuse test done at cycle %0d, %0d errors", cycle, errors);
 
     check(exp_np.size() == 0, $sformatf("%0d expected NP requests never seen", exp_np.size()));
     for (int p = 0; p < NP; p++)

@@ -318,7 +318,6 @@ Weaknesses:
 - The shared error checks of the testbench (`check_errors` of the inbound and peer models, `regs_check_first_error`) compare FIRST_ERR and HDR_LOG0 to 3 only while UNC_STATUS equals the expected value and the inbound model holds the first error's header, so neither is compared where a peer test accepts UR as optional (`p2p_r8`, `p2p_source_dpc`). The model takes the first error logged while its expected status is zero, which follows the register rule only because these tests leave every error unmasked and clear the whole status at once.
 - The stamp rings of `tdy_rxq` repeat stamps that its descriptor queues hold.
 - PME_TO_Ack is decoded as message code 1Ah, the code of cocotbext-pcie 0.2.16 (`MsgType.PME_TO_ACK`), because the requirements fix the message encodings to that package's. The PCI Express base specification gives 1Bh, so a device that follows it answers PME_Turn_Off with a message the block does not take for PME_TO_Ack, the wait ends in TO_TIMEOUT after PM_TO_LIMIT, and a 1Bh message with another routing is not logged as malformed. Every other message code of `tdy_pkg` equals both sources. Changing the code needs the customer's word, because the two sources disagree.
-- Found by reading, not by a test: a read takes the set of pending write slots of its port at its AR handshake, but the set starts clearing only when the read reaches the splitter. While the read waits in the decode stages or the command queue, a slot can finish and be taken by a later AW to the same port, and the read then waits for a write whose AW came after it. A manager that makes that write's W data depend on the read's R data would deadlock. Configuration and I/O writes count the posted bursts ahead of them instead, which has no such window.
 - After a transmit stall flush without containment, the tags of the answered requests stay quarantined for one completion-timeout interval (50 ms by default), also with completion timeout disabled, so requests behind the stall can find the port's tags taken. A completion later than that interval is then caught only by the generation check, which 5-bit tags do not have.
 - A peer write or peer completion of a lost or contained source port is cut, not finished: a TLP its target has not started is dropped, and one already started is ended with a cut line that the target's transmit queue discards. A device completion cut this way leaves its requester to its own completion timeout.
 - After a link loss the receive heads discard the old link's lines within about 12 cycles. A line still at a head when DL_Active returns would leave as traffic of the new link, which needs a link down for fewer cycles than that; `tdy_inb` and `tdy_msg` finish a TLP they hold when the link goes down (the `rx` unit test `retrain_1` accepts old TLPs after a one-cycle drop).
