@@ -108,12 +108,17 @@ Port                           Dir    Use
                                       this cycle
 ``o_peer_drop_valid``,         out    a peer read lost with the link, and its header
 ``o_peer_drop``
-``i_cpl_taken``,               in     a received peer-routed completion goes on to
-``i_cpl_taken_hdr``                   its requester, and its header (DL_Active only)
+``i_peer_answer``,             in     per requester port, the final completion of a
+``i_peer_answer_hdr``                 peer read of this link was taken whole by that
+                                      port, and its header
+``i_peer_answer_held``         in     a completion of this link may still be taken
+``o_peer_busy``                out    reads of a lost link not yet judged, or
+                                      reported in the last two cycles
 =============================  =====  ===============================================
 
-Every output is registered, except ``o_peer_drop_valid`` and ``o_peer_drop``,
-which come from registers through the hold gate. The three timer inputs are compared with free
+Every output is registered, except ``o_peer_drop_valid``, ``o_peer_drop`` and
+``o_peer_busy``, which come from registers through the hold gate and a few
+gates. The three timer inputs are compared with free
 running 16-bit counters and must be at least 1. While ``i_rst_n`` is low or
 ``i_link_up`` is low, ``o_tx_ready``, ``o_rx_valid`` and ``o_mac_tx_valid``
 are low and received beats are ignored.
@@ -539,7 +544,8 @@ nothing in the ring.
 
 In the first cycle out of DL_Active the ring records ACKD_SEQ and the size of
 the unacknowledged window, including a TLP accepted in that cycle, and marks
-every entry for a walk. The walk takes one entry per cycle, compares it with
+every entry for a walk. The walk starts once no answer for the lost link can
+still come (below), takes one entry per cycle, compares it with
 the recorded window and reports it on ``o_peer_drop`` if it was still
 unacknowledged. A report is the 3 DW MemRd header of those fields
 (``tdy_p2p_read_hdr``), with every other header bit zero. An entry whose Ack
@@ -548,22 +554,30 @@ arrived before the loss and which had not left yet is passed over.
 forwards the reports to ``tdy_p2p`` on ``o_peer_np_drop`` (Transmit queues
 and arbitration, Discarded peer reads).
 
-A read whose completion has gone on to its requester is not reported either.
-``tdy_port_rx`` raises ``i_cpl_taken`` with the header when the receive
-ordering takes the first line of a peer-routed completion in DL_Active,
-because from then on the completion is delivered even if the link is lost.
-``tdy_dll_peer`` registers the requester ID and 10-bit tag, compares them
+A read whose final completion has been taken whole by its requester's port
+is not reported either (Peer-to-peer routing, Target down or contained).
+``tdy_p2p`` raises ``i_peer_answer`` with the header in the slot of that
+port, so up to ``PEER_ANSWERS`` (the port count) arrive in one cycle.
+``tdy_dll_peer`` registers each requester ID and 10-bit tag, compares them
 with every entry in the next cycle and marks the hits answered one cycle
-later. A split, a failed status and a completion for a read already
-acknowledged count alike. The walk passes over an answered entry, and it
-also reads the hits of the compare stage, so a completion handed over in
-the last cycle of DL_Active (the cycle before the loss cycle) is compared in
-the loss cycle and seen by the first walk step one cycle later. The walk
-therefore starts without a wait and still reports one entry per cycle. A
-push clears the answered mark and the pending hit of its slot, so a hit on
-a read that has left never marks the read that takes its slot. Because the
-requester reuses a tag only after the last completion, a completion never
-matches a later read with the same tag.
+later. The walk passes over an answered entry, and it also reads the hits of
+the compare stage. A push clears the answered mark and the pending hit of
+its slot, so a hit on a read that has left never marks the read that takes
+its slot. Because the requester reuses a tag only after the last completion,
+a completion never matches a later read with the same tag.
+
+Answers can still arrive after the loss, because a completion merge of
+``tdy_p2p`` may hold the last line of a completion of the lost link until a
+slow requester port takes it. ``i_peer_answer_held`` is set while any merge
+holds a completion of this link other than a cut line, and in every cycle
+with an answer, and a lost link loads no new lines into the merges. The walk
+therefore judges no entry until it has seen ``i_peer_answer_held`` low in a
+cycle after the loss cycle. The answer of that flag's last high cycle is
+compared in the low cycle and read by the first walk step one cycle later.
+Both inputs come from registers of ``tdy_p2p`` that sample the merges in the
+same cycle, so the first sample after the loss reflects merges that already
+see the source lost. Without ``P2P_EN`` both are tied low and the ring never
+takes a read.
 
 The ring decides only whether a read is answered by ``tdy_p2p``. The room
 that a peer read holds in the completion region of its target is kept by
@@ -571,8 +585,12 @@ that a peer read holds in the completion region of its target is kept by
 buffer has read out the completion of the old link it was reading (Inbound
 receive path, Completion-region room).
 
-``o_peer_free`` is ``PEER_READS`` less the entries held, and 0 while the walk
-runs, so no new peer read joins the ring until every lost one is reported.
+``o_peer_free`` is ``PEER_READS`` less the entries held, and 0 from the loss
+until the walk ends, so no new peer read joins the ring until every lost one
+is reported. ``o_peer_busy`` is set from the loss cycle, while the walk waits
+or runs, and two cycles after it, which is when its last report reaches the
+held FIFO of ``tdy_p2p``. ``tdy_p2p`` adds it to ``o_busy`` of the port, so
+containment stays BUSY until every report has reached the answer unit.
 ``tdy_ord_tx`` counts the peer reads it has granted but not yet handed over
 against it, so the ring never overflows. Other TLPs are never held by it.
 
@@ -587,15 +605,22 @@ random traffic), ``peer_partial_ack`` (one Ack for part of the reads, then
 the loss), ``peer_replay`` (the loss during the replay after a Nak) and
 ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
 the next ones wait for ``o_peer_free``). The testbench also stands in for
-``tdy_port_rx`` on ``i_cpl_taken``, and a read whose requester ID and tag it
-has handed over must not be reported. ``peer_answered`` takes five reads
-without Acks in six rounds, receives completions from the partner (the first
-of two splits and a UR for two of the reads, one with another tag and one
-for another requester) and hands them over in the last four cycles before
-``i_link_up`` falls, the matching one 0 to 5 cycles before. Exactly the three
-unanswered reads must be reported. ``peer_answered_random`` repeats
-``peer_loss`` with random hand-overs in DL_Active, half of them for an owed
-read.
+``tdy_p2p`` on ``i_peer_answer``, in a random slot, and a read whose
+requester ID and tag it has handed over must not be reported. No report may
+come before ``i_peer_answer_held`` has been low in a cycle after the loss.
+``peer_answered`` takes five reads without Acks in six rounds, receives
+completions from the partner (the last of two splits and a UR for two of the
+reads, one with another tag and one for another requester) and hands them
+over in the last four cycles before ``i_link_up`` falls, the matching one 0
+to 5 cycles before. Exactly the three unanswered reads must be reported.
+``peer_answered_random`` repeats ``peer_loss`` with random hand-overs in
+DL_Active, half of them for an owed read. ``peer_answered_late`` takes eight
+reads without Acks in six rounds and holds ``i_peer_answer_held`` for 20 to
+205 cycles after ``i_link_up`` falls, with two answers in the first of those
+cycles, one halfway and one in the last. No read may be reported and
+``o_peer_free`` must stay 0 and ``o_peer_busy`` set while the flag is held,
+then exactly the four unanswered reads must be reported, with
+``o_peer_busy`` set up to two cycles after the last report.
 
 Error events
 ------------
@@ -711,9 +736,11 @@ The RTL checks:
 * a replayed TLP reads back a line count of 1 to 129 (65 at 512 bits),
 * the peer read ring never overflows, takes a read only with room, only in
   DL_Active or the cycle after, and never during a walk,
-* ``i_cpl_taken`` is raised only in DL_Active, and no entry is reported whose
-  completion was handed over before the walk began, against an unpipelined
-  compare of every hand-over (``a_answered_not_reported``).
+* every answer comes with ``i_peer_answer_held`` set (``a_answer_held``),
+  ``o_peer_free`` is 0 during a walk (``a_free_closed_in_walk``), and no
+  entry is reported that an unpipelined compare of every answer marks
+  answered, while every entry in the lost window that it leaves unanswered
+  is reported (``a_answered_not_reported``, ``a_unanswered_judged_owed``).
 
 Self-check
 ----------

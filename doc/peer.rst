@@ -196,8 +196,10 @@ The cut line waits in the merge register for the target like any line. It
 holds only the target's own queue, and a source that is back in service
 waits on it only with a new TLP for the same target. Dropped reads get no
 synthesized completion, because their requester is behind the lost link.
-A completion that the source's device sent before the loss may be cut too,
-and its requester then relies on its own completion timeout.
+A completion that the source's device sent before the loss may be dropped or
+cut too. It then answers nothing, and the source's link layer reports its
+read when the link is lost, unless the device had acknowledged the read
+(Target down or contained).
 
 The posted-write counts of a lost source are reloaded every cycle from the
 merges, one for each merge that still holds a TLP of the source other than a
@@ -268,14 +270,29 @@ reported after its Ack, and none is reported twice (Transmit queues and
 arbitration, Discarded peer reads).
 
 A device may send its completion before its Ack, as Ack coalescing makes
-common. The receive ordering of the target delivers every completion whose
-first line it takes in DL_Active, and erases the ones still in the receive
-buffer at a link loss. ``tdy_port_rx`` therefore flags each peer-routed
-completion when that first line is taken, and ``tdy_dll`` marks the read with
-the same requester ID and tag as answered, for any split and any status. An
-answered read is not reported, so the requester gets the device's completion
-only. A completion that was still in the receive buffer is erased with the
-link, and its read is reported as before (Link layer, Peer reads).
+common. A read is also answered, and then not reported, once the completion
+that ends it has been taken whole by the requester's port, that is when its
+last line leaves the completion merge towards that port without ``cut``. A
+completion ends its read when it reports an error, carries no data or holds
+every byte still owed (``tdy_cpl_ends`` in ``tdy_pkg``, which the room of
+the target uses too). ``tdy_p2p`` passes each such hand-over on
+``o_cpl_end`` to the link layer of the target, with its header, and several
+requester ports can take one of the same target in one cycle. An earlier
+split answers nothing, and neither does a completion that is erased in the
+receive buffer, cut or withdrawn by the receive ordering, flushed in its
+converter, dropped or cut in a merge, or discarded because the requester's
+port is down. Its read is reported as if no completion had come, so the
+requester gets the device's data up to that point and one synthesized
+completion that ends the read.
+
+After the loss a merge can still hold the last line of a completion of the
+target and hand it to a slow requester port much later. ``o_cpl_held`` is
+set per source while any merge holds a completion of it other than a cut
+line, and the link layer walks its lost reads only once it has seen that
+flag low (Link layer, Peer reads). A lost source loads no line into a merge,
+so the flag stays low from then on. A read that the device acknowledged is
+no longer held by the link layer, so a completion of it cut at the loss
+leaves its requester to its own completion timeout.
 
 Each refused or reported read gets exactly one completion, built by the
 answer unit of its target and sent to ``o_txc`` of the port whose secondary
@@ -325,9 +342,10 @@ while they are held, so the sum stays within 26. A refused read waits in the
 NP merge register until the answer unit takes it, after the held reads.
 
 ``o_busy[t]`` is set while the FIFO holds a read, while a refused read waits
-for the answer unit, and while a completion for target t waits in the answer
-unit or in the completion merge of the requester's port. This keeps containment of port t BUSY until every
-answer has left.
+for the answer unit, while a completion for target t waits in the answer
+unit or in the completion merge of the requester's port, and while the link
+layer of port t may still report reads (``i_link_busy``). This keeps
+containment of port t BUSY until every answer has left.
 
 Errors
 ------
@@ -365,8 +383,14 @@ Signal                                Dir    Meaning
                                              ``i_txn`` and ``i_txc``
 ``i_np_drop``                         in     ``o_peer_np_drop`` of ``tdy_ord_tx``, no
                                              ready
-``o_busy``                            out    answers held per target, to ``tdy_dpc``
+``i_link_busy``                       in     ``o_peer_busy`` of each port's ``tdy_dll``
+``o_busy``                            out    answers owed per target, to ``tdy_dpc``
                                              ``i_p2p_busy``
+``o_cpl_end``                         out    per source and requester port, a final
+                                             completion taken whole, registered
+``o_cpl_end_hdr``                     out    its header, per requester port
+``o_cpl_held``                        out    per source, a merge holds a completion of
+                                             it other than a cut line, registered
 ====================================  =====  ============================================
 
 Every line stream has its own valid and ready. The ready outputs are
@@ -394,24 +418,31 @@ Assertions
 * A lost source has every input ready from the next cycle
   (``a_lost_source_taken``), and no merge starts a TLP of it
   (``a_lost_no_start`` in each merge).
+* A final completion is passed on only while ``o_cpl_held`` of its source
+  is set (``a_cpl_end_held``), a lost source's converter offers nothing
+  (``a_lost_cpl_not_converted``), and once the flag of a lost source is low
+  it stays low (``a_lost_cpl_not_held_again``).
 
 Verification
 ------------
 
 The testbench in ``dv/unit/p2p`` drives the three streams of every source with
 its own TLP model and checks every output against it. It builds receive-buffer
-lines from a header and payload, and expects each TLP header for header and
-DW for DW, with zeros after the end. It checks the order per source, target
-and stream, the posted-write rule against its own counts of writes taken and
-handed, and each synthesized completion field by field from its own Byte
-Count and Lower Address rules. A TLP may be missing only when its target was
-down at some time while it was inside, and an answer only when its
-requester's port was down too. A TLP may also be missing when its source was
-lost while it was inside, and then needs no answer. The drivers cut the TLP
-they are sending when their port is lost, as ``tdy_ord_rx`` does, and a cut
-line is accepted only for a TLP whose source was lost. Each seed must end at
-least one TLP with a cut line at its target (9 to 11 on seeds 1 to 3). At the
-end of every test the model must be empty.
+lines from a header and payload, and expects each TLP header for header and DW
+for DW, with zeros after the end. It checks the order per source, target and
+stream, the posted-write rule against its own counts of writes taken and
+handed, and each synthesized completion field by field from its own Byte Count
+and Lower Address rules. A TLP may be missing only when its target was down at
+some time while it was inside, and an answer only when its requester's port
+was down too. A TLP may also be missing when its source was lost while it was
+inside, and then needs no answer. The drivers cut the TLP they are sending
+when their port is lost, as ``tdy_ord_rx`` does, and a cut line is accepted
+only for a TLP whose source was lost. Each seed must end at least one TLP with
+a cut line at its target (5 to 10 on seeds 1 to 3). A completion handed whole
+that ends its read must appear on ``o_cpl_end`` one cycle later with its
+source, port and header, and no other may. The testbench decides the end from
+the status, the data and the Byte Count on its own. At the end of every test
+the model must be empty.
 
 ==========================  ====================================================
 Test                        Stimulus
@@ -440,6 +471,12 @@ Test                        Stimulus
                             sixteen granted or held by the link layer) with
                             the requester's completion queue stopped; reads
                             stop and resume
+``final_completions``       a final split taken and discarded after an earlier
+                            split was taken, a completion cut after its source
+                            is lost, one whose held last line still goes with
+                            ``o_cpl_held`` set until then, two ports taking
+                            completions of one source in one cycle, and
+                            ``i_link_busy`` in ``o_busy``
 ``reset_mid_traffic``       reset during random traffic, then fresh traffic
 ``random``                  twenty rounds of random traffic, backpressure, down
                             targets and reports

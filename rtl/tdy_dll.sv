@@ -10,7 +10,8 @@ module tdy_dll
     parameter int unsigned ADV_NP_DATA = 32,
     parameter int unsigned ADV_CPL_HDR = 0,
     parameter int unsigned ADV_CPL_DATA = 0,
-    parameter int unsigned PEER_READS = 16  // unacknowledged peer reads held, power of 2
+    parameter int unsigned PEER_READS = 16,  // unacknowledged peer reads held, power of 2
+    parameter int unsigned PEER_ANSWERS = 4  // final peer completions taken per cycle
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,10 +43,12 @@ module tdy_dll
     input tdy_tlp_hdr_t i_tx_owe_hdr,
     output logic [$clog2(PEER_READS+1)-1:0] o_peer_free,  // peer reads that may be granted
     input logic i_peer_drop_hold,  // report path taken this cycle
-    input logic i_cpl_taken,  // a received completion goes on to a peer requester
-    input tdy_tlp_hdr_t i_cpl_taken_hdr,
+    input logic [PEER_ANSWERS-1:0] i_peer_answer,  // final completion taken by the requester's port
+    input tdy_tlp_hdr_t [PEER_ANSWERS-1:0] i_peer_answer_hdr,
+    input logic i_peer_answer_held,  // a completion of this link may still be taken
     output logic o_peer_drop_valid,  // lost before its Ack
     output tdy_tlp_hdr_t o_peer_drop,
+    output logic o_peer_busy,  // reads of a lost link not yet reported
 
     // CONTROL AND ERRORS
     input  logic         [15:0] i_replay_timer_cycles,
@@ -211,10 +214,11 @@ module tdy_dll
 
   // PEER READS
   // A peer read taken here is owed a completion until the partner
-  // acknowledges it or its completion goes on to the requester, so the
-  // unanswered reads of a lost link are reported to tdy_p2p.
+  // acknowledges it or the completion that ends it goes on to the requester,
+  // so the unanswered reads of a lost link are reported to tdy_p2p.
   tdy_dll_peer #(
-      .ENTRIES(PEER_READS)
+      .ENTRIES(PEER_READS),
+      .ANSWERS(PEER_ANSWERS)
   ) u_peer (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -224,8 +228,10 @@ module tdy_dll
       .i_take_hdr    (i_tx_owe_hdr),
       .i_next_seq    (next_seq),
       .i_ackd_seq    (ackd_seq),
-      .i_answer      (i_cpl_taken),
-      .i_answer_hdr  (i_cpl_taken_hdr),
+      .i_answer      (i_peer_answer),
+      .i_answer_hdr  (i_peer_answer_hdr),
+      .i_answer_held (i_peer_answer_held),
+      .o_busy        (o_peer_busy),
       .o_free        (o_peer_free),
       .i_hold        (i_peer_drop_hold),
       .o_report_valid(o_peer_drop_valid),

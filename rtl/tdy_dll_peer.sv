@@ -3,7 +3,8 @@ module tdy_dll_peer
   import tdy_pkg::*;
   import tdy_p2p_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 16  // power of two
+    parameter int unsigned ENTRIES = 16,  // power of two
+    parameter int unsigned ANSWERS = 4  // answers taken per cycle
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,8 +16,10 @@ module tdy_dll_peer
     input logic         [SEQ_W-1:0] i_next_seq,  // NEXT_TRANSMIT_SEQ
     input logic         [SEQ_W-1:0] i_ackd_seq,  // ACKD_SEQ
 
-    input logic         i_answer,     // a received completion goes on to its requester
-    input tdy_tlp_hdr_t i_answer_hdr,
+    input logic         [ANSWERS-1:0] i_answer,      // final completion of a read taken by its requester's port
+    input tdy_tlp_hdr_t [ANSWERS-1:0] i_answer_hdr,
+    input logic                       i_answer_held, // a completion of this link may still be taken
+    output logic                      o_busy,        // reads of a lost link not yet judged or reported
 
     output logic [$clog2(ENTRIES+1)-1:0] o_free,  // peer reads that may still be granted
     input logic i_hold,  // the report path is taken in this cycle
@@ -45,9 +48,10 @@ module tdy_dll_peer
   end
 
   // Entries from rd_r to walk_end_r were held when the link was lost and are
-  // walked one per cycle. Entries from walk_end_r to wr_r are live and leave
-  // in order as the partner acknowledges them. An entry keeps only the fields
-  // of the read that its synthesized completion needs.
+  // walked one per cycle once no answer can still come for them. Entries from
+  // walk_end_r to wr_r are live and leave in order as the partner acknowledges
+  // them. An entry keeps only the fields of the read that its synthesized
+  // completion needs.
   tdy_p2p_read_t               read_r                                          [ENTRIES];
   logic          [  SEQ_W-1:0] seq_r                                           [ENTRIES];
   logic          [    PTR_W:0] wr_r;
@@ -63,6 +67,8 @@ module tdy_dll_peer
   logic                        push;
   logic                        loss;
   logic                        walking;
+  logic                        settled_r;  // no answer of the lost link can still come
+  logic                        judging;
   logic                        head_valid;
   logic          [  SEQ_W-1:0] held_now;
   logic          [  SEQ_W-1:0] head_distance;
@@ -93,28 +99,33 @@ module tdy_dll_peer
   assign purge = i_active && !walking && head_valid && head_acked;
 
   // ANSWERS
-  // A completion handed on to its requester marks the read it answers, any
-  // split and any status. The input is registered, the ring is compared in
-  // the next cycle, and the hit is merged one cycle later. A push clears its
-  // slot in both stages, so a hit on the read that left a slot never lands
-  // on the read that takes it.
-  logic               answer_r;
-  logic [  KEY_W-1:0] answer_key_r;
-  logic [ENTRIES-1:0] hit_r;
-  logic [ENTRIES-1:0] answered_r;
-  logic [ENTRIES-1:0] pushed;
-  logic [ENTRIES-1:0] hit_nxt;
+  // A read is answered by the completion that ends it, once its requester's
+  // port has taken that completion whole. Several requester ports can take
+  // one in the same cycle. The inputs are registered, the ring is compared in
+  // the next cycle, and the hits are merged one cycle later. A push clears
+  // its slot in both stages, so a hit on the read that left a slot never
+  // lands on the read that takes it.
+  logic [ANSWERS-1:0]             answer_r;
+  logic [ANSWERS-1:0][KEY_W-1:0]  answer_key_r;
+  logic [ENTRIES-1:0]             hit_r;
+  logic [ENTRIES-1:0]             answered_r;
+  logic [ENTRIES-1:0]             pushed;
+  logic [ENTRIES-1:0]             hit_nxt;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       pushed[e]  = push && (wr_slot == PTR_W'(e));
-      hit_nxt[e] = answer_r && (request_key(read_r[e]) == answer_key_r) && !pushed[e];
+      hit_nxt[e] = 1'b0;
+      for (int a = 0; a < ANSWERS; a++) begin
+        hit_nxt[e] |= answer_r[a] && (request_key(read_r[e]) == answer_key_r[a]);
+      end
+      hit_nxt[e] &= !pushed[e];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      answer_r   <= 1'b0;
+      answer_r   <= '0;
       hit_r      <= '0;
       answered_r <= '0;
     end else begin
@@ -125,24 +136,56 @@ module tdy_dll_peer
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_answer) begin
-      answer_key_r <= completion_key(i_answer_hdr);
+    for (int a = 0; a < ANSWERS; a++) begin
+      if (i_answer[a]) begin
+        answer_key_r[a] <= completion_key(i_answer_hdr[a]);
+      end
     end
   end
 
-  // An answer given in the last DL_Active cycle (loss cycle - 1) is compared
-  // in the loss cycle and its hit is read by the first walk step (loss cycle
-  // + 1), so the walk starts without a wait. Answers come only in DL_Active.
   assign head_answered = answered_r[rd_slot] || hit_r[rd_slot];
+
+  // WALK START
+  // After a loss a completion of the lost link can still be in the peer
+  // router, for instance a last line waiting for a slow requester port, so
+  // the walk judges nothing until i_answer_held has been seen low. Every
+  // answer comes with i_answer_held set, so the last one arrives before the
+  // cycle it is first seen low and its hit is read from the cycle after. The
+  // first sample is taken one cycle after the loss, when the router already
+  // sees the source lost and loads none of its lines.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= walking && (settled_r || !i_answer_held);
+    end
+  end
+
+  assign judging = walking && settled_r;
 
   // WALK
   // The walk judges each entry against the window of the lost link, so an
   // entry acknowledged before the loss and not yet purged is not reported.
   assign lost_distance = seq_r[rd_slot] - lost_ackd_r - SEQ_ONE;
-  assign head_owed = walking && (lost_distance < lost_held_r) && !head_answered;
+  assign head_owed = judging && (lost_distance < lost_held_r) && !head_answered;
   assign o_report_valid = head_owed && !i_hold;
   assign o_report = tdy_p2p_read_hdr(read_r[rd_slot]);
-  assign step = walking && !(head_owed && i_hold);
+  assign step = judging && !(head_owed && i_hold);
+
+  // BUSY
+  // A report reaches the held FIFO of tdy_p2p two cycles after it leaves, so
+  // busy stays set for two cycles after the walk.
+  logic [1:0] walked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walked_r <= '0;
+    end else begin
+      walked_r <= {walked_r[0], walking};
+    end
+  end
+
+  assign o_busy = (loss && head_valid) || walking || (walked_r != '0);
 
   always_comb begin
     wr_nxt = wr_r + (PTR_W + 1)'(push);
@@ -210,16 +253,23 @@ module tdy_dll_peer
   a_take_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_active || loss);
 
-  a_answer_when_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer |-> i_active);
+  // The walk start relies on every answer coming while a completion is held
+  a_answer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_answer != '0) |-> i_answer_held);
 
-  // Unpipelined reference of the answers given before the walk began
+  a_free_closed_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walking |-> free_r == '0);
+
+  // Unpipelined reference of every answer given to the reads in the ring
   logic [ENTRIES-1:0] answered_ref_r;
   logic [ENTRIES-1:0] ref_hit;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      ref_hit[e] = request_key(read_r[e]) == completion_key(i_answer_hdr);
+      ref_hit[e] = 1'b0;
+      for (int a = 0; a < ANSWERS; a++) begin
+        ref_hit[e] |= i_answer[a] && (request_key(read_r[e]) == completion_key(i_answer_hdr[a]));
+      end
     end
   end
 
@@ -227,13 +277,17 @@ module tdy_dll_peer
     if (!i_rst_n) begin
       answered_ref_r <= '0;
     end else begin
-      answered_ref_r <= (answered_ref_r | ((i_answer && !walking) ? ref_hit : '0)) & ~pushed;
+      answered_ref_r <= (answered_ref_r | ref_hit) & ~pushed;
     end
   end
 
   a_answered_not_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_report_valid |-> !answered_ref_r[rd_slot]);
+
+  a_unanswered_judged_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      judging && (lost_distance < lost_held_r) && !answered_ref_r[rd_slot] |-> head_owed);
 `endif
 
 endmodule

@@ -35,7 +35,12 @@ module tdy_p2p
     // NP entries with peer = 1 that a target's tdy_ord_tx discarded on a flush, one per cycle, no ready
     input  logic            [NUM_PORTS-1:0]  i_np_drop_valid,
     input  tdy_tlp_hdr_t    [NUM_PORTS-1:0]  i_np_drop,
-    output logic            [NUM_PORTS-1:0]  o_busy             // per target: synthesized completions still held, to tdy_dpc i_p2p_busy
+    input  logic            [NUM_PORTS-1:0]  i_link_busy,       // per target: tdy_dll still reports peer reads
+    output logic            [NUM_PORTS-1:0]  o_busy,            // per target: synthesized completions still owed, to tdy_dpc i_p2p_busy
+    // to each completer's tdy_dll: final completions taken whole by the requester ports
+    output logic            [NUM_PORTS-1:0][NUM_PORTS-1:0] o_cpl_end,      // [source][requester port]
+    output tdy_tlp_hdr_t    [NUM_PORTS-1:0]  o_cpl_end_hdr,     // per requester port
+    output logic            [NUM_PORTS-1:0]  o_cpl_held         // per source: a completion may still be taken
 );
 // verilog_format: on
 
@@ -279,6 +284,8 @@ module tdy_p2p
   logic [NUM_PORTS-1:0]                np_done;
   logic [NUM_PORTS-1:0]                cpl_done;
   logic [NUM_PORTS-1:0]                cpl_discard;
+  logic [NUM_PORTS-1:0]                cpl_owner_held;
+  logic [NUM_PORTS-1:0][CPL_SRC_W-1:0] cpl_owner;
   logic [   CPL_IN-1:0]                cpl_src_live;
 
   assign cpl_src_live = {{NUM_PORTS{1'b1}}, live};
@@ -367,20 +374,63 @@ module tdy_p2p
         .i_discard_ready(1'b1),
         .o_done         (cpl_done[t]),
         .o_drop         (),
-        .o_owner_held   (),
-        .o_owner        ()
+        .o_owner_held   (cpl_owner_held[t]),
+        .o_owner        (cpl_owner[t])
     );
   end
 
   // verilator lint_on PINCONNECTEMPTY
 
   // BUSY PER TARGET
-  // An answer counts until the requester's port takes it or discards it.
+  // An answer counts until the requester's port takes it or discards it, and
+  // a read that the target's link layer may still report counts too.
   always_comb begin
     for (int t = 0; t < NUM_PORTS; t++) begin
-      o_busy[t] = ans_busy[t];
+      o_busy[t] = ans_busy[t] || i_link_busy[t];
       for (int r = 0; r < NUM_PORTS; r++) begin
         o_busy[t] |= (o_txc_valid[r] || cpl_discard[r]) && (32'(cpl_src[r]) == NUM_PORTS + t);
+      end
+    end
+  end
+
+  // FINAL COMPLETIONS TAKEN
+  // A peer read is answered once the completion that ends it has been taken
+  // whole by its requester's port, so a completion that is dropped, cut or
+  // discarded answers nothing. A lost source's converter and skid buffer
+  // hand nothing on, so after the loss only a merge can still hold one of its
+  // completions, and o_cpl_held shows that. Both outputs are registered in
+  // the same stage.
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cpl_end;
+  logic [NUM_PORTS-1:0]                cpl_end_any;
+  logic [NUM_PORTS-1:0]                cpl_held;
+
+  always_comb begin
+    cpl_end  = '0;
+    cpl_held = '0;
+    for (int r = 0; r < NUM_PORTS; r++) begin
+      cpl_end_any[r] = o_txc_valid[r] && i_txc_ready[r] && o_txc[r].eop && !o_txc[r].cut
+          && (32'(cpl_src[r]) < NUM_PORTS) && tdy_cpl_ends(o_txc[r].hdr);
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        cpl_end[s][r] = cpl_end_any[r] && (32'(cpl_src[r]) == s);
+        cpl_held[s] |= cpl_owner_held[r] && (32'(cpl_owner[r]) == s);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cpl_end  <= '0;
+      o_cpl_held <= '0;
+    end else begin
+      o_cpl_end  <= cpl_end;
+      o_cpl_held <= cpl_held;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < NUM_PORTS; r++) begin
+      if (cpl_end_any[r]) begin
+        o_cpl_end_hdr[r] <= o_txc[r].hdr;
       end
     end
   end
@@ -567,6 +617,18 @@ module tdy_p2p
     a_lost_source_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !live[t] |=> o_peer_p_ready[t] && o_peer_np_ready[t] && o_peer_cpl_ready[t]);
+
+    // The walk of a lost link relies on these
+    a_cpl_end_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cpl_end[t] != '0) |-> cpl_held[t]);
+
+    a_lost_cpl_not_held_again :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !live[t] && !cpl_held[t] |=> !cpl_held[t]);
+
+    a_lost_cpl_not_converted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !live[t] |-> !cpl_cv_valid[t]);
 
     a_read_one_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -697,4 +697,26 @@ package tdy_pkg;
     return hdr + second + extra;
   endfunction
 
+  // COMPLETIONS
+  // A completion ends its read when it reports an error, carries no data or
+  // holds every byte still owed.
+  // verilator lint_off UNUSEDSIGNAL
+  // The rule reads a few fields and takes the whole header for clarity at the call.
+  function automatic logic tdy_cpl_ends(input tdy_tlp_hdr_t hdr);
+    tdy_cpl_dw1_t dw1;
+    tdy_cpl_dw2_t dw2;
+    logic [BCNT_W:0] remaining;
+    logic [LEN_W+2:0] carried;
+    dw1 = hdr.dw1;
+    dw2 = hdr.dw2;
+    remaining = (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
+    carried = ((hdr.dw0.length == '0) ? (LEN_W + 3)'(1 << (LEN_W + 2))
+                                      : (LEN_W + 3)'({hdr.dw0.length, 2'b00}))
+        - (LEN_W + 3)'(dw2.lower_addr[1:0]);
+    return (dw1.status != CPL_SC) || !tdy_fmt_has_data(
+        hdr.dw0.fmt
+    ) || ((LEN_W + 3)'(remaining) <= carried);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

@@ -107,7 +107,13 @@ module tdy_port
     output logic         o_peer_txc_ready,
     output logic         o_peer_np_drop_valid,
     output tdy_tlp_hdr_t o_peer_np_drop,
-    input  logic         i_p2p_busy
+    input  logic         i_p2p_busy,
+
+    // FINAL PEER COMPLETIONS OF THIS PORT TAKEN BY THE REQUESTER PORTS
+    input  logic         [NUM_PORTS-1:0] i_peer_answer,
+    input  tdy_tlp_hdr_t [NUM_PORTS-1:0] i_peer_answer_hdr,
+    input  logic                         i_peer_answer_held,  // one may still be taken
+    output logic                         o_peer_link_busy     // tdy_dll still reports peer reads
 );
 
   localparam int unsigned RXQ_LINES = RXQ_BYTES / LINE_BYTES;
@@ -169,8 +175,6 @@ module tdy_port
   logic                                    link_hold;
   logic                                    link_drop_valid;
   tdy_tlp_hdr_t                            link_drop;
-  logic                                    cpl_taken;
-  tdy_tlp_hdr_t                            cpl_taken_hdr;
 
   // LINK BEATS
   // An even port takes its x4 MAC's beats two at a time, so that its 512-bit
@@ -234,7 +238,8 @@ module tdy_port
       .ADV_NP_DATA (ADV_NP_DATA),
       .ADV_CPL_HDR (ADV_CPL_HDR),
       .ADV_CPL_DATA(ADV_CPL_DATA),
-      .PEER_READS  (PEER_READS)
+      .PEER_READS  (PEER_READS),
+      .PEER_ANSWERS(NUM_PORTS)
   ) u_dll (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -262,8 +267,10 @@ module tdy_port
       .i_peer_drop_hold       (link_hold),
       .o_peer_drop_valid      (link_drop_valid),
       .o_peer_drop            (link_drop),
-      .i_cpl_taken            (cpl_taken),
-      .i_cpl_taken_hdr        (cpl_taken_hdr),
+      .i_peer_answer          (i_peer_answer),
+      .i_peer_answer_hdr      (i_peer_answer_hdr),
+      .i_peer_answer_held     (i_peer_answer_held),
+      .o_peer_busy            (o_peer_link_busy),
       .i_replay_timer_cycles  (i_port_ctl.replay_timer_cycles),
       .i_acknak_timer_cycles  (i_port_ctl.acknak_timer_cycles),
       .i_updatefc_timer_cycles(i_port_ctl.updatefc_timer_cycles),
@@ -370,8 +377,6 @@ module tdy_port
       .o_peer_cpl_valid(o_peer_cpl_valid),
       .o_peer_cpl      (o_peer_cpl),
       .i_peer_cpl_ready(i_peer_cpl_ready),
-      .o_cpl_taken     (cpl_taken),
-      .o_cpl_taken_hdr (cpl_taken_hdr),
       .o_cpl_in        (cpl_in),
       .o_cpl_left      (cpl_left),
       .o_cpl_left_hdr  (cpl_left_hdr),

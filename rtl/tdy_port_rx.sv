@@ -78,10 +78,6 @@ module tdy_port_rx
     output tdy_rx_line_t o_peer_cpl,
     input  logic         i_peer_cpl_ready,
 
-    // PEER COMPLETIONS TO tdy_dll
-    output logic         o_cpl_taken,     // first line taken by the receive ordering for delivery
-    output tdy_tlp_hdr_t o_cpl_taken_hdr,
-
     // PEER COMPLETIONS TO tdy_rxq_room
     output logic         o_cpl_in,        // committed to the receive buffer
     output logic         o_cpl_left,      // last line read from the receive buffer
@@ -273,15 +269,6 @@ module tdy_port_rx
   assign o_peer_cpl_valid = rx_cpl_valid && rx_cpl_peer;
   assign o_peer_cpl = rx_cpl;
   assign rx_cpl_ready = rx_cpl_peer ? i_peer_cpl_ready : i_cpl_ready;
-
-  // PEER COMPLETION TAKEN
-  // The receive ordering discards a completion that starts while the link is
-  // down and delivers every other one, so a completion counts as answered when
-  // its first line leaves the receive buffer in DL_Active. A completion still
-  // in the buffer at a link loss is erased, and its read stays owed.
-  assign o_cpl_taken = rxq_cpl_valid && rxq_cpl_ready && rxq_cpl.sop && i_dl_up
-      && (rxq_cpl.desc.route inside {ROUTE_PEER0, ROUTE_PEER1, ROUTE_PEER2, ROUTE_PEER3});
-  assign o_cpl_taken_hdr = rxq_cpl.desc.hdr;
 
   // PEER COMPLETION IN AND LEFT
   assign o_cpl_in = rxq_cpl_in_valid

@@ -317,6 +317,7 @@ module tdy_rc
   logic           [ NUM_PORTS-1:0] peer_txc_ready;
   logic           [ NUM_PORTS-1:0] np_drop_valid;
   tdy_tlp_hdr_t   [ NUM_PORTS-1:0] np_drop;
+  logic           [ NUM_PORTS-1:0] peer_link_busy;
   // verilator lint_on UNUSEDSIGNAL
   logic           [ NUM_PORTS-1:0] peer_p_ready;
   logic           [ NUM_PORTS-1:0] peer_np_ready;
@@ -328,6 +329,9 @@ module tdy_rc
   logic           [ NUM_PORTS-1:0] peer_txc_valid;
   tdy_tx_line_t   [ NUM_PORTS-1:0] peer_txc;
   logic           [ NUM_PORTS-1:0] p2p_busy;
+  logic           [ NUM_PORTS-1:0][NUM_PORTS-1:0] peer_cpl_end;
+  tdy_tlp_hdr_t   [ NUM_PORTS-1:0] peer_cpl_end_hdr;
+  logic           [ NUM_PORTS-1:0] peer_cpl_held;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tdy_mac_beat_t mac_rx;
@@ -443,7 +447,11 @@ module tdy_rc
         .o_peer_txc_ready    (peer_txc_ready[p]),
         .o_peer_np_drop_valid(np_drop_valid[p]),
         .o_peer_np_drop      (np_drop[p]),
-        .i_p2p_busy          (p2p_busy[p])
+        .i_p2p_busy          (p2p_busy[p]),
+        .i_peer_answer       (peer_cpl_end[p]),
+        .i_peer_answer_hdr   (peer_cpl_end_hdr),
+        .i_peer_answer_held  (peer_cpl_held[p]),
+        .o_peer_link_busy    (peer_link_busy[p])
     );
   end
 
@@ -485,21 +493,28 @@ module tdy_rc
         .i_txc_ready     (peer_txc_ready),
         .i_np_drop_valid (np_drop_valid),
         .i_np_drop       (np_drop),
-        .o_busy          (p2p_busy)
+        .i_link_busy     (peer_link_busy),
+        .o_busy          (p2p_busy),
+        .o_cpl_end       (peer_cpl_end),
+        .o_cpl_end_hdr   (peer_cpl_end_hdr),
+        .o_cpl_held      (peer_cpl_held)
     );
   end else begin : g_no_p2p
     // No TLP gets a peer route in this build, so peer streams are taken and
     // nothing is sent to the ports.
-    assign peer_p_ready   = '1;
-    assign peer_np_ready  = '1;
-    assign peer_cpl_ready = '1;
-    assign peer_txp_valid = '0;
-    assign peer_txp       = '0;
-    assign peer_txn_valid = '0;
-    assign peer_txn       = '0;
-    assign peer_txc_valid = '0;
-    assign peer_txc       = '0;
-    assign p2p_busy       = '0;
+    assign peer_p_ready     = '1;
+    assign peer_np_ready    = '1;
+    assign peer_cpl_ready   = '1;
+    assign peer_txp_valid   = '0;
+    assign peer_txp         = '0;
+    assign peer_txn_valid   = '0;
+    assign peer_txn         = '0;
+    assign peer_txc_valid   = '0;
+    assign peer_txc         = '0;
+    assign p2p_busy         = '0;
+    assign peer_cpl_end     = '0;
+    assign peer_cpl_end_hdr = '0;
+    assign peer_cpl_held    = '0;
   end
 
   // A build with fewer ports leaves the unused manager inputs idle

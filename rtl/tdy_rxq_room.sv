@@ -74,24 +74,6 @@ module tdy_rxq_room
     last_dw = (LEN_W + 2)'(first_dw) + (LEN_W + 2)'(dws) - (LEN_W + 2)'(1);
     return NEED_W'(((last_dw >> 4) + (LEN_W + 2)'(1)) << 1);
   endfunction
-
-  // A completion ends its read when it reports an error, carries no data or
-  // holds every byte still owed.
-  function automatic logic completion_ends(input tdy_tlp_hdr_t hdr);
-    tdy_cpl_dw1_t dw1;
-    tdy_cpl_dw2_t dw2;
-    logic [BCNT_W:0] remaining;
-    logic [LEN_W+2:0] carried;
-    dw1 = hdr.dw1;
-    dw2 = hdr.dw2;
-    remaining = (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
-    carried = ((hdr.dw0.length == '0) ? (LEN_W + 3)'(1 << (LEN_W + 2))
-                                      : (LEN_W + 3)'({hdr.dw0.length, 2'b00}))
-        - (LEN_W + 3)'(dw2.lower_addr[1:0]);
-    return (dw1.status != CPL_SC) || !tdy_fmt_has_data(
-        hdr.dw0.fmt
-    ) || ((LEN_W + 3)'(remaining) <= carried);
-  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [SLOT_W-1:0] lowest(input logic [SLOTS-1:0] bits);
@@ -211,7 +193,7 @@ module tdy_rxq_room
       cpl_end_r <= 1'b0;
       drop_r <= 1'b0;
     end else begin
-      cpl_end_r <= i_cpl_left_valid && completion_ends(i_cpl_left_hdr);
+      cpl_end_r <= i_cpl_left_valid && tdy_cpl_ends(i_cpl_left_hdr);
       drop_r <= i_drop_valid;
     end
   end

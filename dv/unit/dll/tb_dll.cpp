@@ -63,6 +63,7 @@ constexpr int MAX_HELD = REPLAY_LINES - 1;  // one start table entry a line, les
 // lines of the largest TLP, 1029 DWs with token and LCRC
 constexpr int MAX_TLP_LINES = (4 * (1029 + 2) + BEAT_BYTES - 1) / BEAT_BYTES;
 constexpr int PEER_READS = 16;
+constexpr int PEER_ANSWERS = 4;  // final completions taken per cycle
 constexpr int ACK_LATENCY = 8;  // cycles from the last beat of an Ack on i_mac_rx to ACKD_SEQ
 
 template <typename W>
@@ -320,16 +321,19 @@ struct Bench {
   std::map<int, std::pair<uint32_t, uint32_t>> fixed_hdr;  // DW0 and DW1 of a peer read by id
   std::map<Report, int> report_id;  // every read taken, by its report
 
-  // completions of the receive path handed on, standing in for tdy_port_rx:
+  // final completions taken by a requester's port, standing in for tdy_p2p:
   // a read whose requester ID and tag they carry is answered, never reported
   struct Answer {
     uint64_t cycle;
     uint32_t hdr[4];
   };
-  std::deque<Answer> answers;  // in cycle order
+  std::deque<Answer> answers;  // in cycle order, up to PEER_ANSWERS a cycle
   std::map<int, uint16_t> answered;
   uint64_t answers_given = 0;
   int answer_percent = 0;  // random hand-overs in DL_Active, half for an owed read
+  bool answers_held = false;  // i_peer_answer_held, also set in every cycle with an answer
+  bool answers_settled = false;  // i_peer_answer_held seen low after the link was lost
+  uint64_t settle_cycle = 0;
   Bytes rx_last;  // last TLP accepted on o_rx
 
   // wire monitor on o_mac_tx
@@ -773,6 +777,8 @@ struct Bench {
         fail("report of peer read %d, not owed or already reported", id);
       } else {
         if (link_up) fail("peer read %d reported with the link up", id);
+        if (!answers_settled || settle_cycle >= cycle)
+          fail("peer read %d reported before the completions of the lost link were settled", id);
         if (acked_by(entry->second.seq, until))
           fail("peer read %d (%03x) reported after its Ack", id, entry->second.seq);
         owed.erase(entry);
@@ -888,19 +894,26 @@ struct Bench {
     top->i_tx_owe = tx_active && tx_beat == 0 && tx_current_owe >= 0;
     for (int i = 0; i < 4; i++) top->i_tx_owe_hdr[i] = top->i_tx_owe ? tx_current_hdr[i] : 0;
     top->i_peer_drop_hold = drop_hold_percent && int(rng() % 100) < drop_hold_percent;
-    top->i_cpl_taken = 0;
-    for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = 0;
-    if (!answers.empty() && answers.front().cycle <= cycle) {
+    // Scheduled answers take the slots from a random one on, and random ones
+    // a random slot.
+    top->i_peer_answer = 0;
+    for (int i = 0; i < 4 * PEER_ANSWERS; i++) top->i_peer_answer_hdr[i] = 0;
+    int slot = int(rng() % PEER_ANSWERS);
+    int given = 0;
+    while (!answers.empty() && answers.front().cycle <= cycle) {
       const Answer& answer = answers.front();
-      if (answer.cycle < cycle || !top->o_dl_up) {
-        fail("completion hand-over scheduled for cycle %llu outside DL_Active", (unsigned long long)answer.cycle);
+      if (answer.cycle < cycle || given == PEER_ANSWERS) {
+        fail("completion hand-over scheduled for cycle %llu not given", (unsigned long long)answer.cycle);
       } else {
-        top->i_cpl_taken = 1;
-        for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = answer.hdr[i];
+        top->i_peer_answer |= 1u << slot;
+        for (int i = 0; i < 4; i++) top->i_peer_answer_hdr[4 * slot + i] = answer.hdr[i];
         give_answer(answer.hdr);
+        slot = (slot + 1) % PEER_ANSWERS;
+        given++;
       }
       answers.pop_front();
-    } else if (answer_percent && top->o_dl_up && int(rng() % 100) < answer_percent) {
+    }
+    if (!given && answer_percent && top->o_dl_up && int(rng() % 100) < answer_percent) {
       uint32_t hdr[4] = {0, uint32_t(rng()), uint32_t(rng()), uint32_t(rng()) & ~0x00880000u};
       if (!owed.empty() && rng() % 2) {
         auto it = owed.begin();
@@ -908,10 +921,11 @@ struct Bench {
         hdr[3] |= it->second.hdr[3] & 0x00880000u;
         hdr[1] = (it->second.hdr[2] & 0xFFFFFF00u) | (hdr[1] & 0xFFu);
       }
-      top->i_cpl_taken = 1;
-      for (int i = 0; i < 4; i++) top->i_cpl_taken_hdr[i] = hdr[i];
+      top->i_peer_answer = 1u << slot;
+      for (int i = 0; i < 4; i++) top->i_peer_answer_hdr[4 * slot + i] = hdr[i];
       give_answer(hdr);
     }
+    top->i_peer_answer_held = answers_held || top->i_peer_answer != 0;
     if (tx_active) {
       clear_bits(top->i_tx);
       if (garbage) random_bits(top->i_tx, BEAT_W, LINK_W - BEAT_W);
@@ -932,6 +946,12 @@ struct Bench {
       top->i_mac_tx_ready = mac_ready_percent >= 100 || int(rng() % 100) < mac_ready_percent;
     if (link_was_up && !link_up) loss_cycle = cycle;
     link_was_up = link_up;
+    if (link_up) {
+      answers_settled = false;
+    } else if (!answers_settled && cycle > loss_cycle && !top->i_peer_answer_held) {
+      answers_settled = true;
+      settle_cycle = cycle;
+    }
     top->i_link_up = link_up;
     top->i_link_down_expected = link_down_expected;
     top->i_fc_return = 0;
@@ -2440,9 +2460,9 @@ static void test_peer_full(Bench& bench) {
   bench.check(bench.top->o_peer_free == PEER_READS, "o_peer_free not back to the full room");
 }
 
-// Completions from the partner before its Ack: a read whose completion the
-// receive path hands on in one of the last cycles of DL_Active is not
-// reported, while completions for another tag or another requester leave
+// Completions from the partner before its Ack: a read whose final completion
+// is taken by its requester's port in one of the last cycles of DL_Active is
+// not reported, while completions for another tag or another requester leave
 // their reads reported. Round lead hands the matching completion on lead
 // cycles before i_link_up falls (0: in the cycle it falls).
 static void test_peer_answered(Bench& bench) {
@@ -2469,10 +2489,10 @@ static void test_peer_answered(Bench& bench) {
     bench.run(60);
     bench.check(bench.owed.size() == size_t(READS), "peer reads not all taken before the completions");
 
-    // read 0: first of two splits, read 1: UR, read 2: other tag, read 3:
+    // read 0: last of two splits, read 1: UR, read 2: other tag, read 3:
     // other requester, read 4: no completion
     Bytes completions[READS - 1] = {
-        make_completion(rids[0], tags[0], 0, 8),
+        make_completion(rids[0], tags[0], 0, 4),
         make_completion(rids[1], tags[1], 1, 4),
         make_completion(rids[2], tags[2] ^ (lead % 2 ? 0x001 : 0x200), 0, 4),
         make_completion(uint16_t(rids[3] ^ 0x8000), tags[3], 0, 4),
@@ -2538,6 +2558,91 @@ static void test_peer_answered_random(Bench& bench) {
   bench.check(bench.answered.size() > 20 && bench.owed_reported > 20, "too few peer reads answered or reported");
 }
 
+// Final completions taken after the loss: the requester ports of the peer
+// router still take completions of the lost link while i_peer_answer_held is
+// set, several in one cycle. Their reads are not reported, nothing is
+// reported and no peer read may be granted until i_peer_answer_held has
+// fallen, and o_peer_busy covers the walk and the two cycles after its last
+// report. Round r holds the answers 20 + 37 r cycles.
+static void test_peer_answered_late(Bench& bench) {
+  const int READS = 8, ROUNDS = 6;
+  int next_id = 1;
+  bench.replay_timer = 4000;
+  bench.start();
+  for (int round = 0; round < ROUNDS; round++) {
+    bench.peer_auto_ack = false;
+    bench.drop_hold_percent = round % 2 ? 30 : 0;
+    int ids[READS];
+    uint16_t rids[READS];
+    int tags[READS];
+    for (int r = 0; r < READS; r++) {
+      ids[r] = next_id++;
+      rids[r] = uint16_t(0x0100 * (r + 1) + round);
+      tags[r] = (round * 41 + r * 97 + 0x100 * (r % 4)) & 0x3FF;
+      uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
+      uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
+      bench.fixed_hdr[ids[r]] = {dw0, dw1};
+      bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
+    }
+    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
+    bench.run(60);
+    bench.check(bench.owed.size() == size_t(READS), "peer reads not all taken before the loss");
+
+    // reads 0 and 1 answered together right after the loss, read 2 in the
+    // last held cycle, read 3 halfway, reads 4 to 7 not at all
+    const int hold = 20 + 37 * round;
+    uint64_t loss = bench.cycle;
+    uint64_t at[4] = {loss + 1, loss + 1, loss + uint64_t(hold) - 1, loss + uint64_t(hold / 2)};
+    int order[4] = {0, 1, 3, 2};
+    for (int k : order) {
+      Bench::Answer answer;
+      answer.cycle = at[k];
+      answer.hdr[3] = (uint32_t((tags[k] >> 9) & 1) << 23) | (uint32_t((tags[k] >> 8) & 1) << 19) | 0x4A000001u;
+      answer.hdr[2] = 0x00000004u;
+      answer.hdr[1] = (uint32_t(rids[k]) << 16) | (uint32_t(tags[k] & 0xFF) << 8);
+      answer.hdr[0] = 0;
+      bench.answers.push_back(answer);
+    }
+    uint64_t reported = bench.owed_reported;
+    bench.answers_held = true;
+    bench.link_up = false;
+    for (int c = 0; c < hold; c++) {
+      bench.run(1);
+      if (bench.cycle < loss + 4) continue;
+      if (bench.top->o_peer_free != 0) bench.fail("o_peer_free %d while the walk waits", int(bench.top->o_peer_free));
+      if (!bench.top->o_peer_busy) bench.fail("o_peer_busy clear while the walk waits");
+    }
+    bench.check(bench.owed_reported == reported, "reads reported while answers were held");
+    bench.answers_held = false;
+    uint64_t last_report = 0;
+    for (int c = 0; c < 3 * PEER_READS + 40; c++) {
+      bool busy = bench.top->o_peer_busy;
+      bool report = bench.top->o_peer_drop_valid && !bench.top->i_peer_drop_hold;
+      if (report) last_report = bench.cycle;
+      if (!busy && (report || (last_report && bench.cycle <= last_report + 2)))
+        bench.fail("o_peer_busy clear with a report at most two cycles before");
+      if (bench.top->o_peer_free != 0 && bench.owed_reported - reported < uint64_t(READS - 4))
+        bench.fail("o_peer_free %d before the walk reported", int(bench.top->o_peer_free));
+      bench.run(1);
+    }
+    bench.check(!bench.top->o_peer_busy, "o_peer_busy still set after the walk");
+    bench.check(bench.answers.empty(), "completion hand-overs left over after the loss");
+    for (int r = 0; r < READS; r++)
+      if (bench.answered.count(ids[r]) != (r < 4 ? 1u : 0u))
+        bench.fail("model marked read %d %s", r, r < 4 ? "unanswered" : "answered");
+    if (bench.owed_reported - reported != uint64_t(READS - 4))
+      bench.fail("%llu reports after a hold of %d cycles, expected %d",
+                 (unsigned long long)(bench.owed_reported - reported), hold, READS - 4);
+    bench.check_loss_reports();
+    bench.reset_peer();
+    bench.bring_up();
+    bench.peer_auto_ack = true;
+  }
+  bench.drop_hold_percent = 0;
+  bench.drain();
+  bench.check(bench.answers_given == uint64_t(ROUNDS * 4), "not every completion handed on");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -2580,6 +2685,7 @@ static const TestCase TESTS[] = {
     {"peer_full", test_peer_full},
     {"peer_answered", test_peer_answered},
     {"peer_answered_random", test_peer_answered_random},
+    {"peer_answered_late", test_peer_answered_late},
 };
 
 int main(int argc, char** argv) {

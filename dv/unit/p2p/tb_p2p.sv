@@ -39,6 +39,10 @@ module tb_p2p;
   logic            [         N-1:0] drop_valid = '0;
   tdy_tlp_hdr_t    [         N-1:0] drop_hdr = '0;
   logic            [         N-1:0] busy;
+  logic            [         N-1:0] link_busy = '0;
+  logic            [N-1:0][   N-1:0] cpl_end;
+  tdy_tlp_hdr_t    [         N-1:0] cpl_end_hdr;
+  logic            [         N-1:0] cpl_held;
 
   tdy_p2p #(
       .NUM_PORTS(N)
@@ -70,7 +74,11 @@ module tb_p2p;
       .i_txc_ready     (out_ready[C]),
       .i_np_drop_valid (drop_valid),
       .i_np_drop       (drop_hdr),
-      .o_busy          (busy)
+      .i_link_busy     (link_busy),
+      .o_busy          (busy),
+      .o_cpl_end       (cpl_end),
+      .o_cpl_end_hdr   (cpl_end_hdr),
+      .o_cpl_held      (cpl_held)
   );
 
   // Port p holds buses 10h * (p + 1) to 10h * (p + 1) + 0Fh
@@ -143,6 +151,13 @@ module tb_p2p;
   int unsigned refused_answers = 0;
   int unsigned reported_answers = 0;
   int unsigned delivered[3][N];
+
+  // Final completions taken whole by the requester's port, expected on
+  // o_cpl_end one cycle later
+  logic [N-1:0][N-1:0] end_expect = '0;
+  tdy_tlp_hdr_t end_hdr_expect[N];
+  int unsigned ends_seen = 0;
+  int unsigned ends_together = 0;  // cycles with ends of one source at two ports
 
   function automatic void error(input string msg);
     errors++;
@@ -311,6 +326,15 @@ module tb_p2p;
     return 32'(h.dw1[31:16]);
   endfunction
 
+  // A completion ends its read with an error status, without data, or when
+  // its Byte Count fits in what it carries
+  function automatic bit ends_read(input tdy_tlp_hdr_t h);
+    int bytes = (h.dw1[11:0] == 0) ? 4096 : int'(h.dw1[11:0]);
+    int len = (h.dw0.length == 0) ? 1024 : int'(h.dw0.length);
+    if (h.dw1[15:13] != 3'(CPL_SC) || !h.dw0.fmt[1]) return 1'b1;
+    return bytes <= 4 * len - int'(h.dw2[1:0]);
+  endfunction
+
   // A TLP may be lost with its target, and with its source, whose later lines
   // never come
   function automatic bit may_drop(input tlp_c t);
@@ -438,6 +462,10 @@ module tb_p2p;
     end
     t = table_of[cls][k];
     check_tlp(cls, tgt, t);
+    if (cls == C && ends_read(t.hdr)) begin
+      end_expect[t.src][tgt] = 1'b1;
+      end_hdr_expect[tgt] = expected_hdr(t);
+    end
     // Posted-write rule
     if (cls == NP || (cls == C && !t.hdr.dw0.ro)) begin
       if (posted_ahead(t.src, t.snap) != 0) begin
@@ -518,7 +546,28 @@ module tb_p2p;
     cycle++;
     if (!rst_n) begin
       // nothing is taken in reset
+      end_expect = '0;
     end else begin
+      // final completions taken in the last cycle
+      for (int s = 0; s < N; s++) begin
+        if (cpl_end[s] != end_expect[s]) begin
+          error($sformatf("source %0d final completions at ports %b, expected %b", s, cpl_end[s], end_expect[s]));
+        end
+        if ($countones(cpl_end[s]) > 1) ends_together++;
+      end
+      for (int r = 0; r < N; r++) begin
+        bit any;
+        any = 1'b0;
+        for (int s = 0; s < N; s++) any |= end_expect[s][r];
+        if (any) begin
+          ends_seen++;
+          if (cpl_end_hdr[r] != end_hdr_expect[r]) begin
+            error($sformatf("final completion at port %0d header %h, expected %h", r, cpl_end_hdr[r],
+                            end_hdr_expect[r]));
+          end
+        end
+      end
+      end_expect = '0;
       for (int t = 0; t < N; t++) begin
         // reports of the target NP queue
         if (drop_valid[t] && report_q[t].size() != 0) begin
@@ -1034,6 +1083,108 @@ module tb_p2p;
     end
     finish_test("long_loss_with_queued_reads", e);
 
+    // Final completions for the completer's link layer: a final split
+    // discarded after an earlier split was taken answers nothing, a completion
+    // cut after the loss of its source answers nothing, and one whose last
+    // line is held when its source is lost still answers once it is taken
+    e = errors;
+    begin
+      automatic int unsigned ends_before;
+      automatic tlp_c split[2];
+      automatic tlp_c whole;
+      set_ready(100);
+      valid_pct = 100;
+      ends_before = ends_seen;
+      for (int discard = 0; discard < 2; discard++) begin
+        for (int i = 0; i < 2; i++) begin
+          split[i] = make_tlp(C, 1, 2, 1'b0, 1'b0, 16);
+          split[i].hdr.dw1[11:0] = 12'(128 - 64 * i);
+          split[i].hdr.dw2[6:0] = 7'(64 * i);
+          split[i].poisoned = 1'b0;
+        end
+        split[1].hdr.dw2[31:8] = split[0].hdr.dw2[31:8];
+        send(split[0]);
+        while (split[0].state != ST_DELIVERED) @(negedge clk);
+        if (discard) ready_pct[C][2] = 0;
+        send(split[1]);
+        if (discard) begin
+          while (!(out_valid[C][2] && out_line[C][2].sop)) @(negedge clk);
+          up_nxt[2] = 1'b0;
+          wait_cycles(20);
+          up_nxt[2] = 1'b1;
+          ready_pct[C][2] = 100;
+        end
+        drain_and_check();
+        if (ends_seen - ends_before != 1 - discard) begin
+          error($sformatf("%0d final completions with the last split %s", ends_seen - ends_before,
+                          discard ? "discarded" : "taken"));
+        end
+        ends_before = ends_seen;
+      end
+
+      for (int held = 0; held < 2; held++) begin
+        whole = make_tlp(C, 1, 2, 1'b0, 1'b0, held ? 20 : 40);
+        whole.hdr.dw1[11:0] = 12'(held ? 80 : 160);
+        whole.hdr.dw2[6:0] = '0;
+        send(whole);
+        // the first line goes, then the requester's port stops taking
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!asm_open[C][2]);
+        ready_pct[C][2] = 0;
+        if (held) begin
+          while (!(out_valid[C][2] && out_line[C][2].eop)) @(negedge clk);
+        end else begin
+          while (!(out_valid[C][2] && !out_line[C][2].sop)) @(negedge clk);
+        end
+        up_nxt[1] = 1'b0;
+        wait_cycles(3);
+        for (int i = 0; i < 20; i++) begin
+          @(negedge clk);
+          if (cpl_held[1] != held) error($sformatf("o_cpl_held %0b with a %s line held", cpl_held[1],
+                                                   held ? "last" : "cut"));
+        end
+        ready_pct[C][2] = 100;
+        wait_cycles(6);
+        if (cpl_held[1]) error("o_cpl_held still set after the merge emptied");
+        if (ends_seen - ends_before != held) begin
+          error($sformatf("%0d final completions after the source was lost with a %s line held",
+                          ends_seen - ends_before, held ? "last" : "middle"));
+        end
+        ends_before = ends_seen;
+        up_nxt[1] = 1'b1;
+        drain_and_check();
+      end
+
+      // two requester ports take final completions of one source together
+      begin
+        automatic int unsigned together_before = ends_together;
+        ready_pct[C][2] = 0;
+        ready_pct[C][3] = 0;
+        for (int r = 2; r < 4; r++) begin
+          whole = make_tlp(C, 1, r, 1'b0, 1'b0, 8);
+          whole.hdr.dw1[11:0] = 12'd32;
+          whole.hdr.dw2[6:0] = '0;
+          send(whole);
+        end
+        while (!(out_valid[C][2] && out_valid[C][3])) @(negedge clk);
+        ready_pct[C][2] = 100;
+        ready_pct[C][3] = 100;
+        drain_and_check();
+        if (ends_seen - ends_before != 2) error($sformatf("%0d final completions, expected 2", ends_seen - ends_before));
+        if (ends_together == together_before) error("no two final completions of one source in one cycle");
+        ends_before = ends_seen;
+      end
+
+      // reads the link layer still reports keep busy set
+      link_busy = 4'b0100;
+      wait_cycles(2);
+      if (busy != 4'b0100) error($sformatf("busy %b with port 2's link layer reporting", busy));
+      link_busy = '0;
+    end
+    finish_test("final_completions", e);
+
     // Reset in the middle of traffic
     e = errors;
     set_ready(60);
@@ -1076,6 +1227,7 @@ module tb_p2p;
     finish_test("random", e);
 
     $display("TLPs of a lost source ended by a cut line: %0d", cut_seen);
+    $display("final completions %0d, cycles with two of one source %0d", ends_seen, ends_together);
     if (cut_seen == 0) begin
       failed++;
       $display("FAIL no TLP of a lost source was cut at its target");
