@@ -54,6 +54,9 @@ TB_TESTS += dma_cpl_ro_posted
 # peer reads against the completion-region pool, and configuration and I/O
 # writes among posted writes of other IDs
 TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_peer_room_stress np_write_mixed_ids
+# A short read behind a long one that waits for an earlier write, while a later
+# write's W data waits for the short read's R data
+TB_TESTS += rd_later_write
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

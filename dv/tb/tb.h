@@ -335,6 +335,7 @@ struct AxiTxn {
   std::vector<uint64_t> wstrb;
   uint64_t serial = 0;
   int forced = -1;  // outcome decided by the test, no TLP expected
+  std::function<bool()> w_hold;  // W beats wait while this returns true, and later bursts' beats behind them
   std::function<void(const AxiTxn &, const std::vector<Bytes> &, const std::vector<int> &)> done;
 
   // filled on response
@@ -362,6 +363,8 @@ class AxiCpu {
   std::function<void(const std::shared_ptr<AxiTxn> &)> on_issue;  // AR or AW handshake
 
  private:
+  bool w_held() const;
+
   Sim &sim_;
   std::deque<std::shared_ptr<AxiTxn>> ar_queue_, aw_queue_;
   std::deque<std::pair<std::shared_ptr<AxiTxn>, int>> w_queue_;

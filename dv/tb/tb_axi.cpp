@@ -39,6 +39,11 @@ void AxiCpu::submit(const std::shared_ptr<AxiTxn> &txn) {
     ar_queue_.push_back(txn);
 }
 
+bool AxiCpu::w_held() const {
+  const AxiTxn &a = *w_queue_.front().first;
+  return a.w_hold && a.w_hold();
+}
+
 bool AxiCpu::idle() const {
   return ar_queue_.empty() && aw_queue_.empty() && w_queue_.empty() && reads_out_ == 0 && writes_out_ == 0;
 }
@@ -66,7 +71,7 @@ void AxiCpu::drive() {
       t.i_s_awsize = a.size;
       t.i_s_awburst = 1;
     }
-    if (!w_valid_ && !w_queue_.empty() && !sim_.chance(valid_gap)) {
+    if (!w_valid_ && !w_queue_.empty() && !w_held() && !sim_.chance(valid_gap)) {
       const AxiTxn &a = *w_queue_.front().first;
       int beat = w_queue_.front().second;
       w_valid_ = true;
