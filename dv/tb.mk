@@ -54,6 +54,8 @@ TB_TESTS += dma_cpl_ro_posted
 # peer reads against the completion-region pool, and configuration and I/O
 # writes among posted writes of other IDs
 TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_peer_room_stress np_write_mixed_ids
+# Peer reads whose target is disabled, contained or lost between two splits
+TB_TESTS += p2p_cpl_loss_linkdown p2p_cpl_loss_contain p2p_cpl_loss_split
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

@@ -1,0 +1,486 @@
+#include "tb_dpc.h"
+#include "tb_hp.h"
+#include "tb_p2p.h"
+#include "tdy_rc_regs.h"
+
+namespace tdy {
+
+// PEER READS WHOSE COMPLETER IS LOST OR CONTAINED
+// Every peer read whose target goes down or is contained must end exactly
+// once at its requester: with all of the device's data, or with one
+// completion from the block (UR, or CA when the target is contained with
+// CPL_CA) when any of that data is discarded. A read still open after its
+// bound is reported at once by the watchdog below.
+
+constexpr uint64_t LOSS_AREA = 0xA0000;     // BAR offset of the reads
+constexpr uint64_t OPEN_BOUND = 8000;       // cycles from a read's request to its end
+constexpr uint64_t DRAIN_BOUND = 4000;      // cycles from the link event to the end of every read
+constexpr uint64_t LOSS_SETTLE = 60000;
+
+namespace {
+
+struct LossRead {
+  int source = 0, target = 0;
+  uint64_t addr = 0;
+  int bytes = 0;
+  uint64_t sent = 0;
+  uint64_t ended = 0;
+  int ends = 0, device_bytes = 0, device_cpls = 0, block_cpls = 0;
+  int splits_sent = 0;  // by the target's endpoint
+  bool overdue = false;
+  std::string seen;     // completions in arrival order
+};
+
+// Stimulus and per-read checks around one target. The target's endpoint
+// answers every peer read by the completions that respond() queues, and the
+// requester's endpoint counts every completion of every read.
+class LossBench {
+ public:
+  LossBench(Sim &sim, int source, int target) : sim_(sim), source_(source), target_(target) {
+    setup_dma(sim);
+    for (int p = 0; p < NUM_PORTS; p++) regs_set_mps(sim, p, 256);
+    for (int p = 0; p < NUM_PORTS; p++) sim.eps[p]->completion_id = sim.ref->bridge[p].sec << 8;
+    peer.reset(new PeerModel(sim));
+    peer->answer_unacked = true;
+
+    Endpoint &dst = *sim.eps[target];
+    dst.on_memory_read = [this](const Tlp &t) {
+      auto it = reads.find(key(t.requester_id, t.tag));
+      if (it == reads.end()) return true;
+      if (respond) respond(it->second, t);
+      return false;
+    };
+    prior_sent_ = dst.on_sent;
+    dst.on_sent = [this](int port, const Bytes &bytes) {
+      if (prior_sent_) prior_sent_(port, bytes);
+      Tlp t = Tlp::unpack(bytes, false);
+      if (t.kind() != K_CPLD) return;
+      auto it = reads.find(key(t.requester_id, t.tag));
+      if (it == reads.end()) return;
+      it->second.splits_sent++;
+      if (!first_cpl_sent) first_cpl_sent = sim_.cycle;
+      last_cpl_sent = sim_.cycle;
+    };
+
+    Endpoint &src = *sim.eps[source];
+    prior_completion_ = src.on_completion;
+    src.on_completion = [this](int port, const Tlp &c) {
+      auto it = reads.find(key(c.requester_id, c.tag));
+      if (it != reads.end()) on_answer(it->second, c);
+      prior_completion_(port, c);
+    };
+
+    sim.monitors.push_back([this] { watch(); });
+  }
+
+  ~LossBench() {
+    sim_.monitors.clear();
+    sim_.eps[target_]->on_memory_read = nullptr;
+    sim_.eps[target_]->on_sent = prior_sent_;
+    sim_.eps[source_]->on_completion = prior_completion_;
+  }
+
+  static uint32_t key(uint16_t requester, uint16_t tag) { return (uint32_t(requester) << 10) | tag; }
+
+  // a CplD of the target's endpoint with the data of BAR memory
+  Tlp split(const Tlp &request, uint64_t at, int length, int remaining) const {
+    Endpoint &dst = *sim_.eps[target_];
+    Tlp c;
+    c.fmt = 2;
+    c.type = 0x0A;
+    c.completer_id = uint16_t(dst.completion_id);
+    c.requester_id = request.requester_id;
+    c.tag = request.tag;
+    c.status = CPL_SC;
+    c.attr = request.attr & 0x6;
+    c.tc = request.tc;
+    c.length = uint16_t(length / 4);
+    c.byte_count = uint16_t(remaining & 0xFFF);
+    c.lower_addr = uint8_t(at & 0x7F);
+    uint64_t offset = at - dst.bar0();
+    c.payload.assign(dst.memory.begin() + offset, dst.memory.begin() + offset + length);
+    return c;
+  }
+
+  uint32_t send(uint64_t addr, int bytes) {
+    Endpoint &src = *sim_.eps[source_];
+    int tag = src.dma_read(addr, bytes);
+    if (tag < 0) fail("no free tag for a peer read");
+    LossRead r;
+    r.source = source_;
+    r.target = target_;
+    r.addr = addr;
+    r.bytes = bytes;
+    r.sent = sim_.cycle;
+    uint32_t k = key(src.dma_requester_id(DmaAttr()), uint16_t(tag));
+    reads[k] = r;
+    return k;
+  }
+
+  // The block answers for the target, or, without P2P_EN, the requester's
+  // own root port answers every read UR.
+  void expect_block_answer(int status) { block_status_ = status; }
+
+  void mark_event() { event_ = sim_.cycle; }
+
+  bool every_read_sent_back() const {
+    for (auto &entry : reads)
+      if (!entry.second.splits_sent) return false;
+    return true;
+  }
+
+  bool all_ended() const {
+    for (auto &entry : reads)
+      if (!entry.second.ends && !entry.second.overdue) return false;
+    return true;
+  }
+
+  void wait_all_ended(const std::string &what) {
+    while (!all_ended()) sim_.step();
+    int open = 0;
+    for (auto &entry : reads) open += !entry.second.ends;
+    sim_.note(strf("%s: %zu reads, %d still open at their bound", what.c_str(), reads.size(), open));
+  }
+
+  std::string describe(uint32_t k, const LossRead &r) const {
+    return strf("read %04x tag %03x of %d bytes from port %d to port %d sent at %llu", k >> 10, k & 0x3FF, r.bytes, r.source,
+                r.target, (unsigned long long)r.sent);
+  }
+
+  // per-read summary: every read ended once, with the device's data or the block's completion
+  void report(const std::string &what, int *by_device, int *by_block) {
+    int device = 0, block = 0;
+    for (auto &entry : reads) {
+      const LossRead &r = entry.second;
+      std::string read = describe(entry.first, r);
+      sim_.note(strf("%s: %s: %d splits sent by the device, seen at the requester: %s", what.c_str(), read.c_str(),
+                     r.splits_sent, r.seen.empty() ? "nothing" : r.seen.c_str()));
+      sim_.check(r.ends == 1, strf("%s: %s ended %d times, expected once", what.c_str(), read.c_str(), r.ends));
+      if (r.ends && r.block_cpls) block++;
+      else if (r.ends) device++;
+    }
+    if (by_device) *by_device += device;
+    if (by_block) *by_block += block;
+    sim_.note(strf("%s: %d reads ended by the device's data, %d by a completion from the block", what.c_str(), device, block));
+  }
+
+  std::unique_ptr<PeerModel> peer;
+  std::map<uint32_t, LossRead> reads;
+  std::function<void(LossRead &, const Tlp &)> respond;
+  uint64_t first_cpl_sent = 0, last_cpl_sent = 0;
+
+ private:
+  void on_answer(LossRead &r, const Tlp &c) {
+    uint32_t k = key(c.requester_id, c.tag);
+    std::string read = describe(k, r);
+    std::string at = strf("%s@%llu", c.completer_id == peer->root_id(r.target)   ? "block"
+                                      : c.completer_id == peer->root_id(r.source) ? "own port"
+                                                                                   : "device",
+                          (unsigned long long)sim_.cycle);
+    int carried = c.kind() == K_CPLD ? int(c.payload.size()) : 0;
+    r.seen += strf("%s%s %s %dB bc %d", r.seen.empty() ? "" : ", ", c.kind() == K_CPLD ? "CplD" : "Cpl",
+                   c.status == CPL_SC ? "SC" : c.status == CPL_UR ? "UR" : c.status == CPL_CA ? "CA" : "?", carried, c.byte_count);
+    r.seen += " " + at;
+    if (r.ends) {
+      sim_.check(false, strf("%s: %s after the read had ended", read.c_str(), c.str().c_str()));
+      return;
+    }
+
+    int requester_port = c.completer_id == peer->root_id(r.source);
+    if (c.completer_id == peer->root_id(r.target) || requester_port) {
+      int status = requester_port ? CPL_UR : block_status_;
+      int whole = r.bytes & 0xFFF;
+      sim_.check(sim_.full_build || requester_port, strf("%s: answered by port %d's root port in the reduced build", read.c_str(), r.target));
+      sim_.check(c.kind() == K_CPL && c.status == status && c.byte_count == whole && c.lower_addr == (r.addr & 0x7F),
+                 strf("%s: %s from the block, expected Cpl status %d bc %d la %02llx", read.c_str(), c.str().c_str(), status, whole,
+                      (unsigned long long)(r.addr & 0x7F)));
+      r.block_cpls++;
+      r.ends++;
+      r.ended = sim_.cycle;
+      return;
+    }
+
+    // the device's data, checked against the target's BAR memory
+    Endpoint &dst = *sim_.eps[r.target];
+    uint64_t start = r.addr + uint64_t(r.device_bytes);
+    sim_.check(c.kind() == K_CPLD && c.status == CPL_SC && c.byte_count == ((r.bytes - r.device_bytes) & 0xFFF) &&
+                   c.lower_addr == (start & 0x7F) && carried > 0 && r.device_bytes + carried <= r.bytes,
+               strf("%s: %s out of place after %d bytes of data", read.c_str(), c.str().c_str(), r.device_bytes));
+    for (int i = 0; i < carried && start + i < r.addr + r.bytes; i++)
+      if (c.payload[i] != dst.memory[start + i - dst.bar0()]) {
+        sim_.check(false, strf("%s: byte %llx is %02x, the device holds %02x", read.c_str(), (unsigned long long)(start + i),
+                               c.payload[i], dst.memory[start + i - dst.bar0()]));
+        break;
+      }
+    r.device_cpls++;
+    r.device_bytes += carried;
+    if (r.device_bytes >= r.bytes) {
+      r.ends++;
+      r.ended = sim_.cycle;
+    }
+  }
+
+  // watchdog on every read's end
+  void watch() {
+    for (auto &entry : reads) {
+      LossRead &r = entry.second;
+      if (r.ends || r.overdue) continue;
+      uint64_t bound = r.sent + OPEN_BOUND;
+      if (event_) bound = std::min(bound, std::max(event_, r.sent) + DRAIN_BOUND);
+      if (sim_.cycle < bound) continue;
+      r.overdue = true;
+      sim_.check(false, strf("%s: no end at its requester %llu cycles after it was sent%s (%d of its bytes seen, %s)",
+                             describe(entry.first, r).c_str(), (unsigned long long)(sim_.cycle - r.sent),
+                             event_ ? strf(", %llu after the link event", (unsigned long long)(sim_.cycle - event_)).c_str() : "",
+                             r.device_bytes, r.seen.empty() ? "nothing" : r.seen.c_str()));
+    }
+  }
+
+  Sim &sim_;
+  int source_, target_;
+  int block_status_ = CPL_UR;
+  uint64_t event_ = 0;
+  std::function<void(int, const Bytes &)> prior_sent_;
+  std::function<void(int, const Tlp &)> prior_completion_;
+};
+
+}  // namespace
+
+static void check_others_clear(Sim &sim, int target, const std::string &when) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (p == target) continue;
+    uint32_t unc = regs_unc_status(sim, p), cor = regs_cor_status(sim, p);
+    sim.check(unc == sim.dma->unc_expected[p],
+              strf("port %d %s: UNC_STATUS %08x, expected %08x", p, when.c_str(), unc, sim.dma->unc_expected[p]));
+    sim.check(cor == 0, strf("port %d %s: COR_STATUS %08x", p, when.c_str(), cor));
+  }
+}
+
+// Model told of each loss in the cycle the target's MAC goes down.
+static void tell_model_at_loss(Sim &sim, LossBench &bench, int target, bool contained, bool cpl_ca) {
+  auto was_up = std::make_shared<bool>(sim.macs[target]->up());
+  sim.monitors.push_back([&sim, &bench, target, contained, cpl_ca, was_up] {
+    bool up = sim.macs[target]->up();
+    if (*was_up && !up) {
+      bench.peer->target_down(target, contained, cpl_ca);
+      bench.mark_event();
+    }
+    *was_up = up;
+  });
+}
+
+// PEER READS AT A LINK DISABLED BY SOFTWARE
+// Port 2's endpoint sends 12 peer reads of 64 bytes to port 3. Port 3's
+// endpoint answers each with one CplD 400 to 800 cycles later and sends no
+// Ack, and 30 cycles after its last CplD software sets Link Disable in port
+// 3's Link Control. Each read must end once, with the device's CplD or with
+// one UR Cpl from the block. In the reduced build every read gets UR from
+// port 2.
+
+static void p2p_cpl_loss_linkdown(Sim &sim) {
+  watchdog(sim, 600000);
+  const int source = 2, target = 3;
+  LossBench bench(sim, source, target);
+  Endpoint &dst = *sim.eps[target];
+  dst.send_acks = false;
+  bench.respond = [&](LossRead &r, const Tlp &t) {
+    dst.queue_tlp(bench.split(t, r.addr, r.bytes, r.bytes), sim.rand_range(400, 800), true);
+  };
+  tell_model_at_loss(sim, bench, target, false, false);
+
+  uint64_t base = port_mem_base(target) + LOSS_AREA;
+  for (int i = 0; i < 12; i++) {
+    bench.send(base + 0x40 * uint64_t(i), 64);
+    sim.step(sim.rand_range(0, 12));
+  }
+  uint64_t last_sent = sim.cycle;
+
+  // 30 cycles after the last CplD, or without a peer route 900 cycles after the last read
+  sim.run_until([&] { return !sim.full_build || (bench.every_read_sent_back() && sim.cycle >= bench.last_cpl_sent + 30); },
+                20000, "every CplD sent by port 3's endpoint");
+  if (!sim.full_build) sim.step(last_sent + 900 - std::min(sim.cycle, last_sent + 900));
+  sim.note(strf("Link Disable written %llu cycles after the last CplD left port %d's endpoint",
+                (unsigned long long)(bench.last_cpl_sent ? sim.cycle - bench.last_cpl_sent : 0), target));
+  cfg_write(sim, sim.ref->root_bus, target, 0, CFG_LINK_CONTROL, LINK_CONTROL_DISABLE, 0x1);
+  sim.run_until([&] { return !sim.macs[target]->up(); }, 2000, "port 3's link down after Link Disable");
+
+  bench.wait_all_ended("link disabled");
+  sim.step(1000);
+  cfg_write(sim, sim.ref->root_bus, target, 0, CFG_LINK_CONTROL, 0, 0x1);
+  dst.send_acks = true;
+  sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, "port 3's link back");
+  sim.run_until([&] { return block_dl_active(sim, target); }, 20000, "port 3 in DL_Active");
+  sim.step(300);
+  bench.peer->target_up(target);
+  sim.step(1000);
+
+  int by_device = 0, by_block = 0;
+  bench.report("link disabled", &by_device, &by_block);
+  sim.note(strf("FIGURE peer reads at a disabled link: %d by the device, %d by the block, of %zu", by_device, by_block,
+                bench.reads.size()));
+  wait_dma_idle(sim, LOSS_SETTLE);
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_loss_linkdown("p2p_cpl_loss_linkdown", p2p_cpl_loss_linkdown);
+
+// PEER READS AT A CONTAINED TARGET WITH A SLOW REQUESTER
+// Port 3's endpoint sends 10 peer reads of 64 to 256 bytes to port 2. Port
+// 2's endpoint answers each 100 to 200 cycles later, some in 64-byte splits,
+// and sends no Ack. From its first CplD on, port 3's MAC takes about one
+// transmit beat in ten, so completions wait in the block, and 69 cycles
+// after that CplD software triggers containment of port 2 with CPL_CA set.
+// Each read must end once, with all the device's data or with one CA Cpl
+// from the block. In the reduced build every read gets UR from port 3.
+
+static void p2p_cpl_loss_contain(Sim &sim) {
+  watchdog(sim, 600000);
+  const int source = 3, target = 2;
+  LossBench bench(sim, source, target);
+  DpcModel dpc(sim);
+  Endpoint &dst = *sim.eps[target];
+  dst.send_acks = false;
+  bench.expect_block_answer(CPL_CA);
+  bench.respond = [&](LossRead &r, const Tlp &t) {
+    uint64_t delay = sim.rand_range(100, 200);
+    bool split64 = r.bytes > 64 && sim.chance(0.5);
+    int chunk = split64 ? 64 : r.bytes;
+    for (int done = 0; done < r.bytes; done += chunk) {
+      dst.queue_tlp(bench.split(t, r.addr + done, chunk, r.bytes - done), delay, true);
+      if (split64) delay += sim.rand_range(0, 16);
+    }
+  };
+  dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_FATAL, true);
+  tell_model_at_loss(sim, bench, target, true, true);
+
+  // sizes of 64 to 256 bytes, one read of 128 among them
+  std::vector<int> sizes;
+  for (int i = 0; i < 10; i++) sizes.push_back(64 * int(sim.rand_range(1, 4)));
+  sizes[sim.rand_range(0, 9)] = 128;
+  uint64_t base = port_mem_base(target) + LOSS_AREA;
+  for (int i = 0; i < 10; i++) {
+    bench.send(base + 0x100 * uint64_t(i), sizes[i]);
+    sim.step(sim.rand_range(0, 12));
+  }
+  uint64_t last_sent = sim.cycle;
+  double stall_rate = sim.macs[source]->cfg.tx_stall_rate;
+  sim.run_until([&] { return !sim.full_build || bench.first_cpl_sent; }, 20000, "first CplD of port 2's endpoint");
+  if (sim.full_build) {
+    sim.macs[source]->cfg.tx_stall_rate = 0.9;
+    sim.step(bench.first_cpl_sent + 69 - std::min(sim.cycle, bench.first_cpl_sent + 69));
+  } else {
+    sim.step(last_sent + 200 - std::min(sim.cycle, last_sent + 200));
+  }
+  sim.note(strf("containment triggered %llu cycles after the first CplD left port %d's endpoint",
+                (unsigned long long)(bench.first_cpl_sent ? sim.cycle - bench.first_cpl_sent : 0), target));
+  dpc.sw_trigger(target);
+  sim.ref->contained[target] = true;
+  sim.run_until([&] { return !sim.macs[target]->up(); }, 2000, "port 2's link down at containment");
+
+  bench.wait_all_ended("contained");
+  sim.macs[source]->cfg.tx_stall_rate = stall_rate;
+  sim.step(1000);
+  dpc.wait_not_busy(target, LOSS_SETTLE);
+  sim.check(dpc.release(target), "port 2 BUSY at the release");
+  sim.ref->contained[target] = false;
+  dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
+  dst.send_acks = true;
+  wait_port_back(sim, target, "port 2 after containment");
+  sim.step(300);
+  bench.peer->target_up(target);
+  sim.step(1000);
+
+  int by_device = 0, by_block = 0;
+  bench.report("contained", &by_device, &by_block);
+  sim.note(strf("FIGURE peer reads at a contained target: %d by the device, %d by the block, of %zu", by_device, by_block,
+                bench.reads.size()));
+  wait_dma_idle(sim, LOSS_SETTLE);
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_loss_contain("p2p_cpl_loss_contain", p2p_cpl_loss_contain);
+
+// LINK LOST BETWEEN THE TWO SPLITS OF A PEER READ
+// 4 rounds: port 2's endpoint sends a 128-byte peer read to port 3, whose
+// endpoint answers with a 64-byte CplD, then a host write whose AW is held
+// 3,000 cycles, then the second 64-byte CplD, and holds the read's Ack. The
+// second CplD has no RO, so it waits in port 3's receive buffer behind the
+// write. Once the first CplD is at the requester, port 3's link is lost. The
+// requester must get the first split's data and then one UR Cpl from the
+// block, which ends the read. In the reduced build the read gets UR from
+// port 2.
+
+static void p2p_cpl_loss_split(Sim &sim) {
+  watchdog(sim, 600000);
+  const int source = 2, target = 3;
+  const uint64_t hold_b = 3000;
+  LossBench bench(sim, source, target);
+  Endpoint &dst = *sim.eps[target];
+  uint32_t current = 0;
+  int round_index = 0;
+  bench.respond = [&](LossRead &r, const Tlp &t) {
+    sim.mem->hold_aw_until = sim.cycle + hold_b;
+    dst.queue_tlp(bench.split(t, r.addr, 64, r.bytes), 0, true);
+    dst.dma_write(host_pcie(target, 0x4000 + 0x100 * uint64_t(round_index)), random_bytes(sim, 64));
+    dst.queue_tlp(bench.split(t, r.addr + 64, 64, r.bytes - 64), 0, true);
+  };
+  dst.hold_acks_at = [&](const Tlp &t) {
+    return t.kind() == K_MRD && LossBench::key(t.requester_id, t.tag) == current;
+  };
+  tell_model_at_loss(sim, bench, target, false, false);
+
+  const int waits[] = {20, 60, 120, 200};
+  uint64_t base = port_mem_base(target) + LOSS_AREA;
+  int by_block = 0, by_device = 0;
+  for (round_index = 0; round_index < 4; round_index++) {
+    std::string what = strf("round %d", round_index);
+    int wait = waits[round_index] + int(sim.rand_range(0, 9));
+    current = bench.send(base + 0x80 * uint64_t(round_index), 128);
+    LossRead &r = bench.reads[current];
+
+    if (sim.full_build) {
+      sim.run_until([&] { return r.device_bytes >= 64 || r.ends; }, 20000, what + ": first split at the requester");
+      sim.check(r.splits_sent == 2, strf("%s: %d splits sent by the device, expected two", what.c_str(), r.splits_sent));
+      sim.step(wait);
+      sim.check(sim.cycle < sim.mem->hold_aw_until, what + ": the AW hold ended before the link loss");
+      sim.note(strf("%s: link lost %d cycles after the first split reached the requester, %d bytes seen", what.c_str(), wait,
+                    r.device_bytes));
+    } else {
+      sim.step(300);
+    }
+    sim.macs[target]->drop_link(600);
+    bench.wait_all_ended(what);
+
+    sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, what + ": port 3's link back");
+    sim.run_until([&] { return block_dl_active(sim, target); }, 20000, what + ": port 3 in DL_Active");
+    sim.step(300);
+    bench.peer->target_up(target);
+    if (sim.full_build)
+      sim.run_until([&] { return sim.cycle >= sim.mem->hold_aw_until; }, hold_b + 1000, what + ": AW hold to end");
+    sim.step(500);
+    if (r.ends == 1 && r.block_cpls) by_block++;
+    if (r.ends == 1 && !r.block_cpls) by_device++;
+    if (sim.full_build)
+      sim.check(r.device_bytes == 64 && r.block_cpls == 1 && r.ends == 1,
+                strf("%s: %s, expected the first split's 64 bytes and one UR Cpl from the block", what.c_str(),
+                     r.seen.empty() ? "nothing seen" : r.seen.c_str()));
+    regs_clear_status(sim, target);
+  }
+  dst.hold_acks_at = nullptr;
+
+  bench.report("split reads", nullptr, nullptr);
+  sim.note(strf("FIGURE link lost between two splits: %d of 4 reads ended by the block, %d by the device", by_block, by_device));
+  wait_dma_idle(sim, LOSS_SETTLE);
+  sim.dma->check_memory();
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_loss_split("p2p_cpl_loss_split", p2p_cpl_loss_split);
+
+}  // namespace tdy
