@@ -328,12 +328,13 @@ static RegisterTest reg_p2p_cpl_loss_linkdown("p2p_cpl_loss_linkdown", p2p_cpl_l
 
 // PEER READS AT A CONTAINED TARGET WITH A SLOW REQUESTER
 // Port 3's endpoint sends 10 peer reads of 64 to 256 bytes to port 2. Port
-// 2's endpoint answers each 100 to 200 cycles later, some in 64-byte splits,
-// and sends no Ack. From its first CplD on, port 3's MAC takes about one
-// transmit beat in ten, so completions wait in the block, and 69 cycles
-// after that CplD software triggers containment of port 2 with CPL_CA set.
-// Each read must end once, with all the device's data or with one CA Cpl
-// from the block. In the reduced build every read gets UR from port 3.
+// 2's endpoint answers each 100 to 200 cycles later and sends no Ack. Every
+// 128-byte read and about half the longer ones are answered in 64-byte
+// splits. From its first CplD on, port 3's MAC takes about one transmit beat
+// in ten, so completions wait in the block, and 69 cycles after that CplD
+// software triggers containment of port 2 with CPL_CA set. Each read must
+// end once, with all the device's data or with one CA Cpl from the block. In
+// the reduced build every read gets UR from port 3.
 
 static void p2p_cpl_loss_contain(Sim &sim) {
   watchdog(sim, 600000);
@@ -345,7 +346,7 @@ static void p2p_cpl_loss_contain(Sim &sim) {
   bench.expect_block_answer(CPL_CA);
   bench.respond = [&](LossRead &r, const Tlp &t) {
     uint64_t delay = sim.rand_range(100, 200);
-    bool split64 = r.bytes > 64 && sim.chance(0.5);
+    bool split64 = r.bytes == 128 || (r.bytes > 64 && sim.chance(0.5));
     int chunk = split64 ? 64 : r.bytes;
     for (int done = 0; done < r.bytes; done += chunk) {
       dst.queue_tlp(bench.split(t, r.addr + done, chunk, r.bytes - done), delay, true);
