@@ -57,6 +57,8 @@ TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_pee
 # A short read behind a long one that waits for an earlier write, while a later
 # write's W data waits for the short read's R data
 TB_TESTS += rd_later_write
+# Peer reads whose target is disabled, contained or lost between two splits
+TB_TESTS += p2p_cpl_loss_linkdown p2p_cpl_loss_contain p2p_cpl_loss_split
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)
