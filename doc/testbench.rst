@@ -1504,6 +1504,48 @@ tick every 4 cycles instead of every 320, and the table says where.
        TLP as in ``mmio``
      - non-posted writes behind posted writes of other AXI IDs, not held by
        later ones
+   * - ``rd_later_write``
+     - port 1's endpoint grants 2 NP headers and returns none until the long
+       read has completed; six rounds: a 256-byte write of ID 21h with its
+       W beats held, a 704-byte read of ID 22h behind it and a probe of ID
+       23h (64-byte MRd, CfgRd0 or IORd) behind that read; once the first
+       write's B has come, in the next cycle, a second write of ID 24h whose
+       W beats the manager gives only after the probe's R data
+     - every transaction answered within 20,000 cycles of its handshake;
+       every response and TLP by the reference model
+     - a read never waits for a posted write whose AW came after it
+   * - ``p2p_cpl_loss_linkdown``
+     - port 2's endpoint sends 12 peer reads of 64 bytes to port 3, whose
+       endpoint answers each with one CplD 400 to 800 cycles later and sends
+       no Ack; 30 cycles after the last CplD software sets Link Disable in
+       port 3's Link Control
+     - every read ends exactly once at the requester, with the device's
+       CplD or with one UR completion from the block, within its bound; in
+       the reduced build every read UR from port 2
+     - completions of a completer whose link goes down while they are in
+       the block
+   * - ``p2p_cpl_loss_contain``
+     - port 3's endpoint sends 10 peer reads of 64 to 256 bytes to port 2,
+       whose endpoint answers each 100 to 200 cycles later without Ack,
+       every 128-byte read and about half the longer ones in 64-byte
+       splits; from the first CplD port 3's MAC takes one transmit beat in
+       ten; 69 cycles after that CplD software contains port 2 with CPL_CA
+     - every read ends exactly once, with all the device's data or with one
+       CA completion from the block; in the reduced build every read UR
+       from port 3
+     - completions held by a slow requester port when their completer is
+       contained
+   * - ``p2p_cpl_loss_split``
+     - four rounds: port 2's endpoint sends a 128-byte peer read to port 3,
+       whose endpoint answers with a 64-byte CplD, then a host write whose
+       AW is held 3,000 cycles, then the second 64-byte CplD without RO,
+       which waits behind the write, and holds the read's Ack; port 3's link
+       is lost once the first CplD is at the requester
+     - the requester gets the first split's data and then one UR
+       completion from the block that ends the read; in the reduced build
+       the read UR from port 2
+     - a second split erased with the receive buffer after the first has
+       been delivered
 
 Meeting points
 --------------
@@ -1884,6 +1926,23 @@ Test                        State      Notes
                                        request reaches the endpoint 67 to 69 cycles after its write ahead
                                        of 40 later bursts; 33,082 cycles (reduced build 33,079), seeds 1
                                        and 2
+``rd_later_write``          passes     the later AW came within two cycles of the first write's B in 6 of 6
+                                       rounds, and every probe was answered 103 to 107 cycles after its
+                                       TLP left; 7,673 cycles (reduced build 7,602);
+                                       before the wait sets followed the pending marks in the decode
+                                       stages and the command queue it failed on seeds 1 to 8 of both
+                                       builds
+``p2p_cpl_loss_linkdown``   passes     10 reads ended by the device's CplD and 2 by a UR completion from
+                                       the block; 6,087 cycles (reduced build 5,974, every read UR); seeds
+                                       1 to 4 pass; before only the completion that ends a read and is
+                                       taken whole answered it, seeds 1 and 3 failed
+``p2p_cpl_loss_contain``    passes     1 read ended by the device's data and 9 by a CA completion from the
+                                       block, among them a 192-byte read after its first 64-byte split;
+                                       5,578 cycles (reduced build 5,271); seeds 1 to 4 pass; before, seeds
+                                       1 to 4 failed
+``p2p_cpl_loss_split``      passes     4 of 4 reads got their first split and then one UR completion from
+                                       the block; 16,774 cycles (reduced build 9,537); seeds 1 to 4 pass;
+                                       before, seeds 1 to 4 failed
 ==========================  =========  ================================================================
 
 ``stall_flush_tags`` and ``own_read_hold`` were first run with seeds 1 and 2
@@ -1911,6 +1970,13 @@ reach port 1 once its credits return. With the capacity reads started at
 once after the third flush, ``stall_flush_repeat`` finds at most 24 reads at
 the endpoint. With 41 earlier one-byte writes ahead of the request,
 ``np_write_mixed_ids`` finds the CfgWr0 at the endpoint only after the hold.
+
+``rd_later_write``, ``p2p_cpl_loss_linkdown``, ``p2p_cpl_loss_contain`` and
+``p2p_cpl_loss_split`` were run at ``TB_OPT=-O2`` on both builds, the first
+with seeds 1 to 8 and the others with seeds 1 to 4, before and after the
+repairs they guard, and the packet traces of seed 1 passed the re-check.
+``p2p_cpl_ack_loss`` failed on seeds 3 and 4 of the full build before the
+peer repair (its fixed seed 1 passed) and passes seeds 1 to 4 after it.
 
 ``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
 were run with seeds 1 to 5 on both builds (``make trace-check
