@@ -386,9 +386,9 @@ registered ``o_irq`` of ``u_dpc`` does not come out at all.
 The check finds unregistered boundaries. It does not time them, and it
 matches a fed input to the outputs behind it by port name, not by bit.
 
-On the layout build it lists 469 output groups of 148 units, 301 rows with
-the ports merged. 85 rows are driven through logic after flip-flops alone,
-133 from both flip-flops and inputs, and 83 from inputs alone (for a parent,
+On the layout build it lists 473 output groups of 148 units, 303 rows with
+the ports merged. 86 rows are driven through logic after flip-flops alone,
+135 from both flip-flops and inputs, and 82 from inputs alone (for a parent,
 the outputs of its children count as inputs). The block's
 own ports are crossed at these boundaries:
 
@@ -475,11 +475,13 @@ the clock skew left out.
    * - Link layer: ``u_dll.u_rx`` ``o_ack_due`` into ``u_sched`` into
        ``u_dllp_crc`` and back into ``u_sched``; ``u_ctl`` into ``u_tx``;
        ``u_out`` into ``u_tx`` and ``u_sched``; ``u_peer`` with
-       ``u_np_drop``
+       ``u_np_drop``, and ``o_busy`` of ``u_peer`` through the glue of
+       ``u_p2p`` into ``u_dpc``
      - ``u_dll.u_rx`` ``o_ack_due`` +766 ps (+822 ps in port 1);
        ``u_sched`` ``i_ack_due`` +921 ps, ``o_stage_content`` +875 ps;
        ``u_dll.u_out`` (port 1) ``o_beat_pop`` +994 ps
-     - ``u_dllp_crc`` (met on release 1.0), ``u_ctl``, ``u_peer``
+     - ``u_dllp_crc`` (met on release 1.0), ``u_ctl``, ``u_peer``, the
+       glue of ``u_p2p``
    * - Inbound requests: ``g_mgr[0].u_mst`` ready into ``u_inb.u_wr`` and
        ``u_inb.u_rd.u_split``; ``u_req``, ``u_cplgen`` and ``u_split`` among
        each other and into ``u_slot`` and ``u_rbeat``; the idle glue of
@@ -497,7 +499,8 @@ the clock skew left out.
 The slacks were read before ``u_inb.u_rd.u_cplgen``, ``u_rx.u_ord_rx``,
 port 1's ``u_cpl_queue`` and the scan and line units of the split
 ``u_wpack`` were laid out. They have met since, and their port slacks are not
-in the table.
+in the table. The slacks of ``u_split`` are of its RTL before the read wait sets
+followed the pending marks.
 
 Where every segment of a joined path has met, the sum gives an estimate of
 the whole path. It errs on the safe side, because each slack is the worst

@@ -325,13 +325,13 @@ Weaknesses:
 - The odd ports advertise 12 non-posted data credits, fewer than the 16 of the starvation rule, so their non-posted type always counts as starved and every returned non-posted credit sends an UpdateFC at once (`updatefc_starved_np_cpl` measured 9 to 10 cycles after the AR that frees it).
 - The Vendor ID and Device ID of the root port headers (1D7Ch, 0400h) are placeholders, and the link-layer timer defaults come from the usual latency formula, not the base specification's tables.
 - The layout list (`syn/pnr_units.txt`) holds both ports' instances of every unit whose parameters follow the link width, the buffer sizes or the room pool, and port 0 alone for the units that differ only in `PORT`. Both room pools and, of the odd port's units, `u_dll.u_rx`, `u_dll.u_tx`, `u_dll.u_out`, `u_rxq.u_wr`, `u_rxq.u_rd` and the `u_np_queue`, `u_p_queue` and `u_cpl_queue` of its transmit ordering have been laid out and met on this RTL; its `u_rx.u_chk` was stopped in its first attempt, and its `u_ecrc_gen`, `u_ord_tx.u_ser` and the descriptor, head, credit and mark units of its receive buffer have not been laid out.
-- The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. `make pnr-bound` lists every unit output of the layout build that no flip-flop drives: 301 rows with the ports merged, 83 of them pure paths from inputs to outputs (`doc/pnr_bound.rst`). The paths joined through them are timed whole only by `make synth`, without wires, and the unit layouts do not cover them. They run through:
+- The unit layouts give every unit port 900 ps outside, which holds only at registered boundaries. `make pnr-bound` lists every unit output of the layout build that no flip-flop drives: 303 rows with the ports merged, 82 of them pure paths from inputs to outputs (`doc/pnr_bound.rst`). The paths joined through them are timed whole only by `make synth`, without wires, and the unit layouts do not cover them. They run through:
   - the NP merge of `g_p2p`, the room check of `u_room` and the glue of `u_port` into `u_req.u_tag`, `u_txn_merge` and the NP queue;
   - the read split of `u_axi_out.u_rd` (`u_free`, `u_share` and `u_refq` into `u_split` and back, `u_hdr` into `u_rret` and `u_issue`) and its read return (`u_entry`, `u_rret`, `u_answer`, `u_refq`);
   - the outbound write units (`u_cmd`, `u_beat`, the parts of `u_wpack`, `u_npq`, `u_issue`, `u_bdone`, `u_bord`);
   - the receive buffer (`u_rxq.u_wr` into the descriptor push, the RAM write and `u_fc`, `u_rd` into the pop and RAM read, `u_head` with `u_ord_rx`);
   - the transmit merges into the ordering queues and the arbiter of `u_ord_tx`, and the converters, merges and answer units of `g_p2p` through its glue;
-  - the link layer (`u_dll.u_rx` into `u_sched` and `u_dllp_crc`, and `u_ctl`, `u_out` and `u_peer` into `u_tx`, `u_sched` and `u_np_drop`);
+  - the link layer (`u_dll.u_rx` into `u_sched` and `u_dllp_crc`, and `u_ctl`, `u_out` and `u_peer` into `u_tx`, `u_sched` and `u_np_drop`, and the busy output of `u_peer` through the glue of `g_p2p` into `u_dpc`);
   - the inbound request units with the AXI managers, and port control (`u_cfg` with `u_msg`, `u_dpc` into `u_tag`);
   - at the block's ports, the managers' ready outputs, the accept logic and R channel of the AXI subordinate, and the link-control outputs.
   Where every segment of a joined path has been laid out and met, `doc/implementation.rst` adds up the segments' slacks as an estimate (for example +1,611 ps for `u_free` through `u_split` back into `u_free`); no joined path is timed with its wires. The glue of the parents that are laid out only through their parts lies on several of these paths and is in no laid-out unit. No layout step builds or times the distribution of `i_rst_n` to the units.
