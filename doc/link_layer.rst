@@ -620,7 +620,12 @@ reads without Acks in six rounds and holds ``i_peer_answer_held`` for 20 to
 cycles, one halfway and one in the last. No read may be reported and
 ``o_peer_free`` must stay 0 and ``o_peer_busy`` set while the flag is held,
 then exactly the four unanswered reads must be reported, with
-``o_peer_busy`` set up to two cycles after the last report.
+``o_peer_busy`` set up to two cycles after the last report. In every test
+``o_peer_busy`` must be set while DL_Active is down and a read that no Ack
+covers has not been reported. ``peer_take_at_loss`` lets the transmitter
+start a TLP up to three cycles after ``i_link_up`` falls and moves a single
+read over twelve rounds until one of them is taken in the first cycle out of
+DL_Active, with the record empty, and that read must be reported.
 
 Error events
 ------------

@@ -185,7 +185,7 @@ module tdy_dll_peer
     end
   end
 
-  assign o_busy = (loss && head_valid) || walking || (walked_r != '0);
+  assign o_busy = (loss && (head_valid || push)) || walking || (walked_r != '0);
 
   always_comb begin
     wr_nxt = wr_r + (PTR_W + 1)'(push);

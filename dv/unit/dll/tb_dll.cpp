@@ -318,6 +318,9 @@ struct Bench {
   bool link_was_up = false;
   int drop_hold_percent = 0;
   uint64_t owed_taken = 0, owed_reported = 0, free_waits = 0;
+  uint64_t take_cycle = 0, dl_down_cycle = 0;  // last peer read taken, last fall of o_dl_up
+  int offer_after_loss = 0;  // cycles after i_link_up falls in which a TLP may still start
+  bool dl_was_up = false;
   std::map<int, std::pair<uint32_t, uint32_t>> fixed_hdr;  // DW0 and DW1 of a peer read by id
   std::map<Report, int> report_id;  // every read taken, by its report
 
@@ -866,8 +869,9 @@ struct Bench {
     if (garbage) random_bits(top->i_tx, 0, pos::TX_SOP + 1);
     top->i_tx_valid = 0;
     bool owe_next = !tx_owe_queue.empty() && tx_owe_queue.front() >= 0;
+    bool may_offer = link_up || (offer_after_loss && (link_was_up || cycle <= loss_cycle + uint64_t(offer_after_loss)));
     if (!tx_active && !tx_queue.empty() && link_up && owe_next && top->o_peer_free == 0) free_waits++;
-    if (!tx_active && !tx_queue.empty() && link_up && !(owe_next && top->o_peer_free == 0)) {
+    if (!tx_active && !tx_queue.empty() && may_offer && !(owe_next && top->o_peer_free == 0)) {
       tx_current = tx_queue.front();
       tx_queue.pop_front();
       tx_current_owe = -1;
@@ -1036,11 +1040,22 @@ struct Bench {
             report_id[peer_report(tx_current_hdr)] = tx_current_owe;
             owed[tx_current_owe] = entry;
             owed_taken++;
+            take_cycle = cycle;
           }
           tx_seq = seq_add(tx_seq, 1);
         }
         if (++tx_beat >= beats) tx_active = false;
       }
+      // Containment stays BUSY while a read of the lost link may still be reported
+      if (dl_was_up && !top->o_dl_up) dl_down_cycle = cycle;
+      dl_was_up = top->o_dl_up;
+      if (!top->o_dl_up && !top->o_peer_busy)
+        for (const auto& entry : owed)
+          if (!acked_any(entry.second.seq)) {
+            fail("o_peer_busy clear with peer read %d (%03x) of the lost link not reported", entry.first,
+                 entry.second.seq);
+            break;
+          }
       uint32_t cor = get_bits(top->o_err_evt, pos::EVT_COR, 16);
       uint32_t unc = get_bits(top->o_err_evt, pos::EVT_UNC, 32);
       for (int i = 0; i < 16; i++) cor_count[i] += (cor >> i) & 1;
@@ -2643,6 +2658,46 @@ static void test_peer_answered_late(Bench& bench) {
   bench.check(bench.answers_given == uint64_t(ROUNDS * 4), "not every completion handed on");
 }
 
+// A peer read taken in the first cycle out of DL_Active, into an empty
+// record: the read is reported, and o_peer_busy is set from that cycle on.
+// The transmitter may start a TLP up to three cycles after i_link_up falls,
+// and the read moves one cycle a round against the loss.
+static void test_peer_take_at_loss(Bench& bench) {
+  const int ROUNDS = 12;
+  int next_id = 1, hits = 0;
+  bench.start();
+  bench.offer_after_loss = 3;
+  for (int lead = -4; lead < ROUNDS - 4; lead++) {
+    bench.peer_auto_ack = true;
+    bench.run_until([&] { return bench.owed.empty() && bench.tx_queue.empty() && !bench.tx_active; }, 2000);
+    bench.run(20);
+    bench.peer_auto_ack = false;
+    uint64_t reported = bench.owed_reported;
+    if (lead < 0) {
+      bench.link_up = false;
+      bench.run(-lead - 1);
+      bench.queue_tx(make_tlp(bench.rng, 0), next_id++);
+    } else {
+      bench.queue_tx(make_tlp(bench.rng, 0), next_id++);
+      bench.run(lead);
+      bench.link_up = false;
+    }
+    bench.run(3 * PEER_READS + 40);
+    if (bench.take_cycle == bench.dl_down_cycle) {
+      hits++;
+      if (bench.owed_reported - reported != 1) bench.fail("read taken in the loss cycle not reported (lead %d)", lead);
+    }
+    bench.check_loss_reports();
+    bench.reset_peer();
+    bench.bring_up();
+  }
+  bench.offer_after_loss = 0;
+  bench.peer_auto_ack = true;
+  bench.drain();
+  printf("  %d of %d rounds took the read in the loss cycle\n", hits, ROUNDS);
+  bench.check(hits > 0, "no round took a peer read in the loss cycle");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -2686,6 +2741,7 @@ static const TestCase TESTS[] = {
     {"peer_answered", test_peer_answered},
     {"peer_answered_random", test_peer_answered_random},
     {"peer_answered_late", test_peer_answered_late},
+    {"peer_take_at_loss", test_peer_take_at_loss},
 };
 
 int main(int argc, char** argv) {
