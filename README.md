@@ -189,7 +189,7 @@ this tree.
 | Peer reads of 512 bytes into a target whose completion region is nearly full, requester transmit held | no overflow, every read answered once | 8 of 8 answered once with data, nothing logged | `make tb-test` (`p2p_cpl_region`), seeds 1 and 5 to 8 |
 | Target link lost 0 to 309 cycles after the device's completion of a peer read, before its Ack | exactly one completion per read | 18 of 18 (12 to 13 by the device, 5 to 6 by the block) | `make tb-test` (`p2p_cpl_ack_loss`), seeds 1 and 5 to 8 |
 | Peer posted writes, 256 bytes, between ports | none given | 99.3 to 99.9 % of link TLP capacity at each target | `make tb-test` (`p2p_tput`) |
-| The same acceptance figures on the RTL of the 512-bit datapath (ports 0 and 2 in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds (on this tree, with the repairs of the configuration write order, UpdateFC, stall-flush tags, held own reads and cut peer TLPs, a run of `bash .ci/run` on commit 1559597 passed all 113 tests on both builds, 226 runs; the figures below were not re-read on this tree); 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
+| The same acceptance figures on the RTL of the 512-bit datapath (ports 0 and 2 in x4 mode), seed 1 of the CI run, both builds | as above | all 100 top-level tests of that run pass on both builds (with the repairs of the configuration write order, UpdateFC, stall-flush tags, held own reads and cut peer TLPs, a run of `bash .ci/run` on commit 1559597 passed all 113 tests on both builds; on this tree, with the read wait sets and the peer answers repaired as well, a run on commit f0fd119 passed all 117 tests on both builds, 234 runs; the figures below were not re-read on this tree); 256-byte MemWr 99.9 to 100.2 % of link TLP capacity on every port; 512-byte MemRd 97.9 to 99.3 %; goodput under link errors 91.0 % (inbound, reduced build 94.5 %) and 92.5 % (outbound, reduced build 93.7 %); containment: the other ports at 97.8 to 101.1 % of their baseline, 64 of 64 outstanding 512-byte reads answered with an error, the last 775 cycles after the trigger (`dpc_fatal_long`), 4 of 4 configuration reads after release and retrain; enumeration identical | `bash .ci/run` (`make tb-test`) |
 | 512-bit link datapath of the even ports, unit testbenches at `BEAT_W` 512 with the consumer always ready | one 512-bit beat or line per cycle, no periodic bubble | transmit queues and serialiser: 120 beats in 120 cycles for 24 MemWr of 256 bytes, 108 in 108 for 12 CplD of 512 bytes, 647 in 647 for 400 mixed TLPs; ECRC stage 582 in 582 with digests; link layer transmit: no idle cycle on the wire, one input cycle lost only after a TLP whose token and LCRC need one more beat; receive buffer: a line written in every cycle and the heads read within 10 cycles of an ideal one-line-per-cycle reader over 3,000 mixed TLPs; receive ordering dispatch: 1.00 cycles per line at the P, NP and CPL heads; completion builder: at its bound of one cycle per buffer line read; inbound write path: 1.00 for aligned writes, 1.2 to 1.8 for unaligned ones (known issue) | `make unit-ord_tx`, `make unit-ecrc`, `make unit-dll`, `make unit-rxq`, `make unit-rx`, `make unit-inb_rd`, `make unit-inb` |
 | LCRC and ECRC engines against a bit-serial CRC-32 | equal at every length and end position | equal for 1 to 1,032 DWs at every end position, at 8 and 16 DWs a beat, back to back and with idle cycles; ECRC digests of `tdy_ecrc_gen` at 256 and 512 bits equal | `make unit-crc` |
 | Receive packer and transmit unpacker against their models | equal, one cycle of latency, no gap inside a packet | equal on 5,200 to 6,200 packets per seed, ends at every DW of both halves, ready toggled | `make unit-mac_pack`, `make unit-mac` |
@@ -197,7 +197,7 @@ this tree.
 | Tag exclusivity (4 entries), containment fence (8 buffer lines, check stage and receive buffer both at 256 bits and both at 512 bits), 7 ordering properties | proved | proved, k-induction and `abc pdr`; the fence at 256 bits in 20 s and at 512 bits in 18 s on one core each | `make formal` (`fence/prove`, `fence/prove_wide`, `fence/cover`, `fence/cover_wide` for the fence) |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit 1559597): 99.6 % of 6,031 lines and 99.1 % of 2,548 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit f0fd119): 99.6 % of 6,069 lines and 99.1 % of 2,566 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 174 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented): a run of `bash .ci/run` on commit 1559597 gave 159 killed, 14 equivalent and 1 survived under its waiver (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
@@ -211,18 +211,18 @@ this tree.
 
 ### Coverage by unit
 
-Lines and branches of each unit, from the unit tests and the top-level tests of one run of `bash .ci/run` on this tree merged (`make coverage`, commit 1559597). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
+Lines and branches of each unit, from the unit tests and the top-level tests of one run of `bash .ci/run` on this tree merged (`make coverage`, commit f0fd119). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
 
 | Unit | Lines | Lines hit | Branches | Branches hit |
 |---|---|---|---|---|
 | macro models | 18 | 100.0% | 12 | 100.0% |
 | `tdy_axi_mst` | 50 | 100.0% | 21 | 100.0% |
-| `tdy_axi_out` | 1,172 | 99.2% | 474 | 98.9% |
+| `tdy_axi_out` | 1,186 | 99.3% | 486 | 99.2% |
 | `tdy_cfg` | 236 | 100.0% | 82 | 100.0% |
 | `tdy_cpl` | 217 | 100.0% | 79 | 100.0% |
 | `tdy_crc16` | 3 | 100.0% | 0 | none |
 | `tdy_crc32` | 35 | 100.0% | 15 | 100.0% |
-| `tdy_dll` | 557 | 100.0% | 219 | 99.1% |
+| `tdy_dll` | 573 | 100.0% | 223 | 99.1% |
 | `tdy_dpc` | 58 | 100.0% | 22 | 100.0% |
 | `tdy_ecrc_gen` | 94 | 100.0% | 43 | 100.0% |
 | `tdy_err` | 140 | 100.0% | 51 | 100.0% |
@@ -236,18 +236,19 @@ Lines and branches of each unit, from the unit tests and the top-level tests of 
 | `tdy_mac_unpack` | 55 | 100.0% | 18 | 100.0% |
 | `tdy_msg` | 253 | 100.0% | 112 | 100.0% |
 | `tdy_ord_rx` | 191 | 99.5% | 113 | 99.1% |
-| `tdy_ord_tx` | 364 | 100.0% | 160 | 99.4% |
-| `tdy_p2p` | 332 | 99.7% | 106 | 98.1% |
+| `tdy_ord_tx` | 364 | 99.7% | 160 | 98.8% |
+| `tdy_p2p` | 352 | 99.7% | 110 | 98.2% |
+| `tdy_pkg` | 0 | none | 0 | none |
 | `tdy_port` | 10 | 100.0% | 4 | 100.0% |
 | `tdy_ram_1p` | 5 | 100.0% | 4 | 100.0% |
 | `tdy_ram_1r1w` | 8 | 100.0% | 6 | 100.0% |
 | `tdy_rc` | 1 | 100.0% | 0 | none |
 | `tdy_regs` | 229 | 96.5% | 126 | 97.6% |
 | `tdy_rxq` | 318 | 100.0% | 156 | 99.4% |
-| `tdy_rxq_room` | 107 | 100.0% | 50 | 100.0% |
+| `tdy_rxq_room` | 95 | 100.0% | 48 | 100.0% |
 | `tdy_tag` | 441 | 99.5% | 164 | 98.8% |
 | `tdy_tx_merge` | 33 | 100.0% | 15 | 100.0% |
-| all | 6,031 | 99.6% | 2,548 | 99.1% |
+| all | 6,069 | 99.6% | 2,566 | 99.1% |
 
 ## Known issues
 
