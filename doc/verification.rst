@@ -174,22 +174,26 @@ model per row. It runs outside CI.
 State of the table
 ~~~~~~~~~~~~~~~~~~
 
-The table holds 122 rows, and 12 more are retired, 9 that do not build and 3
-whose line is gone.
+The table holds 173 rows, and 18 more are retired, 11 that do not build and
+7 whose line is gone. The verdicts are those of the run of ``bash .ci/run`` on
+commit f0fd119, in which row 122 was still in the table and came out
+line-gone.
 
 ==========  =====  ============================================================
 Verdict     Count  Rows
 ==========  =====  ============================================================
-killed      110    all others
-equivalent  11     59, 86 to 89, 94, 97, 98 and 131 with eqy, 6 and 101 with sby
+killed      158    all others
+equivalent  14     59, 86 to 89, 94, 97, 98, 131, 163, 177 and 190 with eqy, 6
+                   and 101 with sby
 waived      1      80
 ==========  =====  ============================================================
 
 Only rows 119 to 124 name top-level tests, because no unit testbench contains
-the port parts or ``tdy_inb``. Row 122 runs ``p2p_cpl_held_loss`` and row 124
-runs ``dma_ur_ca``, the tests that reach their lines (a peer completion taken
-from the receive buffer, and inbound error events). Rows 97 and 98 name
-``dma_random`` but run eqy only, so six rows build a top-level model.
+the port parts or ``tdy_inb``. Row 124 runs ``dma_ur_ca``, the test that
+reaches its line (inbound error events). Row 122 ran ``p2p_cpl_held_loss`` on
+a peer completion taken from the receive buffer, and is retired because that
+line is gone. Rows 97 and 98 name ``dma_random`` but run eqy only, so five
+rows build a top-level model.
 
 Row 55 is killed by the check in the ``axi_out`` testbench that all sixteen
 non-posted write slots are free again after the expiry test. Row 101 is

@@ -198,7 +198,7 @@ this tree.
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
 | Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit f0fd119): 99.6 % of 6,069 lines and 99.1 % of 2,566 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
-| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 174 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented): a run of `bash .ci/run` on commit 1559597 gave 159 killed, 14 equivalent and 1 survived under its waiver (row 80) | `make mutants` (the CI step) |
+| One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 173 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented, row 122 retired as the peer answer repair removed its line): a run of `bash .ci/run` on commit f0fd119, before row 122 was retired, gave 158 killed, 14 equivalent, 1 survived under its waiver (row 80) and row 122 line-gone | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
 | Timing at 320 MHz, ASAP7 slow corner, full build after synthesis (no wires) | no negative setup slack | on the RTL of release 1.0: met: worst +875 ps (`u_axi_out.u_rd.u_refq`, share check to the record FIFO), 0 of 418,262 endpoints failing; 2,466,731 cells, 374,971 flops, 477,193 um2, 558 RAM macros (16 `fakeram7_256x256`, 282 `fakeregfile_128x64`, 244 `fakeregfile_32x46`, 16 `fakeregfile_64x64`); 4 minutes from split to report, 108 of 114 units from the cache of a run 30 minutes earlier on the RTL before the line allocator change (20 minutes, met at the same +875 ps) | `make synth SYNTH_JOBS=2` |
