@@ -176,8 +176,7 @@ State of the table
 
 The table holds 173 rows, and 18 more are retired, 11 that do not build and
 7 whose line is gone. The verdicts are those of the run of ``bash .ci/run`` on
-commit f0fd119, in which row 122 was still in the table and came out
-line-gone.
+commit 982a449.
 
 ==========  =====  ============================================================
 Verdict     Count  Rows
