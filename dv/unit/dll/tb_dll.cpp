@@ -2475,6 +2475,24 @@ static void test_peer_full(Bench& bench) {
   bench.check(bench.top->o_peer_free == PEER_READS, "o_peer_free not back to the full room");
 }
 
+// Zero-length peer reads of one round with distinct requester IDs and 10-bit
+// tags, each tag moved by round_step a round and read_step a read, sent and
+// left 60 cycles for tdy_dll to take
+static void send_keyed_reads(Bench& bench, int count, int round, int round_step, int read_step, int& next_id,
+                             int* ids, uint16_t* rids, int* tags) {
+  for (int r = 0; r < count; r++) {
+    ids[r] = next_id++;
+    rids[r] = uint16_t(0x0100 * (r + 1) + round);
+    tags[r] = (round * round_step + r * read_step + 0x100 * (r % 4)) & 0x3FF;
+    uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
+    uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
+    bench.fixed_hdr[ids[r]] = {dw0, dw1};
+    bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
+  }
+  bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
+  bench.run(60);
+}
+
 // Completions from the partner before its Ack: a read whose final completion
 // is taken by its requester's port in one of the last cycles of DL_Active is
 // not reported, while completions for another tag or another requester leave
@@ -2491,17 +2509,7 @@ static void test_peer_answered(Bench& bench) {
     int ids[READS];
     uint16_t rids[READS];
     int tags[READS];
-    for (int r = 0; r < READS; r++) {
-      ids[r] = next_id++;
-      rids[r] = uint16_t(0x0100 * (r + 1) + lead);
-      tags[r] = (lead * 37 + r * 101 + 0x100 * (r % 4)) & 0x3FF;
-      uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
-      uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
-      bench.fixed_hdr[ids[r]] = {dw0, dw1};
-      bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
-    }
-    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
-    bench.run(60);
+    send_keyed_reads(bench, READS, lead, 37, 101, next_id, ids, rids, tags);
     bench.check(bench.owed.size() == size_t(READS), "peer reads not all taken before the completions");
 
     // read 0: last of two splits, read 1: UR, read 2: other tag, read 3:
@@ -2590,17 +2598,7 @@ static void test_peer_answered_late(Bench& bench) {
     int ids[READS];
     uint16_t rids[READS];
     int tags[READS];
-    for (int r = 0; r < READS; r++) {
-      ids[r] = next_id++;
-      rids[r] = uint16_t(0x0100 * (r + 1) + round);
-      tags[r] = (round * 41 + r * 97 + 0x100 * (r % 4)) & 0x3FF;
-      uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
-      uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
-      bench.fixed_hdr[ids[r]] = {dw0, dw1};
-      bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
-    }
-    bench.run_until([&] { return bench.tx_queue.empty() && !bench.tx_active; }, 2000);
-    bench.run(60);
+    send_keyed_reads(bench, READS, round, 41, 97, next_id, ids, rids, tags);
     bench.check(bench.owed.size() == size_t(READS), "peer reads not all taken before the loss");
 
     // reads 0 and 1 answered together right after the loss, read 2 in the
