@@ -1546,6 +1546,39 @@ tick every 4 cycles instead of every 320, and the table says where.
        the read UR from port 2
      - a second split erased with the receive buffer after the first has
        been delivered
+   * - ``p2p_cpl_loss_stall``
+     - port 0's endpoint advertises one completion header and 256 bytes;
+       four rounds: its last credit is taken by a host read, then it
+       returns none, port 0's stall limit is 2 µs, and it sends a 64-byte
+       peer read to port 2, whose endpoint answers at once with one CplD
+       and holds the read's Ack; the CplD waits in port 0's completion
+       queue until the stall flush discards it, credits return, and port
+       2's link is lost 20 to 409 cycles after the stall
+     - every read ends exactly once at the requester within 4,000 cycles
+       of the loss, here with one UR completion from the block; port 0
+       logs TX_STALL alone and keeps its link; in the reduced build no
+       credit is held and every read is UR from port 0
+     - a peer completion taken whole by its requester's port and then
+       flushed there, before the completer's link is lost
+   * - ``p2p_cpl_loss_no_credit``
+     - port 1's endpoint advertises one completion header and 256 bytes
+       and returns none, port 1's stall limit is 0; three rounds, in which
+       host reads fill 13, 14 and 15 of the 16 lines of port 1's completion
+       queue; port 3's endpoint sends two 64-byte peer reads to port 2,
+       whose endpoint holds them, and port 1's endpoint a 256-byte peer
+       read, answered at once with one CplD of four lines; port 2's
+       endpoint sends no Ack and software contains port 2 with CPL_CA; the
+       credits return 4,000 cycles after the trigger, then port 2 is
+       released
+     - port 1's endpoint receives nothing before the credits return; port
+       3's reads end with one CA completion from the block within 4,000
+       cycles of the trigger; BUSY clears within the same bound unless port
+       1's read ends with a completion from the block, which BUSY waits
+       for; the release succeeds and a new read of port 3 gets the device's
+       data; in the reduced build the peer reads are UR from their own
+       ports
+     - a contained completer whose completion waits at a requester port
+       that takes nothing
 
 Meeting points
 --------------
@@ -1943,6 +1976,18 @@ Test                        State      Notes
 ``p2p_cpl_loss_split``      passes     4 of 4 reads got their first split and then one UR completion from
                                        the block; 16,774 cycles (reduced build 9,537); seeds 1 to 4 pass;
                                        before, seeds 1 to 4 failed
+``p2p_cpl_loss_stall``      fails      known failure of the full build, seeds 1 to 4: in every round
+                                       port 0 stalled 726 to 1,030 cycles after the CplD left port 2's
+                                       endpoint, and no completion reached the requester within 4,000
+                                       cycles of the loss nor after it; 28,633 cycles; the reduced
+                                       build passes (10,308 cycles)
+``p2p_cpl_loss_no_credit``  fails      known failure of the full build, seeds 1 to 4: with 13 lines
+                                       filled port 3's reads ended 4,147 to 4,151 cycles after the
+                                       trigger, 140 to 144 after port 1's credits returned, and BUSY
+                                       cleared 4 cycles later; with 14 and 15 lines they ended after 67
+                                       cycles and port 1's read got a CA completion from the block,
+                                       which held BUSY until the credits returned; 27,362 cycles; the
+                                       reduced build passes (14,433 cycles)
 ==========================  =========  ================================================================
 
 ``stall_flush_tags`` and ``own_read_hold`` were first run with seeds 1 and 2
@@ -1977,6 +2022,21 @@ with seeds 1 to 8 and the others with seeds 1 to 4, before and after the
 repairs they guard, and the packet traces of seed 1 passed the re-check.
 ``p2p_cpl_ack_loss`` failed on seeds 3 and 4 of the full build before the
 peer repair (its fixed seed 1 passed) and passes seeds 1 to 4 after it.
+
+``p2p_cpl_loss_stall`` and ``p2p_cpl_loss_no_credit`` were run at
+``TB_OPT=-O2`` with seeds 1 to 4 on both builds, and the packet traces of
+seed 1 passed the re-check. They show the two peer answer weaknesses of the
+README's known issues, so both are known failures of the full build. In
+``p2p_cpl_loss_stall`` the peer model finds every read unacknowledged at the
+loss, and the device's CplD never reaches port 0. The testbench cannot see
+which line of port 1's four-line completion stops in front of the queue, so
+``p2p_cpl_loss_no_credit`` fills 13, 14 and 15 lines in turn. The outcome
+shows that 13 lines leave the last line in the completion merge of
+``tdy_p2p``, and only that round fails on port 3's reads. With 14 and 15
+lines the merge cuts the completion, port 1's read is reported, and its CA
+completion waits at port 1, which the BUSY rule of the peer unit allows.
+The two tests take 7 to 10 s of CPU each on the full build and 2.5 to 4.5 s
+on the reduced build.
 
 ``acknak_outside_window``, ``bad_dllp_dropped`` and ``cpl_credits_finite``
 were run with seeds 1 to 5 on both builds (``make trace-check

@@ -10,7 +10,7 @@ TB_SEED ?= 1
 TB_TESTS ?= tb_selftest tb_mem_selftest tb_dma_selftest tb_dll_loopback ecam_rp ecam_ep mmio errors late_cpl link_err link_loss block_reset stall enum_model enum_link enum dma_split dma_malformed dma_ur_ca dma_wr_tput dma_rd_tput dma_wr_pass_rd dma_prodcons dma_prodcons_ro dma_prodcons_ido dma_strict dma_link_err dma_rx_full dma_reset dma_random dpc_fatal dpc_linkdown dpc_fence dpc_sw dpc_reset_edge dpc_misuse dpc_midtlp dpc_late_cpl dpc_rollover dpc_crs_switch dpc_isolation dpc_fatal_short dpc_linkdown_short msi_4k msi_multi intx pme root_irq ecrc_rx ecrc_gen ecrc_replay hp_events hp_surprise hp_edges hp_reinsert hp_w1c_race hp_switch_insert
 # Known failing tests, as test (both builds) or config/test: run and reported,
 # listed in the README, counted as known failures, not failing the run
-TB_KNOWN_FAIL ?=
+TB_KNOWN_FAIL ?= full/p2p_cpl_loss_stall full/p2p_cpl_loss_no_credit
 # Known failing trace checks, as config/test: listed in the README, not failing trace-check
 TB_TRACE_KNOWN_FAIL ?=
 # Peer-to-peer and ACS
@@ -59,6 +59,10 @@ TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_pee
 TB_TESTS += rd_later_write
 # Peer reads whose target is disabled, contained or lost between two splits
 TB_TESTS += p2p_cpl_loss_linkdown p2p_cpl_loss_contain p2p_cpl_loss_split
+# A peer completion discarded by a stall flush of its requester's port before
+# the completer's link is lost, and a contained completer beside a requester
+# port that takes no completion
+TB_TESTS += p2p_cpl_loss_stall p2p_cpl_loss_no_credit
 TB_CONFIGS ?= full min
 
 TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp)

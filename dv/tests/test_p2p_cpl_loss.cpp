@@ -484,4 +484,288 @@ static void p2p_cpl_loss_split(Sim &sim) {
 
 static RegisterTest reg_p2p_cpl_loss_split("p2p_cpl_loss_split", p2p_cpl_loss_split);
 
+// REQUESTER HELD BY ITS PARTNER'S COMPLETION CREDITS
+// The partner advertises one completion header and 256 bytes. Its last
+// UpdateFC leaves room for exactly one completion, so a 64-byte host read
+// takes that room and every later completion waits in the port's queue.
+
+constexpr FcCredits HELD_CPL_CREDITS = {1, 16};
+constexpr uint32_t STALL_US = 2;  // 640 to 960 cycles
+
+static void stop_completion_credits(Sim &sim, int port, uint64_t offset) {
+  Endpoint &ep = *sim.eps[port];
+  sim.step(400);
+  ep.return_credits = false;
+  int open = ep.dma_reads_open();
+  if (ep.dma_read(host_pcie(port, offset), 64) < 0) fail("no free tag for a host read");
+  sim.run_until([&] { return ep.dma_reads_open() == open; }, 4000,
+                strf("port %d: host read that takes the last completion credit", port));
+}
+
+static uint64_t wait_tx_stall(Sim &sim, int port, uint64_t timeout, const std::string &what) {
+  uint64_t start = sim.cycle;
+  while (!(regs_unc_status(sim, port) & TDY_RC_UNC_TX_STALL)) {
+    if (sim.cycle - start > timeout) fail(strf("%s: no transmit stall of port %d within %llu cycles", what.c_str(), port,
+                                               (unsigned long long)timeout));
+    sim.step(16);
+  }
+  return sim.cycle;
+}
+
+// PEER COMPLETION FLUSHED AT THE REQUESTER, THEN THE COMPLETER'S LINK LOST
+// 4 rounds: port 0's endpoint sends a 64-byte peer read to port 2, whose
+// endpoint answers at once with one CplD and holds the read's Ack. Port 0's
+// partner returns no completion credits and port 0's stall limit is 2 us, so
+// the CplD waits at the head of port 0's completion queue until the stall
+// flush discards it. Credits then return, and 20 to 409 cycles after the
+// stall port 2's link is lost. The device's data never reached the requester
+// and the read had no Ack, so it must end with one UR Cpl from the block. In
+// the reduced build no credit is held and every read gets UR from port 0.
+
+static void p2p_cpl_loss_stall(Sim &sim) {
+  watchdog(sim, 300000);
+  const int source = 0, target = 2;
+  Endpoint &src = *sim.eps[source];
+  src.finite_cpl_credits = true;
+  src.advertise[FC_CPL] = HELD_CPL_CREDITS;
+  LossBench bench(sim, source, target);
+  Endpoint &dst = *sim.eps[target];
+  uint32_t current = 0;
+  bench.respond = [&](LossRead &r, const Tlp &t) { dst.queue_tlp(bench.split(t, r.addr, r.bytes, r.bytes), 0, true); };
+  dst.hold_acks_at = [&](const Tlp &t) {
+    return t.kind() == K_MRD && LossBench::key(t.requester_id, t.tag) == current;
+  };
+  tell_model_at_loss(sim, bench, target, false, false);
+
+  const int waits[] = {20, 100, 200, 400};
+  uint64_t base = port_mem_base(target) + LOSS_AREA;
+  int by_block = 0;
+  for (int round_index = 0; round_index < 4; round_index++) {
+    std::string what = strf("round %d", round_index);
+    int wait = waits[round_index] + int(sim.rand_range(0, 9));
+    if (sim.full_build) stop_completion_credits(sim, source, 0x5000 + 0x100 * uint64_t(round_index));
+    regs_set_tx_stall(sim, source, STALL_US);
+    current = bench.send(base + 0x40 * uint64_t(round_index), 64);
+    LossRead &r = bench.reads[current];
+
+    if (sim.full_build) {
+      uint64_t stall = wait_tx_stall(sim, source, 6000, what);
+      sim.check(r.splits_sent == 1 && !r.device_bytes && !r.ends,
+                strf("%s: at the stall %d CplD sent by the device, %d bytes at the requester, expected one and none", what.c_str(),
+                     r.splits_sent, r.device_bytes));
+      uint32_t unc = regs_unc_status(sim, source);
+      sim.check(unc == TDY_RC_UNC_TX_STALL, strf("%s: port %d UNC_STATUS %08x after the stall", what.c_str(), source, unc));
+      regs_clear_status(sim, source);
+      sim.check(sim.macs[source]->up() && block_dl_active(sim, source), strf("%s: port %d's link went down at the stall", what.c_str(), source));
+      src.return_credits = true;
+      sim.note(strf("%s: port %d stalled %llu cycles after the CplD left port %d's endpoint", what.c_str(), source,
+                    (unsigned long long)(stall - bench.last_cpl_sent), target));
+    } else {
+      sim.step(300);
+    }
+    regs_set_tx_stall(sim, source, TDY_RC_PORT_TX_STALL_RESET);
+    sim.step(wait);
+    if (sim.full_build) sim.check(dst.ack_hold_seq >= 0, what + ": port 2's endpoint holds no Ack");
+    sim.note(strf("%s: port %d's link lost %d cycles after the stall", what.c_str(), target, wait));
+    uint64_t lost = sim.cycle;
+    sim.macs[target]->drop_link(600);
+    bench.wait_all_ended(what);
+
+    sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, what + ": port 2's link back");
+    sim.run_until([&] { return block_dl_active(sim, target); }, 20000, what + ": port 2 in DL_Active");
+    sim.step(300);
+    bench.peer->target_up(target);
+    sim.step(500);
+    if (r.ends)
+      sim.check(r.ends == 1 && r.block_cpls == 1 && !r.device_bytes,
+                strf("%s: %s, expected one UR Cpl from the block", what.c_str(), r.seen.c_str()));
+    if (r.ends == 1 && r.block_cpls) by_block++;
+    if (r.ends) sim.note(strf("%s: read ended %llu cycles after the link loss", what.c_str(), (unsigned long long)(r.ended - lost)));
+    regs_clear_status(sim, target);
+  }
+  dst.hold_acks_at = nullptr;
+
+  bench.report("stall flushed reads", nullptr, nullptr);
+  sim.note(strf("FIGURE peer completion flushed by a stall of the requester's port: %d of 4 reads ended by the block", by_block));
+  wait_dma_idle(sim, LOSS_SETTLE);
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_loss_stall("p2p_cpl_loss_stall", p2p_cpl_loss_stall);
+
+// CONTAINED COMPLETER BESIDE A REQUESTER PORT THAT TAKES NOTHING
+// 3 rounds. Port 1's partner returns no completion credits and port 1 has no
+// stall limit. Completions of host reads of port 1's endpoint fill 13, 14 and
+// 15 of the 16 lines of its completion queue, one count per round, so that a
+// later completion of four lines stops part way, with one of its lines in
+// front of the queue. Port 3's endpoint sends two 64-byte peer reads to port
+// 2, whose endpoint holds them, then port 1's endpoint sends a 256-byte peer
+// read to port 2, answered at once with one CplD. Port 2's endpoint sends no
+// Ack. Software then contains port 2 with CPL_CA set. While port 1 still
+// takes nothing, port 3's reads must each end with one CA Cpl from the block
+// within 4,000 cycles of the trigger. BUSY must clear within the same bound
+// unless port 1's read ends with a Cpl of the block, which BUSY waits for.
+// Credits then return, port 2 is released and trains, and a new read of port
+// 3 must get the device's data. In the reduced build the peer reads get UR
+// from their own ports.
+
+static void p2p_cpl_loss_no_credit(Sim &sim) {
+  watchdog(sim, 400000);
+  const int source = 3, target = 2, held_port = 1;
+  Endpoint &held = *sim.eps[held_port];
+  held.finite_cpl_credits = true;
+  held.advertise[FC_CPL] = HELD_CPL_CREDITS;
+  LossBench bench(sim, source, target);
+  DpcModel dpc(sim);
+  Endpoint &dst = *sim.eps[target];
+  bench.expect_block_answer(CPL_CA);
+  bool answering = false;
+  int at_device = 0;
+  bench.respond = [&](LossRead &r, const Tlp &t) {
+    at_device++;
+    if (answering) dst.queue_tlp(bench.split(t, r.addr, r.bytes, r.bytes), 0, true);
+  };
+
+  // port 1's read, answered in one CplD
+  uint32_t held_read = ~0u;
+  uint64_t held_cpl_queued = 0;
+  auto bench_read = dst.on_memory_read;
+  dst.on_memory_read = [&, bench_read](const Tlp &t) {
+    if (LossBench::key(t.requester_id, t.tag) != held_read) return bench_read(t);
+    dst.queue_tlp(bench.split(t, t.addr, 256, 256), 0, true);
+    held_cpl_queued = sim.cycle;
+    return false;
+  };
+  uint64_t held_ended = 0;
+  bool held_by_block = false;
+  auto prior_completion = held.on_completion;
+  held.on_completion = [&, prior_completion](int port, const Tlp &c) {
+    if (LossBench::key(c.requester_id, c.tag) == held_read) {
+      held_by_block = c.completer_id == bench.peer->root_id(target);
+      held_ended = sim.cycle;
+    }
+    prior_completion(port, c);
+  };
+  tell_model_at_loss(sim, bench, target, true, true);
+  regs_set_tx_stall(sim, held_port, 0);
+
+  const int filled[] = {13, 14, 15};
+  uint64_t base = port_mem_base(target) + LOSS_AREA;
+  int late_rounds = 0, busy_rounds = 0;
+  for (int round_index = 0; round_index < 3; round_index++) {
+    std::string what = strf("round %d", round_index);
+    uint64_t area = 0x10000 * uint64_t(round_index);
+    dst.send_acks = false;
+    dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_FATAL, true);
+
+    // fill port 1's completion queue
+    stop_completion_credits(sim, held_port, area);
+    uint64_t taken = held.tlps_in;
+    for (int i = 0; i < 3; i++)
+      if (held.dma_read(host_pcie(held_port, area + 0x1000 + 0x100 * uint64_t(i)), 256) < 0) fail("no free tag for a host read");
+    if (held.dma_read(host_pcie(held_port, area + 0x2000), 64 * (filled[round_index] - 12)) < 0) fail("no free tag for a host read");
+    sim.step(1500);
+
+    // port 3's reads held by the device, then port 1's read
+    at_device = 0;
+    std::vector<uint32_t> open;
+    for (int i = 0; i < 2; i++) {
+      open.push_back(bench.send(base + area + 0x40 * uint64_t(i), 64));
+      sim.step(sim.rand_range(0, 12));
+    }
+    sim.run_until([&] { return !sim.full_build || at_device == 2; }, 20000, what + ": port 3's reads at port 2's endpoint");
+    held_cpl_queued = held_ended = 0;
+    held_by_block = false;
+    int tag = held.dma_read(base + area + 0x800, 256);
+    if (tag < 0) fail("no free tag for a peer read");
+    held_read = LossBench::key(held.dma_requester_id(DmaAttr()), uint16_t(tag));
+    sim.run_until([&] { return !sim.full_build || held_cpl_queued; }, 20000, what + ": port 1's read at port 2's endpoint");
+    sim.step(400);
+
+    uint64_t trigger = sim.cycle;
+    if (sim.full_build)
+      sim.note(strf("%s: %d of 16 lines filled, port 2 contained %llu cycles after its endpoint answered port 1's read",
+                    what.c_str(), filled[round_index], (unsigned long long)(trigger - held_cpl_queued)));
+    dpc.sw_trigger(target);
+    sim.ref->contained[target] = true;
+    sim.run_until([&] { return !sim.macs[target]->up(); }, 2000, what + ": port 2's link down at containment");
+    bench.wait_all_ended(what);
+    bool busy = true;
+    while ((busy = dpc.read_status(target) & TDY_RC_PORT_DPC_STATUS_BUSY_MASK) && sim.cycle < trigger + DRAIN_BOUND) sim.step(8);
+    uint64_t busy_clear = busy ? 0 : sim.cycle;
+    sim.check(held.tlps_in == taken,
+              strf("%s: port 1's endpoint received %llu TLPs while its credits were held", what.c_str(),
+                   (unsigned long long)(held.tlps_in - taken)));
+
+    // credits back
+    uint64_t returned = sim.cycle;
+    held.return_credits = true;
+    auto ended = [&] {
+      for (uint32_t k : open)
+        if (!bench.reads[k].ends) return false;
+      return true;
+    };
+    bool late = !ended();
+    sim.run_until(ended, LOSS_SETTLE, what + ": port 3's reads after port 1's credits returned");
+    if (busy) {
+      dpc.wait_not_busy(target, LOSS_SETTLE);
+      busy_clear = sim.cycle;
+    }
+
+    // BUSY may wait only for a completion of the block owed to port 1
+    sim.run_until([&] { return held_ended != 0; }, LOSS_SETTLE, what + ": port 1's read after its credits returned");
+    if (sim.full_build && held_by_block)
+      sim.note(strf("%s: port 1's read ended with the block's Cpl, which waited %llu cycles at port 1", what.c_str(),
+                    (unsigned long long)(held_ended - trigger)));
+    else
+      sim.check(!busy, strf("%s: port 2 BUSY still set %llu cycles after the trigger, with no completion of the block owed to port 1",
+                            what.c_str(), (unsigned long long)DRAIN_BOUND));
+    uint64_t last_end = 0;
+    for (uint32_t k : open) last_end = std::max(last_end, bench.reads[k].ended);
+    sim.note(strf("%s: port 3's reads ended %llu cycles after the trigger (%llu after the credits returned), BUSY clear after %llu",
+                  what.c_str(), (unsigned long long)(last_end > trigger ? last_end - trigger : 0),
+                  (unsigned long long)(last_end > returned ? last_end - returned : 0), (unsigned long long)(busy_clear - trigger)));
+    late_rounds += late;
+    busy_rounds += busy;
+
+    sim.check(dpc.release(target), strf("%s: port 2 BUSY at the release", what.c_str()));
+    sim.ref->contained[target] = false;
+    dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
+    dst.send_acks = true;
+    wait_port_back(sim, target, what + ": port 2 after containment");
+    sim.step(300);
+    bench.peer->target_up(target);
+
+    // a new read after the release
+    answering = true;
+    uint32_t fresh = bench.send(base + area + 0x400, 64);
+    bench.wait_all_ended(what + ": after the release");
+    answering = false;
+    const LossRead &r = bench.reads[fresh];
+    bool by_device_data = r.device_bytes == 64 && !r.block_cpls;
+    sim.check(r.ends == 1 && by_device_data == sim.full_build,
+              strf("%s: read after the release: %s, expected %s", what.c_str(), r.seen.empty() ? "nothing" : r.seen.c_str(),
+                   sim.full_build ? "the device's CplD" : "one UR Cpl from port 3"));
+    wait_dma_idle(sim, LOSS_SETTLE);
+    regs_clear_status(sim, target);
+  }
+  held_read = ~0u;
+  held.on_completion = prior_completion;
+
+  int by_device = 0, by_block = 0;
+  bench.report("requester held", &by_device, &by_block);
+  sim.note(strf("FIGURE contained completer beside a requester port that takes nothing: port 3's reads late in %d of 3 rounds, "
+                "BUSY past 4,000 cycles in %d; %d reads by the block, %d by the device",
+                late_rounds, busy_rounds, by_block, by_device));
+  wait_dma_idle(sim, LOSS_SETTLE);
+  sim.dma->check_memory();
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
+static RegisterTest reg_p2p_cpl_loss_no_credit("p2p_cpl_loss_no_credit", p2p_cpl_loss_no_credit);
+
 }  // namespace tdy
