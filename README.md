@@ -321,8 +321,8 @@ Weaknesses:
 - PME_TO_Ack is decoded as message code 1Ah, the code of cocotbext-pcie 0.2.16 (`MsgType.PME_TO_ACK`), because the requirements fix the message encodings to that package's. The PCI Express base specification gives 1Bh, so a device that follows it answers PME_Turn_Off with a message the block does not take for PME_TO_Ack, the wait ends in TO_TIMEOUT after PM_TO_LIMIT, and a 1Bh message with another routing is not logged as malformed. Every other message code of `tdy_pkg` equals both sources. Changing the code needs the customer's word, because the two sources disagree.
 - After a transmit stall flush without containment, the tags of the answered requests stay quarantined for one completion-timeout interval (50 ms by default), also with completion timeout disabled, so requests behind the stall can find the port's tags taken. A completion later than that interval is then caught only by the generation check, which 5-bit tags do not have.
 - A peer write or peer completion of a lost or contained source port is cut, not finished: a TLP its target has not started is dropped, and one already started is ended with a cut line that the target's transmit queue discards. A device completion dropped or cut this way answers nothing, so its read gets one synthesized completion when the source's link goes down, unless the device had acknowledged the read, whose requester then relies on its own completion timeout.
-- Found by reading, not by a test: a peer read counts as answered once the requester's port has taken the last line of its final completion into its transmit queue. A transmit stall flush of that port can still discard the completion, and if the completer's link is lost later, before the device's Ack, the read is not reported, so its requester relies on its own completion timeout.
-- Found by reading, not by a test: after a port's link is lost or contained, its link layer reports its open peer reads only once no completion merge of `tdy_p2p` holds a completion of that port other than a cut line. A requester port that never takes such a last line (TX_STALL 0 and no completion credits from its partner) keeps the lost port's containment BUSY and its peer reads ungranted for as long.
+- A peer read counts as answered once the requester's port has taken the last line of its final completion into its transmit queue. A transmit stall flush of that port can still discard the completion, and if the completer's link is lost later, before the device's Ack, the read is not reported, so its requester relies on its own completion timeout. `p2p_cpl_loss_stall` shows it and is a known failure of the full build: with port 0's stall flush 726 to 1,030 cycles after the device's CplD left port 2's endpoint, and port 2's link lost 20 to 409 cycles after the stall with the Ack held, none of the four reads got a completion (seeds 1 to 4).
+- After a port's link is lost or contained, its link layer reports its open peer reads only once no completion merge of `tdy_p2p` holds a completion of that port other than a cut line. A requester port that never takes such a last line (TX_STALL 0 and no completion credits from its partner) keeps the lost port's containment BUSY and its peer reads ungranted for as long. `p2p_cpl_loss_no_credit` shows it and is a known failure of the full build: with the last line of port 2's completion waiting in front of port 1's full completion queue, port 3's two peer reads to the contained port 2 were answered and BUSY cleared only 140 to 144 cycles after port 1's credits returned, 4,147 to 4,151 cycles after the trigger (seeds 1 to 4). When the completion is cut instead, the block's CA completion owed to port 1 holds BUSY just as long, as the BUSY rule of `doc/peer.rst` says, while the other ports' reads are answered within 67 cycles.
 - After a link loss the receive heads discard the old link's lines within about 12 cycles. A line still at a head when DL_Active returns would leave as traffic of the new link, which needs a link down for fewer cycles than that; `tdy_inb` and `tdy_msg` finish a TLP they hold when the link goes down (the `rx` unit test `retrain_1` accepts old TLPs after a one-cycle drop).
 - Peer reads into a port can keep its own reads waiting for completion-region room for as long as peer traffic lasts: in `own_peer_room_stress` (seeds 1 to 4) the slowest own read of up to 4 KB waited 17,580 to 32,408 cycles, the whole traffic window, against 4,370 without peer reads. No bound is specified.
 - The odd ports advertise 12 non-posted data credits, fewer than the 16 of the starvation rule, so their non-posted type always counts as starved and every returned non-posted credit sends an UpdateFC at once (`updatefc_starved_np_cpl` measured 9 to 10 cycles after the AR that frees it).
