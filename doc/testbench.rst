@@ -1723,272 +1723,272 @@ earlier RTL, so a figure can differ slightly from that of the release run. The R
 of the acceptance targets from the release runs. The peer-to-peer tests are
 described after the table.
 
-==========================  =========  ================================================================
-Test                        State      Notes
-==========================  =========  ================================================================
-``tb_selftest``             passes
-``tb_dll_loopback``         passes     also passes seeds 1 to 40
-``ecam_rp``                 passes
-``ecam_ep``                 passes
-``mmio``                    passes     7,571 R beats and 24,390 TLPs checked, memory compared
-``np_write_order``          passes     the CfgWr0 and the IOWr reach the endpoint after all 41 earlier
-                                       MemWr on ports 0 and 3, like the MemRd and the CfgRd0, and ahead of
-                                       the later writes; 75,597 cycles (reduced build 75,593), seeds 1 and
-                                       2; before the non-posted write queue counted the posted bursts ahead
-                                       of each write, the CfgWr0 and the IOWr came after 34 of the 41
-``errors``                  passes
-``late_cpl``                passes     the timed-out entry is quarantined (tag 0C0h, then 041h with 8-bit
-                                       tags), and the poisoned read's entry is reused four times before
-                                       its late split is dropped
-``link_err``                passes     14 TLPs corrupted towards the endpoints and 13 towards the block,
-                                       53 DLLPs dropped, 19 TLPs nullified, goodput 92.0 % (seeds 2 to 6:
-                                       92.0 % to 95.2 %)
-``link_loss``               passes     every request answered 426 to 441 cycles after a loss inside a
-                                       received TLP and 75 to 83 cycles after one inside a transmitted
-                                       TLP
-``acknak_outside_window``   passes     7,125 cycles (reduced build 7,074), about 2 s of CPU
-``bad_dllp_dropped``        passes     11,689 cycles (reduced build 11,682), about 3.5 s of CPU; 8 of
-                                       the 24 writes of each port passed before the credits ran out
-``cpl_credits_finite``      passes     8,957 cycles (reduced build 8,753), about 3 s of CPU; 128
-                                       completions, 16 to 32 per port left the credits used up; the
-                                       writes took 262 cycles (reduced build 259)
-``updatefc_starved``        passes     every starved case gets its UpdateFC P within the 32-cycle bound,
-                                       and no case that is not starved gets one early; 161,820 cycles
-                                       (reduced build 157,819), seeds 1 and 2; before the receive side
-                                       took the credit count from the first beat and starvation was judged
-                                       against the last advertised limits, starved cases with writes of
-                                       128 bytes or more waited for the timer (2,998 cycles)
-``block_reset``             passes
-``stall``                   passes     configuration write behind 64 held tags answered SLVERR at the
-                                       stall limit
-``enum_model``              passes
-``enum_link``               passes
-``enum``                    passes     bus numbers and BARs equal to cocotbext-pcie's
-``tb_mem_selftest``         passes
-``tb_dma_selftest``         passes
-``dma_split``               passes     2,711 bursts and 1,347 completions checked
-``dma_malformed``           passes     80 TLPs sent, the 40 malformed ones dropped and logged
-``dma_prefix_td``           passes     UNC_MALFORMED alone on every port; before the check stage left
-                                       prefixed TLPs out of the ECRC check, the full build logged
-                                       UNC_ECRC
-``dma_ur_ca``               passes     10 bursts and 12 completions checked
-``dma_wr_tput``             passes     99.9 to 100.2 % of link capacity on every port (the link rate,
-                                       counted in whole bursts)
-``dma_rd_tput``             passes     97.9 to 98.2 % of link capacity
-``dma_wr_pass_rd``          passes     every write had its B 7,280 cycles before AR was released
-``dma_prodcons``            passes     48 status reads found their buffer in memory
-``dma_prodcons_ro``         passes     likewise
-``dma_prodcons_ido``        passes     likewise
-``dma_strict``              passes     72 flag writes landed early without strict mode, none with it
-``dma_link_err``            passes     9 TLPs corrupted, 39 DLLPs dropped, goodput 94.3 %
-``dma_rx_full``             passes     20 endpoint replays into the full regions, no error logged
-``dma_reset``               passes     96 bursts and 64 completions checked after the reset
-``dma_random``              passes     628 bursts and 533 completions checked
-``dpc_fatal``               passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
-                                       80 cycles, other ports at 100.1 % (reduced build 99.2 %), 4 of 4
-                                       configuration reads after the release; seeds 1 to 5 on both
-                                       builds 99.2 to 100.9 %
-``dpc_linkdown``            passes     0 of 209 (reduced build 210), 64 SLVERR within 72 cycles, 100.6 %
-                                       (reduced build 100.7 %), 4 of 4; seeds 1 to 5 on both builds 99.9
-                                       to 100.7 %
-``dpc_fatal_short``         passes     other ports at 98.1 % of baseline (reduced build 97.7 %); seeds 1
-                                       to 5 on both builds 97.7 to 101.6 %
-``dpc_linkdown_short``      passes     99.4 % (reduced build 98.7 %); seeds 1 to 5 on both builds 97.6 to
-                                       100.5 %
-``dpc_fatal_long``          passes     64 reads of 512 bytes answered SLVERR, the last 752 cycles after
-                                       the trigger (reduced build 747); 0 of 213 writes after the
-                                       trigger reach AXI; other ports at 99.9 % (reduced build 96.9 %);
-                                       seeds 1 to 5 on both builds 96.9 to 102.3 %, last answer 728 to
-                                       783 cycles after the trigger
-``dpc_linkdown_long``       passes     last answer 752 cycles after the loss (reduced build 748); 0 of
-                                       217; 99.6 % (reduced build 98.8 %); seeds 1 to 5 on both builds
-                                       98.8 to 103.3 %, 719 to 773 cycles
-``dpc_short_self``          passes     100.000 % on every other port, seeds 1 to 5 on both builds
-``dpc_long_self``           passes     100.000 % on every other port, seeds 1 to 5 on both builds
-``dpc_fence``               passes     the MemWr follows each trigger in the next cycle
-``dpc_sw``                  passes
-``dpc_reset_edge``          passes
-``dpc_misuse``              passes
-``dpc_midtlp``              passes     109 of 110 writes taken before the loss reach memory
-``dpc_late_cpl``            passes
-``dpc_rollover``            passes     in the ERR_FATAL pass the rollover's retrain pulse comes just
-                                       before the port is contained
-``dpc_crs_switch``          passes     the read in CRS retry ends with SLVERR 58 cycles after ERR_FATAL
-``dpc_isolation``           passes     ports 1 and 2 paused at most 59 cycles
-``msi_4k``                  passes     32 MSIs and 32 flag writes checked; each MSI AW came at most 14
-                                       cycles after the last B it waited for
-``msi_4k_aw_held``          passes     12 MSIs raised while AW was held; each MSI AW came 1,396 to 1,514
-                                       cycles after the last B of its 4 KB write in the first two passes
-                                       and 2,001 to 2,006 in the third, at the end of the hold; also
-                                       passes seeds 2 to 5 on both builds
-``msi_multi``               passes     192 MSIs (96 per window) and 160 writes behind MSIs checked
-``intx``                    passes
-``pme``                     passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
-``root_irq``                passes     8 root port MSIs in the full build, 6 in the reduced build
-``ecrc_rx``                 passes     first failed on the full build, where a completion with a bad
-                                       digest also set UNC_POISONED; fixed in the RTL
-``ecrc_gen``                passes     197 TLPs with a digest at the endpoints in the full build, none in
-                                       the reduced build; read throughput with digests 97.9 to 99.0 %
-                                       of link capacity; 51 flips under traffic gave 6,191 TLPs with
-                                       a digest and 6,008 without
-``hp_events``               passes     port 2: 12 root port MSIs, 7 INTA rises and 9 Set_Slot_Power_Limit
-                                       messages in the full build, none in the reduced build
-``hp_surprise``             passes     33 of 49 requests of port 1 open at the removal, the last answered
-                                       73 cycles after the loss; 99 of the 101 inbound writes taken
-                                       before it reached memory as a prefix; the port's last manager
-                                       request 3 cycles before the loss
-``hp_edges``                passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
-                                       build
-``hp_reinsert``             passes     the enumeration of the new device equals the computed bus numbers,
-                                       windows and BARs in both builds; port 0 took 1,042 of its 1,200
-                                       inbound writes between the removal and the end of the enumeration
-``ecrc_replay``             passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
-                                       20 endpoint replays, 6,774 TLPs from the block with a digest
-``hp_w1c_race``             passes     event to pin A 2 cycles (presence) and 3 cycles (link), W1C to
-                                       pin A 10 cycles; 32 placements (20 with INTA, 12 with MSI), a set
-                                       bit never falls when the event comes in the W1C's cycle
-``hp_switch_insert``        passes     10 functions equal to the expected file in both builds; port 0
-                                       took 1,473 of its 1,500 inbound writes during the exchange
+============================  =========  ================================================================
+Test                          State      Notes
+============================  =========  ================================================================
+``tb_selftest``               passes
+``tb_dll_loopback``           passes     also passes seeds 1 to 40
+``ecam_rp``                   passes
+``ecam_ep``                   passes
+``mmio``                      passes     7,571 R beats and 24,390 TLPs checked, memory compared
+``np_write_order``            passes     the CfgWr0 and the IOWr reach the endpoint after all 41 earlier
+                                         MemWr on ports 0 and 3, like the MemRd and the CfgRd0, and ahead of
+                                         the later writes; 75,597 cycles (reduced build 75,593), seeds 1 and
+                                         2; before the non-posted write queue counted the posted bursts ahead
+                                         of each write, the CfgWr0 and the IOWr came after 34 of the 41
+``errors``                    passes
+``late_cpl``                  passes     the timed-out entry is quarantined (tag 0C0h, then 041h with 8-bit
+                                         tags), and the poisoned read's entry is reused four times before
+                                         its late split is dropped
+``link_err``                  passes     14 TLPs corrupted towards the endpoints and 13 towards the block,
+                                         53 DLLPs dropped, 19 TLPs nullified, goodput 92.0 % (seeds 2 to 6:
+                                         92.0 % to 95.2 %)
+``link_loss``                 passes     every request answered 426 to 441 cycles after a loss inside a
+                                         received TLP and 75 to 83 cycles after one inside a transmitted
+                                         TLP
+``acknak_outside_window``     passes     7,125 cycles (reduced build 7,074), about 2 s of CPU
+``bad_dllp_dropped``          passes     11,689 cycles (reduced build 11,682), about 3.5 s of CPU; 8 of
+                                         the 24 writes of each port passed before the credits ran out
+``cpl_credits_finite``        passes     8,957 cycles (reduced build 8,753), about 3 s of CPU; 128
+                                         completions, 16 to 32 per port left the credits used up; the
+                                         writes took 262 cycles (reduced build 259)
+``updatefc_starved``          passes     every starved case gets its UpdateFC P within the 32-cycle bound,
+                                         and no case that is not starved gets one early; 161,820 cycles
+                                         (reduced build 157,819), seeds 1 and 2; before the receive side
+                                         took the credit count from the first beat and starvation was judged
+                                         against the last advertised limits, starved cases with writes of
+                                         128 bytes or more waited for the timer (2,998 cycles)
+``block_reset``               passes
+``stall``                     passes     configuration write behind 64 held tags answered SLVERR at the
+                                         stall limit
+``enum_model``                passes
+``enum_link``                 passes
+``enum``                      passes     bus numbers and BARs equal to cocotbext-pcie's
+``tb_mem_selftest``           passes
+``tb_dma_selftest``           passes
+``dma_split``                 passes     2,711 bursts and 1,347 completions checked
+``dma_malformed``             passes     80 TLPs sent, the 40 malformed ones dropped and logged
+``dma_prefix_td``             passes     UNC_MALFORMED alone on every port; before the check stage left
+                                         prefixed TLPs out of the ECRC check, the full build logged
+                                         UNC_ECRC
+``dma_ur_ca``                 passes     10 bursts and 12 completions checked
+``dma_wr_tput``               passes     99.9 to 100.2 % of link capacity on every port (the link rate,
+                                         counted in whole bursts)
+``dma_rd_tput``               passes     97.9 to 98.2 % of link capacity
+``dma_wr_pass_rd``            passes     every write had its B 7,280 cycles before AR was released
+``dma_prodcons``              passes     48 status reads found their buffer in memory
+``dma_prodcons_ro``           passes     likewise
+``dma_prodcons_ido``          passes     likewise
+``dma_strict``                passes     72 flag writes landed early without strict mode, none with it
+``dma_link_err``              passes     9 TLPs corrupted, 39 DLLPs dropped, goodput 94.3 %
+``dma_rx_full``               passes     20 endpoint replays into the full regions, no error logged
+``dma_reset``                 passes     96 bursts and 64 completions checked after the reset
+``dma_random``                passes     628 bursts and 533 completions checked
+``dpc_fatal``                 passes     0 of 205 writes after the trigger reach AXI, 64 SLVERR within
+                                         80 cycles, other ports at 100.1 % (reduced build 99.2 %), 4 of 4
+                                         configuration reads after the release; seeds 1 to 5 on both
+                                         builds 99.2 to 100.9 %
+``dpc_linkdown``              passes     0 of 209 (reduced build 210), 64 SLVERR within 72 cycles, 100.6 %
+                                         (reduced build 100.7 %), 4 of 4; seeds 1 to 5 on both builds 99.9
+                                         to 100.7 %
+``dpc_fatal_short``           passes     other ports at 98.1 % of baseline (reduced build 97.7 %); seeds 1
+                                         to 5 on both builds 97.7 to 101.6 %
+``dpc_linkdown_short``        passes     99.4 % (reduced build 98.7 %); seeds 1 to 5 on both builds 97.6 to
+                                         100.5 %
+``dpc_fatal_long``            passes     64 reads of 512 bytes answered SLVERR, the last 752 cycles after
+                                         the trigger (reduced build 747); 0 of 213 writes after the
+                                         trigger reach AXI; other ports at 99.9 % (reduced build 96.9 %);
+                                         seeds 1 to 5 on both builds 96.9 to 102.3 %, last answer 728 to
+                                         783 cycles after the trigger
+``dpc_linkdown_long``         passes     last answer 752 cycles after the loss (reduced build 748); 0 of
+                                         217; 99.6 % (reduced build 98.8 %); seeds 1 to 5 on both builds
+                                         98.8 to 103.3 %, 719 to 773 cycles
+``dpc_short_self``            passes     100.000 % on every other port, seeds 1 to 5 on both builds
+``dpc_long_self``             passes     100.000 % on every other port, seeds 1 to 5 on both builds
+``dpc_fence``                 passes     the MemWr follows each trigger in the next cycle
+``dpc_sw``                    passes
+``dpc_reset_edge``            passes
+``dpc_misuse``                passes
+``dpc_midtlp``                passes     109 of 110 writes taken before the loss reach memory
+``dpc_late_cpl``              passes
+``dpc_rollover``              passes     in the ERR_FATAL pass the rollover's retrain pulse comes just
+                                         before the port is contained
+``dpc_crs_switch``            passes     the read in CRS retry ends with SLVERR 58 cycles after ERR_FATAL
+``dpc_isolation``             passes     ports 1 and 2 paused at most 59 cycles
+``msi_4k``                    passes     32 MSIs and 32 flag writes checked; each MSI AW came at most 14
+                                         cycles after the last B it waited for
+``msi_4k_aw_held``            passes     12 MSIs raised while AW was held; each MSI AW came 1,396 to 1,514
+                                         cycles after the last B of its 4 KB write in the first two passes
+                                         and 2,001 to 2,006 in the third, at the end of the hold; also
+                                         passes seeds 2 to 5 on both builds
+``msi_multi``                 passes     192 MSIs (96 per window) and 160 writes behind MSIs checked
+``intx``                      passes
+``pme``                       passes     Root Status, TO_ACK after the answer, TO_TIMEOUT at the limit
+``root_irq``                  passes     8 root port MSIs in the full build, 6 in the reduced build
+``ecrc_rx``                   passes     first failed on the full build, where a completion with a bad
+                                         digest also set UNC_POISONED; fixed in the RTL
+``ecrc_gen``                  passes     197 TLPs with a digest at the endpoints in the full build, none in
+                                         the reduced build; read throughput with digests 97.9 to 99.0 %
+                                         of link capacity; 51 flips under traffic gave 6,191 TLPs with
+                                         a digest and 6,008 without
+``hp_events``                 passes     port 2: 12 root port MSIs, 7 INTA rises and 9 Set_Slot_Power_Limit
+                                         messages in the full build, none in the reduced build
+``hp_surprise``               passes     33 of 49 requests of port 1 open at the removal, the last answered
+                                         73 cycles after the loss; 99 of the 101 inbound writes taken
+                                         before it reached memory as a prefix; the port's last manager
+                                         request 3 cycles before the loss
+``hp_edges``                  passes     8 root port MSIs and 5 Set_Slot_Power_Limit messages in the full
+                                         build
+``hp_reinsert``               passes     the enumeration of the new device equals the computed bus numbers,
+                                         windows and BARs in both builds; port 0 took 1,042 of its 1,200
+                                         inbound writes between the removal and the end of the enumeration
+``ecrc_replay``               passes     96 TLPs corrupted towards the endpoints and 21 towards the block,
+                                         20 endpoint replays, 6,774 TLPs from the block with a digest
+``hp_w1c_race``               passes     event to pin A 2 cycles (presence) and 3 cycles (link), W1C to
+                                         pin A 10 cycles; 32 placements (20 with INTA, 12 with MSI), a set
+                                         bit never falls when the event comes in the W1C's cycle
+``hp_switch_insert``          passes     10 functions equal to the expected file in both builds; port 0
+                                         took 1,473 of its 1,500 inbound writes during the exchange
 
 
-``p2p_model_selftest``      passes     7 faults reported in the full build, 1 in the reduced build
-``p2p_wr``                  passes     516 peer writes checked, 167 of them with IDO (28, 28, 54 and
-                                       57 at ports 0 to 3)
-``p2p_wr64``                passes     180 peer writes and 81 peer reads checked
-``p2p_rd``                  passes     298 peer reads and 652 completions checked, 41 completions
-                                       sent behind a peer write to their requester
-``p2p_mix``                 passes     216 peer writes, 91 peer reads, 116 bursts and 91 host
-                                       completions checked
-``p2p_tput``                passes     99.3 to 99.9 % of link capacity at each target (figure
-                                       only)
-``p2p_acs``                 passes
-``p2p_cpl``                 passes     FIRST_ERR and header log of five errors in port 2 compared on
-                                       each build (full build: one poisoned, four unexpected)
-``p2p_source_dpc``          passes     port 0 contained, released and back in service with the
-                                       same traffic
-``p2p_s1``                  passes     peer writes without RO 67 cycles after the host write's B
-``p2p_r8``                  passes     90 refused reads answered (UR, then CA with CPL_CA), none
-                                       left without a completion
-``p2p_linkdown``            passes     every queued peer read answered once, port 0 keeps working
-``p2p_stall``               passes     16 queued reads answered UR, link stays up
-``p2p_ecrc``                passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
-                                       them with a digest; the corrupted write and read logged as
-                                       UNC_ECRC, one UR completion
-``meet_cpu_wr_rd``          passes     the read waits for the write's last TLP and returns the new data
-                                       (it failed before the read-after-write hold, D7)
-``meet_inb_wr_rd``          passes     96 pairs, 238 bursts and 138 completions checked
-``meet_inb_two_ports``      passes     of 32 lines 18 end with the first port's data, 14 with the
-                                       second's, none mixed
-``meet_peer_cpu``           passes     of 24 lines 10 end with the peer's data and 14 with the CPU's
-                                       (reduced build: all 24 the CPU's)
-``meet_dpc_out_burst``      passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
-``meet_release``            passes     217 reads: 50 SLVERR, 66 UR, 101 with data
-``meet_peer_ack``           passes     full build: the four unacknowledged reads get one UR each, the
-                                       four acknowledged ones none; SURPRISE_DOWN alone in port 2
-``p2p_cpl_ack_loss``        passes     full build, seeds 1 to 5: 11 to 13 of the 18 reads answered by
-                                       the device (those lost from about 55 cycles after the completion
-                                       left the endpoint), the others by one UR from the block, none
-                                       twice or never
-``p2p_cpl_held_loss``       passes     full build, seeds 1 to 3: all 4 reads answered by one UR from
-                                       the block, none by the device; reduced build seed 1 passes;
-                                       trace check of seed 1 passes on both builds
-``p2p_cpl_region``          passes     full build, seeds 1 to 5: 8 of 8 peer reads answered once with
-                                       data, no status on any port; before peer reads reserved room in
-                                       their target's completion region it failed with UNC_RX_OVERFLOW
-                                       on port 2 and eight peer reads left without their completions
-                                       (it passed with the peer reads left out)
-``p2p_held_contain``        passes     seed 1 on both builds (``make tb-test``): no host write sent
-                                       before the trigger on AW, the four new writes on AW before
-                                       port 1 drains
-``p2p_held_linkdown``       passes     seed 1 on both builds (``make tb-test``), as
-                                       ``p2p_held_contain``
+``p2p_model_selftest``        passes     7 faults reported in the full build, 1 in the reduced build
+``p2p_wr``                    passes     516 peer writes checked, 167 of them with IDO (28, 28, 54 and
+                                         57 at ports 0 to 3)
+``p2p_wr64``                  passes     180 peer writes and 81 peer reads checked
+``p2p_rd``                    passes     298 peer reads and 652 completions checked, 41 completions
+                                         sent behind a peer write to their requester
+``p2p_mix``                   passes     216 peer writes, 91 peer reads, 116 bursts and 91 host
+                                         completions checked
+``p2p_tput``                  passes     99.3 to 99.9 % of link capacity at each target (figure
+                                         only)
+``p2p_acs``                   passes
+``p2p_cpl``                   passes     FIRST_ERR and header log of five errors in port 2 compared on
+                                         each build (full build: one poisoned, four unexpected)
+``p2p_source_dpc``            passes     port 0 contained, released and back in service with the
+                                         same traffic
+``p2p_s1``                    passes     peer writes without RO 67 cycles after the host write's B
+``p2p_r8``                    passes     90 refused reads answered (UR, then CA with CPL_CA), none
+                                         left without a completion
+``p2p_linkdown``              passes     every queued peer read answered once, port 0 keeps working
+``p2p_stall``                 passes     16 queued reads answered UR, link stays up
+``p2p_ecrc``                  passes     97 peer MemWr, 49 peer MemRd and 89 CplD forwarded, 117 of
+                                         them with a digest; the corrupted write and read logged as
+                                         UNC_ECRC, one UR completion
+``meet_cpu_wr_rd``            passes     the read waits for the write's last TLP and returns the new data
+                                         (it failed before the read-after-write hold, D7)
+``meet_inb_wr_rd``            passes     96 pairs, 238 bursts and 138 completions checked
+``meet_inb_two_ports``        passes     of 32 lines 18 end with the first port's data, 14 with the
+                                         second's, none mixed
+``meet_peer_cpu``             passes     of 24 lines 10 end with the peer's data and 14 with the CPU's
+                                         (reduced build: all 24 the CPU's)
+``meet_dpc_out_burst``        passes     trigger 3 beats into the 13th burst; 15 bursts OKAY, 1 SLVERR
+``meet_release``              passes     217 reads: 50 SLVERR, 66 UR, 101 with data
+``meet_peer_ack``             passes     full build: the four unacknowledged reads get one UR each, the
+                                         four acknowledged ones none; SURPRISE_DOWN alone in port 2
+``p2p_cpl_ack_loss``          passes     full build, seeds 1 to 5: 11 to 13 of the 18 reads answered by
+                                         the device (those lost from about 55 cycles after the completion
+                                         left the endpoint), the others by one UR from the block, none
+                                         twice or never
+``p2p_cpl_held_loss``         passes     full build, seeds 1 to 3: all 4 reads answered by one UR from
+                                         the block, none by the device; reduced build seed 1 passes;
+                                         trace check of seed 1 passes on both builds
+``p2p_cpl_region``            passes     full build, seeds 1 to 5: 8 of 8 peer reads answered once with
+                                         data, no status on any port; before peer reads reserved room in
+                                         their target's completion region it failed with UNC_RX_OVERFLOW
+                                         on port 2 and eight peer reads left without their completions
+                                         (it passed with the peer reads left out)
+``p2p_held_contain``          passes     seed 1 on both builds (``make tb-test``): no host write sent
+                                         before the trigger on AW, the four new writes on AW before
+                                         port 1 drains
+``p2p_held_linkdown``         passes     seed 1 on both builds (``make tb-test``), as
+                                         ``p2p_held_contain``
 
-``dma_rd_epoch``            passes     no completion of an earlier link leaves on a later one (it failed
-                                       with the two-bit link epoch, D2)
-``p2p_rd_linkdown``         passes     176 reads queued, 80 sent without an Ack and 24 acknowledged
-                                       at the 14 events; 256 answered by the root complex, 4 by the
-                                       target
-``rd_tracker_share``        passes     the other ports keep 98.5 to 100.6 % of their read throughput
-                                       while port 1 holds its reads and refuses the rest
-``imm_behind_held``         passes     seeds 1 and 2, both builds: from the start of the workload, the
-                                       last read of another ID ends after 3,569 to 3,628 cycles, the
-                                       held reads after 6,307 to 6,394
-``dma_rd_tag10``            passes     1,000 reads per port, all 768 tags completed on every port
-``dma_rd_tput_tag10``       passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
-``dma_random_tag10``        passes     758 bursts and 477 completions checked
-``dma_cpl_ro_pass``         passes     24 reads without RO found the write visible, 24 with RO passed
-                                       it, the slowest 145 cycles after the read
-``dma_rd_depth``            passes     128 ARs of port 1 open at once with 64-byte and with 512-byte
-                                       reads, seeds 1 to 5 on both builds; before the request queue of
-                                       the completion builder was sized for 128 it failed with 34 (and
-                                       16 of the 16 that the 8 KB buffer then allowed)
-``rx_unsupported``          passes     every refused TLP answered with UR, header logs of the first
-                                       one on every port, with HDR_LOG3 zero for the 3 DW AtomicOps of
-                                       ports 0 and 2
-``stall_flush_tags``        passes     no tag that the endpoint still holds goes out again and every read
-                                       at B gets its own data or an error in every tag mode; 30,702 cycles
-                                       (reduced build 30,656), seeds 1 and 2; before the stall flush
-                                       quarantined the tags it answered, reads at B reused tags 000h to
-                                       003h, 0C0h and 100h and got OKAY with the data of A
-``dma_cpl_ro_posted``       passes     on both ports two writes through in the hold, the RO completion
-                                       after those two and the other after all eight; 7,741 cycles
-                                       (reduced build 7,673); hits ``c_ro_cpl_passes_posted`` twice
-``own_read_hold``           passes     no assertion fires and every request is answered once; 44,870
-                                       cycles (seed 2: 45,566, reduced build 46,491); before the room pool
-                                       kept an offered own read's room until the tag unit took it,
-                                       ``a_np_hold`` of ``tdy_tag_req`` fired in ``g_port[0]`` 7,851 cycles
-                                       after the traffic started
-``updatefc_starved_np_cpl`` passes     port 0: the starved case's UpdateFC NP 10 cycles after the first
-                                       AR, the other case's at the timer (2,999 cycles after the resume);
-                                       port 1 advertises 12 NP data credits, so both of its cases are
-                                       starved, and both updates come 9 cycles after the first AR; no
-                                       UpdateFC CPL; 123,517 cycles (reduced build 123,514), seeds 1 and 2
-``stall_flush_repeat``      passes     32 reads at the endpoint at once after the quarantine, tags 00h to
-                                       1Fh, no tag reused while the endpoint held a flushed read; 24,341
-                                       cycles (reduced build 24,282), seeds 1 and 2
-``p2p_cut_then_live``       passes     12 new peer TLPs and none from before the event in the first two
-                                       rounds; in the streaming round 11 of 29 arrivals came before the
-                                       loss and 6 more from before it came after it, whole and in order;
-                                       24,233 cycles (reduced build 23,926), seeds 1 to 4
-``own_peer_room_stress``    passes     seeds 1 to 4 (ports 1, 3, 0, 2): 94 to 178 peer reads and 17 to 24
-                                       own reads, every one answered once; the slowest own read waited
-                                       17,580 to 32,408 cycles for room, against 4,370 in the reduced
-                                       build without peer reads; 38,554 to 41,853 cycles
-``np_write_mixed_ids``      passes     the CfgWr0 after all 41 earlier MemWr of ID 1, the IOWr after those
-                                       and all eight of IDs 3 to 5; with nothing earlier waiting the
-                                       request reaches the endpoint 67 to 69 cycles after its write ahead
-                                       of 40 later bursts; 33,082 cycles (reduced build 33,079), seeds 1
-                                       and 2
-``rd_later_write``          passes     the later AW came within two cycles of the first write's B in 6 of 6
-                                       rounds, and every probe was answered 103 to 107 cycles after its
-                                       TLP left; 7,673 cycles (reduced build 7,602);
-                                       before the wait sets followed the pending marks in the decode
-                                       stages and the command queue it failed on seeds 1 to 8 of both
-                                       builds
-``p2p_cpl_loss_linkdown``   passes     10 reads ended by the device's CplD and 2 by a UR completion from
-                                       the block; 6,087 cycles (reduced build 5,974, every read UR); seeds
-                                       1 to 4 pass; before only the completion that ends a read and is
-                                       taken whole answered it, seeds 1 and 3 failed
-``p2p_cpl_loss_contain``    passes     1 read ended by the device's data and 9 by a CA completion from the
-                                       block, among them a 192-byte read after its first 64-byte split;
-                                       5,578 cycles (reduced build 5,271); seeds 1 to 4 pass; before, seeds
-                                       1 to 4 failed
-``p2p_cpl_loss_split``      passes     4 of 4 reads got their first split and then one UR completion from
-                                       the block; 16,774 cycles (reduced build 9,537); seeds 1 to 4 pass;
-                                       before, seeds 1 to 4 failed
-``p2p_cpl_loss_stall``      fails      known failure of the full build, seeds 1 to 4: in every round
-                                       port 0 stalled 726 to 1,030 cycles after the CplD left port 2's
-                                       endpoint, and no completion reached the requester within 4,000
-                                       cycles of the loss nor after it; 28,633 cycles; the reduced
-                                       build passes (10,308 cycles)
-``p2p_cpl_loss_no_credit``  fails      known failure of the full build, seeds 1 to 4: with 13 lines
-                                       filled port 3's reads ended 4,147 to 4,151 cycles after the
-                                       trigger, 140 to 144 after port 1's credits returned, and BUSY
-                                       cleared 4 cycles later; with 14 and 15 lines they ended after 67
-                                       cycles and port 1's read got a CA completion from the block,
-                                       which held BUSY until the credits returned; 27,362 cycles; the
-                                       reduced build passes (14,433 cycles)
-==========================  =========  ================================================================
+``dma_rd_epoch``              passes     no completion of an earlier link leaves on a later one (it failed
+                                         with the two-bit link epoch, D2)
+``p2p_rd_linkdown``           passes     176 reads queued, 80 sent without an Ack and 24 acknowledged
+                                         at the 14 events; 256 answered by the root complex, 4 by the
+                                         target
+``rd_tracker_share``          passes     the other ports keep 98.5 to 100.6 % of their read throughput
+                                         while port 1 holds its reads and refuses the rest
+``imm_behind_held``           passes     seeds 1 and 2, both builds: from the start of the workload, the
+                                         last read of another ID ends after 3,569 to 3,628 cycles, the
+                                         held reads after 6,307 to 6,394
+``dma_rd_tag10``              passes     1,000 reads per port, all 768 tags completed on every port
+``dma_rd_tput_tag10``         passes     97.9 to 98.2 % of link capacity, as with 8-bit tags
+``dma_random_tag10``          passes     758 bursts and 477 completions checked
+``dma_cpl_ro_pass``           passes     24 reads without RO found the write visible, 24 with RO passed
+                                         it, the slowest 145 cycles after the read
+``dma_rd_depth``              passes     128 ARs of port 1 open at once with 64-byte and with 512-byte
+                                         reads, seeds 1 to 5 on both builds; before the request queue of
+                                         the completion builder was sized for 128 it failed with 34 (and
+                                         16 of the 16 that the 8 KB buffer then allowed)
+``rx_unsupported``            passes     every refused TLP answered with UR, header logs of the first
+                                         one on every port, with HDR_LOG3 zero for the 3 DW AtomicOps of
+                                         ports 0 and 2
+``stall_flush_tags``          passes     no tag that the endpoint still holds goes out again and every read
+                                         at B gets its own data or an error in every tag mode; 30,702 cycles
+                                         (reduced build 30,656), seeds 1 and 2; before the stall flush
+                                         quarantined the tags it answered, reads at B reused tags 000h to
+                                         003h, 0C0h and 100h and got OKAY with the data of A
+``dma_cpl_ro_posted``         passes     on both ports two writes through in the hold, the RO completion
+                                         after those two and the other after all eight; 7,741 cycles
+                                         (reduced build 7,673); hits ``c_ro_cpl_passes_posted`` twice
+``own_read_hold``             passes     no assertion fires and every request is answered once; 44,870
+                                         cycles (seed 2: 45,566, reduced build 46,491); before the room pool
+                                         kept an offered own read's room until the tag unit took it,
+                                         ``a_np_hold`` of ``tdy_tag_req`` fired in ``g_port[0]`` 7,851 cycles
+                                         after the traffic started
+``updatefc_starved_np_cpl``   passes     port 0: the starved case's UpdateFC NP 10 cycles after the first
+                                         AR, the other case's at the timer (2,999 cycles after the resume);
+                                         port 1 advertises 12 NP data credits, so both of its cases are
+                                         starved, and both updates come 9 cycles after the first AR; no
+                                         UpdateFC CPL; 123,517 cycles (reduced build 123,514), seeds 1 and 2
+``stall_flush_repeat``        passes     32 reads at the endpoint at once after the quarantine, tags 00h to
+                                         1Fh, no tag reused while the endpoint held a flushed read; 24,341
+                                         cycles (reduced build 24,282), seeds 1 and 2
+``p2p_cut_then_live``         passes     12 new peer TLPs and none from before the event in the first two
+                                         rounds; in the streaming round 11 of 29 arrivals came before the
+                                         loss and 6 more from before it came after it, whole and in order;
+                                         24,233 cycles (reduced build 23,926), seeds 1 to 4
+``own_peer_room_stress``      passes     seeds 1 to 4 (ports 1, 3, 0, 2): 94 to 178 peer reads and 17 to 24
+                                         own reads, every one answered once; the slowest own read waited
+                                         17,580 to 32,408 cycles for room, against 4,370 in the reduced
+                                         build without peer reads; 38,554 to 41,853 cycles
+``np_write_mixed_ids``        passes     the CfgWr0 after all 41 earlier MemWr of ID 1, the IOWr after those
+                                         and all eight of IDs 3 to 5; with nothing earlier waiting the
+                                         request reaches the endpoint 67 to 69 cycles after its write ahead
+                                         of 40 later bursts; 33,082 cycles (reduced build 33,079), seeds 1
+                                         and 2
+``rd_later_write``            passes     the later AW came within two cycles of the first write's B in 6 of 6
+                                         rounds, and every probe was answered 103 to 107 cycles after its
+                                         TLP left; 7,673 cycles (reduced build 7,602);
+                                         before the wait sets followed the pending marks in the decode
+                                         stages and the command queue it failed on seeds 1 to 8 of both
+                                         builds
+``p2p_cpl_loss_linkdown``     passes     10 reads ended by the device's CplD and 2 by a UR completion from
+                                         the block; 6,087 cycles (reduced build 5,974, every read UR); seeds
+                                         1 to 4 pass; before only the completion that ends a read and is
+                                         taken whole answered it, seeds 1 and 3 failed
+``p2p_cpl_loss_contain``      passes     1 read ended by the device's data and 9 by a CA completion from the
+                                         block, among them a 192-byte read after its first 64-byte split;
+                                         5,578 cycles (reduced build 5,271); seeds 1 to 4 pass; before, seeds
+                                         1 to 4 failed
+``p2p_cpl_loss_split``        passes     4 of 4 reads got their first split and then one UR completion from
+                                         the block; 16,774 cycles (reduced build 9,537); seeds 1 to 4 pass;
+                                         before, seeds 1 to 4 failed
+``p2p_cpl_loss_stall``        fails      known failure of the full build, seeds 1 to 4: in every round
+                                         port 0 stalled 726 to 1,030 cycles after the CplD left port 2's
+                                         endpoint, and no completion reached the requester within 4,000
+                                         cycles of the loss nor after it; 28,633 cycles; the reduced
+                                         build passes (10,308 cycles)
+``p2p_cpl_loss_no_credit``    fails      known failure of the full build, seeds 1 to 4: with 13 lines
+                                         filled port 3's reads ended 4,147 to 4,151 cycles after the
+                                         trigger, 140 to 144 after port 1's credits returned, and BUSY
+                                         cleared 4 cycles later; with 14 and 15 lines they ended after 67
+                                         cycles and port 1's read got a CA completion from the block,
+                                         which held BUSY until the credits returned; 27,362 cycles; the
+                                         reduced build passes (14,433 cycles)
+============================  =========  ================================================================
 
 ``stall_flush_tags`` and ``own_read_hold`` were first run with seeds 1 and 2
 on the full build and seed 1 on the reduced build, built at ``TB_OPT=-O1``,
