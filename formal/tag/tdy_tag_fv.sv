@@ -351,10 +351,9 @@ module tdy_tag_fv
   end
 
   // CRS RETRY AFTER THE ANSWER
-  // A retry may only leave for a request that is still open. A timeout of an
-  // entry whose retry waits for the transmit register leaves the retry armed,
-  // so it is sent after the answer, while the tag is in quarantine. This check
-  // fails today and runs in its own task (a known issue).
+  // A retry may only leave for a request that is still open, also when the
+  // entry times out while its retry waits for the transmit register. The
+  // check is bounded and runs in its own task.
 `ifdef TAG_RETRY_CHECK
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
