@@ -256,6 +256,22 @@ static void check_others_clear(Sim &sim, int target, const std::string &when) {
   }
 }
 
+// Target up at the endpoint and the block, then open to the peer model again
+static void target_back(Sim &sim, LossBench &bench, int target, const std::string &what) {
+  wait_port_back(sim, target, what);
+  sim.step(300);
+  bench.peer->target_up(target);
+}
+
+// Quiet block, the other ports clear and the peer model at rest
+static void end_checks(Sim &sim, LossBench &bench, int target, bool check_memory) {
+  wait_dma_idle(sim, LOSS_SETTLE);
+  if (check_memory) sim.dma->check_memory();
+  check_others_clear(sim, target, "at the end");
+  bench.peer->check_end();
+  sim.note(bench.peer->summary());
+}
+
 // Model told of each loss in the cycle the target's MAC goes down.
 static void tell_model_at_loss(Sim &sim, LossBench &bench, int target, bool contained, bool cpl_ca) {
   auto was_up = std::make_shared<bool>(sim.macs[target]->up());
@@ -308,20 +324,14 @@ static void p2p_cpl_loss_linkdown(Sim &sim) {
   sim.step(1000);
   cfg_write(sim, sim.ref->root_bus, target, 0, CFG_LINK_CONTROL, 0, 0x1);
   dst.send_acks = true;
-  sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, "port 3's link back");
-  sim.run_until([&] { return block_dl_active(sim, target); }, 20000, "port 3 in DL_Active");
-  sim.step(300);
-  bench.peer->target_up(target);
+  target_back(sim, bench, target, "port 3");
   sim.step(1000);
 
   int by_device = 0, by_block = 0;
   bench.report("link disabled", &by_device, &by_block);
   sim.note(strf("FIGURE peer reads at a disabled link: %d by the device, %d by the block, of %zu", by_device, by_block,
                 bench.reads.size()));
-  wait_dma_idle(sim, LOSS_SETTLE);
-  check_others_clear(sim, target, "at the end");
-  bench.peer->check_end();
-  sim.note(bench.peer->summary());
+  end_checks(sim, bench, target, false);
 }
 
 static RegisterTest reg_p2p_cpl_loss_linkdown("p2p_cpl_loss_linkdown", p2p_cpl_loss_linkdown);
@@ -388,19 +398,14 @@ static void p2p_cpl_loss_contain(Sim &sim) {
   sim.ref->contained[target] = false;
   dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
   dst.send_acks = true;
-  wait_port_back(sim, target, "port 2 after containment");
-  sim.step(300);
-  bench.peer->target_up(target);
+  target_back(sim, bench, target, "port 2 after containment");
   sim.step(1000);
 
   int by_device = 0, by_block = 0;
   bench.report("contained", &by_device, &by_block);
   sim.note(strf("FIGURE peer reads at a contained target: %d by the device, %d by the block, of %zu", by_device, by_block,
                 bench.reads.size()));
-  wait_dma_idle(sim, LOSS_SETTLE);
-  check_others_clear(sim, target, "at the end");
-  bench.peer->check_end();
-  sim.note(bench.peer->summary());
+  end_checks(sim, bench, target, false);
 }
 
 static RegisterTest reg_p2p_cpl_loss_contain("p2p_cpl_loss_contain", p2p_cpl_loss_contain);
@@ -456,10 +461,7 @@ static void p2p_cpl_loss_split(Sim &sim) {
     sim.macs[target]->drop_link(600);
     bench.wait_all_ended(what);
 
-    sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, what + ": port 3's link back");
-    sim.run_until([&] { return block_dl_active(sim, target); }, 20000, what + ": port 3 in DL_Active");
-    sim.step(300);
-    bench.peer->target_up(target);
+    target_back(sim, bench, target, what + ": port 3");
     if (sim.full_build)
       sim.run_until([&] { return sim.cycle >= sim.mem->hold_aw_until; }, hold_b + 1000, what + ": AW hold to end");
     sim.step(500);
@@ -475,11 +477,7 @@ static void p2p_cpl_loss_split(Sim &sim) {
 
   bench.report("split reads", nullptr, nullptr);
   sim.note(strf("FIGURE link lost between two splits: %d of 4 reads ended by the block, %d by the device", by_block, by_device));
-  wait_dma_idle(sim, LOSS_SETTLE);
-  sim.dma->check_memory();
-  check_others_clear(sim, target, "at the end");
-  bench.peer->check_end();
-  sim.note(bench.peer->summary());
+  end_checks(sim, bench, target, true);
 }
 
 static RegisterTest reg_p2p_cpl_loss_split("p2p_cpl_loss_split", p2p_cpl_loss_split);
@@ -571,10 +569,7 @@ static void p2p_cpl_loss_stall(Sim &sim) {
     sim.macs[target]->drop_link(600);
     bench.wait_all_ended(what);
 
-    sim.run_until([&] { return sim.macs[target]->up() && dst.dl_state == 3; }, 40000, what + ": port 2's link back");
-    sim.run_until([&] { return block_dl_active(sim, target); }, 20000, what + ": port 2 in DL_Active");
-    sim.step(300);
-    bench.peer->target_up(target);
+    target_back(sim, bench, target, what + ": port 2");
     sim.step(500);
     if (r.ends)
       sim.check(r.ends == 1 && r.block_cpls == 1 && !r.device_bytes,
@@ -587,10 +582,7 @@ static void p2p_cpl_loss_stall(Sim &sim) {
 
   bench.report("stall flushed reads", nullptr, nullptr);
   sim.note(strf("FIGURE peer completion flushed by a stall of the requester's port: %d of 4 reads ended by the block", by_block));
-  wait_dma_idle(sim, LOSS_SETTLE);
-  check_others_clear(sim, target, "at the end");
-  bench.peer->check_end();
-  sim.note(bench.peer->summary());
+  end_checks(sim, bench, target, false);
 }
 
 static RegisterTest reg_p2p_cpl_loss_stall("p2p_cpl_loss_stall", p2p_cpl_loss_stall);
@@ -734,9 +726,7 @@ static void p2p_cpl_loss_no_credit(Sim &sim) {
     sim.ref->contained[target] = false;
     dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
     dst.send_acks = true;
-    wait_port_back(sim, target, what + ": port 2 after containment");
-    sim.step(300);
-    bench.peer->target_up(target);
+    target_back(sim, bench, target, what + ": port 2 after containment");
 
     // a new read after the release
     answering = true;
@@ -759,11 +749,7 @@ static void p2p_cpl_loss_no_credit(Sim &sim) {
   sim.note(strf("FIGURE contained completer beside a requester port that takes nothing: port 3's reads late in %d of 3 rounds, "
                 "BUSY past 4,000 cycles in %d; %d reads by the block, %d by the device",
                 late_rounds, busy_rounds, by_block, by_device));
-  wait_dma_idle(sim, LOSS_SETTLE);
-  sim.dma->check_memory();
-  check_others_clear(sim, target, "at the end");
-  bench.peer->check_end();
-  sim.note(bench.peer->summary());
+  end_checks(sim, bench, target, true);
 }
 
 static RegisterTest reg_p2p_cpl_loss_no_credit("p2p_cpl_loss_no_credit", p2p_cpl_loss_no_credit);
