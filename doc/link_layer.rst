@@ -108,10 +108,10 @@ Port                           Dir    Use
                                       this cycle
 ``o_peer_drop_valid``,         out    a peer read lost with the link, and its header
 ``o_peer_drop``
-``i_peer_answer``,             in     per requester port, the final completion of a
-``i_peer_answer_hdr``                 peer read of this link was taken whole by that
+``i_peer_cpl_taken``,          in     per requester port, a completion of a peer
+``i_peer_cpl_taken_hdr``              read of this link was taken whole by that
                                       port, and its header
-``i_peer_answer_held``         in     a completion of this link may still be taken
+``i_peer_cpl_held``            in     a completion of this link may still be taken
 ``o_peer_busy``                out    reads of a lost link not yet judged, or
                                       reported in the last two cycles
 =============================  =====  ===============================================
@@ -547,33 +547,47 @@ the unacknowledged window, including a TLP accepted in that cycle, and marks
 every entry for a walk. The walk starts once no answer for the lost link can
 still come (below), takes one entry per cycle, compares it with
 the recorded window and reports it on ``o_peer_drop`` if it was still
-unacknowledged. A report is the 3 DW MemRd header of those fields
+unacknowledged. A report is the 3 DW MemRd header of the entry's fields
 (``tdy_p2p_read_hdr``), with every other header bit zero. An entry whose Ack
 arrived before the loss and which had not left yet is passed over.
 ``i_peer_drop_hold`` stops the walk at an entry to report. ``tdy_ord_tx``
 forwards the reports to ``tdy_p2p`` on ``o_peer_np_drop`` (Transmit queues
 and arbitration, Discarded peer reads).
 
-A read whose final completion has been taken whole by its requester's port
-is not reported either (Peer-to-peer routing, Target down or contained).
-``tdy_p2p`` raises ``i_peer_answer`` with the header in the slot of that
-port, so up to ``PEER_ANSWERS`` (the port count) arrive in one cycle.
-``tdy_dll_peer`` registers each requester ID and 10-bit tag, compares them
-with every entry in the next cycle and marks the hits answered one cycle
-later. The walk passes over an answered entry, and it also reads the hits of
-the compare stage. A push clears the answered mark and the pending hit of
-its slot, so a hit on a read that has left never marks the read that takes
-its slot. Because the requester reuses a tag only after the last completion,
-a completion never matches a later read with the same tag.
+``tdy_p2p`` raises ``i_peer_cpl_taken`` with the header in the slot of a
+requester port whenever that port has taken a completion of this link
+whole, so up to ``PEER_CPLS`` (the port count) arrive in one cycle.
+``tdy_dll_peer`` registers each header and compares its requester ID and
+10-bit tag with every entry in the next cycle:
 
-Answers can still arrive after the loss, because a completion merge of
+* A completion that ends its read (``tdy_cpl_ends``) answers it. The hit is
+  marked one cycle later, and a read whose final completion has been taken
+  is not reported (Peer-to-peer routing, Target down or contained).
+* An earlier split rewrites the entry in the compare cycle, so that it stands
+  for the bytes still owed. Byte Count less the bytes the split carried
+  (``4 * Length - Lower Address[1:0]``) gives the bytes owed, and the DW after
+  the split's last one gives address bits 6:2. Length becomes the DWs owed,
+  and the byte enables are all ones except in the last DW, which holds the
+  bytes owed modulo 4 (``tdy_p2p_owed``). The answer unit therefore builds
+  the Byte Count and Lower Address that the next completion of the read
+  would carry.
+
+The walk passes over an answered entry, and it also reads the hits of the
+compare stage. A push clears the answered mark and the pending hit of its
+slot and wins over a split in the same cycle, so a completion of a read that
+has left never changes the read that takes its slot. Because the requester
+reuses a tag only after the last completion, a completion never matches a
+later read with the same tag.
+
+Completions can still arrive after the loss, because a completion merge of
 ``tdy_p2p`` may hold the last line of a completion of the lost link until a
-slow requester port takes it. ``i_peer_answer_held`` is set while any merge
+slow requester port takes it. ``i_peer_cpl_held`` is set while any merge
 holds a completion of this link other than a cut line, and in every cycle
-with an answer, and a lost link loads no new lines into the merges. The walk
-therefore judges no entry until it has seen ``i_peer_answer_held`` low in a
-cycle after the loss cycle. The answer of that flag's last high cycle is
-compared in the low cycle and read by the first walk step one cycle later.
+with a completion taken, and a lost link loads no new lines into the merges.
+The walk therefore judges no entry until it has seen ``i_peer_cpl_held`` low
+in a cycle after the loss cycle. The completion of that flag's last high
+cycle is compared in the low cycle and read by the first walk step one cycle
+later.
 Both inputs come from registers of ``tdy_p2p`` that sample the merges in the
 same cycle, so the first sample after the loss reflects merges that already
 see the source lost. Without ``P2P_EN`` both are tied low and the ring never
@@ -605,9 +619,9 @@ random traffic), ``peer_partial_ack`` (one Ack for part of the reads, then
 the loss), ``peer_replay`` (the loss during the replay after a Nak) and
 ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
 the next ones wait for ``o_peer_free``). The testbench also stands in for
-``tdy_p2p`` on ``i_peer_answer``, in a random slot, and a read whose
+``tdy_p2p`` on ``i_peer_cpl_taken``, in a random slot, and a read whose
 requester ID and tag it has handed over must not be reported. No report may
-come before ``i_peer_answer_held`` has been low in a cycle after the loss.
+come before ``i_peer_cpl_held`` has been low in a cycle after the loss.
 ``peer_answered`` takes five reads without Acks in six rounds, receives
 completions from the partner (the last of two splits and a UR for two of the
 reads, one with another tag and one for another requester) and hands them
@@ -615,7 +629,7 @@ over in the last four cycles before ``i_link_up`` falls, the matching one 0
 to 5 cycles before. Exactly the three unanswered reads must be reported.
 ``peer_answered_random`` repeats ``peer_loss`` with random hand-overs in
 DL_Active, half of them for an owed read. ``peer_answered_late`` takes eight
-reads without Acks in six rounds and holds ``i_peer_answer_held`` for 20 to
+reads without Acks in six rounds and holds ``i_peer_cpl_held`` for 20 to
 205 cycles after ``i_link_up`` falls, with two answers in the first of those
 cycles, one halfway and one in the last. No read may be reported and
 ``o_peer_free`` must stay 0 and ``o_peer_busy`` set while the flag is held,
@@ -741,11 +755,13 @@ The RTL checks:
 * a replayed TLP reads back a line count of 1 to 129 (65 at 512 bits),
 * the peer read ring never overflows, takes a read only with room, only in
   DL_Active or the cycle after, and never during a walk,
-* every answer comes with ``i_peer_answer_held`` set (``a_answer_held``),
-  ``o_peer_free`` is 0 during a walk (``a_free_closed_in_walk``), and no
-  entry is reported that an unpipelined compare of every answer marks
-  answered, while every entry in the lost window that it leaves unanswered
-  is reported (``a_answered_not_reported``, ``a_unanswered_judged_owed``).
+* every completion taken comes with ``i_peer_cpl_held`` set
+  (``a_cpl_held``), ``o_peer_free`` is 0 during a walk
+  (``a_free_closed_in_walk``), and no entry is reported that an unpipelined
+  compare of every completion marks answered, while every entry in the lost
+  window that it leaves unanswered is reported (``a_answered_not_reported``,
+  ``a_unanswered_judged_owed``), with the bytes that the same compare leaves
+  owed (``a_report_owed``).
 
 Self-check
 ----------

@@ -275,15 +275,16 @@ that ends it has been taken whole by the requester's port, that is when its
 last line leaves the completion merge towards that port without ``cut``. A
 completion ends its read when it reports an error, carries no data or holds
 every byte still owed (``tdy_cpl_ends`` in ``tdy_pkg``, which the room of
-the target uses too). ``tdy_p2p`` passes each such hand-over on
-``o_cpl_end`` to the link layer of the target, with its header, and several
-requester ports can take one of the same target in one cycle. An earlier
-split answers nothing, and neither does a completion that is erased in the
-receive buffer, cut or withdrawn by the receive ordering, flushed in its
-converter, dropped or cut in a merge, or discarded because the requester's
-port is down. Its read is reported as if no completion had come, so the
-requester gets the device's data up to that point and one synthesized
-completion that ends the read.
+the target uses too). ``tdy_p2p`` passes every completion taken whole on
+``o_cpl_taken`` to the link layer of the target, with its header, and
+several requester ports can take one of the same target in one cycle. An
+earlier split taken whole answers nothing, but the link layer then keeps
+its read as the bytes still owed (Link layer, Peer reads). A completion that
+is erased in the receive buffer, cut or withdrawn by the receive ordering,
+flushed in its converter, dropped or cut in a merge, or discarded because
+the requester's port is down counts for nothing. Its read is reported with
+the bytes still owed, so the requester gets the device's data up to that
+point and one synthesized completion that ends the read.
 
 After the loss a merge can still hold the last line of a completion of the
 target and hand it to a slow requester port much later. ``o_cpl_held`` is
@@ -309,8 +310,12 @@ Completer ID           {``i_root_bus``, device = target port number,
                        function 0}
 Requester ID, Tag      from the request, including Tag bits 9:8
 TC, Attr               TC, RO and NS from the request, IDO 0
-Byte Count,            as for a UR completion of a memory read (Inbound
-Lower Address          writes and reads, UR completions)
+Byte Count,            the bytes still owed and the address of the first
+Lower Address          of them, that is the Byte Count of the last
+                       completion taken whole less the bytes it carried,
+                       and the DW after its last one, or the whole request
+                       as for a UR completion of a memory read when none
+                       was taken (Inbound writes and reads, UR completions)
 =====================  ===================================================
 
 The completion leaves with ``peer`` clear, because it is the root port's
@@ -386,9 +391,9 @@ Signal                                Dir    Meaning
 ``i_link_busy``                       in     ``o_peer_busy`` of each port's ``tdy_dll``
 ``o_busy``                            out    answers owed per target, to ``tdy_dpc``
                                              ``i_p2p_busy``
-``o_cpl_end``                         out    per source and requester port, a final
+``o_cpl_taken``                       out    per source and requester port, a
                                              completion taken whole, registered
-``o_cpl_end_hdr``                     out    its header, per requester port
+``o_cpl_taken_hdr``                   out    its header, per requester port
 ``o_cpl_held``                        out    per source, a merge holds a completion of
                                              it other than a cut line, registered
 ====================================  =====  ============================================
@@ -418,8 +423,8 @@ Assertions
 * A lost source has every input ready from the next cycle
   (``a_lost_source_taken``), and no merge starts a TLP of it
   (``a_lost_no_start`` in each merge).
-* A final completion is passed on only while ``o_cpl_held`` of its source
-  is set (``a_cpl_end_held``), a lost source's converter offers nothing
+* A completion taken is passed on only while ``o_cpl_held`` of its source
+  is set (``a_cpl_taken_held``), a lost source's converter offers nothing
   (``a_lost_cpl_not_converted``), and once the flag of a lost source is low
   it stays low (``a_lost_cpl_not_held_again``).
 
@@ -438,11 +443,10 @@ was down too. A TLP may also be missing when its source was lost while it was
 inside, and then needs no answer. The drivers cut the TLP they are sending
 when their port is lost, as ``tdy_ord_rx`` does, and a cut line is accepted
 only for a TLP whose source was lost. Each seed must end at least one TLP with
-a cut line at its target (5 to 10 on seeds 1 to 3). A completion handed whole
-that ends its read must appear on ``o_cpl_end`` one cycle later with its
-source, port and header, and no other may. The testbench decides the end from
-the status, the data and the Byte Count on its own. At the end of every test
-the model must be empty.
+a cut line at its target (5 to 10 on seeds 1 to 3). Every completion handed
+whole must appear on ``o_cpl_taken`` one cycle later with its source, port
+and header, and no other may. At the end of every test the model must be
+empty.
 
 ==========================  ====================================================
 Test                        Stimulus

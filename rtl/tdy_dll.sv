@@ -11,7 +11,7 @@ module tdy_dll
     parameter int unsigned ADV_CPL_HDR = 0,
     parameter int unsigned ADV_CPL_DATA = 0,
     parameter int unsigned PEER_READS = 16,  // unacknowledged peer reads held, power of 2
-    parameter int unsigned PEER_ANSWERS = 4  // final peer completions taken per cycle
+    parameter int unsigned PEER_CPLS = 4  // peer completions taken per cycle
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,9 +43,9 @@ module tdy_dll
     input tdy_tlp_hdr_t i_tx_owe_hdr,
     output logic [$clog2(PEER_READS+1)-1:0] o_peer_free,  // peer reads that may be granted
     input logic i_peer_drop_hold,  // report path taken this cycle
-    input logic [PEER_ANSWERS-1:0] i_peer_answer,  // final completion taken by the requester's port
-    input tdy_tlp_hdr_t [PEER_ANSWERS-1:0] i_peer_answer_hdr,
-    input logic i_peer_answer_held,  // a completion of this link may still be taken
+    input logic [PEER_CPLS-1:0] i_peer_cpl_taken,  // completion taken whole by the requester's port
+    input tdy_tlp_hdr_t [PEER_CPLS-1:0] i_peer_cpl_taken_hdr,
+    input logic i_peer_cpl_held,  // a completion of this link may still be taken
     output logic o_peer_drop_valid,  // lost before its Ack
     output tdy_tlp_hdr_t o_peer_drop,
     output logic o_peer_busy,  // reads of a lost link not yet reported
@@ -215,10 +215,11 @@ module tdy_dll
   // PEER READS
   // A peer read taken here is owed a completion until the partner
   // acknowledges it or the completion that ends it goes on to the requester,
-  // so the unanswered reads of a lost link are reported to tdy_p2p.
+  // so the unanswered reads of a lost link are reported to tdy_p2p with the
+  // bytes still owed.
   tdy_dll_peer #(
       .ENTRIES(PEER_READS),
-      .ANSWERS(PEER_ANSWERS)
+      .CPLS   (PEER_CPLS)
   ) u_peer (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -228,9 +229,9 @@ module tdy_dll
       .i_take_hdr    (i_tx_owe_hdr),
       .i_next_seq    (next_seq),
       .i_ackd_seq    (ackd_seq),
-      .i_answer      (i_peer_answer),
-      .i_answer_hdr  (i_peer_answer_hdr),
-      .i_answer_held (i_peer_answer_held),
+      .i_cpl         (i_peer_cpl_taken),
+      .i_cpl_hdr     (i_peer_cpl_taken_hdr),
+      .i_cpl_held    (i_peer_cpl_held),
       .o_busy        (o_peer_busy),
       .o_free        (o_peer_free),
       .i_hold        (i_peer_drop_hold),

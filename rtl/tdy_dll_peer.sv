@@ -4,7 +4,7 @@ module tdy_dll_peer
   import tdy_p2p_pkg::*;
 #(
     parameter int unsigned ENTRIES = 16,  // power of two
-    parameter int unsigned ANSWERS = 4  // answers taken per cycle
+    parameter int unsigned CPLS = 4  // completions taken per cycle
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,10 +16,10 @@ module tdy_dll_peer
     input logic         [SEQ_W-1:0] i_next_seq,  // NEXT_TRANSMIT_SEQ
     input logic         [SEQ_W-1:0] i_ackd_seq,  // ACKD_SEQ
 
-    input logic         [ANSWERS-1:0] i_answer,      // final completion of a read taken by its requester's port
-    input tdy_tlp_hdr_t [ANSWERS-1:0] i_answer_hdr,
-    input logic                       i_answer_held, // a completion of this link may still be taken
-    output logic                      o_busy,        // reads of a lost link not yet judged or reported
+    input  logic         [CPLS-1:0] i_cpl,       // completion of this link taken whole by its requester's port
+    input  tdy_tlp_hdr_t [CPLS-1:0] i_cpl_hdr,
+    input  logic                    i_cpl_held,  // a completion of this link may still be taken
+    output logic                    o_busy,      // reads of a lost link not yet judged or reported
 
     output logic [$clog2(ENTRIES+1)-1:0] o_free,  // peer reads that may still be granted
     input logic i_hold,  // the report path is taken in this cycle
@@ -51,7 +51,7 @@ module tdy_dll_peer
   // walked one per cycle once no answer can still come for them. Entries from
   // walk_end_r to wr_r are live and leave in order as the partner acknowledges
   // them. An entry keeps only the fields of the read that its synthesized
-  // completion needs.
+  // completion needs, and after a split only those of the bytes still owed.
   tdy_p2p_read_t               read_r                                          [ENTRIES];
   logic          [  SEQ_W-1:0] seq_r                                           [ENTRIES];
   logic          [    PTR_W:0] wr_r;
@@ -98,26 +98,45 @@ module tdy_dll_peer
   assign head_acked = head_distance >= held_now;
   assign purge = i_active && !walking && head_valid && head_acked;
 
-  // ANSWERS
-  // A read is answered by the completion that ends it, once its requester's
-  // port has taken that completion whole. Several requester ports can take
-  // one in the same cycle. The inputs are registered, the ring is compared in
-  // the next cycle, and the hits are merged one cycle later. A push clears
-  // its slot in both stages, so a hit on the read that left a slot never
-  // lands on the read that takes it.
-  logic [ANSWERS-1:0]             answer_r;
-  logic [ANSWERS-1:0][KEY_W-1:0]  answer_key_r;
-  logic [ENTRIES-1:0]             hit_r;
-  logic [ENTRIES-1:0]             answered_r;
-  logic [ENTRIES-1:0]             pushed;
-  logic [ENTRIES-1:0]             hit_nxt;
+  // COMPLETIONS TAKEN
+  // A completion that ends its read answers it, once its requester's port has
+  // taken it whole. An earlier split leaves the entry standing for the bytes
+  // still owed. Several requester ports can take one in the same cycle. The
+  // inputs are registered and the ring is compared in the next cycle, which
+  // also writes the splits. The hits of final completions are merged one
+  // cycle later. A push clears its slot in both stages, so a hit on the read
+  // that left a slot never lands on the read that takes it.
+  logic          [   CPLS-1:0] cpl_r;
+  tdy_tlp_hdr_t  [   CPLS-1:0] cpl_hdr_r;
+  logic          [   CPLS-1:0] cpl_ends;
+  tdy_p2p_owed_t [   CPLS-1:0] cpl_owed;
+  logic          [ENTRIES-1:0] hit_r;
+  logic          [ENTRIES-1:0] answered_r;
+  logic          [ENTRIES-1:0] pushed;
+  logic          [ENTRIES-1:0] hit_nxt;
+  logic          [ENTRIES-1:0] split_hit;
+  tdy_p2p_owed_t [ENTRIES-1:0] split_owed;
 
   always_comb begin
+    for (int a = 0; a < CPLS; a++) begin
+      cpl_ends[a] = tdy_cpl_ends(cpl_hdr_r[a]);
+      cpl_owed[a] = tdy_p2p_owed(cpl_hdr_r[a]);
+    end
+  end
+
+  // One read has one requester port, so two splits never hit one entry
+  always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      pushed[e]  = push && (wr_slot == PTR_W'(e));
-      hit_nxt[e] = 1'b0;
-      for (int a = 0; a < ANSWERS; a++) begin
-        hit_nxt[e] |= answer_r[a] && (request_key(read_r[e]) == answer_key_r[a]);
+      pushed[e]     = push && (wr_slot == PTR_W'(e));
+      hit_nxt[e]    = 1'b0;
+      split_hit[e]  = 1'b0;
+      split_owed[e] = cpl_owed[0];
+      for (int a = CPLS - 1; a >= 0; a--) begin
+        if (cpl_r[a] && (request_key(read_r[e]) == completion_key(cpl_hdr_r[a]))) begin
+          hit_nxt[e] |= cpl_ends[a];
+          split_hit[e] |= !cpl_ends[a];
+          split_owed[e] = cpl_owed[a];
+        end
       end
       hit_nxt[e] &= !pushed[e];
     end
@@ -125,31 +144,34 @@ module tdy_dll_peer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      answer_r   <= '0;
+      cpl_r      <= '0;
       hit_r      <= '0;
       answered_r <= '0;
     end else begin
-      answer_r   <= i_answer;
+      cpl_r      <= i_cpl;
       hit_r      <= hit_nxt;
       answered_r <= (answered_r | hit_r) & ~pushed;
     end
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The key, the end rule and the owed bytes read a few fields of the header.
   always_ff @(posedge i_clk) begin
-    for (int a = 0; a < ANSWERS; a++) begin
-      if (i_answer[a]) begin
-        answer_key_r[a] <= completion_key(i_answer_hdr[a]);
+    for (int a = 0; a < CPLS; a++) begin
+      if (i_cpl[a]) begin
+        cpl_hdr_r[a] <= i_cpl_hdr[a];
       end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   assign head_answered = answered_r[rd_slot] || hit_r[rd_slot];
 
   // WALK START
   // After a loss a completion of the lost link can still be in the peer
   // router, for instance a last line waiting for a slow requester port, so
-  // the walk judges nothing until i_answer_held has been seen low. Every
-  // answer comes with i_answer_held set, so the last one arrives before the
+  // the walk judges nothing until i_cpl_held has been seen low. Every
+  // completion comes with i_cpl_held set, so the last one arrives before the
   // cycle it is first seen low and its hit is read from the cycle after. The
   // first sample is taken one cycle after the loss, when the router already
   // sees the source lost and loads none of its lines.
@@ -157,7 +179,7 @@ module tdy_dll_peer
     if (!i_rst_n) begin
       settled_r <= 1'b0;
     end else begin
-      settled_r <= walking && (settled_r || !i_answer_held);
+      settled_r <= walking && (settled_r || !i_cpl_held);
     end
   end
 
@@ -222,9 +244,18 @@ module tdy_dll_peer
   end
 
   always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (pushed[e]) begin
+        read_r[e] <= tdy_p2p_read(i_take_hdr);
+      end else if (split_hit[e]) begin
+        read_r[e].length   <= split_owed[e].length;
+        read_r[e].last_be  <= split_owed[e].last_be;
+        read_r[e].first_be <= split_owed[e].first_be;
+        read_r[e].addr     <= split_owed[e].addr;
+      end
+    end
     if (push) begin
-      read_r[wr_slot] <= tdy_p2p_read(i_take_hdr);
-      seq_r[wr_slot]  <= i_next_seq;
+      seq_r[wr_slot] <= i_next_seq;
     end
   end
 
@@ -253,22 +284,24 @@ module tdy_dll_peer
   a_take_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_active || loss);
 
-  // The walk start relies on every answer coming while a completion is held
-  a_answer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_answer != '0) |-> i_answer_held);
+  // The walk start relies on every completion coming while one is held
+  a_cpl_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cpl != '0) |-> i_cpl_held);
 
   a_free_closed_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walking |-> free_r == '0);
 
-  // Unpipelined reference of every answer given to the reads in the ring
-  logic [ENTRIES-1:0] answered_ref_r;
-  logic [ENTRIES-1:0] ref_hit;
+  // Unpipelined reference of every completion taken for the reads in the ring
+  logic          [ENTRIES-1:0] answered_ref_r;
+  logic          [ENTRIES-1:0] ref_hit;
+  tdy_p2p_read_t               read_ref_r     [ENTRIES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       ref_hit[e] = 1'b0;
-      for (int a = 0; a < ANSWERS; a++) begin
-        ref_hit[e] |= i_answer[a] && (request_key(read_r[e]) == completion_key(i_answer_hdr[a]));
+      for (int a = 0; a < CPLS; a++) begin
+        ref_hit[e] |= i_cpl[a] && tdy_cpl_ends(i_cpl_hdr[a])
+            && (request_key(read_r[e]) == completion_key(i_cpl_hdr[a]));
       end
     end
   end
@@ -280,6 +313,28 @@ module tdy_dll_peer
       answered_ref_r <= (answered_ref_r | ref_hit) & ~pushed;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (pushed[e]) begin
+        read_ref_r[e] <= tdy_p2p_read(i_take_hdr);
+      end else begin
+        for (int a = CPLS - 1; a >= 0; a--) begin
+          if (i_cpl[a] && !tdy_cpl_ends(i_cpl_hdr[a])
+              && (request_key(read_r[e]) == completion_key(i_cpl_hdr[a]))) begin
+            read_ref_r[e].length   <= tdy_p2p_owed(i_cpl_hdr[a]).length;
+            read_ref_r[e].last_be  <= tdy_p2p_owed(i_cpl_hdr[a]).last_be;
+            read_ref_r[e].first_be <= tdy_p2p_owed(i_cpl_hdr[a]).first_be;
+            read_ref_r[e].addr     <= tdy_p2p_owed(i_cpl_hdr[a]).addr;
+          end
+        end
+      end
+    end
+  end
+
+  a_report_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> o_report == tdy_p2p_read_hdr(read_ref_r[rd_slot]));
 
   a_answered_not_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

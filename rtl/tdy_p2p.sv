@@ -37,9 +37,9 @@ module tdy_p2p
     input  tdy_tlp_hdr_t    [NUM_PORTS-1:0]  i_np_drop,
     input  logic            [NUM_PORTS-1:0]  i_link_busy,       // per target: tdy_dll still reports peer reads
     output logic            [NUM_PORTS-1:0]  o_busy,            // per target: synthesized completions still owed, to tdy_dpc i_p2p_busy
-    // to each completer's tdy_dll: final completions taken whole by the requester ports
-    output logic            [NUM_PORTS-1:0][NUM_PORTS-1:0] o_cpl_end,      // [source][requester port]
-    output tdy_tlp_hdr_t    [NUM_PORTS-1:0]  o_cpl_end_hdr,     // per requester port
+    // to each completer's tdy_dll: completions taken whole by the requester ports
+    output logic            [NUM_PORTS-1:0][NUM_PORTS-1:0] o_cpl_taken,    // [source][requester port]
+    output tdy_tlp_hdr_t    [NUM_PORTS-1:0]  o_cpl_taken_hdr,   // per requester port
     output logic            [NUM_PORTS-1:0]  o_cpl_held         // per source: a completion may still be taken
 );
 // verilog_format: on
@@ -393,25 +393,24 @@ module tdy_p2p
     end
   end
 
-  // FINAL COMPLETIONS TAKEN
-  // A peer read is answered once the completion that ends it has been taken
-  // whole by its requester's port, so a completion that is dropped, cut or
-  // discarded answers nothing. A lost source's converter and skid buffer
-  // hand nothing on, so after the loss only a merge can still hold one of its
-  // completions, and o_cpl_held shows that. Both outputs are registered in
-  // the same stage.
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cpl_end;
-  logic [NUM_PORTS-1:0]                cpl_end_any;
+  // COMPLETIONS TAKEN
+  // A peer completion counts for its read once its requester's port has taken
+  // it whole, so one that is dropped, cut or discarded counts for nothing. A
+  // lost source's converter and skid buffer hand nothing on, so after the
+  // loss only a merge can still hold one of its completions, and o_cpl_held
+  // shows that. Both outputs are registered in the same stage.
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cpl_taken;
+  logic [NUM_PORTS-1:0]                cpl_taken_any;
   logic [NUM_PORTS-1:0]                cpl_held;
 
   always_comb begin
-    cpl_end  = '0;
-    cpl_held = '0;
+    cpl_taken = '0;
+    cpl_held  = '0;
     for (int r = 0; r < NUM_PORTS; r++) begin
-      cpl_end_any[r] = o_txc_valid[r] && i_txc_ready[r] && o_txc[r].eop && !o_txc[r].cut
-          && (32'(cpl_src[r]) < NUM_PORTS) && tdy_cpl_ends(o_txc[r].hdr);
+      cpl_taken_any[r] = o_txc_valid[r] && i_txc_ready[r] && o_txc[r].eop && !o_txc[r].cut
+          && (32'(cpl_src[r]) < NUM_PORTS);
       for (int s = 0; s < NUM_PORTS; s++) begin
-        cpl_end[s][r] = cpl_end_any[r] && (32'(cpl_src[r]) == s);
+        cpl_taken[s][r] = cpl_taken_any[r] && (32'(cpl_src[r]) == s);
         cpl_held[s] |= cpl_owner_held[r] && (32'(cpl_owner[r]) == s);
       end
     end
@@ -419,18 +418,18 @@ module tdy_p2p
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cpl_end  <= '0;
-      o_cpl_held <= '0;
+      o_cpl_taken <= '0;
+      o_cpl_held  <= '0;
     end else begin
-      o_cpl_end  <= cpl_end;
-      o_cpl_held <= cpl_held;
+      o_cpl_taken <= cpl_taken;
+      o_cpl_held  <= cpl_held;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < NUM_PORTS; r++) begin
-      if (cpl_end_any[r]) begin
-        o_cpl_end_hdr[r] <= o_txc[r].hdr;
+      if (cpl_taken_any[r]) begin
+        o_cpl_taken_hdr[r] <= o_txc[r].hdr;
       end
     end
   end
@@ -619,9 +618,9 @@ module tdy_p2p
       !live[t] |=> o_peer_p_ready[t] && o_peer_np_ready[t] && o_peer_cpl_ready[t]);
 
     // The walk of a lost link relies on these
-    a_cpl_end_held :
+    a_cpl_taken_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cpl_end[t] != '0) |-> cpl_held[t]);
+      (cpl_taken[t] != '0) |-> cpl_held[t]);
 
     a_lost_cpl_not_held_again :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

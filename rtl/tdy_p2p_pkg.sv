@@ -2,7 +2,8 @@
 package tdy_p2p_pkg;
   import tdy_pkg::*;
 
-  // Fields of a peer read that its synthesized completion needs
+  // Fields of a peer read that its synthesized completion needs. After a
+  // split has been delivered they stand for the bytes still owed.
   typedef struct packed {
     logic [15:0]      requester_id;
     logic [7:0]       tag;
@@ -35,6 +36,49 @@ package tdy_p2p_pkg;
     read.first_be     = dw1.first_be;
     read.addr         = tdy_fmt_is_4dw(hdr.dw0.fmt) ? hdr.dw3[6:2] : hdr.dw2[6:2];
     return read;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Bytes of a read still owed after a split completion
+  typedef struct packed {
+    logic [LEN_W-1:0] length;
+    logic [3:0]       last_be;
+    logic [3:0]       first_be;
+    logic [6:2]       addr;
+  } tdy_p2p_owed_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The split's Byte Count less the bytes it carried, from the DW after its
+  // last one. The next byte is DW aligned, so only the last DW has a byte
+  // enable other than all ones.
+  function automatic tdy_p2p_owed_t tdy_p2p_owed(input tdy_tlp_hdr_t cpl);
+    tdy_p2p_owed_t            owed;
+    tdy_cpl_dw1_t             dw1;
+    tdy_cpl_dw2_t             dw2;
+    logic          [BCNT_W:0] remaining;
+    logic          [BCNT_W:0] carried;
+    logic          [BCNT_W:0] left;
+    logic          [BCNT_W:0] dws;
+    logic          [     3:0] tail_be;
+    dw1 = cpl.dw1;
+    dw2 = cpl.dw2;
+    remaining = (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
+    carried   = ((cpl.dw0.length == '0) ? (BCNT_W + 1)'(1 << BCNT_W)
+                                        : (BCNT_W + 1)'({cpl.dw0.length, 2'b00}))
+        - (BCNT_W + 1)'(dw2.lower_addr[1:0]);
+    left = remaining - carried;
+    dws = (left + (BCNT_W + 1)'(3)) >> 2;
+    case (left[1:0])
+      2'd1:    tail_be = 4'b0001;
+      2'd2:    tail_be = 4'b0011;
+      2'd3:    tail_be = 4'b0111;
+      default: tail_be = 4'b1111;
+    endcase
+    owed.length   = LEN_W'(dws);
+    owed.first_be = (dws == (BCNT_W + 1)'(1)) ? tail_be : 4'b1111;
+    owed.last_be  = (dws == (BCNT_W + 1)'(1)) ? 4'b0000 : tail_be;
+    owed.addr     = dw2.lower_addr[6:2] + cpl.dw0.length[4:0];
+    return owed;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

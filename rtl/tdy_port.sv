@@ -109,11 +109,11 @@ module tdy_port
     output tdy_tlp_hdr_t o_peer_np_drop,
     input  logic         i_p2p_busy,
 
-    // FINAL PEER COMPLETIONS OF THIS PORT TAKEN BY THE REQUESTER PORTS
-    input  logic         [NUM_PORTS-1:0] i_peer_answer,
-    input  tdy_tlp_hdr_t [NUM_PORTS-1:0] i_peer_answer_hdr,
-    input  logic                         i_peer_answer_held,  // one may still be taken
-    output logic                         o_peer_link_busy     // tdy_dll still reports peer reads
+    // PEER COMPLETIONS OF THIS PORT TAKEN BY THE REQUESTER PORTS
+    input  logic         [NUM_PORTS-1:0] i_peer_cpl_taken,
+    input  tdy_tlp_hdr_t [NUM_PORTS-1:0] i_peer_cpl_taken_hdr,
+    input  logic                         i_peer_cpl_held,   // one may still be taken
+    output logic                         o_peer_link_busy   // tdy_dll still reports peer reads
 );
 
   localparam int unsigned RXQ_LINES = RXQ_BYTES / LINE_BYTES;
@@ -239,7 +239,7 @@ module tdy_port
       .ADV_CPL_HDR (ADV_CPL_HDR),
       .ADV_CPL_DATA(ADV_CPL_DATA),
       .PEER_READS  (PEER_READS),
-      .PEER_ANSWERS(NUM_PORTS)
+      .PEER_CPLS   (NUM_PORTS)
   ) u_dll (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -267,9 +267,9 @@ module tdy_port
       .i_peer_drop_hold       (link_hold),
       .o_peer_drop_valid      (link_drop_valid),
       .o_peer_drop            (link_drop),
-      .i_peer_answer          (i_peer_answer),
-      .i_peer_answer_hdr      (i_peer_answer_hdr),
-      .i_peer_answer_held     (i_peer_answer_held),
+      .i_peer_cpl_taken       (i_peer_cpl_taken),
+      .i_peer_cpl_taken_hdr   (i_peer_cpl_taken_hdr),
+      .i_peer_cpl_held        (i_peer_cpl_held),
       .o_peer_busy            (o_peer_link_busy),
       .i_replay_timer_cycles  (i_port_ctl.replay_timer_cycles),
       .i_acknak_timer_cycles  (i_port_ctl.acknak_timer_cycles),

@@ -329,8 +329,8 @@ module tdy_rc
   logic           [ NUM_PORTS-1:0] peer_txc_valid;
   tdy_tx_line_t   [ NUM_PORTS-1:0] peer_txc;
   logic           [ NUM_PORTS-1:0] p2p_busy;
-  logic           [ NUM_PORTS-1:0][NUM_PORTS-1:0] peer_cpl_end;
-  tdy_tlp_hdr_t   [ NUM_PORTS-1:0] peer_cpl_end_hdr;
+  logic           [ NUM_PORTS-1:0][NUM_PORTS-1:0] peer_cpl_taken;
+  tdy_tlp_hdr_t   [ NUM_PORTS-1:0] peer_cpl_taken_hdr;
   logic           [ NUM_PORTS-1:0] peer_cpl_held;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -448,9 +448,9 @@ module tdy_rc
         .o_peer_np_drop_valid(np_drop_valid[p]),
         .o_peer_np_drop      (np_drop[p]),
         .i_p2p_busy          (p2p_busy[p]),
-        .i_peer_answer       (peer_cpl_end[p]),
-        .i_peer_answer_hdr   (peer_cpl_end_hdr),
-        .i_peer_answer_held  (peer_cpl_held[p]),
+        .i_peer_cpl_taken    (peer_cpl_taken[p]),
+        .i_peer_cpl_taken_hdr(peer_cpl_taken_hdr),
+        .i_peer_cpl_held     (peer_cpl_held[p]),
         .o_peer_link_busy    (peer_link_busy[p])
     );
   end
@@ -495,8 +495,8 @@ module tdy_rc
         .i_np_drop       (np_drop),
         .i_link_busy     (peer_link_busy),
         .o_busy          (p2p_busy),
-        .o_cpl_end       (peer_cpl_end),
-        .o_cpl_end_hdr   (peer_cpl_end_hdr),
+        .o_cpl_taken     (peer_cpl_taken),
+        .o_cpl_taken_hdr (peer_cpl_taken_hdr),
         .o_cpl_held      (peer_cpl_held)
     );
   end else begin : g_no_p2p
@@ -512,9 +512,9 @@ module tdy_rc
     assign peer_txc_valid   = '0;
     assign peer_txc         = '0;
     assign p2p_busy         = '0;
-    assign peer_cpl_end     = '0;
-    assign peer_cpl_end_hdr = '0;
-    assign peer_cpl_held    = '0;
+    assign peer_cpl_taken     = '0;
+    assign peer_cpl_taken_hdr = '0;
+    assign peer_cpl_held      = '0;
   end
 
   // A build with fewer ports leaves the unused manager inputs idle

@@ -63,7 +63,7 @@ constexpr int MAX_HELD = REPLAY_LINES - 1;  // one start table entry a line, les
 // lines of the largest TLP, 1029 DWs with token and LCRC
 constexpr int MAX_TLP_LINES = (4 * (1029 + 2) + BEAT_BYTES - 1) / BEAT_BYTES;
 constexpr int PEER_READS = 16;
-constexpr int PEER_ANSWERS = 4;  // final completions taken per cycle
+constexpr int PEER_CPLS = 4;  // completions taken per cycle
 constexpr int ACK_LATENCY = 8;  // cycles from the last beat of an Ack on i_mac_rx to ACKD_SEQ
 
 template <typename W>
@@ -330,12 +330,12 @@ struct Bench {
     uint64_t cycle;
     uint32_t hdr[4];
   };
-  std::deque<Answer> answers;  // in cycle order, up to PEER_ANSWERS a cycle
+  std::deque<Answer> answers;  // in cycle order, up to PEER_CPLS a cycle
   std::map<int, uint16_t> answered;
   uint64_t answers_given = 0;
   int answer_percent = 0;  // random hand-overs in DL_Active, half for an owed read
-  bool answers_held = false;  // i_peer_answer_held, also set in every cycle with an answer
-  bool answers_settled = false;  // i_peer_answer_held seen low after the link was lost
+  bool answers_held = false;  // i_peer_cpl_held, also set in every cycle with an answer
+  bool answers_settled = false;  // i_peer_cpl_held seen low after the link was lost
   uint64_t settle_cycle = 0;
   Bytes rx_last;  // last TLP accepted on o_rx
 
@@ -900,19 +900,19 @@ struct Bench {
     top->i_peer_drop_hold = drop_hold_percent && int(rng() % 100) < drop_hold_percent;
     // Scheduled answers take the slots from a random one on, and random ones
     // a random slot.
-    top->i_peer_answer = 0;
-    for (int i = 0; i < 4 * PEER_ANSWERS; i++) top->i_peer_answer_hdr[i] = 0;
-    int slot = int(rng() % PEER_ANSWERS);
+    top->i_peer_cpl_taken = 0;
+    for (int i = 0; i < 4 * PEER_CPLS; i++) top->i_peer_cpl_taken_hdr[i] = 0;
+    int slot = int(rng() % PEER_CPLS);
     int given = 0;
     while (!answers.empty() && answers.front().cycle <= cycle) {
       const Answer& answer = answers.front();
-      if (answer.cycle < cycle || given == PEER_ANSWERS) {
+      if (answer.cycle < cycle || given == PEER_CPLS) {
         fail("completion hand-over scheduled for cycle %llu not given", (unsigned long long)answer.cycle);
       } else {
-        top->i_peer_answer |= 1u << slot;
-        for (int i = 0; i < 4; i++) top->i_peer_answer_hdr[4 * slot + i] = answer.hdr[i];
+        top->i_peer_cpl_taken |= 1u << slot;
+        for (int i = 0; i < 4; i++) top->i_peer_cpl_taken_hdr[4 * slot + i] = answer.hdr[i];
         give_answer(answer.hdr);
-        slot = (slot + 1) % PEER_ANSWERS;
+        slot = (slot + 1) % PEER_CPLS;
         given++;
       }
       answers.pop_front();
@@ -925,11 +925,11 @@ struct Bench {
         hdr[3] |= it->second.hdr[3] & 0x00880000u;
         hdr[1] = (it->second.hdr[2] & 0xFFFFFF00u) | (hdr[1] & 0xFFu);
       }
-      top->i_peer_answer = 1u << slot;
-      for (int i = 0; i < 4; i++) top->i_peer_answer_hdr[4 * slot + i] = hdr[i];
+      top->i_peer_cpl_taken = 1u << slot;
+      for (int i = 0; i < 4; i++) top->i_peer_cpl_taken_hdr[4 * slot + i] = hdr[i];
       give_answer(hdr);
     }
-    top->i_peer_answer_held = answers_held || top->i_peer_answer != 0;
+    top->i_peer_cpl_held = answers_held || top->i_peer_cpl_taken != 0;
     if (tx_active) {
       clear_bits(top->i_tx);
       if (garbage) random_bits(top->i_tx, BEAT_W, LINK_W - BEAT_W);
@@ -952,7 +952,7 @@ struct Bench {
     link_was_up = link_up;
     if (link_up) {
       answers_settled = false;
-    } else if (!answers_settled && cycle > loss_cycle && !top->i_peer_answer_held) {
+    } else if (!answers_settled && cycle > loss_cycle && !top->i_peer_cpl_held) {
       answers_settled = true;
       settle_cycle = cycle;
     }
@@ -2582,9 +2582,9 @@ static void test_peer_answered_random(Bench& bench) {
 }
 
 // Final completions taken after the loss: the requester ports of the peer
-// router still take completions of the lost link while i_peer_answer_held is
+// router still take completions of the lost link while i_peer_cpl_held is
 // set, several in one cycle. Their reads are not reported, nothing is
-// reported and no peer read may be granted until i_peer_answer_held has
+// reported and no peer read may be granted until i_peer_cpl_held has
 // fallen, and o_peer_busy covers the walk and the two cycles after its last
 // report. Round r holds the answers 20 + 37 r cycles.
 static void test_peer_answered_late(Bench& bench) {

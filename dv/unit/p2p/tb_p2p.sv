@@ -76,8 +76,8 @@ module tb_p2p;
       .i_np_drop       (drop_hdr),
       .i_link_busy     (link_busy),
       .o_busy          (busy),
-      .o_cpl_end       (cpl_end),
-      .o_cpl_end_hdr   (cpl_end_hdr),
+      .o_cpl_taken     (cpl_end),
+      .o_cpl_taken_hdr (cpl_end_hdr),
       .o_cpl_held      (cpl_held)
   );
 
