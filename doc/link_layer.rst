@@ -619,19 +619,23 @@ random traffic), ``peer_partial_ack`` (one Ack for part of the reads, then
 the loss), ``peer_replay`` (the loss during the replay after a Nak) and
 ``peer_full`` (no Acks, so exactly ``PEER_READS`` reads are taken and
 the next ones wait for ``o_peer_free``). The testbench also stands in for
-``tdy_p2p`` on ``i_peer_cpl_taken``, in a random slot, and a read whose
-requester ID and tag it has handed over must not be reported. No report may
-come before ``i_peer_cpl_held`` has been low in a cycle after the loss.
+``tdy_p2p`` on ``i_peer_cpl_taken``, in a random slot. A read for whose
+requester ID and tag it has handed over a completion that ends the read must
+not be reported. After a split the testbench computes the owed report from
+the split's Length, Byte Count and Lower Address, and the latest split
+counts. No report may come before ``i_peer_cpl_held`` has been low in a
+cycle after the loss.
 ``peer_answered`` takes five reads without Acks in six rounds, receives
 completions from the partner (the last of two splits and a UR for two of the
 reads, one with another tag and one for another requester) and hands them
 over in the last four cycles before ``i_link_up`` falls, the matching one 0
 to 5 cycles before. Exactly the three unanswered reads must be reported.
 ``peer_answered_random`` repeats ``peer_loss`` with random hand-overs in
-DL_Active, half of them for an owed read. ``peer_answered_late`` takes eight
-reads without Acks in six rounds and holds ``i_peer_cpl_held`` for 20 to
-205 cycles after ``i_link_up`` falls, with two answers in the first of those
-cycles, one halfway and one in the last. No read may be reported and
+DL_Active. Half of them are for one of the last eight reads taken, and half
+are splits, so a few reads are lost after a split. ``peer_answered_late``
+takes eight reads without Acks in six rounds and holds ``i_peer_cpl_held``
+for 20 to 205 cycles after ``i_link_up`` falls, with two answers in the
+first of those cycles, one halfway and one in the last. No read may be reported and
 ``o_peer_free`` must stay 0 and ``o_peer_busy`` set while the flag is held,
 then exactly the four unanswered reads must be reported, with
 ``o_peer_busy`` set up to two cycles after the last report. In every test
@@ -640,6 +644,26 @@ covers has not been reported. ``peer_take_at_loss`` lets the transmitter
 start a TLP up to three cycles after ``i_link_up`` falls and moves a single
 read over twelve rounds until one of them is taken in the first cycle out of
 DL_Active, with the record empty, and that read must be reported.
+
+``peer_split`` takes twelve reads without Acks in six rounds and gives each
+read one of these cases, moved to another read every round:
+
+* no completion, or a split for another tag or another requester,
+* one split, with Lower Address bits 1:0 of 0 to 3,
+* one split that leaves 1 to 4 bytes, so a single DW is owed,
+* two splits, or three in consecutive cycles,
+* a split of a 4 KB read (Byte Count 0) after 64 to 384 bytes, or after 4
+  or 2048 bytes, which leaves 1023 or 512 DWs,
+* a split followed by its final completion or by a UR, or a single final
+  completion.
+
+The reads carry 3 DW and 4 DW headers with various TC, RO and NS values.
+The completions are handed over well before the loss, in its last cycles,
+or partly while ``i_peer_cpl_held`` is held after it. The three answered
+reads must not be reported, and the other nine must be reported exactly
+once. The six reads left owed by a split must be reported with the header
+that the read's own byte range gives, which checks the testbench's model
+as well. The test first checks that model against worked cases.
 
 Error events
 ------------

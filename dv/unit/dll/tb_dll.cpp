@@ -221,6 +221,60 @@ static Report peer_report(const uint32_t* hdr) {
   return report;
 }
 
+// COMPLETION SPLITS
+// Byte Count 0 is 4096 bytes and Length 0 is 1024 DWs.
+struct CplFields {
+  bool data;
+  int status, length, byte_count, lower_addr;
+};
+
+static CplFields cpl_fields(const uint32_t* hdr) {
+  CplFields fields;
+  fields.data = (hdr[3] >> 30) & 1;
+  fields.status = (hdr[2] >> 13) & 7;
+  fields.length = hdr[3] & 0x3FF ? int(hdr[3] & 0x3FF) : 1024;
+  fields.byte_count = hdr[2] & 0xFFF ? int(hdr[2] & 0xFFF) : 4096;
+  fields.lower_addr = hdr[1] & 0x7F;
+  return fields;
+}
+
+static int cpl_carried(const CplFields& fields) { return 4 * fields.length - (fields.lower_addr & 3); }
+
+static bool cpl_ends(const uint32_t* hdr) {
+  CplFields fields = cpl_fields(hdr);
+  return fields.status != 0 || !fields.data || fields.byte_count <= cpl_carried(fields);
+}
+
+// Report of the bytes still owed, given the report of the read before the
+// split. They start at the DW after the split, so only the last DW can have
+// a partial byte enable, and a single DW carries it in First BE.
+static Report owed_report(const Report& before, const uint32_t* split) {
+  CplFields fields = cpl_fields(split);
+  int owed = fields.byte_count - cpl_carried(fields);
+  int dwords = (owed + 3) / 4;
+  static const uint32_t TAIL_BE[4] = {0xF, 0x1, 0x3, 0x7};
+  uint32_t tail = TAIL_BE[owed % 4];
+  uint32_t first_be = dwords == 1 ? tail : 0xF;
+  uint32_t last_be = dwords == 1 ? 0x0 : tail;
+  uint32_t dword_addr = uint32_t((fields.lower_addr >> 2) + fields.length) & 0x1F;
+  Report report = before;
+  report[3] = (before[3] & ~0x3FFu) | uint32_t(dwords & 0x3FF);
+  report[2] = (before[2] & 0xFFFFFF00u) | (last_be << 4) | first_be;
+  report[1] = dword_addr << 2;
+  return report;
+}
+
+// Completion header words for requester rid and 10-bit tag, with the TC and
+// attribute bits of the read (attrs, DW0 bits 22:20 and 13:12)
+static void completion_hdr(uint32_t* hdr, uint16_t rid, int tag, uint32_t attrs, int status, bool data, int length,
+                           int byte_count, int lower_addr) {
+  hdr[3] = (data ? 0x4A000000u : 0x0A000000u) | (uint32_t((tag >> 9) & 1) << 23) | (uint32_t((tag >> 8) & 1) << 19) |
+           (attrs & 0x00703000u) | uint32_t(length & 0x3FF);
+  hdr[2] = 0x00080000u | (uint32_t(status & 7) << 13) | uint32_t(byte_count & 0xFFF);
+  hdr[1] = (uint32_t(rid) << 16) | (uint32_t(tag & 0xFF) << 8) | uint32_t(lower_addr & 0x7F);
+  hdr[0] = 0;
+}
+
 static Bytes make_write(std::mt19937& rng, int dwords) {
   Bytes tlp = make_tlp(rng, 0);
   tlp[0] = 0x40;
@@ -307,6 +361,8 @@ struct Bench {
   struct Owed {
     uint16_t seq;
     uint32_t hdr[4];
+    Report expect;  // report header, for the bytes still owed after a split
+    bool split = false;
   };
   std::deque<int> tx_owe_queue;  // alongside tx_queue when used
   int tx_current_owe = -1;
@@ -318,14 +374,17 @@ struct Bench {
   bool link_was_up = false;
   int drop_hold_percent = 0;
   uint64_t owed_taken = 0, owed_reported = 0, free_waits = 0;
+  uint64_t splits_applied = 0, split_reported = 0;
+  std::map<int, Report> reported_as;
   uint64_t take_cycle = 0, dl_down_cycle = 0;  // last peer read taken, last fall of o_dl_up
   int offer_after_loss = 0;  // cycles after i_link_up falls in which a TLP may still start
   bool dl_was_up = false;
   std::map<int, std::pair<uint32_t, uint32_t>> fixed_hdr;  // DW0 and DW1 of a peer read by id
   std::map<Report, int> report_id;  // every read taken, by its report
 
-  // final completions taken by a requester's port, standing in for tdy_p2p:
-  // a read whose requester ID and tag they carry is answered, never reported
+  // completions taken whole by a requester's port, standing in for tdy_p2p:
+  // one that ends the read whose requester ID and tag it carries answers it,
+  // and a split leaves the read owed the rest of its bytes
   struct Answer {
     uint64_t cycle;
     uint32_t hdr[4];
@@ -769,21 +828,19 @@ struct Bench {
     if (top->o_peer_drop_valid) {
       Report report;
       for (int i = 0; i < 4; i++) report[i] = top->o_peer_drop[i];
-      auto named = report_id.find(report);
-      int id = named == report_id.end() ? -1 : named->second;
-      auto entry = owed.find(id);
-      if (id < 0) {
-        fail("report %08x %08x %08x %08x matches no peer read taken", report[3], report[2], report[1], report[0]);
-      } else if (answered.count(id)) {
-        fail("peer read %d (%03x) reported after its completion was handed on", id, answered[id]);
-      } else if (entry == owed.end()) {
-        fail("report of peer read %d, not owed or already reported", id);
+      auto entry = owed.begin();
+      while (entry != owed.end() && entry->second.expect != report) ++entry;
+      if (entry == owed.end()) {
+        unexpected_report(report);
       } else {
+        int id = entry->first;
         if (link_up) fail("peer read %d reported with the link up", id);
         if (!answers_settled || settle_cycle >= cycle)
           fail("peer read %d reported before the completions of the lost link were settled", id);
         if (acked_by(entry->second.seq, until))
           fail("peer read %d (%03x) reported after its Ack", id, entry->second.seq);
+        reported_as[id] = report;
+        if (entry->second.split) split_reported++;
         owed.erase(entry);
         owed_reported++;
       }
@@ -802,6 +859,33 @@ struct Bench {
       fail("o_peer_free %d with %d peer reads unacknowledged", int(top->o_peer_free), unacked);
   }
 
+  // A report that no owed read expects is named by its whole-read header or
+  // by its requester ID and tag, to tell a wrong header from a wrong read.
+  void unexpected_report(const Report& report) {
+    auto named = report_id.find(report);
+    int id = named == report_id.end() ? -1 : named->second;
+    if (id < 0) {
+      for (const auto& entry : owed)
+        if ((entry.second.expect[2] & 0xFFFFFF00u) == (report[2] & 0xFFFFFF00u) &&
+            (entry.second.expect[3] & 0x00880000u) == (report[3] & 0x00880000u))
+          id = entry.first;
+    }
+    auto entry = owed.find(id);
+    if (id < 0) {
+      fail("report %08x %08x %08x %08x matches no peer read taken", report[3], report[2], report[1], report[0]);
+    } else if (answered.count(id)) {
+      fail("peer read %d (%03x) reported after its completion was handed on", id, answered[id]);
+    } else if (entry == owed.end()) {
+      fail("report of peer read %d, not owed or already reported", id);
+    } else {
+      const Report& expect = entry->second.expect;
+      fail("peer read %d (%03x%s) reported as %08x %08x %08x, expected %08x %08x %08x", id, entry->second.seq,
+           entry->second.split ? ", split delivered" : "", report[3], report[2], report[1], expect[3], expect[2],
+           expect[1]);
+      owed.erase(entry);
+    }
+  }
+
   // After the walk every read the lost link had not acknowledged is reported.
   void check_loss_reports() {
     for (const auto& entry : owed)
@@ -813,14 +897,38 @@ struct Bench {
   void give_answer(const uint32_t* hdr) {
     answers_given++;
     uint32_t key = completion_key(hdr);
+    bool ends = cpl_ends(hdr);
     for (auto it = owed.begin(); it != owed.end();) {
-      if (request_key(it->second.hdr) == key) {
+      if (request_key(it->second.hdr) != key) {
+        ++it;
+      } else if (ends) {
         answered[it->first] = it->second.seq;
         it = owed.erase(it);
       } else {
+        it->second.expect = owed_report(it->second.expect, hdr);
+        it->second.split = true;
+        splits_applied++;
         ++it;
       }
     }
+  }
+
+  // Random hand-over of one kind: 0 a split, 1 a CplD that ends its read, 2
+  // an error status or a Cpl without data, 3 every field left random. The
+  // tag, TC and attribute bits and the Lower Address are kept.
+  void shape_completion(uint32_t* hdr, int kind) {
+    if (kind == 3) return;
+    int lower_addr = hdr[1] & 0x7F;
+    int length, carried;
+    do {
+      length = 1 + int(rng() % (rng() % 2 ? 32 : 1024));
+      carried = 4 * length - (lower_addr & 3);
+    } while (kind == 0 && carried >= 4096);
+    int byte_count = kind == 0 ? carried + 1 + int(rng() % (4096 - carried)) : 1 + int(rng() % carried);
+    int status = kind == 2 && rng() % 2 ? 1 + int(rng() % 7) : 0;
+    bool data = kind != 2 || (status != 0 && rng() % 2);
+    hdr[3] = (hdr[3] & 0x00FFFC00u) | (data ? 0x4A000000u : 0x0A000000u) | uint32_t(length & 0x3FF);
+    hdr[2] = (hdr[2] & 0xFFFF1000u) | (uint32_t(status) << 13) | uint32_t(byte_count & 0xFFF);
   }
 
   void queue_tx(const Bytes& tlp, int owe) {
@@ -919,12 +1027,16 @@ struct Bench {
     }
     if (!given && answer_percent && top->o_dl_up && int(rng() % 100) < answer_percent) {
       uint32_t hdr[4] = {0, uint32_t(rng()), uint32_t(rng()), uint32_t(rng()) & ~0x00880000u};
+      // An owed read is drawn from the eight taken last, which are the most
+      // likely to be lost before their Ack.
       if (!owed.empty() && rng() % 2) {
-        auto it = owed.begin();
-        std::advance(it, rng() % owed.size());
+        auto it = owed.end();
+        std::advance(it, -1 - int(rng() % std::min<size_t>(owed.size(), 8)));
         hdr[3] |= it->second.hdr[3] & 0x00880000u;
         hdr[1] = (it->second.hdr[2] & 0xFFFFFF00u) | (hdr[1] & 0xFFu);
       }
+      static const int KINDS[8] = {0, 0, 0, 0, 1, 1, 2, 3};
+      shape_completion(hdr, KINDS[rng() % 8]);
       top->i_peer_cpl_taken = 1u << slot;
       for (int i = 0; i < 4; i++) top->i_peer_cpl_taken_hdr[4 * slot + i] = hdr[i];
       give_answer(hdr);
@@ -1037,7 +1149,8 @@ struct Bench {
             Owed entry;
             entry.seq = tx_seq;
             for (int i = 0; i < 4; i++) entry.hdr[i] = tx_current_hdr[i];
-            report_id[peer_report(tx_current_hdr)] = tx_current_owe;
+            entry.expect = peer_report(tx_current_hdr);
+            report_id[entry.expect] = tx_current_owe;
             owed[tx_current_owe] = entry;
             owed_taken++;
             take_cycle = cycle;
@@ -2477,14 +2590,15 @@ static void test_peer_full(Bench& bench) {
 
 // Zero-length peer reads of one round with distinct requester IDs and 10-bit
 // tags, each tag moved by round_step a round and read_step a read, sent and
-// left 60 cycles for tdy_dll to take
+// left 60 cycles for tdy_dll to take. dw0_extra adds format, TC and
+// attribute bits to DW0.
 static void send_keyed_reads(Bench& bench, int count, int round, int round_step, int read_step, int& next_id,
-                             int* ids, uint16_t* rids, int* tags) {
+                             int* ids, uint16_t* rids, int* tags, uint32_t dw0_extra = 0) {
   for (int r = 0; r < count; r++) {
     ids[r] = next_id++;
     rids[r] = uint16_t(0x0100 * (r + 1) + round);
     tags[r] = (round * round_step + r * read_step + 0x100 * (r % 4)) & 0x3FF;
-    uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | 1u;
+    uint32_t dw0 = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | dw0_extra | 1u;
     uint32_t dw1 = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
     bench.fixed_hdr[ids[r]] = {dw0, dw1};
     bench.queue_tx(make_tlp(bench.rng, 0), ids[r]);
@@ -2559,14 +2673,16 @@ static void test_peer_answered(Bench& bench) {
 }
 
 // Random completions handed on in DL_Active during the traffic of
-// peer_loss, half of them for a read still owed.
+// peer_loss, half of them for one of the last reads still owed. Half are
+// splits, and a read lost after one must be reported for the bytes still
+// owed.
 static void test_peer_answered_random(Bench& bench) {
   int next_id = 1;
   bench.start();
   bench.drop_hold_percent = 30;
   bench.mac_ready_percent = 70;
   bench.peer_ack_delay = 60;
-  bench.answer_percent = 4;
+  bench.answer_percent = 10;
   for (int round = 0; round < 30; round++) {
     peer_mix(bench, 40, next_id);
     bench.run(10 + int(bench.rng() % 150));
@@ -2576,9 +2692,11 @@ static void test_peer_answered_random(Bench& bench) {
   peer_mix(bench, 40, next_id);
   bench.drain();
   bench.check(bench.owed.empty(), "peer reads owed after the final drain");
-  printf("  %llu peer reads taken, %zu answered, %llu reported at a link loss\n", (unsigned long long)bench.owed_taken,
-         bench.answered.size(), (unsigned long long)bench.owed_reported);
+  printf("  %llu peer reads taken, %zu answered, %llu reported at a link loss, %llu of them after a split\n",
+         (unsigned long long)bench.owed_taken, bench.answered.size(), (unsigned long long)bench.owed_reported,
+         (unsigned long long)bench.split_reported);
   bench.check(bench.answered.size() > 20 && bench.owed_reported > 20, "too few peer reads answered or reported");
+  bench.check(bench.split_reported > 3, "too few peer reads reported after a split");
 }
 
 // Final completions taken after the loss: the requester ports of the peer
@@ -2696,6 +2814,272 @@ static void test_peer_take_at_loss(Bench& bench) {
   bench.check(hits > 0, "no round took a peer read in the loss cycle");
 }
 
+// SPLIT COMPLETIONS
+// Worked cases of the owed bytes after a split: Length, Byte Count and Lower
+// Address of the split, then Length, First BE, Last BE and address bits 6:2
+// of the report. The last case cannot occur in legal traffic but fills the
+// 10-bit Length.
+static void check_owed_cases(Bench& bench) {
+  static const int CASES[][7] = {
+      {16, 0, 0x00, 0x3F0, 0xF, 0xF, 0x10}, {1, 0, 0x00, 0x3FF, 0xF, 0xF, 0x01}, {2, 9, 0x3D, 1, 0x3, 0x0, 0x11},
+      {30, 200, 0x7A, 21, 0xF, 0x3, 0x1C},  {1, 8, 0x03, 2, 0xF, 0x7, 0x01},    {0, 0, 0x02, 1, 0x3, 0x0, 0x00},
+      {3, 16, 0x44, 1, 0xF, 0x0, 0x14},     {1, 4, 0x01, 1, 0x1, 0x0, 0x01},    {1, 0, 0x03, 0, 0xF, 0x7, 0x01},
+  };
+  Report before = {0, 0x0000005Cu, 0xABCD5A0Fu, 0x00F83155u};
+  for (const auto& c : CASES) {
+    uint32_t split[4];
+    completion_hdr(split, 0xABCD, 0x35A, 0x00703000u, 0, true, c[0], c[1], c[2]);
+    Report report = owed_report(before, split);
+    bool good = !cpl_ends(split) && int(report[3] & 0x3FF) == c[3] && int(report[2] & 0xF) == c[4] &&
+                int((report[2] >> 4) & 0xF) == c[5] && int(report[1] >> 2) == c[6] &&
+                (report[3] & ~0x3FFu) == 0x00F83000u && (report[2] & 0xFFFFFF00u) == 0xABCD5A00u && report[0] == 0;
+    if (!good)
+      bench.fail("owed bytes after a split of %d DWs, Byte Count %d, Lower Address %02x: %08x %08x %08x", c[0], c[1],
+                 c[2], report[3], report[2], report[1]);
+  }
+  uint32_t final_parts[4][4];
+  completion_hdr(final_parts[0], 1, 1, 0, 0, true, 1, 4, 0x00);
+  completion_hdr(final_parts[1], 1, 1, 0, 0, true, 0, 0, 0x00);
+  completion_hdr(final_parts[2], 1, 1, 0, 1, false, 0, 200, 0x00);
+  completion_hdr(final_parts[3], 1, 1, 0, 0, false, 0, 200, 0x00);
+  for (const auto& hdr : final_parts)
+    if (!cpl_ends(hdr)) bench.fail("completion %08x %08x %08x taken for a split", hdr[3], hdr[2], hdr[1]);
+}
+
+// A read of total bytes from byte address start (bits 6:0), answered in
+// parts that end at the byte offsets in cuts, which fall on DW boundaries,
+// and a last part with the rest
+struct ReadParts {
+  int start = 0, total = 0;
+  std::vector<int> cuts;
+};
+
+static void part_hdr(uint32_t* hdr, const ReadParts& read, size_t index, uint16_t rid, int tag, uint32_t attrs) {
+  int from = index ? read.cuts[index - 1] : 0;
+  int to = index < read.cuts.size() ? read.cuts[index] : read.total;
+  int addr = read.start + from;
+  int length = (addr + (to - from) + 3) / 4 - addr / 4;
+  completion_hdr(hdr, rid, tag, attrs, 0, true, length, read.total - from, addr);
+}
+
+// Report of a read after its first `parts` parts, from the geometry of the
+// read rather than the split header
+static Report geometry_report(const ReadParts& read, size_t parts, uint16_t rid, int tag, uint32_t attrs) {
+  int cut = read.cuts[parts - 1];
+  int owed = read.total - cut;
+  int dwords = (owed + 3) / 4;
+  uint32_t tail = owed % 4 ? (1u << (owed % 4)) - 1 : 0xF;
+  Report report;
+  report[3] = (uint32_t((tag >> 9) & 1) << 23) | (uint32_t((tag >> 8) & 1) << 19) | (attrs & 0x00703000u) |
+              uint32_t(dwords & 0x3FF);
+  report[2] = (uint32_t(rid) << 16) | (uint32_t(tag & 0xFF) << 8) | (dwords == 1 ? tail : (tail << 4) | 0xF);
+  report[1] = uint32_t(((read.start + cut) >> 2) & 0x1F) << 2;
+  report[0] = 0;
+  return report;
+}
+
+// Splits and final completions for twelve reads held without Acks, then the
+// loss. Each round gives every case below to another read, and hands the
+// completions over well before the loss, in its last cycles, or partly while
+// i_peer_cpl_held is held after it. A read that gets a completion ending it
+// (FINAL, SPLIT_FINAL, SPLIT_UR) must not be reported. Every other read must
+// be reported once, for the bytes still owed after its last split.
+static void test_peer_split(Bench& bench) {
+  enum {
+    NONE,
+    ONE_SPLIT,
+    ONE_DW_OWED,
+    TWO_SPLITS,
+    SPLIT_FINAL,
+    FINAL,
+    SPLIT_UR,
+    READ_4K,
+    READ_4K_MOST,
+    OTHER_TAG,
+    OTHER_REQUESTER,
+    BACK_TO_BACK,
+    CASES
+  };
+  const int ROUNDS = 6;
+  const int PARTS[CASES] = {0, 1, 1, 2, 2, 1, 1, 1, 1, 1, 1, 3};        // parts of the read handed over
+  const int SPLIT_PARTS[CASES] = {0, 1, 1, 2, 0, 0, 0, 1, 1, 0, 0, 3};  // splits the report stands after
+  int next_id = 1;
+  check_owed_cases(bench);
+  bench.replay_timer = 4000;
+  bench.start();
+  for (int round = 0; round < ROUNDS; round++) {
+    int mode = round % 3;  // 0 well before the loss, 1 in its last cycles, 2 partly after it
+    int low = round % 4;
+    bench.peer_auto_ack = false;
+    bench.drop_hold_percent = round % 2 ? 30 : 0;
+    uint32_t attrs =
+        (uint32_t((3 * round + 1) % 8) << 20) | (uint32_t(round & 1) << 13) | (uint32_t((round >> 1) & 1) << 12);
+    uint32_t dw0_extra = attrs | (uint32_t(round & 1) << 29);
+    int ids[CASES];
+    uint16_t rids[CASES];
+    int tags[CASES];
+    send_keyed_reads(bench, CASES, round, 43, 89, next_id, ids, rids, tags, dw0_extra);
+    bench.check(bench.owed.size() == size_t(CASES), "peer reads not all taken before the completions");
+
+    // PARTS OF EACH READ
+    ReadParts reads[CASES];
+    int kinds[CASES];
+    for (int r = 0; r < CASES; r++) {
+      int kind = kinds[r] = (r + round) % CASES;
+      ReadParts& read = reads[r];
+      switch (kind) {
+        case ONE_SPLIT:
+        case OTHER_TAG:
+        case OTHER_REQUESTER:
+          read.start = 0x40 * (round % 2) + 4 * round + low;
+          read.total = 300 + 17 * round;
+          read.cuts = {64 - read.start % 64};
+          break;
+        case ONE_DW_OWED:
+          read.start = 0x24 + low;
+          read.cuts = {64 - read.start % 64};
+          read.total = read.cuts[0] + 1 + round % 4;
+          break;
+        case TWO_SPLITS:
+          read.start = 0x10 * round + 3 - low;
+          read.total = 500 + 3 * round;
+          read.cuts = {64 - read.start % 64, 64 - read.start % 64 + 128};
+          break;
+        case SPLIT_FINAL:
+          read.start = 4 * round + low;
+          read.total = 100 + round;
+          read.cuts = {64 - read.start % 64};
+          break;
+        case FINAL:
+          read.start = 8 + low;
+          read.total = 10 + round;
+          break;
+        case SPLIT_UR:
+          read.start = 0x30 + low;
+          read.total = 200;
+          read.cuts = {64 - read.start % 64};
+          break;
+        case READ_4K:
+          read.total = 4096;
+          read.cuts = {64 * (round + 1)};
+          break;
+        case READ_4K_MOST:
+          read.total = 4096;
+          read.cuts = {round % 2 ? 2048 : 4};
+          break;
+        case BACK_TO_BACK:
+          read.start = 0x38 + low;
+          read.cuts = {64 - read.start % 64, 64 - read.start % 64 + 64, 64 - read.start % 64 + 128};
+          read.total = read.cuts[2] + 70 + round;
+          break;
+        default:
+          break;
+      }
+    }
+
+    // HAND-OVERS
+    // In mode 2 the last completion of four reads comes after the loss, at
+    // the cycle after it, halfway through the hold or in its last cycle.
+    // The others are placed from cycle 0 on and moved to end lead cycles
+    // before the loss.
+    struct Handover {
+      int64_t at;
+      bool late;
+      uint32_t hdr[4];
+    };
+    int lead = mode == 0 ? 30 : round == 1 ? 3 : 0;
+    int hold = 20 + 7 * round;
+    std::vector<Handover> handovers;
+    std::map<int64_t, int> used;
+    for (int r = 0; r < CASES; r++) {
+      int kind = kinds[r];
+      uint16_t rid = kind == OTHER_REQUESTER ? uint16_t(rids[r] ^ 0x8000) : rids[r];
+      int tag = kind == OTHER_TAG ? tags[r] ^ (round % 2 ? 0x200 : 0x100) : tags[r];
+      std::vector<Handover> own(size_t(PARTS[kind]) + (kind == SPLIT_UR));
+      for (size_t p = 0; p < own.size(); p++) {
+        if (p < size_t(PARTS[kind]))
+          part_hdr(own[p].hdr, reads[r], p, rid, tag, attrs);
+        else
+          completion_hdr(own[p].hdr, rid, tag, attrs, 1, false, 0, reads[r].total - reads[r].cuts[0], 0);
+      }
+      bool late_last =
+          mode == 2 && (kind == ONE_SPLIT || kind == ONE_DW_OWED || kind == SPLIT_UR || kind == BACK_TO_BACK);
+      int64_t at = (mode == 0 ? 6 * r : 0) + r % 3;
+      for (size_t p = 0; p < own.size(); p++) {
+        own[p].late = late_last && p + 1 == own.size();
+        if (own[p].late) {
+          own[p].at = kind == SPLIT_UR ? hold / 2 : kind == BACK_TO_BACK ? hold - 1 : 1;
+        } else {
+          while (used[at] == PEER_CPLS) at++;
+          used[at]++;
+          own[p].at = at;
+          at += kind == BACK_TO_BACK ? 1 : 4;
+        }
+        handovers.push_back(own[p]);
+      }
+    }
+    int64_t last = 0;
+    for (const auto& handover : handovers)
+      if (!handover.late) last = std::max(last, handover.at);
+    uint64_t drop = bench.cycle + 20 + uint64_t(last + lead);
+    std::vector<Bench::Answer> timeline;
+    for (const auto& handover : handovers) {
+      Bench::Answer answer;
+      answer.cycle = handover.late ? drop + uint64_t(handover.at) : drop - uint64_t(lead + last - handover.at);
+      for (int i = 0; i < 4; i++) answer.hdr[i] = handover.hdr[i];
+      timeline.push_back(answer);
+    }
+    std::stable_sort(timeline.begin(), timeline.end(),
+                     [](const Bench::Answer& a, const Bench::Answer& b) { return a.cycle < b.cycle; });
+    bench.answers.insert(bench.answers.end(), timeline.begin(), timeline.end());
+
+    // LOSS
+    uint64_t reported = bench.owed_reported, split_reported = bench.split_reported;
+    bench.run_until([&] { return bench.cycle >= drop; }, 400);
+    if (mode == 2) {
+      bench.answers_held = true;
+      bench.link_up = false;
+      bench.run(hold);
+      bench.answers_held = false;
+    }
+    lose_link(bench);
+    bench.check(bench.answers.empty(), "completion hand-overs left over after the loss");
+
+    // OUTCOME PER READ
+    for (int r = 0; r < CASES; r++) {
+      int kind = kinds[r];
+      bool answered = kind == SPLIT_FINAL || kind == FINAL || kind == SPLIT_UR;
+      auto seen = bench.reported_as.find(ids[r]);
+      if (bench.answered.count(ids[r]) != (answered ? 1u : 0u))
+        bench.fail("model marked read %d (case %d) %s", r, kind, answered ? "unanswered" : "answered");
+      if (answered || seen == bench.reported_as.end()) continue;
+      Report expect;
+      if (SPLIT_PARTS[kind]) {
+        expect = geometry_report(reads[r], size_t(SPLIT_PARTS[kind]), rids[r], tags[r], attrs);
+      } else {
+        expect[3] = (uint32_t((tags[r] >> 9) & 1) << 23) | (uint32_t((tags[r] >> 8) & 1) << 19) | attrs | 1u;
+        expect[2] = (uint32_t(rids[r]) << 16) | (uint32_t(tags[r] & 0xFF) << 8) | 0x0Fu;
+        expect[1] = seen->second[1];
+        expect[0] = 0;
+      }
+      if (seen->second != expect)
+        bench.fail("read %d (case %d, round %d) reported as %08x %08x %08x, the read leaves %08x %08x %08x", r, kind,
+                   round, seen->second[3], seen->second[2], seen->second[1], expect[3], expect[2], expect[1]);
+    }
+    if (bench.owed_reported - reported != uint64_t(CASES - 3) || bench.split_reported - split_reported != 6)
+      bench.fail("%llu reports, %llu after a split, in round %d, expected %d and 6",
+                 (unsigned long long)(bench.owed_reported - reported),
+                 (unsigned long long)(bench.split_reported - split_reported), round, CASES - 3);
+    bench.peer_auto_ack = true;
+  }
+  bench.drop_hold_percent = 0;
+  bench.drain();
+  bench.check(bench.owed.empty(), "peer reads owed after the final drain");
+  printf("  %llu completions handed on, %llu splits applied, %llu reads reported, %llu after a split\n",
+         (unsigned long long)bench.answers_given, (unsigned long long)bench.splits_applied,
+         (unsigned long long)bench.owed_reported, (unsigned long long)bench.split_reported);
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -2740,16 +3124,18 @@ static const TestCase TESTS[] = {
     {"peer_answered_random", test_peer_answered_random},
     {"peer_answered_late", test_peer_answered_late},
     {"peer_take_at_loss", test_peer_take_at_loss},
+    {"peer_split", test_peer_split},
 };
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  const char* only = Verilated::commandArgsPlusMatch("test=");
-  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
-  const char* trace_arg = Verilated::commandArgsPlusMatch("trace=");
-  FILE* trace = trace_arg && *trace_arg ? fopen(trace_arg + 7, "w") : nullptr;
-  std::string wanted = only && *only ? std::string(only).substr(6) : "";
-  int seed = seed_arg && *seed_arg ? atoi(seed_arg + 6) : 1;
+  // Each match overwrites the buffer of the last one, so it is copied at once.
+  std::string only = Verilated::commandArgsPlusMatch("test=");
+  std::string seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  std::string trace_arg = Verilated::commandArgsPlusMatch("trace=");
+  FILE* trace = trace_arg.empty() ? nullptr : fopen(trace_arg.substr(7).c_str(), "w");
+  std::string wanted = only.empty() ? "" : only.substr(6);
+  int seed = seed_arg.empty() ? 1 : atoi(seed_arg.substr(6).c_str());
 
   int passed = 0, failed = 0;
   for (const TestCase& test : TESTS) {
