@@ -445,8 +445,10 @@ when their port is lost, as ``tdy_ord_rx`` does, and a cut line is accepted
 only for a TLP whose source was lost. Each seed must end at least one TLP with
 a cut line at its target (5 to 10 on seeds 1 to 3). Every completion handed
 whole must appear on ``o_cpl_taken`` one cycle later with its source, port
-and header, and no other may. At the end of every test the model must be
-empty.
+and header, and no other may. The testbench counts the splits among them,
+the successful completions whose Byte Count is more than they carry, and the
+``random`` test must see at least 200 on each seed (354 to 390 on seeds 1
+to 3). At the end of every test the model must be empty.
 
 ==========================  ====================================================
 Test                        Stimulus
@@ -475,9 +477,11 @@ Test                        Stimulus
                             sixteen granted or held by the link layer) with
                             the requester's completion queue stopped; reads
                             stop and resume
-``final_completions``       a final split taken and discarded after an earlier
-                            split was taken, a completion cut after its source
-                            is lost, one whose held last line still goes with
+``final_completions``       three splits of one read taken before its final
+                            split is taken or discarded, with exact counts of
+                            the completions and splits taken, a completion cut
+                            after its source is lost, a final completion and a
+                            split whose held last lines still go with
                             ``o_cpl_held`` set until then, two ports taking
                             completions of one source in one cycle, and
                             ``i_link_busy`` in ``o_busy``

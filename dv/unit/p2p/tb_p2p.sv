@@ -40,8 +40,8 @@ module tb_p2p;
   tdy_tlp_hdr_t    [         N-1:0] drop_hdr = '0;
   logic            [         N-1:0] busy;
   logic            [         N-1:0] link_busy = '0;
-  logic            [N-1:0][   N-1:0] cpl_end;
-  tdy_tlp_hdr_t    [         N-1:0] cpl_end_hdr;
+  logic            [N-1:0][   N-1:0] cpl_taken;
+  tdy_tlp_hdr_t    [         N-1:0] cpl_taken_hdr;
   logic            [         N-1:0] cpl_held;
 
   tdy_p2p #(
@@ -76,8 +76,8 @@ module tb_p2p;
       .i_np_drop       (drop_hdr),
       .i_link_busy     (link_busy),
       .o_busy          (busy),
-      .o_cpl_taken     (cpl_end),
-      .o_cpl_taken_hdr (cpl_end_hdr),
+      .o_cpl_taken     (cpl_taken),
+      .o_cpl_taken_hdr (cpl_taken_hdr),
       .o_cpl_held      (cpl_held)
   );
 
@@ -152,12 +152,14 @@ module tb_p2p;
   int unsigned reported_answers = 0;
   int unsigned delivered[3][N];
 
-  // Final completions taken whole by the requester's port, expected on
-  // o_cpl_end one cycle later
-  logic [N-1:0][N-1:0] end_expect = '0;
-  tdy_tlp_hdr_t end_hdr_expect[N];
-  int unsigned ends_seen = 0;
-  int unsigned ends_together = 0;  // cycles with ends of one source at two ports
+  // Completions taken whole by the requester's port, expected on o_cpl_taken
+  // one cycle later
+  logic [N-1:0][N-1:0] taken_expect = '0;
+  tdy_tlp_hdr_t taken_hdr_expect[N];
+  bit taken_split[N];  // the completion expected at the port leaves bytes owed
+  int unsigned taken_seen = 0;
+  int unsigned splits_seen = 0;  // of taken_seen, splits that leave bytes owed
+  int unsigned taken_together = 0;  // cycles with completions of one source at two ports
 
   function automatic void error(input string msg);
     errors++;
@@ -326,13 +328,13 @@ module tb_p2p;
     return 32'(h.dw1[31:16]);
   endfunction
 
-  // A completion ends its read with an error status, without data, or when
-  // its Byte Count fits in what it carries
-  function automatic bit ends_read(input tdy_tlp_hdr_t h);
+  // A successful completion with data is a split when its Byte Count is more
+  // than it carries. Only the split statistics use this.
+  function automatic bit is_split(input tdy_tlp_hdr_t h);
     int bytes = (h.dw1[11:0] == 0) ? 4096 : int'(h.dw1[11:0]);
     int len = (h.dw0.length == 0) ? 1024 : int'(h.dw0.length);
-    if (h.dw1[15:13] != 3'(CPL_SC) || !h.dw0.fmt[1]) return 1'b1;
-    return bytes <= 4 * len - int'(h.dw2[1:0]);
+    if (h.dw1[15:13] != 3'(CPL_SC) || !h.dw0.fmt[1]) return 1'b0;
+    return bytes > 4 * len - int'(h.dw2[1:0]);
   endfunction
 
   // A TLP may be lost with its target, and with its source, whose later lines
@@ -462,9 +464,10 @@ module tb_p2p;
     end
     t = table_of[cls][k];
     check_tlp(cls, tgt, t);
-    if (cls == C && ends_read(t.hdr)) begin
-      end_expect[t.src][tgt] = 1'b1;
-      end_hdr_expect[tgt] = expected_hdr(t);
+    if (cls == C) begin
+      taken_expect[t.src][tgt] = 1'b1;
+      taken_hdr_expect[tgt] = expected_hdr(t);
+      taken_split[tgt] = is_split(t.hdr);
     end
     // Posted-write rule
     if (cls == NP || (cls == C && !t.hdr.dw0.ro)) begin
@@ -546,28 +549,31 @@ module tb_p2p;
     cycle++;
     if (!rst_n) begin
       // nothing is taken in reset
-      end_expect = '0;
+      taken_expect = '0;
     end else begin
-      // final completions taken in the last cycle
+      // completions taken in the last cycle
       for (int s = 0; s < N; s++) begin
-        if (cpl_end[s] != end_expect[s]) begin
-          error($sformatf("source %0d final completions at ports %b, expected %b", s, cpl_end[s], end_expect[s]));
+        if (cpl_taken[s] != taken_expect[s]) begin
+          error($sformatf("source %0d completions taken at ports %b, expected %b", s, cpl_taken[s],
+                          taken_expect[s]));
         end
-        if ($countones(cpl_end[s]) > 1) ends_together++;
+        if ($countones(cpl_taken[s] & taken_expect[s]) > 1) taken_together++;
       end
       for (int r = 0; r < N; r++) begin
-        bit any;
-        any = 1'b0;
-        for (int s = 0; s < N; s++) any |= end_expect[s][r];
-        if (any) begin
-          ends_seen++;
-          if (cpl_end_hdr[r] != end_hdr_expect[r]) begin
-            error($sformatf("final completion at port %0d header %h, expected %h", r, cpl_end_hdr[r],
-                            end_hdr_expect[r]));
+        bit seen;
+        seen = 1'b0;
+        for (int s = 0; s < N; s++) seen |= taken_expect[s][r] && cpl_taken[s][r];
+        if (seen) begin
+          if (cpl_taken_hdr[r] != taken_hdr_expect[r]) begin
+            error($sformatf("completion taken at port %0d header %h, expected %h", r, cpl_taken_hdr[r],
+                            taken_hdr_expect[r]));
+          end else begin
+            taken_seen++;
+            if (taken_split[r]) splits_seen++;
           end
         end
       end
-      end_expect = '0;
+      taken_expect = '0;
       for (int t = 0; t < N; t++) begin
         // reports of the target NP queue
         if (drop_valid[t] && report_q[t].size() != 0) begin
@@ -731,8 +737,16 @@ module tb_p2p;
     end
   endtask
 
+  int unsigned taken_last = 0;
+  int unsigned splits_last = 0;
+
   task automatic finish_test(input string name, input int unsigned errors_before);
     drain_and_check();
+    if (taken_seen != taken_last) begin
+      $display("  completions taken %0d, splits %0d", taken_seen - taken_last, splits_seen - splits_last);
+    end
+    taken_last = taken_seen;
+    splits_last = splits_seen;
     if (errors == errors_before) begin
       passed++;
       $display("PASS %s", name);
@@ -794,6 +808,7 @@ module tb_p2p;
   initial begin
     int unsigned e;
     int unsigned answers_start;
+    int unsigned splits_start;
     serial[P] = 1;
     serial[NP] = 1;
     serial[C] = 256;
@@ -1083,30 +1098,33 @@ module tb_p2p;
     end
     finish_test("long_loss_with_queued_reads", e);
 
-    // Final completions for the completer's link layer: a final split
-    // discarded after an earlier split was taken answers nothing, a completion
-    // cut after the loss of its source answers nothing, and one whose last
-    // line is held when its source is lost still answers once it is taken
+    // Completions taken for the completer's link layer: three splits taken
+    // before their final completion, which is taken or discarded, a completion
+    // cut after the loss of its source, and a final completion and a split
+    // whose held last lines still go once taken
     e = errors;
     begin
-      automatic int unsigned ends_before;
-      automatic tlp_c split[2];
+      automatic int unsigned taken_before;
+      automatic int unsigned splits_before;
+      automatic tlp_c split[4];
       automatic tlp_c whole;
+      automatic bit held;
       set_ready(100);
       valid_pct = 100;
-      ends_before = ends_seen;
+      taken_before = taken_seen;
+      splits_before = splits_seen;
       for (int discard = 0; discard < 2; discard++) begin
-        for (int i = 0; i < 2; i++) begin
+        for (int i = 0; i < 4; i++) begin
           split[i] = make_tlp(C, 1, 2, 1'b0, 1'b0, 16);
-          split[i].hdr.dw1[11:0] = 12'(128 - 64 * i);
+          split[i].hdr.dw1[11:0] = 12'(256 - 64 * i);
+          split[i].hdr.dw2[31:8] = split[0].hdr.dw2[31:8];
           split[i].hdr.dw2[6:0] = 7'(64 * i);
           split[i].poisoned = 1'b0;
         end
-        split[1].hdr.dw2[31:8] = split[0].hdr.dw2[31:8];
-        send(split[0]);
-        while (split[0].state != ST_DELIVERED) @(negedge clk);
+        for (int i = 0; i < 3; i++) send(split[i]);
+        while (split[2].state != ST_DELIVERED) @(negedge clk);
         if (discard) ready_pct[C][2] = 0;
-        send(split[1]);
+        send(split[3]);
         if (discard) begin
           while (!(out_valid[C][2] && out_line[C][2].sop)) @(negedge clk);
           up_nxt[2] = 1'b0;
@@ -1115,16 +1133,20 @@ module tb_p2p;
           ready_pct[C][2] = 100;
         end
         drain_and_check();
-        if (ends_seen - ends_before != 1 - discard) begin
-          error($sformatf("%0d final completions with the last split %s", ends_seen - ends_before,
+        if (taken_seen - taken_before != 4 - discard || splits_seen - splits_before != 3) begin
+          error($sformatf("%0d completions taken, %0d of them splits, with the final one %s",
+                          taken_seen - taken_before, splits_seen - splits_before,
                           discard ? "discarded" : "taken"));
         end
-        ends_before = ends_seen;
+        taken_before = taken_seen;
+        splits_before = splits_seen;
       end
 
-      for (int held = 0; held < 2; held++) begin
+      // a cut line, the last line of a final completion, the last line of a split
+      for (int variant = 0; variant < 3; variant++) begin
+        held = (variant != 0);
         whole = make_tlp(C, 1, 2, 1'b0, 1'b0, held ? 20 : 40);
-        whole.hdr.dw1[11:0] = 12'(held ? 80 : 160);
+        whole.hdr.dw1[11:0] = 12'((variant == 1) ? 80 : 160);
         whole.hdr.dw2[6:0] = '0;
         send(whole);
         // the first line goes, then the requester's port stops taking
@@ -1148,18 +1170,21 @@ module tb_p2p;
         ready_pct[C][2] = 100;
         wait_cycles(6);
         if (cpl_held[1]) error("o_cpl_held still set after the merge emptied");
-        if (ends_seen - ends_before != held) begin
-          error($sformatf("%0d final completions after the source was lost with a %s line held",
-                          ends_seen - ends_before, held ? "last" : "middle"));
+        if (taken_seen - taken_before != 32'(held)
+            || splits_seen - splits_before != 32'(variant == 2)) begin
+          error($sformatf("%0d completions taken, %0d of them splits, with a %s line held at the loss",
+                          taken_seen - taken_before, splits_seen - splits_before,
+                          held ? "last" : "middle"));
         end
-        ends_before = ends_seen;
+        taken_before = taken_seen;
+        splits_before = splits_seen;
         up_nxt[1] = 1'b1;
         drain_and_check();
       end
 
-      // two requester ports take final completions of one source together
+      // two requester ports take completions of one source together
       begin
-        automatic int unsigned together_before = ends_together;
+        automatic int unsigned together_before = taken_together;
         ready_pct[C][2] = 0;
         ready_pct[C][3] = 0;
         for (int r = 2; r < 4; r++) begin
@@ -1172,9 +1197,11 @@ module tb_p2p;
         ready_pct[C][2] = 100;
         ready_pct[C][3] = 100;
         drain_and_check();
-        if (ends_seen - ends_before != 2) error($sformatf("%0d final completions, expected 2", ends_seen - ends_before));
-        if (ends_together == together_before) error("no two final completions of one source in one cycle");
-        ends_before = ends_seen;
+        if (taken_seen - taken_before != 2) begin
+          error($sformatf("%0d completions taken, expected 2", taken_seen - taken_before));
+        end
+        if (taken_together == together_before) error("no two completions of one source taken in one cycle");
+        taken_before = taken_seen;
       end
 
       // reads the link layer still reports keep busy set
@@ -1207,6 +1234,7 @@ module tb_p2p;
     e = errors;
     grant_min = 1;
     grant_max = 80;
+    splits_start = splits_seen;
     for (int round = 0; round < 20; round++) begin
       valid_pct = $urandom_range(100, 30);
       for (int c = 0; c < 3; c++) for (int t = 0; t < N; t++) ready_pct[c][t] = $urandom_range(100, 10);
@@ -1224,10 +1252,14 @@ module tb_p2p;
       up_nxt = '1;
       drain_and_check();
     end
+    if (splits_seen - splits_start < 200) begin
+      error($sformatf("only %0d splits taken", splits_seen - splits_start));
+    end
     finish_test("random", e);
 
     $display("TLPs of a lost source ended by a cut line: %0d", cut_seen);
-    $display("final completions %0d, cycles with two of one source %0d", ends_seen, ends_together);
+    $display("completions taken %0d, splits %0d, cycles with two of one source %0d", taken_seen,
+             splits_seen, taken_together);
     if (cut_seen == 0) begin
       failed++;
       $display("FAIL no TLP of a lost source was cut at its target");
