@@ -473,8 +473,11 @@ event, every read that has neither left nor reached the target must get
 exactly one completion from the root complex: Completer ID {ROOT_BUS, target
 port, 0}, UR, or CA when the target is contained with CPL_CA set, TC and
 the RO and NS attributes of the request, and the Byte Count and Lower
-Address of a UR completion. A read that had left may get its completion or
-none. A read sent less than 200 cycles before the event may instead get UR
+Address of a UR completion. When completions of the read have already
+reached the requester, the Byte Count is instead that of the last of them
+less the bytes it returned (4 x Length less bits 1:0 of its Lower Address),
+and the Lower Address is that of the first byte still owed. A read that had
+left may get its completion or none. A read sent less than 200 cycles before the event may instead get UR
 from its own root port, and its port may then log UNC_UR. The writes that
 reach a target across the event must be a prefix of each source's stream,
 and a write from before the event that reaches the returned link is an
@@ -1158,8 +1161,9 @@ tick every 4 cycles instead of every 320, and the table says where.
      - faults handed straight to the peer model's hooks: a write nobody
        sent, writes out of order, a read passing a write, wrong completion
        data, a second completion, UR in place of CA, a write from before a
-       flush on the returned link
-     - each fault reported once (one in the reduced build, where peer
+       flush on the returned link, the whole read's Byte Count in a
+       completion from the root complex after a delivered split
+     - each fault reported once, and no fault for the Byte Count still owed (one in the reduced build, where peer
        addresses are UR)
      - the peer model
    * - ``p2p_wr``
@@ -1531,8 +1535,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        splits; from the first CplD port 3's MAC takes one transmit beat in
        ten; 69 cycles after that CplD software contains port 2 with CPL_CA
      - every read ends exactly once, with all the device's data or with one
-       CA completion from the block; in the reduced build every read UR
-       from port 3
+       CA completion from the block for the bytes still owed; in the
+       reduced build every read UR from port 3
      - completions held by a slow requester port when their completer is
        contained
    * - ``p2p_cpl_loss_split``
@@ -1542,10 +1546,29 @@ tick every 4 cycles instead of every 320, and the table says where.
        which waits behind the write, and holds the read's Ack; port 3's link
        is lost once the first CplD is at the requester
      - the requester gets the first split's data and then one UR
-       completion from the block that ends the read; in the reduced build
-       the read UR from port 2
+       completion from the block that ends the read, with Byte Count 64 and
+       the Lower Address of the second split; in the reduced build the read
+       UR from port 2
      - a second split erased with the receive buffer after the first has
        been delivered
+   * - ``p2p_cpl_loss_owed``
+     - seven rounds of one peer read from port 2 to port 3, whose endpoint
+       sends the first splits, a host write whose AW is held 3,000 cycles,
+       then the other splits without RO, and holds the read's Ack; once the
+       first splits are at the requester and the write's AW is held, port
+       3 is contained with CPL_CA after one of four and two of five splits
+       (256 bytes at offsets 00h and 20h), its link disabled after a
+       128-byte split of 192 bytes, its link lost after a 157-byte split of
+       a 472-byte read at 41_0042_93E3h in a 64-bit prefetchable window,
+       contained without CPL_CA after an 11-byte split of 200 bytes, and
+       lost or contained with CPL_CA with no split delivered
+     - the requester gets the delivered splits and then one completion from
+       the block: CA 192 bytes at 40h, CA 160 at 00h, UR 64 at 00h, UR 315
+       at 00h, UR 189 at 40h, and for the whole read UR 96 at 06h and CA 128
+       at 00h; in the reduced build every read UR from port 2 for the whole
+       request
+     - Byte Count and Lower Address of the block's completion after
+       delivered splits, 3 and 4 DW requests, unaligned starts
    * - ``p2p_cpl_loss_stall``
      - port 0's endpoint advertises one completion header and 256 bytes;
        four rounds: its last credit is taken by a host read, then it
@@ -1851,7 +1874,7 @@ Test                          State      Notes
                                          took 1,473 of its 1,500 inbound writes during the exchange
 
 
-``p2p_model_selftest``        passes     7 faults reported in the full build, 1 in the reduced build
+``p2p_model_selftest``        passes     8 faults reported in the full build, 1 in the reduced build
 ``p2p_wr``                    passes     516 peer writes checked, 167 of them with IDO (28, 28, 54 and
                                          57 at ports 0 to 3)
 ``p2p_wr64``                  passes     180 peer writes and 81 peer reads checked

@@ -57,8 +57,9 @@ TB_TESTS += updatefc_starved_np_cpl stall_flush_repeat p2p_cut_then_live own_pee
 # A short read behind a long one that waits for an earlier write, while a later
 # write's W data waits for the short read's R data
 TB_TESTS += rd_later_write
-# Peer reads whose target is disabled, contained or lost between two splits
-TB_TESTS += p2p_cpl_loss_linkdown p2p_cpl_loss_contain p2p_cpl_loss_split
+# Peer reads whose target is disabled, contained or lost between two splits,
+# and the bytes still owed in the block's completion after delivered splits
+TB_TESTS += p2p_cpl_loss_linkdown p2p_cpl_loss_contain p2p_cpl_loss_split p2p_cpl_loss_owed
 # A peer completion discarded by a stall flush of its requester's port before
 # the completer's link is lost, and a contained completer beside a requester
 # port that takes no completion

@@ -455,6 +455,9 @@ bool PeerModel::on_completion(int port, const Tlp &c) {
       if (c.status != CPL_SC || remaining <= carried) {
         reads_completed++;
         finish_read(it);
+      } else {
+        r.owed_bytes = remaining - carried;
+        r.owed_lower = uint8_t((c.lower_addr + carried) & 0x7F);
       }
       return true;
     }
@@ -471,6 +474,12 @@ bool PeerModel::on_completion(int port, const Tlp &c) {
     uint8_t lower = uint8_t((r.tlp.addr + first) & 0x7F);
     bool synthesized = r.refuse_status >= 0 && c.completer_id == root_id(r.target);
     bool at_source = r.race && c.completer_id == root_id(r.source);
+
+    // bytes still owed after delivered splits
+    if (synthesized && r.owed_bytes >= 0) {
+      byte_count = r.owed_bytes & 0xFFF;
+      lower = r.owed_lower;
+    }
     if (!synthesized && !at_source) {
       sim_.check(false, strf("%s: matches no completion of the completer (refused %d, race %d)", what.c_str(),
                              r.refuse_status, r.race));

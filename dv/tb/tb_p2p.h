@@ -95,6 +95,8 @@ class PeerModel {
     int refuse_status = -1;  // synthesized completion expected with this status
     bool race = false;       // sent as the target went down
     uint64_t next_addr = 0;
+    int owed_bytes = -1;     // after the completions delivered so far, -1 before the first
+    uint8_t owed_lower = 0;  // Lower Address of the first byte still owed
     struct Sent {
       Bytes bytes;
       uint64_t writes_before;

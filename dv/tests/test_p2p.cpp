@@ -1869,6 +1869,46 @@ static void p2p_model_selftest(Sim &sim) {
   sim.ref->on_request(1, second);
   expect_errors(1, "write from before the flush on the new link");
 
+  // refused reads after a delivered split, one answered with the whole
+  // request's Byte Count and one with the bytes still owed
+  Tlp owed_reads[2] = {request(false, area + WRITE_AREA + 2 * BLOCK + 0x20, 0x13),
+                       request(false, area + WRITE_AREA + 3 * BLOCK + 0x20, 0x14)};
+  for (Tlp &read : owed_reads) {
+    read.length = 32;
+    source.on_sent(0, read.pack());
+    Tlp split;
+    split.fmt = 2;
+    split.type = 0x0A;
+    split.length = 8;
+    split.byte_count = 128;
+    split.lower_addr = uint8_t(read.addr & 0x7F);
+    split.requester_id = requester;
+    split.tag = read.tag;
+    split.completer_id = uint16_t(sim.ref->bridge[1].sec << 8);
+    uint64_t offset = read.addr - b.targets[1].ep->bar0();
+    split.payload.assign(b.targets[1].ep->memory.begin() + offset, b.targets[1].ep->memory.begin() + offset + 32);
+    sim.eps[1]->on_sent(1, split.pack());
+    sim.dma->on_completion(0, split);
+  }
+  expect_errors(0, "splits delivered");
+  peer.target_down(1, false, false);
+  Tlp answer;
+  answer.type = 0x0A;
+  answer.requester_id = requester;
+  answer.tag = 0x13;
+  answer.status = CPL_UR;
+  answer.byte_count = 128;
+  answer.lower_addr = uint8_t(owed_reads[0].addr & 0x7F);
+  answer.completer_id = peer.root_id(1);
+  sim.dma->on_completion(0, answer);
+  expect_errors(1, "whole request after a delivered split");
+  answer.tag = 0x14;
+  answer.byte_count = 96;
+  answer.lower_addr = uint8_t((owed_reads[1].addr + 32) & 0x7F);
+  sim.dma->on_completion(0, answer);
+  expect_errors(0, "bytes still owed after a delivered split");
+  peer.target_up(1);
+
   sim.note(strf("%d faults reported as expected", expected));
   sim.errors = 0;
 }

@@ -27,6 +27,9 @@ struct LossRead {
   uint64_t ended = 0;
   int ends = 0, device_bytes = 0, device_cpls = 0, block_cpls = 0;
   int splits_sent = 0;  // by the target's endpoint
+  int owed_bytes = -1;  // after the device's completions seen so far, -1 before the first
+  uint8_t owed_lower = 0;
+  int block_status = -1, block_byte_count = -1, block_lower = -1;  // the block's completion
   bool overdue = false;
   std::string seen;     // completions in arrival order
 };
@@ -82,9 +85,11 @@ class LossBench {
 
   static uint32_t key(uint16_t requester, uint16_t tag) { return (uint32_t(requester) << 10) | tag; }
 
-  // a CplD of the target's endpoint with the data of BAR memory
-  Tlp split(const Tlp &request, uint64_t at, int length, int remaining) const {
+  // a CplD of the target's endpoint with the data of BAR memory, the bytes
+  // from at on, padded to whole DWs
+  Tlp split(const Tlp &request, uint64_t at, int bytes, int remaining) const {
     Endpoint &dst = *sim_.eps[target_];
+    uint64_t first_dw = at & ~3ull, end_dw = (at + uint64_t(bytes) + 3) & ~3ull;
     Tlp c;
     c.fmt = 2;
     c.type = 0x0A;
@@ -94,12 +99,19 @@ class LossBench {
     c.status = CPL_SC;
     c.attr = request.attr & 0x6;
     c.tc = request.tc;
-    c.length = uint16_t(length / 4);
+    c.length = uint16_t((end_dw - first_dw) / 4);
     c.byte_count = uint16_t(remaining & 0xFFF);
     c.lower_addr = uint8_t(at & 0x7F);
-    uint64_t offset = at - dst.bar0();
-    c.payload.assign(dst.memory.begin() + offset, dst.memory.begin() + offset + length);
+    uint64_t offset = bar_offset(first_dw);
+    c.payload.assign(dst.memory.begin() + offset, dst.memory.begin() + offset + (end_dw - first_dw));
     return c;
+  }
+
+  // second window onto the target's BAR, above 4 GB
+  void alias_bar(uint64_t base) { alias_ = base; }
+
+  uint64_t bar_offset(uint64_t addr) const {
+    return alias_ && addr >= alias_ ? addr - alias_ : addr - sim_.eps[target_]->bar0();
   }
 
   uint32_t send(uint64_t addr, int bytes) {
@@ -186,14 +198,24 @@ class LossBench {
       return;
     }
 
+    // The requester's own port answers a read that never reached the target,
+    // so its completion covers the whole request.
     int requester_port = c.completer_id == peer->root_id(r.source);
     if (c.completer_id == peer->root_id(r.target) || requester_port) {
       int status = requester_port ? CPL_UR : block_status_;
-      int whole = r.bytes & 0xFFF;
+      int byte_count = r.bytes & 0xFFF;
+      int lower = int(r.addr & 0x7F);
+      if (!requester_port && r.owed_bytes >= 0) {
+        byte_count = r.owed_bytes & 0xFFF;
+        lower = r.owed_lower;
+      }
       sim_.check(sim_.full_build || requester_port, strf("%s: answered by port %d's root port in the reduced build", read.c_str(), r.target));
-      sim_.check(c.kind() == K_CPL && c.status == status && c.byte_count == whole && c.lower_addr == (r.addr & 0x7F),
-                 strf("%s: %s from the block, expected Cpl status %d bc %d la %02llx", read.c_str(), c.str().c_str(), status, whole,
-                      (unsigned long long)(r.addr & 0x7F)));
+      sim_.check(c.kind() == K_CPL && c.status == status && c.byte_count == byte_count && c.lower_addr == lower,
+                 strf("%s: %s from the block after %d bytes of data, expected Cpl status %d bc %d la %02x", read.c_str(),
+                      c.str().c_str(), r.device_bytes, status, byte_count, lower));
+      r.block_status = c.status;
+      r.block_byte_count = c.byte_count;
+      r.block_lower = c.lower_addr;
       r.block_cpls++;
       r.ends++;
       r.ended = sim_.cycle;
@@ -202,18 +224,25 @@ class LossBench {
 
     // the device's data, checked against the target's BAR memory
     Endpoint &dst = *sim_.eps[r.target];
-    uint64_t start = r.addr + uint64_t(r.device_bytes);
+    uint64_t start = r.addr + uint64_t(r.device_bytes), end = r.addr + uint64_t(r.bytes);
+    uint64_t first_dw = start & ~3ull;
     sim_.check(c.kind() == K_CPLD && c.status == CPL_SC && c.byte_count == ((r.bytes - r.device_bytes) & 0xFFF) &&
-                   c.lower_addr == (start & 0x7F) && carried > 0 && r.device_bytes + carried <= r.bytes,
+                   c.lower_addr == (start & 0x7F) && carried > int(start & 3) && first_dw + carried <= ((end + 3) & ~3ull),
                strf("%s: %s out of place after %d bytes of data", read.c_str(), c.str().c_str(), r.device_bytes));
-    for (int i = 0; i < carried && start + i < r.addr + r.bytes; i++)
-      if (c.payload[i] != dst.memory[start + i - dst.bar0()]) {
-        sim_.check(false, strf("%s: byte %llx is %02x, the device holds %02x", read.c_str(), (unsigned long long)(start + i),
-                               c.payload[i], dst.memory[start + i - dst.bar0()]));
+    for (uint64_t a = start; a < first_dw + carried && a < end; a++)
+      if (c.payload[a - first_dw] != dst.memory[bar_offset(a)]) {
+        sim_.check(false, strf("%s: byte %llx is %02x, the device holds %02x", read.c_str(), (unsigned long long)a,
+                               c.payload[a - first_dw], dst.memory[bar_offset(a)]));
         break;
       }
+
+    // bytes this CplD returns, 4 x Length less the offset of its first byte
+    int returned = carried - (c.lower_addr & 3);
+    int remaining = c.byte_count ? c.byte_count : 4096;
+    r.owed_bytes = remaining - returned;
+    r.owed_lower = uint8_t((c.lower_addr + returned) & 0x7F);
     r.device_cpls++;
-    r.device_bytes += carried;
+    r.device_bytes += std::min(returned, r.bytes - r.device_bytes);
     if (r.device_bytes >= r.bytes) {
       r.ends++;
       r.ended = sim_.cycle;
@@ -240,6 +269,7 @@ class LossBench {
   int source_, target_;
   int block_status_ = CPL_UR;
   uint64_t event_ = 0;
+  uint64_t alias_ = 0;
   std::function<void(int, const Bytes &)> prior_sent_;
   std::function<void(int, const Tlp &)> prior_completion_;
 };
@@ -481,6 +511,176 @@ static void p2p_cpl_loss_split(Sim &sim) {
 }
 
 static RegisterTest reg_p2p_cpl_loss_split("p2p_cpl_loss_split", p2p_cpl_loss_split);
+
+// BYTES STILL OWED AFTER DELIVERED SPLITS
+// Seven rounds of one peer read from port 2 to port 3, whose endpoint
+// answers with the splits of the round and holds the read's Ack. The first
+// splits go at once, then a host write whose AW is held 3,000 cycles, then
+// the other splits without RO, which wait behind the write in port 3's
+// receive buffer. Once the first splits are at the requester, port 3 is
+// contained, its link disabled or lost. The block's completion must carry the
+// Byte Count and Lower Address of the bytes still owed, or of the whole read
+// when nothing was delivered. One read lies above 4 GB, in a prefetchable
+// window of port 3 that aliases its endpoint's BAR. In the reduced build
+// every read gets UR from port 2 for the whole request.
+
+constexpr uint64_t OWED_ALIAS = 0x4100400000ull;  // prefetchable window of port 3, 1 MB
+
+enum class OwedEvent { CONTAIN_CA, CONTAIN, DISABLE, LOSS };
+
+struct OwedRound {
+  uint64_t offset;          // from LOSS_AREA in port 3's window, or from OWED_ALIAS
+  bool above_4g;
+  std::vector<int> splits;  // bytes of each CplD
+  int delivered;            // CplDs ahead of the host write
+  OwedEvent event;
+  int status, byte_count, lower;  // the block's completion
+};
+
+static void p2p_cpl_loss_owed(Sim &sim) {
+  watchdog(sim, 600000);
+  const int source = 2, target = 3;
+  const uint64_t hold_b = 3000;
+  const std::vector<OwedRound> rounds = {
+      {0x1400, false, {64, 64, 64, 64}, 1, OwedEvent::CONTAIN_CA, CPL_CA, 192, 0x40},
+      {0x1520, false, {32, 64, 64, 64, 32}, 2, OwedEvent::CONTAIN_CA, CPL_CA, 160, 0x00},
+      {0x1600, false, {128, 64}, 1, OwedEvent::DISABLE, CPL_UR, 64, 0x00},
+      {0x293E3, true, {157, 128, 128, 59}, 1, OwedEvent::LOSS, CPL_UR, 315, 0x00},
+      {0x2035, false, {11, 64, 64, 61}, 1, OwedEvent::CONTAIN, CPL_UR, 189, 0x40},
+      {0x3006, false, {58, 38}, 0, OwedEvent::LOSS, CPL_UR, 96, 0x06},
+      {0x3100, false, {64, 64}, 0, OwedEvent::CONTAIN_CA, CPL_CA, 128, 0x00},
+  };
+  LossBench bench(sim, source, target);
+  DpcModel dpc(sim);
+  Endpoint &dst = *sim.eps[target];
+  uint32_t current = 0;
+  size_t round_index = 0;
+
+  // 64-bit prefetchable window of port 3
+  uint64_t alias_limit = OWED_ALIAS + 0xFFFFF;
+  cfg_write(sim, sim.ref->root_bus, target, 0, 0x24,
+            uint32_t(((OWED_ALIAS >> 16) & 0xFFF0) | (((alias_limit >> 16) & 0xFFF0) << 16)));
+  cfg_write(sim, sim.ref->root_bus, target, 0, 0x28, uint32_t(OWED_ALIAS >> 32));
+  cfg_write(sim, sim.ref->root_bus, target, 0, 0x2C, uint32_t(alias_limit >> 32));
+  bench.peer->pref_base[target] = OWED_ALIAS;
+  bench.peer->pref_limit[target] = alias_limit;
+  bench.alias_bar(OWED_ALIAS);
+
+  bench.respond = [&](LossRead &r, const Tlp &t) {
+    const OwedRound &round = rounds[round_index];
+    sim.mem->hold_aw_until = sim.cycle + hold_b;
+    uint64_t at = r.addr;
+    int remaining = r.bytes;
+    for (size_t i = 0; i < round.splits.size(); i++) {
+      if (int(i) == round.delivered)
+        dst.dma_write(host_pcie(target, 0x6000 + 0x100 * uint64_t(round_index)), random_bytes(sim, 64));
+      dst.queue_tlp(bench.split(t, at, round.splits[i], remaining), 0, true);
+      at += uint64_t(round.splits[i]);
+      remaining -= round.splits[i];
+    }
+  };
+  dst.hold_acks_at = [&](const Tlp &t) {
+    return t.kind() == K_MRD && LossBench::key(t.requester_id, t.tag) == current;
+  };
+
+  // model told of each loss in the cycle the target's MAC goes down
+  bool contained = false, cpl_ca = false;
+  bool was_up = sim.macs[target]->up();
+  sim.monitors.push_back([&] {
+    bool up = sim.macs[target]->up();
+    if (was_up && !up) {
+      bench.peer->target_down(target, contained, cpl_ca);
+      bench.mark_event();
+    }
+    was_up = up;
+  });
+
+  const char *event_names[] = {"containment with CPL_CA", "containment", "Link Disable", "link loss"};
+  int matched = 0;
+  for (round_index = 0; round_index < rounds.size(); round_index++) {
+    const OwedRound &round = rounds[round_index];
+    std::string what = strf("round %zu (%s)", round_index, event_names[int(round.event)]);
+    int bytes = 0, delivered_bytes = 0;
+    for (size_t i = 0; i < round.splits.size(); i++) {
+      bytes += round.splits[i];
+      if (int(i) < round.delivered) delivered_bytes += round.splits[i];
+    }
+    contained = round.event == OwedEvent::CONTAIN_CA || round.event == OwedEvent::CONTAIN;
+    cpl_ca = round.event == OwedEvent::CONTAIN_CA;
+    if (contained) dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_FATAL, cpl_ca);
+    bench.expect_block_answer(cpl_ca ? CPL_CA : CPL_UR);
+
+    uint64_t addr = round.above_4g ? OWED_ALIAS + round.offset : port_mem_base(target) + LOSS_AREA + round.offset;
+    uint64_t aw_held = sim.mem->aw_held_cycles;
+    current = bench.send(addr, bytes);
+    LossRead &r = bench.reads[current];
+
+    // The event waits for the host write's AW at the managers, because a
+    // containment discards a write that is still in the receive buffer and
+    // the inbound model would wait for it forever.
+    if (sim.full_build) {
+      int wait = int(sim.rand_range(20, 200));
+      sim.run_until([&] { return r.splits_sent == int(round.splits.size()) && r.device_bytes >= delivered_bytes &&
+                                 sim.mem->aw_held_cycles > aw_held; },
+                    20000, what + ": first splits at the requester and the host write's AW held");
+      sim.step(wait);
+      sim.check(sim.cycle < sim.mem->hold_aw_until, what + ": the AW hold ended before the event");
+      sim.check(r.device_bytes == delivered_bytes && !r.ends,
+                strf("%s: %d bytes at the requester before the event, expected %d", what.c_str(), r.device_bytes, delivered_bytes));
+      sim.note(strf("%s: %s %d cycles after the first splits reached the requester, %d of %d bytes seen", what.c_str(),
+                    event_names[int(round.event)], wait, r.device_bytes, bytes));
+    } else {
+      sim.step(300);
+    }
+
+    // the event, and port 3 back in service
+    if (contained) {
+      uint64_t trigger = sim.cycle;
+      dpc.sw_trigger(target);
+      sim.ref->contained[target] = true;
+      sim.run_until([&] { return !sim.macs[target]->up(); }, 2000, what + ": port 3's link down at containment");
+      bench.wait_all_ended(what);
+      dpc.wait_not_busy(target, LOSS_SETTLE);
+      sim.check(dpc.release(target), what + ": port 3 BUSY at the release");
+      sim.ref->contained[target] = false;
+      dpc.set_ctl(target, TDY_RC_DPC_TRIGGER_OFF);
+      sim.note(strf("%s: released %llu cycles after the trigger", what.c_str(), (unsigned long long)(sim.cycle - trigger)));
+    } else if (round.event == OwedEvent::DISABLE) {
+      cfg_write(sim, sim.ref->root_bus, target, 0, CFG_LINK_CONTROL, LINK_CONTROL_DISABLE, 0x1);
+      sim.run_until([&] { return !sim.macs[target]->up(); }, 2000, what + ": port 3's link down after Link Disable");
+      bench.wait_all_ended(what);
+      sim.step(1000);
+      cfg_write(sim, sim.ref->root_bus, target, 0, CFG_LINK_CONTROL, 0, 0x1);
+    } else {
+      sim.macs[target]->drop_link(600);
+      bench.wait_all_ended(what);
+    }
+    target_back(sim, bench, target, what + ": port 3");
+    if (sim.full_build)
+      sim.run_until([&] { return sim.cycle >= sim.mem->hold_aw_until; }, hold_b + 1000, what + ": AW hold to end");
+    sim.step(500);
+
+    // the block's completion against the round's table
+    int status = sim.full_build ? round.status : CPL_UR;
+    int byte_count = sim.full_build ? round.byte_count : bytes;
+    int lower = sim.full_build ? round.lower : int(addr & 0x7F);
+    bool as_expected = r.ends == 1 && r.block_cpls == 1 && r.device_bytes == (sim.full_build ? delivered_bytes : 0) &&
+                       r.block_status == status && r.block_byte_count == byte_count && r.block_lower == lower;
+    sim.check(as_expected, strf("%s: %s, expected %d bytes of data and one Cpl status %d bc %d la %02x from %s", what.c_str(),
+                                r.seen.empty() ? "nothing seen" : r.seen.c_str(), sim.full_build ? delivered_bytes : 0, status,
+                                byte_count, lower, sim.full_build ? "the block" : "port 2"));
+    matched += as_expected;
+    regs_clear_status(sim, target);
+  }
+  dst.hold_acks_at = nullptr;
+
+  bench.report("owed reads", nullptr, nullptr);
+  sim.note(strf("FIGURE block completions after delivered splits: %d of %zu rounds with the expected Byte Count and Lower "
+                "Address", matched, rounds.size()));
+  end_checks(sim, bench, target, true);
+}
+
+static RegisterTest reg_p2p_cpl_loss_owed("p2p_cpl_loss_owed", p2p_cpl_loss_owed);
 
 // REQUESTER HELD BY ITS PARTNER'S COMPLETION CREDITS
 // The partner advertises one completion header and 256 bytes. Its last
