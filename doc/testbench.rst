@@ -477,8 +477,8 @@ Address of a UR completion. When completions of the read have already
 reached the requester, the Byte Count is instead that of the last of them
 less the bytes it returned (4 x Length less bits 1:0 of its Lower Address),
 and the Lower Address is that of the first byte still owed. A read that had
-left may get its completion or none. A read sent less than 200 cycles before the event may instead get UR
-from its own root port, and its port may then log UNC_UR. The writes that
+left may get its completion or none. A read sent less than 200 cycles before
+the event may instead get UR from its own root port, and its port may then log UNC_UR. The writes that
 reach a target across the event must be a prefix of each source's stream,
 and a write from before the event that reaches the returned link is an
 error. The tests send no peer request to a target in the 300 cycles around
@@ -1163,8 +1163,8 @@ tick every 4 cycles instead of every 320, and the table says where.
        data, a second completion, UR in place of CA, a write from before a
        flush on the returned link, the whole read's Byte Count in a
        completion from the root complex after a delivered split
-     - each fault reported once, and no fault for the Byte Count still owed (one in the reduced build, where peer
-       addresses are UR)
+     - each fault reported once, and no fault for the Byte Count still
+       owed (one in the reduced build, where peer addresses are UR)
      - the peer model
    * - ``p2p_wr``
      - MPS 256; the switch on port 3; 40 rounds of one to three peer writes
@@ -1997,8 +1997,13 @@ Test                          State      Notes
                                          5,578 cycles (reduced build 5,271); seeds 1 to 4 pass; before, seeds
                                          1 to 4 failed
 ``p2p_cpl_loss_split``        passes     4 of 4 reads got their first split and then one UR completion from
-                                         the block; 16,774 cycles (reduced build 9,537); seeds 1 to 4 pass;
-                                         before, seeds 1 to 4 failed
+                                         the block with Byte Count 64; 16,774 cycles (reduced build 9,537);
+                                         seeds 1 to 6 pass; before, seeds 1 to 4 failed
+``p2p_cpl_loss_owed``         passes     7 of 7 rounds got the expected completion from the block (CA 192
+                                         bytes at 40h, CA 160 at 00h, UR 64 at 00h, UR 315 at 00h, UR 189 at
+                                         40h, and for the whole read UR 96 at 06h and CA 128 at 00h); 31,218
+                                         cycles (reduced build 14,893, every read UR from port 2); seeds 1
+                                         to 6 pass on both builds
 ``p2p_cpl_loss_stall``        fails      known failure of the full build, seeds 1 to 4: in every round
                                          port 0 stalled 726 to 1,030 cycles after the CplD left port 2's
                                          endpoint, and no completion reached the requester within 4,000
@@ -2043,6 +2048,10 @@ the endpoint. With 41 earlier one-byte writes ahead of the request,
 ``p2p_cpl_loss_split`` were run at ``TB_OPT=-O2`` on both builds, the first
 with seeds 1 to 8 and the others with seeds 1 to 4, before and after the
 repairs they guard, and the packet traces of seed 1 passed the re-check.
+``p2p_cpl_loss_owed``, ``p2p_cpl_loss_split`` and ``p2p_cpl_loss_contain``
+pass seeds 1 to 6 on the full build, and ``p2p_cpl_loss_contain`` finds up
+to three reads per seed (none on seeds 3 and 6) that end with a CA
+completion for the bytes still owed.
 ``p2p_cpl_ack_loss`` failed on seeds 3 and 4 of the full build before the
 peer repair (its fixed seed 1 passed) and passes seeds 1 to 4 after it.
 
