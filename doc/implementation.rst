@@ -820,7 +820,7 @@ them again among the units of the link datapath. The room pool of port 0
 transmit line has since gained a cut marker that passes through
 ``tdy_tx_merge``, ``tdy_msg``, ``tdy_ord_tx_drop``, ``tdy_p2p_conv``,
 ``tdy_p2p_ans`` and ``tdy_p2p_merge``, so their rows are of release 1.0 only
-as well. The units met on the present RTL are listed in the README's results
+as well, and so is the row of ``tdy_dll_peer``, which has since changed. The units met on the present RTL are listed in the README's results
 table. ``tdy_dpc``,
 ``tdy_axi_out_lcfg``, ``tdy_cfg`` and ``tdy_axi_out_bord`` were laid out
 before the changes of this release to other units.

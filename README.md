@@ -205,7 +205,7 @@ this tree.
 | Reset X check in Icarus of the layout build's netlist (1,290,356 cells, 205,644 flops, 172 RAM macros), started from X | every control output known after reset | on the RTL of release 1.0: holds in one run of the whole netlist: the 17 control outputs of the top known for 512 cycles after reset (6.2 minutes, 11.8 GB) | `make gate-x` |
 | Top-level smoke test (ECAM read, outbound reads, inbound DMA writes) on the layout build's whole netlist at gate level | passes | on the RTL of release 1.0: passes at cycle 2324 with 175 read beats, 20 write responses, 84 TLPs and 37 DMA bursts checked, the same cycle and counts as the RTL model of the layout build (model built in 30 minutes, 13.3 GB) | `make gate-test` (`GATE_UNITS=all`), `make gate-test GATE_UNITS=` |
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL of release 1.0: 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
-| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 30 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[0].u_ans`, 9,055 cells, +1,137.6 / +99.3), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[1].u_ans`, 9,068 cells, +1,139.3 / +103.6), `tdy_p2p_merge` (`g_p2p.u_p2p.g_merge[0].u_np`, 3,765 cells, +1,044.2 / +76.7); no unit missed; 2 units were running when the runner was stopped at 05:02 to leave the cores to CI (`doc/implementation.rst`). Four of these units changed for the 512-bit datapath (`tdy_dll_rx`, `tdy_dll_tx`, `tdy_ecrc_gen`, `tdy_inb_chk`), and `tdy_rxq_room` of port 0 was laid out with the odd port's pool; the transmit line gained a cut marker that passes through `tdy_tx_merge`, `tdy_msg`, `tdy_ord_tx_drop`, `tdy_p2p_conv`, `tdy_p2p_ans` and `tdy_p2p_merge`, so the figures of all these are of release 1.0 only. On the RTL of this tree (runs of 2026-12-22 and 2026-12-23, read at 09:07 UTC on 2026-12-23, two or three units at a time on two cores each): 42 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_tx.u_txc_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_txp_merge` (5,901, +487.2 / +95.1), `g_port[0].u_port.u_ctl.u_msg` (8,349, +1,181.3 / +85.7), `g_port[0].u_port.u_tx.u_ord_tx.u_np_drop` (10,684, +977.7 / +88.6), `g_port[1].u_port.u_dll.u_tx` (29,421, +723.7 / +50.3), `g_p2p.u_p2p.g_conv[0].u_p` (7,509, +1,080.0 / +94.6), `g_p2p.u_p2p.g_conv[0].u_np` (8,134, +1,056.5 / +99.2), `g_p2p.u_p2p.g_conv[0].u_cpl` (8,114, +1,071.4 / +88.6), `g_p2p.u_p2p.g_ans[0].u_ans` (9,058, +1,137.9 / +100.8), `g_p2p.u_p2p.g_ans[1].u_ans` (9,080, +1,143.9 / +102.6), `g_p2p.u_p2p.g_merge[0].u_np` (4,458, +990.6 / +99.2), `g_p2p.u_p2p.g_merge[0].u_cpl` (8,349, +810.9 / +103.0), `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue` (11,131, +933.9 / +77.7), `g_port[1].u_port.u_tx.u_ord_tx.u_np_queue` (11,199, +965.9 / +93.5), `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue` (19,906, +985.0 / +53.0), `g_port[1].u_port.u_tx.u_ord_tx.u_p_queue` (19,590, +948.4 / +60.2), `u_axi_out.u_rd.u_hdr` (1,788, +412.0 / +80.6), `g_port[1].u_port.u_dll.u_out` (1,588, +993.9 / +78.1), `u_axi_out.u_rd.u_split` (7,269, +774.4 / +74.9), `g_port[1].u_port.u_rx.u_rxq.u_wr` (4,853, +576.1 / +73.9), `u_axi_out.u_rd.u_free` (11,006, +1,107.2 / +104.0), `g_port[1].u_port.u_rx.u_rxq.u_rd` (2,141, +361.3 / +103.9), `u_axi_out.u_wr.u_npq` (7,728, +616.3 / +85.3), `g_port[0].u_port.u_dll.u_rx` (20,699, +765.8 / +53.1), `g_port[0].u_port.u_dll.u_sched` (1,630, +874.5 / +71.2), `g_port[1].u_port.u_dll.u_rx` (11,445, +821.9 / +59.1), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[0].u_port.u_tx.u_txn_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,646, +961.3 / +61.2), `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,734, +771.8 / +45.1), `g_port[0].u_port.u_inb.u_rd.u_cplgen` (34,579, +601.3 / +51.0), `g_port[0].u_port.u_rx.u_ord_rx` (24,401, +454.1 / +67.2), `u_axi_out.u_wr.u_wpack.u_scan` (4,254, +876.1 / +94.4), `u_axi_out.u_wr.u_wpack.u_line` (17,983, +915.6 / +85.0), `g_port[0].u_port.u_inb.u_rd.u_split` (1,240, +428.7 / +77.4), `g_port[0].u_port.u_tx.u_ord_tx.u_order` (1,517, +1,403.8 / +67.5), `g_port[0].u_port.u_tx.u_ord_tx.u_credit` (1,374, +599.4 / +60.7), `g_port[0].u_port.u_tx.u_ord_tx.u_arb` (1,946, +642.8 / +72.1), `g_port[0].u_port.u_tx.u_ord_tx.u_timer` (2,043, +1,553.1 / +104.5), `g_port[0].u_port.u_dll.u_ctl` (936, +1,024.6 / +71.6), `g_port[0].u_port.u_dll.u_out` (2,489, +1,025.2 / +70.8). `g_port[1].u_port.u_dll.u_tx` missed hold at BC by 2.2 ps in its first attempt (pins on M4 to M7) and met in its second (pins on M4 and M5, hold at BC +12.6 ps). `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` missed hold at BC by 17.2 ps in its first attempt (12,240 cells, pins on M4 to M7) and met in its second (placement density 0.45, hold at BC +2.1 ps). `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank` and the odd port's `u_rx.u_chk` were stopped in their first attempts at 08:19 to leave the cores to CI, and seven small units ran after the CI run. On the RTL of this tree (runs of 2026-12-23 from 16:27 to 19:00 UTC, three units at a time on two cores each, beside CI and test runs): 15 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[1].u_port.u_dll.u_sched` (1,537, +713.0 / +69.5), `g_port[0].u_port.u_rx.u_rxq.u_rd` (2,174, +446.2 / +103.9), `g_port[0].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `g_port[1].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `u_axi_out.u_wr.u_cmd` (2,256, +1,625.3 / +88.2), `u_axi_out.u_wr.u_bdone` (126, +1,159.4 / +77.2), `g_port[0].u_port.u_inb.u_rd.u_slot` (13,535, +209.8 / +102.9), `g_port[0].u_port.u_inb.u_rd.u_req` (14,218, +1,084.2 / +91.2), `u_axi_out.u_rd.u_issue` (17,889, +1,071.7 / +64.6), and, changed by the read wait-set and peer answer repairs and replacing their earlier figures above, `u_axi_out.u_rd.u_split` (7,737, +840.6 / +73.0), `g_port[0].u_port.u_dll.u_peer` (8,526, +1,003.0 / +86.3), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `u_axi_out.u_ar_dec` (9,704, +1,071.8 / +92.3), `u_axi_out.u_aw_dec` (9,007, +1,138.1 / +93.4). `g_port[0].u_port.u_inb.u_rd.u_rbeat` missed hold at BC in both attempts (-0.8 ps with 3,939 cells, pins on M4 to M7; -4.7 ps with 4,325 cells, pins on M4 and M5). `u_axi_out.u_rd.u_list` was stopped in its first attempt and `g_port[0].u_port.u_tx.u_ord_tx.u_ser` had not started when the runner stopped at 19:00. On the RTL of this tree (runs of 2026-12-23 from 20:19 UTC, the tag table alone on four cores beside one or two units on two cores each): 6 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_req.u_tag` (46,172, +390.8 / +56.7, hold at BC +12.1), which the tag, room and stall-flush repairs changed, in its second attempt, whose hold repair kept 20 ps of margin (the first, at the same size, met setup with no DRC and missed hold at BC by 10.0 ps), `g_port[1].u_port.u_tx.u_ord_tx.u_ser` (14,426, +1,350.7 / +96.2), `g_port[0].u_port.g_wide.u_pack` (3,621, +1,303.1 / +70.5), `g_port[0].u_port.g_wide.u_unpack` (5,035, +1,441.8 / +88.5), `g_port[0].u_port.u_rx.u_rxq.u_wr` (2,609, +450.2 / +70.6). `u_axi_out.u_rd.u_entry` was stopped in its first attempt at 22:39 to leave memory to CI. The beat-buffer bank of the posted write packer, `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank`, which the packer split changed, met in its first attempt (23,100 cells, +1,247.3 / +94.8, hold at BC +45.5). The odd port's `u_ecrc_gen` and `u_rx.u_rxq.u_mark` were stopped in their first attempts, in detailed routing, when the runners were stopped at 23:40 because the session's runs end with it | `make pnr-all`, `make pnr-report` |
+| Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 30 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[0].u_ans`, 9,055 cells, +1,137.6 / +99.3), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[1].u_ans`, 9,068 cells, +1,139.3 / +103.6), `tdy_p2p_merge` (`g_p2p.u_p2p.g_merge[0].u_np`, 3,765 cells, +1,044.2 / +76.7); no unit missed; 2 units were running when the runner was stopped at 05:02 to leave the cores to CI (`doc/implementation.rst`). Four of these units changed for the 512-bit datapath (`tdy_dll_rx`, `tdy_dll_tx`, `tdy_ecrc_gen`, `tdy_inb_chk`), and `tdy_rxq_room` of port 0 was laid out with the odd port's pool; the transmit line gained a cut marker that passes through `tdy_tx_merge`, `tdy_msg`, `tdy_ord_tx_drop`, `tdy_p2p_conv`, `tdy_p2p_ans` and `tdy_p2p_merge`, so the figures of all these are of release 1.0 only. On the RTL of this tree (runs of 2026-12-22 and 2026-12-23, read at 09:07 UTC on 2026-12-23, two or three units at a time on two cores each): 42 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_tx.u_txc_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_txp_merge` (5,901, +487.2 / +95.1), `g_port[0].u_port.u_ctl.u_msg` (8,349, +1,181.3 / +85.7), `g_port[0].u_port.u_tx.u_ord_tx.u_np_drop` (10,684, +977.7 / +88.6), `g_port[1].u_port.u_dll.u_tx` (29,421, +723.7 / +50.3), `g_p2p.u_p2p.g_conv[0].u_p` (7,509, +1,080.0 / +94.6), `g_p2p.u_p2p.g_conv[0].u_np` (8,134, +1,056.5 / +99.2), `g_p2p.u_p2p.g_conv[0].u_cpl` (8,114, +1,071.4 / +88.6), `g_p2p.u_p2p.g_ans[0].u_ans` (9,058, +1,137.9 / +100.8), `g_p2p.u_p2p.g_ans[1].u_ans` (9,080, +1,143.9 / +102.6), `g_p2p.u_p2p.g_merge[0].u_np` (4,458, +990.6 / +99.2), `g_p2p.u_p2p.g_merge[0].u_cpl` (8,349, +810.9 / +103.0), `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue` (11,131, +933.9 / +77.7), `g_port[1].u_port.u_tx.u_ord_tx.u_np_queue` (11,199, +965.9 / +93.5), `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue` (19,906, +985.0 / +53.0), `g_port[1].u_port.u_tx.u_ord_tx.u_p_queue` (19,590, +948.4 / +60.2), `u_axi_out.u_rd.u_hdr` (1,788, +412.0 / +80.6), `g_port[1].u_port.u_dll.u_out` (1,588, +993.9 / +78.1), `u_axi_out.u_rd.u_split` (7,269, +774.4 / +74.9), `g_port[1].u_port.u_rx.u_rxq.u_wr` (4,853, +576.1 / +73.9), `u_axi_out.u_rd.u_free` (11,006, +1,107.2 / +104.0), `g_port[1].u_port.u_rx.u_rxq.u_rd` (2,141, +361.3 / +103.9), `u_axi_out.u_wr.u_npq` (7,728, +616.3 / +85.3), `g_port[0].u_port.u_dll.u_rx` (20,699, +765.8 / +53.1), `g_port[0].u_port.u_dll.u_sched` (1,630, +874.5 / +71.2), `g_port[1].u_port.u_dll.u_rx` (11,445, +821.9 / +59.1), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[0].u_port.u_tx.u_txn_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,646, +961.3 / +61.2), `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,734, +771.8 / +45.1), `g_port[0].u_port.u_inb.u_rd.u_cplgen` (34,579, +601.3 / +51.0), `g_port[0].u_port.u_rx.u_ord_rx` (24,401, +454.1 / +67.2), `u_axi_out.u_wr.u_wpack.u_scan` (4,254, +876.1 / +94.4), `u_axi_out.u_wr.u_wpack.u_line` (17,983, +915.6 / +85.0), `g_port[0].u_port.u_inb.u_rd.u_split` (1,240, +428.7 / +77.4), `g_port[0].u_port.u_tx.u_ord_tx.u_order` (1,517, +1,403.8 / +67.5), `g_port[0].u_port.u_tx.u_ord_tx.u_credit` (1,374, +599.4 / +60.7), `g_port[0].u_port.u_tx.u_ord_tx.u_arb` (1,946, +642.8 / +72.1), `g_port[0].u_port.u_tx.u_ord_tx.u_timer` (2,043, +1,553.1 / +104.5), `g_port[0].u_port.u_dll.u_ctl` (936, +1,024.6 / +71.6), `g_port[0].u_port.u_dll.u_out` (2,489, +1,025.2 / +70.8). `g_port[1].u_port.u_dll.u_tx` missed hold at BC by 2.2 ps in its first attempt (pins on M4 to M7) and met in its second (pins on M4 and M5, hold at BC +12.6 ps). `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` missed hold at BC by 17.2 ps in its first attempt (12,240 cells, pins on M4 to M7) and met in its second (placement density 0.45, hold at BC +2.1 ps). `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank` and the odd port's `u_rx.u_chk` were stopped in their first attempts at 08:19 to leave the cores to CI, and seven small units ran after the CI run. On the RTL of this tree (runs of 2026-12-23 from 16:27 to 19:00 UTC, three units at a time on two cores each, beside CI and test runs): 14 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[1].u_port.u_dll.u_sched` (1,537, +713.0 / +69.5), `g_port[0].u_port.u_rx.u_rxq.u_rd` (2,174, +446.2 / +103.9), `g_port[0].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `g_port[1].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `u_axi_out.u_wr.u_cmd` (2,256, +1,625.3 / +88.2), `u_axi_out.u_wr.u_bdone` (126, +1,159.4 / +77.2), `g_port[0].u_port.u_inb.u_rd.u_slot` (13,535, +209.8 / +102.9), `g_port[0].u_port.u_inb.u_rd.u_req` (14,218, +1,084.2 / +91.2), `u_axi_out.u_rd.u_issue` (17,889, +1,071.7 / +64.6), and, changed by the read wait-set and peer answer repairs and replacing their earlier figures above, `u_axi_out.u_rd.u_split` (7,737, +840.6 / +73.0), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `u_axi_out.u_ar_dec` (9,704, +1,071.8 / +92.3), `u_axi_out.u_aw_dec` (9,007, +1,138.1 / +93.4). `g_port[0].u_port.u_inb.u_rd.u_rbeat` missed hold at BC in both attempts (-0.8 ps with 3,939 cells, pins on M4 to M7; -4.7 ps with 4,325 cells, pins on M4 and M5). `u_axi_out.u_rd.u_list` was stopped in its first attempt and `g_port[0].u_port.u_tx.u_ord_tx.u_ser` had not started when the runner stopped at 19:00. On the RTL of this tree (runs of 2026-12-23 from 20:19 UTC, the tag table alone on four cores beside one or two units on two cores each): 6 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_req.u_tag` (46,172, +390.8 / +56.7, hold at BC +12.1), which the tag, room and stall-flush repairs changed, in its second attempt, whose hold repair kept 20 ps of margin (the first, at the same size, met setup with no DRC and missed hold at BC by 10.0 ps), `g_port[1].u_port.u_tx.u_ord_tx.u_ser` (14,426, +1,350.7 / +96.2), `g_port[0].u_port.g_wide.u_pack` (3,621, +1,303.1 / +70.5), `g_port[0].u_port.g_wide.u_unpack` (5,035, +1,441.8 / +88.5), `g_port[0].u_port.u_rx.u_rxq.u_wr` (2,609, +450.2 / +70.6). `u_axi_out.u_rd.u_entry` was stopped in its first attempt at 22:39 to leave memory to CI. The beat-buffer bank of the posted write packer, `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank`, which the packer split changed, met in its first attempt (23,100 cells, +1,247.3 / +94.8, hold at BC +45.5). The odd port's `u_ecrc_gen` and `u_rx.u_rxq.u_mark` were stopped in their first attempts, in detailed routing, when the runners were stopped at 23:40 because the session's runs end with it. On the RTL of this tree (run of 2026-12-24 from 01:32 UTC, on two cores beside other layout and test runs): the peer read ring `g_port[0].u_port.u_dll.u_peer`, which keeps the bytes still owed of a read with delivered splits, met in its first attempt with all nets routed and no DRC (10,608 cells, setup / hold +1,062.6 / +76.3 ps at WC and +1,200.2 / +50.3 ps at BC, 28 minutes) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
 | Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; 23.9 minutes on 8 otherwise idle cores before the read wait-set and peer answer repairs (commit 42d9a49, `env -i`, empty HOME, 11,029 CPU seconds in all); 27.8 minutes on 8 otherwise idle cores (commit 982a449, `env -i`, empty HOME, 12,812 CPU seconds in all); on this tree 36.3 minutes on 8 cores shared with layout runs on four and then two of them (commit 0e2a6b5, `env -i`, empty HOME, 13,335 CPU seconds in all), so it does not measure the 8-core time; all passed | `bash .ci/run` |
 
@@ -261,7 +261,7 @@ Not done or not run:
 - `make synth` of the full build has not finished on the RTL of the 512-bit datapath (the run was stopped with 94 of its 160 units mapped, to leave the cores to CI), so the 320 MHz figure of the results table is of release 1.0. The 512-bit units were synthesized alone at the slow corner by the same script without wires, and met: `tdy_crc32` at 16 DWs +1,546 ps, `tdy_dll_tx` +1,301 ps, `tdy_dll_rx` +899 ps, `tdy_inb_chk` +1,214 ps, `tdy_ord_tx_ser` +1,745 ps, `tdy_ecrc_gen` +1,451 ps. The receive buffer and the split units were not synthesized alone.
 - `make regress` and `make mutants-top` have not run on the RTL of the 512-bit datapath, and the CI time on 2 cores has not been measured on it.
 - `make regress SEEDS=20`: only seeds 1 to 8 have run on this release's RTL and tests. Seeds 9 to 16 passed on the RTL before the line allocator change, with fewer checks, and seeds 17 to 20 on older RTL.
-- Layout: 71 of the 112 units of `syn/pnr_units.txt` are laid out and met on RTL that this tree still has: 11 from release 1.0 (`tdy_dpc`, `tdy_err`, `tdy_axi_out_lcfg`, `tdy_axi_out_bord`, `tdy_cfg`, `tdy_crc16`, `tdy_regs`, `tdy_axi_mst`, `tdy_axi_out_rret`, `tdy_axi_out_share`, `tdy_p2p_skid`), 39 of the 42 of this tree in the results table, the 15 of 2026-12-23 from 16:27 UTC and the 6 from 20:19 UTC. Every unit that the ordering, credit, tag, room and peer repairs changed is among them, the tag table and the packer's beat-buffer bank included, but the glue of the parents that the changed units sit in is in no laid-out unit (`tdy_p2p`, `tdy_port`, `tdy_port_req`, `tdy_port_rx`, `tdy_dll`, `tdy_axi_out`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx`). `g_port[0].u_port.u_inb.u_rd.u_rbeat` missed hold at BC in both of its attempts, by 0.8 ps at best (first attempt, pins on M4 to M7; 4.7 ps in the second, pins on M4 and M5), with setup met and no DRC. The other units have not run on this RTL, because a unit of up to 35,000 cells took 8 to 110 minutes on two cores and the 46,172-cell tag table 67 minutes on four, most of it in detailed routing, and the machine's memory lets two or three run at once. Each session runs the list again because its runs end with it.
+- Layout: 71 of the 112 units of `syn/pnr_units.txt` are laid out and met on RTL that this tree still has: 11 from release 1.0 (`tdy_dpc`, `tdy_err`, `tdy_axi_out_lcfg`, `tdy_axi_out_bord`, `tdy_cfg`, `tdy_crc16`, `tdy_regs`, `tdy_axi_mst`, `tdy_axi_out_rret`, `tdy_axi_out_share`, `tdy_p2p_skid`), 39 of the 42 of this tree in the results table, the 14 of 2026-12-23 from 16:27 UTC, the 6 from 20:19 UTC and the peer read ring of 2026-12-24. Every unit that the ordering, credit, tag, room and peer repairs changed is among them, the tag table and the packer's beat-buffer bank included, but the glue of the parents that the changed units sit in is in no laid-out unit (`tdy_p2p`, `tdy_port`, `tdy_port_req`, `tdy_port_rx`, `tdy_dll`, `tdy_axi_out`, `tdy_axi_out_rd`, `tdy_axi_out_wr`, `tdy_inb_rd`, `tdy_ord_tx`). `g_port[0].u_port.u_inb.u_rd.u_rbeat` missed hold at BC in both of its attempts, by 0.8 ps at best (first attempt, pins on M4 to M7; 4.7 ps in the second, pins on M4 and M5), with setup met and no DRC. The other units have not run on this RTL, because a unit of up to 35,000 cells took 8 to 110 minutes on two cores and the 46,172-cell tag table 67 minutes on four, most of it in detailed routing, and the machine's memory lets two or three run at once. Each session runs the list again because its runs end with it.
 - Layout: the units of 50,000 to 65,000 cells (`tdy_dll`, `tdy_inb_rd`, `tdy_ord_tx`, `tdy_axi_out_wpack`) are listed whole, to run alone, but need about 20 GB free and more time than a working session gives, so they are laid out through their parts. The parents past 65,000 cells (`tdy_port`, `tdy_port_req`, `tdy_p2p`, `tdy_axi_out_wr`, `tdy_axi_out_rd` and `tdy_rxq`) are laid out through their children. The own logic of `tdy_rxq`, `tdy_axi_out_rd` (62,477 cells in release 1.0), `tdy_axi_out_wr` (24,745), `tdy_inb_rd` (29,175), `tdy_ord_tx` and `tdy_dll` has moved into children of their own, so each of these parents is instances, wires and a few cells (`doc/implementation.rst`); the glue of the other parents is 1,159 cells in `tdy_axi_out`, 752 in `tdy_inb`, 184 in `tdy_p2p` and 13 or fewer in each `tdy_port` part, measured on release 1.0. The own logic of `tdy_axi_out_wpack` (63,749 cells whole) has moved into children as well: the scan stage (3,822 cells), two beat-buffer banks (21,562 each, one listed for layout) and the line stage (16,056), counted by `make pnr-synth`.
 - Toggle coverage is not in CI and its cost is not measured.
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
