@@ -323,6 +323,9 @@ Weaknesses:
 - A peer write or peer completion of a lost or contained source port is cut, not finished: a TLP its target has not started is dropped, and one already started is ended with a cut line that the target's transmit queue discards. A device completion dropped or cut this way answers nothing, so its read gets one synthesized completion when the source's link goes down, unless the device had acknowledged the read, whose requester then relies on its own completion timeout.
 - A peer read counts as answered once the requester's port has taken the last line of its final completion into its transmit queue. A transmit stall flush of that port can still discard the completion, and if the completer's link is lost later, before the device's Ack, the read is not reported, so its requester relies on its own completion timeout. `p2p_cpl_loss_stall` shows it and is a known failure of the full build: with port 0's stall flush 726 to 1,030 cycles after the device's CplD left port 2's endpoint, and port 2's link lost 20 to 409 cycles after the stall with the Ack held, none of the four reads got a completion (seeds 1 to 4).
 - After a port's link is lost or contained, its link layer reports its open peer reads only once no completion merge of `tdy_p2p` holds a completion of that port other than a cut line. A requester port that never takes such a last line (TX_STALL 0 and no completion credits from its partner) keeps the lost port's containment BUSY and its peer reads ungranted for as long. `p2p_cpl_loss_no_credit` shows it and is a known failure of the full build: with the last line of port 2's completion waiting in front of port 1's full completion queue, port 3's two peer reads to the contained port 2 were answered and BUSY cleared only 140 to 144 cycles after port 1's credits returned, 4,147 to 4,151 cycles after the trigger (seeds 1 to 4). When the completion is cut instead, the block's CA completion owed to port 1 holds BUSY just as long, as the BUSY rule of `doc/peer.rst` says, while the other ports' reads are answered within 67 cycles.
+- A merge of `tdy_p2p` (`tdy_p2p_merge`) that holds the first line of a TLP of several lines when its target is not live and the TLP's source is lost in the same cycle drops the line but keeps its discard flag (`dropping_r`), so it later discards the next TLP it loads, with both ports live. A peer posted write is then lost without an error, or a peer completion or synthesized answer is lost and its requester falls back on its completion timeout. The `p2p` unit test `target_down` fails on seeds 7, 10, 17, 34, 35, 36 and 37 (its script runs seeds 1 to 3). Seed 1 also loses a completion this way and passes, because the testbench excuses a TLP whose source or target goes down at any later time. Not repaired; the top-level tests have not shown it.
+- A merge that hands on or discards a middle line of a TLP in the only cycle its source is lost stays locked to that source without a cut line, so its target queue waits for ever. This needs `i_port_up` or `i_contained` to fall for exactly one cycle, which has not been checked against the link layer and containment. It was seen with the earlier `p2p` testbench at seed 35.
+- The hold assertions of the merges (`a_out_hold`) and of `tdy_p2p` (`a_txp_hold`, `a_txn_hold`, `a_txc_hold`) fail when a held line turns into a cut line for a source lost for one cycle, which the specification allows (earlier `p2p` testbench, seed 10).
 - After a link loss the receive heads discard the old link's lines within about 12 cycles. A line still at a head when DL_Active returns would leave as traffic of the new link, which needs a link down for fewer cycles than that; `tdy_inb` and `tdy_msg` finish a TLP they hold when the link goes down (the `rx` unit test `retrain_1` accepts old TLPs after a one-cycle drop).
 - Peer reads into a port can keep its own reads waiting for completion-region room for as long as peer traffic lasts: in `own_peer_room_stress` (seeds 1 to 4) the slowest own read of up to 4 KB waited 17,580 to 32,408 cycles, the whole traffic window, against 4,370 without peer reads. No bound is specified.
 - The odd ports advertise 12 non-posted data credits, fewer than the 16 of the starvation rule, so their non-posted type always counts as starved and every returned non-posted credit sends an UpdateFC at once (`updatefc_starved_np_cpl` measured 9 to 10 cycles after the AR that frees it).
