@@ -197,7 +197,7 @@ this tree.
 | Tag exclusivity (4 entries), containment fence (8 buffer lines, check stage and receive buffer both at 256 bits and both at 512 bits), 7 ordering properties | proved | proved, k-induction and `abc pdr`; the fence at 256 bits in 20 s and at 512 bits in 18 s on one core each | `make formal` (`fence/prove`, `fence/prove_wide`, `fence/cover`, `fence/cover_wide` for the fence) |
 | Refusal queue input timing rules met by the read splitter and R engine (1 port, 2 IDs, 48 read entries) | none given | holds to depth 36 (bounded), 7 of 7 covers reached by step 23 | `make formal` (`refq/bmc`, `refq/cover`) |
 | Interrupt write handshake of a port (`tdy_msg` and `tdy_inb_wr`, assume-guarantee) | none given | proved, `abc pdr` and k-induction, 2.6 s and 52 s on one core | `make build/formal/msi/msg.result`, `make build/formal/msi/wr.result` (tasks of `make formal`) |
-| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit 982a449): 99.6 % of 6,069 lines and 99.1 % of 2,566 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
+| Lines and branches per unit, unit tests and top-level tests merged (`doc/testbench.rst`) | 90 % of lines and of branches in every unit, exclusions with reasons | on the RTL of release 1.0: every unit at 95.7 % or more of both; 99.3 % of 5,726 lines and 98.7 % of 2,437 branches in all; 3 exclusions; 397 of 413 cover points hit, the other 16 (four points on each port) unreachable with their reason, none missed; on this tree (a run of `bash .ci/run` on commit 3d974b0): 99.6 % of 6,097 lines and 99.1 % of 2,575 branches, every unit at 96.5 % or more of both, 397 of 413 cover points hit, the other 16 unreachable with their reason, none missed | `make coverage` (the CI step) |
 | One-line RTL faults (deliberate test bugs) | every row killed or proved equivalent, at most 2 waived | on the RTL of release 1.0: 122 rows, half on control lines (12 more retired: 9 not building, 3 whose line is gone): 110 killed, 11 proved equivalent (9 with eqy, 2 with sby proofs under stated assumptions), 1 waived (row 80); on this tree 173 rows (rows drawn for the new and split units included, row 171 retired as its line was reindented, row 122 retired as the peer answer repair removed its line): a run of `bash .ci/run` on commit 982a449 gave 158 killed, 14 equivalent and 1 survived under its waiver (row 80) | `make mutants` (the CI step) |
 | Mutant rows of each unit against the top-level suite | none given | on the release RTL and tests, 19 of 19 rows run in 27 minutes: 16 killed (by `ecam_ep`, `ecam_rp`, `mmio`, `errors`, `late_cpl`, `dma_split`, `dpc_fence`, `ecrc_rx`, `p2p_wr` and `dma_ur_ca`); rows 89 and 97, proved equivalent with eqy, survived; row 41 survived, because it cannot show at the ports (`formal/msi`) | `make mutants-top` |
 | Seeded regression, every top-level test on both builds | every run passes | seeds 1 to 8 on this release's RTL and tests (100 tests a build): 1,600 runs, all passed; seeds 9 to 16 on the RTL before the line allocator change, with the tests before `imm_behind_held` and the FIRST_ERR and header log comparisons: 1,584 runs, all passed; seeds 17 to 20 only on older RTL and tests | `make regress SEEDS=8`; `make regress SEED_FIRST=9 SEEDS=20` (stopped in seed 17) |
@@ -207,11 +207,11 @@ this tree.
 | Cell functions used by the gate-level smoke test against the ASAP7 cell models | equal | on the RTL of release 1.0: 72 of 72 cell types of the layout netlist equal | `make gate-cells` |
 | Layout, two-port build, unit by unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | 30 units met, each on the release RTL, with all nets routed, no DRC and positive setup and hold slack at WC and BC (setup / hold at WC in ps): `tdy_dpc` (234 cells, +1,911.0 / +73.8), `tdy_err` (6,756 cells, +806.2 / +76.0), `tdy_axi_out_lcfg` (847 cells, +1,019.3 / +76.9), `tdy_axi_out_bord` (14,435 cells, +758.8 / +94.7), `tdy_cfg` (2,692 cells, +792.6 / +78.8), `tdy_dll_peer` (7,555 cells, +1,035.6 / +81.0), `tdy_dll_rx` (11,454 cells, +842.3 / +49.2), `tdy_rxq_room` (6,501 cells, +347.8 / +79.3), `tdy_crc16` (243 cells, +962.8 / +211.8), `tdy_ecrc_gen` (20,087 cells, +1,291.2 / +103.1), `tdy_tx_merge` (`u_txn_merge`, 4,334 cells, +616.8 / +106.6), `tdy_tx_merge` (`u_txc_merge`, 4,334 cells, +616.8 / +106.6), `tdy_dll_tx` (26,427 cells, +668.0 / +45.5), `tdy_axi_out_dec` (`u_aw_dec`, 9,165 cells, +1,062.9 / +89.6), `tdy_axi_out_dec` (`u_ar_dec`, 9,784 cells, +1,160.4 / +95.2), `tdy_tx_merge` (`u_txp_merge`, 5,901 cells, +457.6 / +99.3), `tdy_regs` (16,118 cells, +861.8 / +95.1), `tdy_axi_mst` (8,363 cells, +1,004.0 / +58.4), `tdy_inb_chk` (19,941 cells, +872.8 / +61.3), `tdy_axi_out_rret` (21,643 cells, +51.1 / +68.5), `tdy_msg` (8,347 cells, +1,185.9 / +87.6), `tdy_axi_out_share` (1,594 cells, +721.0 / +80.7), `tdy_ord_tx_drop` (10,688 cells, +978.8 / +87.2), `tdy_p2p_skid` (`g_p2p.u_p2p.g_in[0].u_p_skid`, 3,677 cells, +1,197.7 / +68.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_p`, 8,450 cells, +1,075.8 / +100.1), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_np`, 7,604 cells, +1,115.3 / +73.3), `tdy_p2p_conv` (`g_p2p.u_p2p.g_conv[0].u_cpl`, 8,114 cells, +1,071.4 / +88.6), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[0].u_ans`, 9,055 cells, +1,137.6 / +99.3), `tdy_p2p_ans` (`g_p2p.u_p2p.g_ans[1].u_ans`, 9,068 cells, +1,139.3 / +103.6), `tdy_p2p_merge` (`g_p2p.u_p2p.g_merge[0].u_np`, 3,765 cells, +1,044.2 / +76.7); no unit missed; 2 units were running when the runner was stopped at 05:02 to leave the cores to CI (`doc/implementation.rst`). Four of these units changed for the 512-bit datapath (`tdy_dll_rx`, `tdy_dll_tx`, `tdy_ecrc_gen`, `tdy_inb_chk`), and `tdy_rxq_room` of port 0 was laid out with the odd port's pool; the transmit line gained a cut marker that passes through `tdy_tx_merge`, `tdy_msg`, `tdy_ord_tx_drop`, `tdy_p2p_conv`, `tdy_p2p_ans` and `tdy_p2p_merge`, so the figures of all these are of release 1.0 only. On the RTL of this tree (runs of 2026-12-22 and 2026-12-23, read at 09:07 UTC on 2026-12-23, two or three units at a time on two cores each): 42 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_tx.u_txc_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_txp_merge` (5,901, +487.2 / +95.1), `g_port[0].u_port.u_ctl.u_msg` (8,349, +1,181.3 / +85.7), `g_port[0].u_port.u_tx.u_ord_tx.u_np_drop` (10,684, +977.7 / +88.6), `g_port[1].u_port.u_dll.u_tx` (29,421, +723.7 / +50.3), `g_p2p.u_p2p.g_conv[0].u_p` (7,509, +1,080.0 / +94.6), `g_p2p.u_p2p.g_conv[0].u_np` (8,134, +1,056.5 / +99.2), `g_p2p.u_p2p.g_conv[0].u_cpl` (8,114, +1,071.4 / +88.6), `g_p2p.u_p2p.g_ans[0].u_ans` (9,058, +1,137.9 / +100.8), `g_p2p.u_p2p.g_ans[1].u_ans` (9,080, +1,143.9 / +102.6), `g_p2p.u_p2p.g_merge[0].u_np` (4,458, +990.6 / +99.2), `g_p2p.u_p2p.g_merge[0].u_cpl` (8,349, +810.9 / +103.0), `g_port[0].u_port.u_tx.u_ord_tx.u_np_queue` (11,131, +933.9 / +77.7), `g_port[1].u_port.u_tx.u_ord_tx.u_np_queue` (11,199, +965.9 / +93.5), `g_port[0].u_port.u_tx.u_ord_tx.u_p_queue` (19,906, +985.0 / +53.0), `g_port[1].u_port.u_tx.u_ord_tx.u_p_queue` (19,590, +948.4 / +60.2), `u_axi_out.u_rd.u_hdr` (1,788, +412.0 / +80.6), `g_port[1].u_port.u_dll.u_out` (1,588, +993.9 / +78.1), `u_axi_out.u_rd.u_split` (7,269, +774.4 / +74.9), `g_port[1].u_port.u_rx.u_rxq.u_wr` (4,853, +576.1 / +73.9), `u_axi_out.u_rd.u_free` (11,006, +1,107.2 / +104.0), `g_port[1].u_port.u_rx.u_rxq.u_rd` (2,141, +361.3 / +103.9), `u_axi_out.u_wr.u_npq` (7,728, +616.3 / +85.3), `g_port[0].u_port.u_dll.u_rx` (20,699, +765.8 / +53.1), `g_port[0].u_port.u_dll.u_sched` (1,630, +874.5 / +71.2), `g_port[1].u_port.u_dll.u_rx` (11,445, +821.9 / +59.1), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[0].u_port.u_tx.u_txn_merge` (4,336, +602.0 / +98.6), `g_port[0].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,646, +961.3 / +61.2), `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` (11,734, +771.8 / +45.1), `g_port[0].u_port.u_inb.u_rd.u_cplgen` (34,579, +601.3 / +51.0), `g_port[0].u_port.u_rx.u_ord_rx` (24,401, +454.1 / +67.2), `u_axi_out.u_wr.u_wpack.u_scan` (4,254, +876.1 / +94.4), `u_axi_out.u_wr.u_wpack.u_line` (17,983, +915.6 / +85.0), `g_port[0].u_port.u_inb.u_rd.u_split` (1,240, +428.7 / +77.4), `g_port[0].u_port.u_tx.u_ord_tx.u_order` (1,517, +1,403.8 / +67.5), `g_port[0].u_port.u_tx.u_ord_tx.u_credit` (1,374, +599.4 / +60.7), `g_port[0].u_port.u_tx.u_ord_tx.u_arb` (1,946, +642.8 / +72.1), `g_port[0].u_port.u_tx.u_ord_tx.u_timer` (2,043, +1,553.1 / +104.5), `g_port[0].u_port.u_dll.u_ctl` (936, +1,024.6 / +71.6), `g_port[0].u_port.u_dll.u_out` (2,489, +1,025.2 / +70.8). `g_port[1].u_port.u_dll.u_tx` missed hold at BC by 2.2 ps in its first attempt (pins on M4 to M7) and met in its second (pins on M4 and M5, hold at BC +12.6 ps). `g_port[1].u_port.u_tx.u_ord_tx.u_cpl_queue` missed hold at BC by 17.2 ps in its first attempt (12,240 cells, pins on M4 to M7) and met in its second (placement density 0.45, hold at BC +2.1 ps). `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank` and the odd port's `u_rx.u_chk` were stopped in their first attempts at 08:19 to leave the cores to CI, and seven small units ran after the CI run. On the RTL of this tree (runs of 2026-12-23 from 16:27 to 19:00 UTC, three units at a time on two cores each, beside CI and test runs): 14 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[1].u_port.u_dll.u_sched` (1,537, +713.0 / +69.5), `g_port[0].u_port.u_rx.u_rxq.u_rd` (2,174, +446.2 / +103.9), `g_port[0].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `g_port[1].u_port.u_rx.u_rxq.u_fc` (664, +1,510.3 / +109.4), `u_axi_out.u_wr.u_cmd` (2,256, +1,625.3 / +88.2), `u_axi_out.u_wr.u_bdone` (126, +1,159.4 / +77.2), `g_port[0].u_port.u_inb.u_rd.u_slot` (13,535, +209.8 / +102.9), `g_port[0].u_port.u_inb.u_rd.u_req` (14,218, +1,084.2 / +91.2), `u_axi_out.u_rd.u_issue` (17,889, +1,071.7 / +64.6), and, changed by the read wait-set and peer answer repairs and replacing their earlier figures above, `u_axi_out.u_rd.u_split` (7,737, +840.6 / +73.0), `g_port[0].u_port.u_room` (6,863, +125.2 / +83.9), `g_port[1].u_port.u_room` (6,653, +112.7 / +92.9), `u_axi_out.u_ar_dec` (9,704, +1,071.8 / +92.3), `u_axi_out.u_aw_dec` (9,007, +1,138.1 / +93.4). `g_port[0].u_port.u_inb.u_rd.u_rbeat` missed hold at BC in both attempts (-0.8 ps with 3,939 cells, pins on M4 to M7; -4.7 ps with 4,325 cells, pins on M4 and M5). `u_axi_out.u_rd.u_list` was stopped in its first attempt and `g_port[0].u_port.u_tx.u_ord_tx.u_ser` had not started when the runner stopped at 19:00. On the RTL of this tree (runs of 2026-12-23 from 20:19 UTC, the tag table alone on four cores beside one or two units on two cores each): 6 more units met with all nets routed, no DRC and positive setup and hold at WC and BC (cells, setup / hold at WC in ps): `g_port[0].u_port.u_req.u_tag` (46,172, +390.8 / +56.7, hold at BC +12.1), which the tag, room and stall-flush repairs changed, in its second attempt, whose hold repair kept 20 ps of margin (the first, at the same size, met setup with no DRC and missed hold at BC by 10.0 ps), `g_port[1].u_port.u_tx.u_ord_tx.u_ser` (14,426, +1,350.7 / +96.2), `g_port[0].u_port.g_wide.u_pack` (3,621, +1,303.1 / +70.5), `g_port[0].u_port.g_wide.u_unpack` (5,035, +1,441.8 / +88.5), `g_port[0].u_port.u_rx.u_rxq.u_wr` (2,609, +450.2 / +70.6). `u_axi_out.u_rd.u_entry` was stopped in its first attempt at 22:39 to leave memory to CI. The beat-buffer bank of the posted write packer, `u_axi_out.u_wr.u_wpack.g_bank[0].u_bank`, which the packer split changed, met in its first attempt (23,100 cells, +1,247.3 / +94.8, hold at BC +45.5). The odd port's `u_ecrc_gen` and `u_rx.u_rxq.u_mark` were stopped in their first attempts, in detailed routing, when the runners were stopped at 23:40 because the session's runs end with it. On the RTL of this tree (run of 2026-12-24 from 01:32 UTC, on two cores beside other layout and test runs): the peer read ring `g_port[0].u_port.u_dll.u_peer`, which keeps the bytes still owed of a read with delivered splits, met in its first attempt with all nets routed and no DRC (10,608 cells, setup / hold +1,062.6 / +76.3 ps at WC and +1,200.2 / +50.3 ps at BC, 28 minutes) | `make pnr-all`, `make pnr-report` |
 | Flop bits of the full build after `proc` and memory mapping | none given | 391,738 (`tdy_axi_out_refq` 7,545 of them, the four `tdy_dll_peer` 4,640) | `make flops` |
-| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; 23.9 minutes on 8 otherwise idle cores before the read wait-set and peer answer repairs (commit 42d9a49, `env -i`, empty HOME, 11,029 CPU seconds in all); 27.8 minutes on 8 otherwise idle cores (commit 982a449, `env -i`, empty HOME, 12,812 CPU seconds in all); on this tree 36.3 minutes on 8 cores shared with layout runs on four and then two of them (commit 0e2a6b5, `env -i`, empty HOME, 13,335 CPU seconds in all), so it does not measure the 8-core time; all passed | `bash .ci/run` |
+| Whole CI run from a fresh clone, empty HOME | 30 minutes on 8 cores; on 2 cores within the CI limit of 120, 100 for margin | 59.0 minutes on 2 cores (`taskset -c 0,1`, nproc 2, `env -i`) with every other process moved to cores 2 to 7, where layout, synthesis, gate-level and regression runs went on (tree of 2026-12-22, commit 303a76b, the release RTL); 15.4 minutes on 8 otherwise idle cores (commit 00390d0, before this release's last changes), and 15.2 minutes in the landing run of commit ce14be7; 23.9 minutes on 8 otherwise idle cores before the read wait-set and peer answer repairs (commit 42d9a49, `env -i`, empty HOME, 11,029 CPU seconds in all); 27.8 minutes on 8 otherwise idle cores (commit 982a449, `env -i`, empty HOME, 12,812 CPU seconds in all); on this tree 36.3 minutes on 8 cores shared with layout runs on four and then two of them (commit 0e2a6b5, `env -i`, empty HOME, 13,335 CPU seconds in all), and 36.3 minutes on 8 cores shared with layout runs on two of them (commit 3d974b0, `env -i`, empty HOME, 13,759 CPU seconds in all), so neither measures the 8-core time; all passed | `bash .ci/run` |
 
 ### Coverage by unit
 
-Lines and branches of each unit, from the unit tests and the top-level tests of one run of `bash .ci/run` on this tree merged (`make coverage`, commit 982a449). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
+Lines and branches of each unit, from the unit tests and the top-level tests of one run of `bash .ci/run` on this tree merged (`make coverage`, commit 3d974b0). Three spans are excluded with their reasons in `dv/cover/exclusions.txt`.
 
 | Unit | Lines | Lines hit | Branches | Branches hit |
 |---|---|---|---|---|
@@ -222,7 +222,7 @@ Lines and branches of each unit, from the unit tests and the top-level tests of 
 | `tdy_cpl` | 217 | 100.0% | 79 | 100.0% |
 | `tdy_crc16` | 3 | 100.0% | 0 | none |
 | `tdy_crc32` | 35 | 100.0% | 15 | 100.0% |
-| `tdy_dll` | 573 | 100.0% | 223 | 99.1% |
+| `tdy_dll` | 601 | 100.0% | 232 | 99.1% |
 | `tdy_dpc` | 58 | 100.0% | 22 | 100.0% |
 | `tdy_ecrc_gen` | 94 | 100.0% | 43 | 100.0% |
 | `tdy_err` | 140 | 100.0% | 51 | 100.0% |
@@ -236,7 +236,7 @@ Lines and branches of each unit, from the unit tests and the top-level tests of 
 | `tdy_mac_unpack` | 55 | 100.0% | 18 | 100.0% |
 | `tdy_msg` | 253 | 100.0% | 112 | 100.0% |
 | `tdy_ord_rx` | 191 | 99.5% | 113 | 99.1% |
-| `tdy_ord_tx` | 364 | 99.7% | 160 | 98.8% |
+| `tdy_ord_tx` | 364 | 100.0% | 160 | 99.4% |
 | `tdy_p2p` | 352 | 99.7% | 110 | 98.2% |
 | `tdy_pkg` | 0 | none | 0 | none |
 | `tdy_port` | 10 | 100.0% | 4 | 100.0% |
@@ -248,7 +248,7 @@ Lines and branches of each unit, from the unit tests and the top-level tests of 
 | `tdy_rxq_room` | 95 | 100.0% | 48 | 100.0% |
 | `tdy_tag` | 441 | 99.5% | 164 | 98.8% |
 | `tdy_tx_merge` | 33 | 100.0% | 15 | 100.0% |
-| all | 6,069 | 99.6% | 2,566 | 99.1% |
+| all | 6,097 | 99.6% | 2,575 | 99.1% |
 
 ## Known issues
 
@@ -267,7 +267,7 @@ Not done or not run:
 - The `common` unit test runs without coverage, because with the coverage flags its seed fills the 32-entry FIFO to 24 entries only and its fill check fails.
 
 Missed or unmeasured targets:
-- CI time on 2 cores was not measured on this tree. The unit mutant rows now reuse the unit step's compiled C++ files: run two at a time on the same loaded machine, the 62 rows of `rx` and `axi_out` took 2,920 row-seconds instead of 4,546, with the same verdicts. The whole run on 8 cores took 13,335 CPU seconds on this tree (`/usr/bin/time`, commit 0e2a6b5), so on 2 cores it needs at least 111 minutes, past the 100-minute margin and under the CI limit of 120 only if the two cores are kept busy. The CI run has not been cut to fit, so a 2-core machine may stop it.
+- CI time on 2 cores was not measured on this tree. The unit mutant rows now reuse the unit step's compiled C++ files: run two at a time on the same loaded machine, the 62 rows of `rx` and `axi_out` took 2,920 row-seconds instead of 4,546, with the same verdicts. The whole run on 8 cores took 13,759 CPU seconds on this tree (`/usr/bin/time`, commit 3d974b0), so on 2 cores it needs at least 115 minutes, past the 100-minute margin and under the CI limit of 120 only if the two cores are kept busy. The CI run has not been cut to fit, so a 2-core machine may stop it.
 - Link-error goodput of outbound traffic (`link_err`) is measured with two ports loaded, because four loaded ports exceed the AXI subordinate.
 - The healthy-port figures of containment still vary by a few percent after the trigger, because the CPU driver, the MAC models and the endpoints share one random stream (95.3 % is the lowest seen, in `dpc_fatal_short` on the reduced build).
 - The functional cover points state only what the signals show: a DLLP lost on the wire is seen through the replay timer, and the transmit queues have no IDO rule, so there is no transmit IDO point.
