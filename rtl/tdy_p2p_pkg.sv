@@ -53,21 +53,13 @@ package tdy_p2p_pkg;
   // enable other than all ones.
   function automatic tdy_p2p_owed_t tdy_p2p_owed(input tdy_tlp_hdr_t cpl);
     tdy_p2p_owed_t            owed;
-    tdy_cpl_dw1_t             dw1;
     tdy_cpl_dw2_t             dw2;
-    logic          [BCNT_W:0] remaining;
-    logic          [BCNT_W:0] carried;
     logic          [BCNT_W:0] left;
     logic          [BCNT_W:0] dws;
     logic          [     3:0] tail_be;
-    dw1 = cpl.dw1;
-    dw2 = cpl.dw2;
-    remaining = (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
-    carried   = ((cpl.dw0.length == '0) ? (BCNT_W + 1)'(1 << BCNT_W)
-                                        : (BCNT_W + 1)'({cpl.dw0.length, 2'b00}))
-        - (BCNT_W + 1)'(dw2.lower_addr[1:0]);
-    left = remaining - carried;
-    dws = (left + (BCNT_W + 1)'(3)) >> 2;
+    dw2  = cpl.dw2;
+    left = tdy_cpl_remaining(cpl) - tdy_cpl_carried(cpl);
+    dws  = (left + (BCNT_W + 1)'(3)) >> 2;
     case (left[1:0])
       2'd1:    tail_be = 4'b0001;
       2'd2:    tail_be = 4'b0011;

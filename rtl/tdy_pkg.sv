@@ -698,24 +698,31 @@ package tdy_pkg;
   endfunction
 
   // COMPLETIONS
+  // verilator lint_off UNUSEDSIGNAL
+  // Each rule reads a few fields and takes the whole header for clarity at the call.
+  function automatic logic [BCNT_W:0] tdy_cpl_remaining(input tdy_tlp_hdr_t hdr);
+    tdy_cpl_dw1_t dw1;
+    dw1 = hdr.dw1;
+    return (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
+  endfunction
+
+  // Length 0 stands for 1024 DWs
+  function automatic logic [BCNT_W:0] tdy_cpl_carried(input tdy_tlp_hdr_t hdr);
+    tdy_cpl_dw2_t dw2;
+    dw2 = hdr.dw2;
+    return ((hdr.dw0.length == '0) ? (BCNT_W + 1)'(1 << BCNT_W)
+                                   : (BCNT_W + 1)'({hdr.dw0.length, 2'b00}))
+        - (BCNT_W + 1)'(dw2.lower_addr[1:0]);
+  endfunction
+
   // A completion ends its read when it reports an error, carries no data or
   // holds every byte still owed.
-  // verilator lint_off UNUSEDSIGNAL
-  // The rule reads a few fields and takes the whole header for clarity at the call.
   function automatic logic tdy_cpl_ends(input tdy_tlp_hdr_t hdr);
     tdy_cpl_dw1_t dw1;
-    tdy_cpl_dw2_t dw2;
-    logic [BCNT_W:0] remaining;
-    logic [LEN_W+2:0] carried;
+    logic         holds_rest;
     dw1 = hdr.dw1;
-    dw2 = hdr.dw2;
-    remaining = (dw1.byte_count == '0) ? (BCNT_W + 1)'(1 << BCNT_W) : {1'b0, dw1.byte_count};
-    carried = ((hdr.dw0.length == '0) ? (LEN_W + 3)'(1 << (LEN_W + 2))
-                                      : (LEN_W + 3)'({hdr.dw0.length, 2'b00}))
-        - (LEN_W + 3)'(dw2.lower_addr[1:0]);
-    return (dw1.status != CPL_SC) || !tdy_fmt_has_data(
-        hdr.dw0.fmt
-    ) || ((LEN_W + 3)'(remaining) <= carried);
+    holds_rest = tdy_cpl_remaining(hdr) <= tdy_cpl_carried(hdr);
+    return (dw1.status != CPL_SC) || !tdy_fmt_has_data(hdr.dw0.fmt) || holds_rest;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
